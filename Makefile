@@ -1,0 +1,65 @@
+# Bebhionn-CF build and check targets
+
+SHELL := /bin/bash
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0 -O2 --output-split 20000
+RUN_FLAGS ?= +verilator+rand+reset+2
+COMMON_F ?= -f rtl/common.f
+
+# Unit tops checked by lint and elab, with the file lists they need
+UNIT_LISTS := -f rtl/common.f $(foreach list,ing fab egr top,$(if $(wildcard rtl/$(list).f),-f rtl/$(list).f))
+UNIT_TOPS ?=
+
+TESTS :=
+KNOWN_ISSUE_TESTS :=
+MUTANT_UNITS :=
+
+-include $(sort $(wildcard dv/*/unit.mk))
+-include model/model.mk
+
+.PHONY: all lint elab test checks mutants clean $(addprefix lint-,$(UNIT_TOPS)) $(addprefix elab-,$(UNIT_TOPS))
+
+all: lint test elab
+
+# Lint: Verilator -Wall and slang on every unit top and the package
+lint: $(addprefix lint-,$(UNIT_TOPS) bcf_pkg)
+
+lint-bcf_pkg:
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM rtl/bcf_pkg.sv
+	$(SLANG) -q rtl/bcf_pkg.sv --ignore-unknown-modules
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall $(UNIT_LISTS) --top-module $*
+	$(SLANG) -q $(UNIT_LISTS) --top $*
+
+# Elab: Yosys reads each unit top, no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,$(UNIT_TOPS))
+
+elab-%:
+	@mkdir -p build/elab
+	TMPDIR=/tmp $(YOSYS) -q -l build/elab/$*.log -p 'read_slang -D SYNTHESIS $(UNIT_LISTS) --top $*; hierarchy -top $*; proc; flatten; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr'
+
+test: $(TESTS)
+
+# List of CI checks, one make target a line
+checks:
+	@echo lint
+	@echo elab
+	@for t in $(TESTS); do echo $$t; done
+	@for t in $(KNOWN_ISSUE_TESTS); do echo known:$$t; done
+	@for u in $(MUTANT_UNITS); do echo mutants-$$u; done
+
+# Mutants: the committed table in dv/mutants/mutants.tsv, applied to copies
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py $(MUTANT_UNITS)
+
+mutants-%:
+	$(PYTHON) dv/mutants/run_mutants.py $*
+
+clean:
+	rm -rf build obj

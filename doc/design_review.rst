@@ -1,0 +1,186 @@
+Design review
+=============
+
+The plan was reviewed before design work started, and a second review of the plan came later. Each row
+below is a fault that a reviewer showed with a concrete case, the fix that went into the plan or the
+specification, and the test or run that covers it. "Not run yet" means the covering test is in the test
+plan of the specification but does not exist in the repository today.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - One slow port with a 512-cell share and 1 KB credit feeds 16 flows of 9,216-byte packets. After eight
+       DRR rounds every flow holds 32 cells, the share is full and no packet can complete.
+     - Serious
+     - Flows with an open packet are credited first. A flow without one is credited only while the share
+       still holds a maximum-size packet after the open packets' needs.
+     - Not run yet (bcf_egr_credit unit test)
+   * - DR-2
+     - A job report and an enqueue for one VOQ in the same cycle each read the other's stale fields, so the
+       VOQ turns eligible with credit it no longer has.
+     - Serious
+     - One row per VOQ in a banked pipeline, events ordered per VOQ, and the picker ignores a VOQ's events
+       while its job is in flight.
+     - ``make test-voq_ctl`` (same-cycle and adjacent-cycle events), ``make model``
+   * - DR-3
+     - The writer picked its next buffer before the dequeue engine knew its next read bank, so one cycle in
+       four hit one single-port bank twice.
+     - Serious
+     - The read address is fixed a cycle ahead and link entries are written one beat late.
+     - ``make test-ing_buf`` (bank-conflict assertion, every bank pattern)
+   * - DR-4
+     - 64 to 128-byte packets spread over all VOQs make one packet per job and per cell, which overloaded a
+       single VOQ state port and left ten links barely enough.
+     - Serious
+     - Banked per-queue pipelines, grants sized to need, and the ten-link small-packet figure stated as a
+       limit.
+     - Not run yet (128-byte uniform runs with 12 and 10 links)
+   * - DR-5
+     - Head and tail in one RAM needed two reads and two writes a cycle, and a reaped parked buffer made
+       enqueue write the head.
+     - Serious
+     - Head and tail in one row of a banked pointer pipeline. The tail buffer is freed at job end.
+     - ``make test-ing_buf`` (enqueue in the cycle the last job ends)
+   * - DR-6
+     - A VOQ toward a node with no usable link is picked and its cell blocks the spray path.
+     - Serious
+     - A per-destination ready vector masks picks and control gathering, and spray drops and counts a cell
+       with no candidate.
+     - ``make test-spray``, ``make test-ing_sched``
+   * - DR-7
+     - Credit granted before a node's reset is spent after it and breaks conservation at the new egress.
+     - Serious
+     - Incarnation fields in grants and data cells, stale cells dropped without consuming credit, sequence
+       and balance restart toward a node whose incarnation changed.
+     - ``make model`` (restart in the credit model); four-adapter reset run not run yet
+   * - DR-8
+     - With two cells of one source lost, the second waits a full timeout after the first is skipped.
+     - Serious
+     - Each window entry keeps an arrival time, and a missing head is skipped once the oldest waiting cell
+       behind it has waited the timeout.
+     - ``make test-egr_reord``
+   * - DR-9
+     - Data held under XOFF arrives after the egress has aged out its credit, so consumed exceeds issued.
+     - Serious
+     - Unused credit is returned in messages. The silent write-off is a backstop far above data latency, and
+       a late cell is counted and stored.
+     - ``make model``; XOFF hold run not run yet
+   * - DR-10
+     - Fixed 8-cell grants to one-packet VOQs reserve 15,000 to 30,000 cells of an 8,192-cell store.
+     - Serious
+     - A slow flow gets one grant at a time of its uncovered backlog, capped at the credit size.
+     - ``make model``; 128-byte uniform run not run yet
+   * - DR-11
+     - Packed cells are read about 2.7 times each, so store reads need 1.3 per cycle against 1.
+     - Serious
+     - Four store banks with two reads and one write per cycle.
+     - ``make test-egr_reord`` (two reads per cycle); isolation run not run yet
+   * - DR-12
+     - A job ending inside a row made the next job read the row again.
+     - Serious
+     - A job ends at a row or packet boundary.
+     - ``make test-ing_buf`` (every unicast row read exactly once)
+   * - DR-13
+     - A status or grant lost on a cut link stalls a slow flow past the recovery bound.
+     - Serious
+     - Vectors to every node on a local link-down, lost-grant detection from the received count, and a
+       reorder timeout default that leaves room for it.
+     - ``make model``; link-cut run not run yet
+   * - DR-14
+     - Status messages can overtake each other and leave a wrong status until the next vector.
+     - Minor
+     - No status generation is kept. The specification bounds the error by one refresh period.
+     - ``make model``
+   * - DR-15
+     - One VOQ could not reach 400 Gb/s with 16-cell jobs and a 10-cycle report loop.
+     - Minor
+     - A pick takes the whole allowance and jobs run back to back.
+     - ``make test-ing_sched`` (single VOQ throughput)
+   * - DR-16
+     - Parked buffers held up to 19% of the pool.
+     - Minor
+     - Removed with DR-5.
+     - As DR-5
+   * - DR-17
+     - A receiver after its own reset dropped early cells by taking its window start from the first arrival.
+     - Minor
+     - Removed with DR-7, since windows restart at 0.
+     - ``make test-egr_reord`` (restart)
+   * - DR-18
+     - A rejoining link had the lowest deficit and took every cell.
+     - Minor
+     - A rejoining link starts at the current minimum.
+     - ``make test-spray``
+   * - DR-19
+     - The egress stream cannot carry 400 Gb/s of 64 or 129-byte packets at one beat per cycle.
+     - Minor
+     - Port token buckets charge whole beats, and the specification states the limit.
+     - Not run yet
+   * - DR-20
+     - The spray choice is a one-cycle recurrence.
+     - Minor
+     - All-pair comparisons of the 12 deficits, kept as a one-cycle loop.
+     - ``make synth`` not run yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - The ready vector was checked only at the pick, so cells of a 16-cell allowance already being read
+       found every candidate link under XOFF and were dropped.
+     - Serious
+     - The scheduler checks ready before every cell and ends the job early. Ready asks for room for the
+       cells that can still be on their way, and such cells may enter a queue whose link is under XOFF.
+     - ``make test-ing_sched`` (job ended when ready falls), ``make test-spray`` (no drop under XOFF)
+   * - SR-2
+     - Packets opened after the first cell of a grant had no reservation, so 21 large packets could hold a
+       512-cell share with none able to complete.
+     - Serious
+     - Each port keeps a reserve of one maximum-size packet that one chosen open packet draws on, refilled
+       first from freed cells.
+     - Not run yet (bcf_egr_credit unit test)
+   * - SR-3
+     - A slow flow's only grant is lost with its data cell on a cut link, and nothing but the backstop
+       write-off frees the flow.
+     - Serious
+     - A slow flow whose grant is older than the reorder timeout may get one more grant from free cells.
+     - ``make model``
+   * - SR-4
+     - A 2-bit last-received grant sequence cannot tell a lost grant from a late one, and is too short for
+       ten grants in flight.
+     - Serious
+     - Grants carry no sequence. Each VOQ reports a 10-bit running count of grant cells received, compared
+       with the count issued one control latency bound earlier.
+     - ``make model``
+   * - SR-5
+     - A cell delayed across its source's restart carries the old incarnation and triggers a false restart at
+       the destination.
+     - Serious
+     - Each node accepts only the newest incarnation of a peer or its successor. Only control cells declare
+       a restart, and anything else is dropped and counted.
+     - ``make model``, ``make test-egr_reord`` (wrong incarnation)
+   * - SR-6
+     - A strict-priority class takes every grant of a port, and a lower class's partial packet passes its
+       idle limit and is discarded with no fault.
+     - Serious
+     - Idle time counts only while the flow has credit outstanding or its VOQ reports off.
+     - Not run yet (bcf_egr_reasm test)
