@@ -88,7 +88,10 @@ package bcf_pkg;
   // Packet limits
   localparam int unsigned PKT_MIN = 64;
   localparam int unsigned PKT_MAX = 9216;
-  localparam int unsigned PKT_MAX_CELLS = 39;
+  localparam int unsigned PKT_FULL_CELLS = 39;
+  // Jobs end at row boundaries, so with one-cell grants every cell carries one 128-byte row, and the
+  // first cell may be shared with the previous packet.
+  localparam int unsigned PKT_MAX_CELLS = PKT_MAX / BEAT_BYTES + 1;
   localparam int unsigned JOB_MAX_CELLS = 16;
 
   // Queue numbering: unicast VOQ {node, port, class}, then one multicast queue per class
@@ -350,10 +353,13 @@ package bcf_pkg;
     logic [LEN_W-1:0]   bytes;
   } bcf_enq_t;
 
-  // bcf_voq_ctl to bcf_ing_sched: eligibility with allowance (0 = not eligible)
+  // bcf_voq_ctl to bcf_ing_sched: eligibility with allowance (0 = not eligible). settle marks the
+  // one event that answers a job report; bcf_ing_sched ignores the other events for a VOQ from its
+  // pick until that one arrives.
   typedef struct packed {
     logic [VOQ_W-1:0]   voq;
     logic [CELLS_W-1:0] allowance;
+    logic               settle;
   } bcf_elig_t;
 
   // bcf_ing_sched to bcf_ing_buf: one dequeue job
@@ -383,6 +389,9 @@ package bcf_pkg;
     logic [22:0]        bytes;
     logic               last;
   } bcf_job_report_t;
+
+  // bcf_regs mode sequencer to bcf_voq_ctl: flush every unicast VOQ of these classes
+  typedef struct packed {logic [CLASSES-1:0] classes;} bcf_voq_flush_t;
 
   // end ingress
 
@@ -428,7 +437,14 @@ package bcf_pkg;
 
   localparam int unsigned SEGS_PER_CELL = 4;
 
-  // Parsed segment headers of one data cell
+  // Cell store: slot[1:0] is the bank. The two store_rd events of one cycle must name different banks,
+  // and store_data returns each cell STORE_RD_LATENCY cycles after its event.
+  localparam int unsigned STORE_BANKS = 4;
+  localparam int unsigned STORE_RD_PORTS = 2;
+  localparam int unsigned STORE_RD_LATENCY = 3;
+
+  // Parsed segment headers of one data cell. The first count headers are good. When bad is set, the
+  // cell is broken from offset[count] on (offset 0 for a first_seg out of range).
   typedef struct packed {
     logic [PAYLOAD_W-1:0]                  len;
     logic [2:0]                            count;
@@ -443,13 +459,17 @@ package bcf_pkg;
     logic [CLASS_W-1:0] tc;
   } bcf_flow_t;
 
-  // bcf_egr_reord to bcf_egr_credit: a data cell consumed one cell of credit
+  // bcf_egr_reord to bcf_egr_credit: a data cell consumed one cell of credit. stored is set when the
+  // cell now holds a store cell that a later free event returns.
   typedef struct packed {
     bcf_flow_t flow;
     logic      mcast;
+    logic      stored;
   } bcf_consume_t;
 
-  // bcf_egr_reord to bcf_egr_reasm: one released window entry
+  // bcf_egr_reord to bcf_egr_reasm: one released window entry. A skipped entry has no cell and only
+  // flow.src is known. An empty entry has no cell but flow, mcast and vcount are those of the cell
+  // that was not stored. A drop entry is a waiting cell of a restarted source, to be freed unsent.
   typedef struct packed {
     logic [STORE_W-1:0] slot;
     bcf_flow_t           flow;
@@ -457,6 +477,8 @@ package bcf_pkg;
     logic [VCOUNT_W-1:0] vcount;
     bcf_segmap_t         segmap;
     logic                skipped;
+    logic                empty;
+    logic                drop;
   } bcf_release_t;
 
   // bcf_egr_reasm store reads, one of two ports

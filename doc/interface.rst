@@ -1,0 +1,1657 @@
+Bebhionn-CF Interface Specification
+===================================
+
+Overview
+--------
+
+Bebhionn-CF is the fabric adapter of a 64-node cell-switched chassis. It takes classified packets from the
+line card's packet processor on a 1,024-bit AXI4-Stream port, holds them in 8,192 virtual output queues
+(VOQs) until the destination node grants credit, and sends them as cells of up to 256 bytes sprayed over 12
+fabric links. Cells arriving from up to 64 sources are put back in order per source, reassembled into
+packets and sent on a 1,024-bit egress stream that serves 16 ports. Everything except the APB slave runs on
+one 450 MHz core clock.
+
+The receiving side decides who may send. Every source VOQ tells its destination how much of its backlog is
+not yet covered by credit, and the destination's credit scheduler grants cells only against free space in
+its own cell store. Statuses, grants and returns travel as 32-bit messages in control cells. Control cells
+share the links with data cells but overtake them at every link queue.
+
+A packet takes this path through the units:
+
+1. bcf_ing_seg checks the packet at its first beat, asks bcf_ing_buf for admission and writes the beats into
+   the 4 MiB ingress buffer, where bcf_ing_buf keeps one linked list per queue.
+2. bcf_voq_ctl tracks the backlog and credit balance of each VOQ and reports status changes to the
+   destination.
+3. bcf_ing_sched picks VOQs that hold credit, packs their packets into cells, stamps the sequence number
+   toward the destination and replicates multicast packets.
+4. bcf_spray picks a link for each cell and adds the CRC. Each of the 12 bcf_link instances frames cells
+   and link-control words on its link.
+5. bcf_ctl gathers outgoing messages into control cells and parses the control cells it receives.
+6. At the destination, bcf_egr_reord stores data cells and releases them in sequence order per source.
+   bcf_egr_reasm rebuilds the packets and transmits them, and bcf_egr_credit issues the grants.
+7. bcf_regs holds the registers, the mode sequencer, the interrupt and the table access.
+
+Clocks and resets
+-----------------
+
+======  =========  ==============================================================================
+Clock   Frequency  Contents
+======  =========  ==============================================================================
+clk     450 MHz    Every datapath, every configuration register, counters, tables and ``irq``
+pclk    any        The APB slave, the ID and BRIDGE registers and the APB side of the crossing
+======  =========  ==============================================================================
+
+The two clocks are asynchronous. Both resets are active low. They assert asynchronously and are released
+through a reset synchronizer inside the block.
+
+A core reset (``rst_n`` low) on its own returns all core state to its reset values, the configuration
+registers, counters, tables and peer incarnations included. From the moment ``rst_n`` falls until the block
+is ready again, ``s_axis_tready``, ``m_axis_tvalid``, ``tx_valid`` and ``irq`` are low and the link
+receivers ignore their inputs. The APB side keeps working. An access to a core register answers with
+PSLVERR and read data 0 while BRIDGE.CORE_READY is 0, and an access that is waiting for the core when
+``rst_n`` falls ends the same way. CORE_READY falls within 4 ``pclk`` cycles of ``rst_n`` falling and rises
+within 4 ``pclk`` plus 4 ``clk`` cycles of ``rst_n`` rising, so an access in the first ``pclk`` cycle after
+the release still gets PSLVERR. The first access once CORE_READY is 1 completes normally.
+
+Streams and links are cut by a core reset. An ingress packet in progress is lost, and the next beat after
+the reset is taken as the first beat of a packet. An egress packet in progress stops without TLAST, so the
+downstream logic must treat a core reset as a reset of the egress stream. A cell in progress on a TX link
+stops, and the peer sees a cut-short cell.
+
+An APB reset (``presetn`` low) on its own returns the APB slave and its side of the crossing to idle.
+PREADY is low and no transfer is accepted while ``presetn`` is low. The core keeps running with the
+configuration it has and traffic is not disturbed. A core access that was in flight when ``presetn`` fell
+still completes in the core (a write takes effect) and its answer is dropped. The first access after
+``presetn`` rises completes normally. It can see PREADY held low for up to 16 ``clk`` cycles while the
+dropped access finishes.
+
+After ``rst_n`` rises the block clears its tables and free lists. STATUS.INIT_DONE rises within 16,384
+``clk`` cycles. The block then waits for software to write NODE_CFG (node number and incarnation). Until
+that write, TREADY stays low, the links send nothing and received words are ignored. Every other register
+has a reset value that lets the adapter run, so a single write of NODE_CFG is enough to start it.
+
+Ports
+-----
+
+Every port of the core domain is synchronous to the rising edge of ``clk``, and the APB ports to ``pclk``.
+Outputs of the core domain are low during a core reset, and ``pready``, ``pslverr`` and ``prdata`` are low
+during an APB reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 16 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Core clock and active-low asynchronous core reset
+   * - ``pclk``, ``presetn``
+     - in
+     - 1, 1
+     - APB clock and active-low asynchronous APB reset
+   * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tlast``
+     - in, out, in
+     - 1 each
+     - Ingress AXI4-Stream handshake and last beat
+   * - ``s_axis_tdata``
+     - in
+     - 1,024
+     - Ingress data, byte k in bits [8k+7:8k]
+   * - ``s_axis_tkeep``
+     - in
+     - 128
+     - Byte enables
+   * - ``s_axis_tuser``
+     - in
+     - 28
+     - ``bcf_in_user_t``, valid on the first beat of a packet
+   * - ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tlast``
+     - out, in, out
+     - 1 each
+     - Egress AXI4-Stream handshake and last beat
+   * - ``m_axis_tdata``, ``m_axis_tkeep``
+     - out
+     - 1,024, 128
+     - Egress data and byte enables
+   * - ``m_axis_tdest``
+     - out
+     - 4
+     - Egress port
+   * - ``m_axis_tuser``
+     - out
+     - 10
+     - ``bcf_out_user_t``: class, source node, multicast flag
+   * - ``tx_valid``, ``tx_start``
+     - out
+     - [11:0]
+     - Per link, a word is sent and it is the first word of a cell or link-control word
+   * - ``tx_data``
+     - out
+     - [11:0][127:0]
+     - Per link TX word, zero while ``tx_valid`` is low
+   * - ``rx_valid``, ``rx_start``, ``rx_pcs_ok``
+     - in
+     - [11:0]
+     - Per link RX word valid, first word, PCS aligned
+   * - ``rx_data``
+     - in
+     - [11:0][127:0]
+     - Per link RX word
+   * - ``paddr``
+     - in
+     - 16
+     - Byte address of a 32-bit register
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32 each
+     - APB4 write and read data
+   * - ``pstrb``, ``pprot``
+     - in
+     - 4, 3
+     - Write byte strobes, protection (ignored)
+   * - ``pready``, ``pslverr``
+     - out
+     - 1 each
+     - APB4 ready and error
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, synchronous to ``clk``
+
+Ingress stream
+~~~~~~~~~~~~~~
+
+A beat moves when TVALID and TREADY are both high. The first byte of a packet is byte 0 of its first beat,
+and the bytes follow in order. TKEEP is all ones on every beat but the last. On the last beat it is
+contiguous from bit 0 and not zero, so the number of bytes is the count of ones. A packet that breaks
+either rule is dropped and counted. Packets must be 64 to 9,216 bytes long. TUSER is taken from the first
+beat only and ignored on the others.
+
+TREADY is high whenever STATUS.INIT_DONE, STATUS.CONFIGURED and CTRL.ENABLE are all set. The adapter never
+uses TREADY to push back on traffic. A packet it cannot take is still accepted beat by beat and dropped,
+and the drop is counted. When software clears ENABLE, TREADY falls after the last beat of the packet in
+progress.
+
+==========  ========  ===================================================================
+Bits        Field     Meaning
+==========  ========  ===================================================================
+[5:0]       node      Destination node (unicast)
+[9:6]       port      Egress port at the destination
+[12:10]     tc        Traffic class
+[14:13]     dp        Drop precedence, 0 is kept longest
+[15]        mcast     Multicast packet
+[27:16]     group     Multicast group, used when mcast is 1
+==========  ========  ===================================================================
+
+Egress stream
+~~~~~~~~~~~~~
+
+Packets leave whole and never interleave. TDEST and TUSER hold their values for every beat of a packet.
+TKEEP follows the ingress rules. TVALID can drop between two beats of a packet, though this is rare.
+TREADY low stalls the whole stream, every port included.
+
+==========  ========  ===================================================================
+Bits        Field     Meaning
+==========  ========  ===================================================================
+[2:0]       tc        Traffic class of the packet
+[8:3]       src       Source node
+[9]         mcast     The packet is a multicast copy
+==========  ========  ===================================================================
+
+Link ports
+~~~~~~~~~~
+
+Each link carries one 128-bit word per cycle in each direction, with no backpressure from the PCS. A cell
+is sent as its words on consecutive cycles with ``tx_valid`` high and ``tx_start`` high on the first word
+only. A link-control word is a single word with ``tx_start`` high. Between cells ``tx_valid`` can be low.
+
+On receive, a word counts only when ``rx_valid`` and ``rx_pcs_ok`` are both high. ``rx_start`` marks the
+first word of a cell or link-control word and is ignored when ``rx_valid`` is low. The receiver expects the
+words of a cell on consecutive cycles, and the framing rules are given under Links.
+
+APB
+~~~
+
+The slave follows APB4. Registers are 32 bits wide at word-aligned byte addresses, and ``paddr[1:0]`` is
+ignored. PSTRB selects the bytes a write changes, which applies to write-one fields too. PPROT is ignored.
+An access to an address not in the register map answers PSLVERR with read data 0. A write to a read-only
+register is ignored and answers without error. Registers of the APB domain answer without wait states.
+Registers of the core domain go through the crossing and take a few cycles of each clock with PREADY low.
+
+Formats
+-------
+
+Every format below is a packed structure of ``bcf_pkg``, and the bit positions are those of the package.
+Bit 0 is the least significant bit. Byte k of a 128-bit word is bits [8k+7:8k]. A cell on the 2,048-bit
+path keeps word w in bits [128w+127:128w], so cell byte 16w+k is byte k of word w. Word 0 goes on the link
+first. The 32-bit values placed in a payload (segment headers and control messages) are stored with their
+least significant byte first.
+
+Cell header
+~~~~~~~~~~~
+
+Word 0 of every cell is the header (``bcf_cell_hdr_t``).
+
+=========  ===========  =====  ==========================================================================
+Bits       Field        Width  Meaning
+=========  ===========  =====  ==========================================================================
+[1:0]      kind         2      0 data cell, 1 control cell (2 marks a link-control word, 3 is invalid)
+[2]        mcast        1      Multicast copy (data cells)
+[3]        rsvd0        1      Zero
+[9:4]      src          6      Sending node
+[15:10]    dst          6      Destination node
+[17:16]    src_inc      2      Sender's own incarnation
+[19:18]    dst_inc      2      Incarnation the sender holds for the destination
+[31:20]    seq          12     Sequence number from src to dst (data cells)
+[35:32]    port         4      Egress port at the destination (data cells)
+[38:36]    tc           3      Traffic class (data cells)
+[39]       rsvd1        1      Zero
+[47:40]    vcount       8      Cell count of the VOQ or multicast stream (data cells)
+[55:48]    first_seg    8      Payload offset of the first segment header that starts here, 0xFF if none
+[63:56]    len          8      Payload length in bytes
+[95:64]    rsvd2        32     Zero
+[127:96]   crc          32     CRC-32 of the cell, bytes 12 to 15
+=========  ===========  =====  ==========================================================================
+
+Fields a control cell does not use (seq, port, tc, vcount, first_seg) are sent as zero and ignored.
+Reserved fields and the bytes past ``len`` in the last word are sent as zero and ignored on receive,
+although the CRC covers them.
+
+Cell length and CRC
+~~~~~~~~~~~~~~~~~~~
+
+Payload byte i of a cell is cell byte 16 + i. A cell has one header word and ceil(len/16) payload words,
+which makes 2 to 16 words. The payload is counted in dwords of 4 bytes, so ``len`` is a multiple of 4 from 4
+to 240 in both kinds of cell. A control cell carries 1 to 60 messages.
+
+The CRC is zlib's ``crc32()`` computed over all 16 x words bytes of the cell in byte order, with bytes 12 to
+15 taken as zero. The 32-bit result is stored in the crc field, so byte 12 holds its bits [7:0]. For
+example, a control cell from node 3 (incarnation 1) to node 9 (believed incarnation 2) that carries one
+grant of 8 cells for port 5, class 2 is two words long. Its 32 bytes are::
+
+   31 24 09 00 00 00 00 04 00 00 00 00 53 5c 89 2f
+   00 00 4e 15 00 00 00 00 00 00 00 00 00 00 00 00
+
+and its CRC is 0x2f895c53.
+
+Data cell payload
+~~~~~~~~~~~~~~~~~
+
+The payload of a data cell is a slice of one VOQ's byte stream. In that stream each packet is preceded by a
+4-byte segment header (``bcf_seg_hdr_t``).
+
+=========  ======  =====  ======================================================================
+Bits       Field   Width  Meaning
+=========  ======  =====  ======================================================================
+[13:0]     len     14     Packet length in bytes, 64 to 9,216
+[15:14]    dp      2      Drop precedence of the packet
+[23:16]    rsvd    8      Zero
+[31:24]    mark    8      0xB5
+=========  ======  =====  ======================================================================
+
+The segment header of a 1,500-byte packet with drop precedence 1 is thus the bytes ``dc 45 00 b5``. The
+packer follows these rules:
+
+* Each packet is padded with zero bytes to a multiple of 4 in the stream, so a packet of L bytes takes
+  4 + 4 x ceil(L/4) bytes. A 9,216-byte packet takes 9,220 bytes.
+* Packets run across cell boundaries freely. Segment headers start at multiples of 4, and a cell holds 60
+  dwords, so a segment header never crosses a cell boundary.
+* A cell ends either where a packet and its padding end or in the middle of a packet. After the padding of
+  a packet that ends inside a cell, the next bytes are a segment header.
+* ``first_seg`` is the payload offset of the first segment header that starts in the cell (a multiple of 4
+  below len), or 0xFF when none starts there.
+* ``vcount`` is the count of data cells sent from the VOQ so far, modulo 256. The first cell after reset
+  carries 0 and each later cell one more. The receiver finds lost cells by gaps in it.
+* ``seq`` is 12 bits per pair of source and destination node, shared by unicast and multicast cells. It
+  starts at 0 after reset or a restart of the destination and wraps from 4,095 to 0.
+* A job takes up to 16 cells of a VOQ's balance, one for every cell it sends. It ends at the boundary of a
+  128-byte ingress buffer row or of a packet, so its last cell can be short.
+
+For example, take a VOQ that holds packet A of 100 bytes and packet B of 300 bytes and gets a 2-cell job.
+Neither needs padding, and the stream is 408 bytes. Cell 0 has len 240 and first_seg 0, with A's header at
+offset 0, A at 4 to 103, B's header at 104 and the first 132 bytes of B. Cell 1 has len 168, first_seg 0xFF
+and the vcount of cell 0 plus one.
+
+A multicast copy carries exactly one packet. Its first cell has first_seg 0, and the copy ends with the
+packet, so no other packet shares its cells.
+
+Control cells and messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The payload of a control cell is a list of 32-bit messages, all for its destination node, with message m at
+payload bytes 4m to 4m+3. Bit 31 tells a vector message from the others. A message with kind 0 is a filler
+and is ignored. Kinds 4 to 7, a status value of 3 and a return of 0 cells are malformed.
+
+Grant (``bcf_msg_grant_t``), sent by an egress to a source for the source's VOQ {egress node, port, tc}:
+
+=========  =========  =====  ====================================================================
+Bits       Field      Width  Meaning
+=========  =========  =====  ====================================================================
+[31]       vector     1      0
+[30:28]    kind       3      1 (grant)
+[27:24]    port       4      Egress port
+[23:21]    tc         3      Class
+[20:17]    cells_m1   4      Cells granted minus one (1 to 16 cells)
+[16:0]     rsvd       17     Zero
+=========  =========  =====  ====================================================================
+
+Return (``bcf_msg_return_t``), sent by a source to an egress for the flow {source node, port, tc}:
+
+=========  =========  =====  ====================================================================
+Bits       Field      Width  Meaning
+=========  =========  =====  ====================================================================
+[31]       vector     1      0
+[30:28]    kind       3      2 (return)
+[27:24]    port       4      Egress port
+[23:21]    tc         3      Class
+[20:12]    cells      9      Cells of credit given back, 1 to 511
+[11:0]     rsvd       12     Zero
+=========  =========  =====  ====================================================================
+
+Status (``bcf_msg_status_t``), sent by a source to an egress for one VOQ:
+
+=========  =========  =====  ====================================================================
+Bits       Field      Width  Meaning
+=========  =========  =====  ====================================================================
+[31]       vector     1      0
+[30:28]    kind       3      3 (status)
+[27:24]    port       4      Egress port
+[23:21]    tc         3      Class
+[20:19]    status     2      0 off, 1 slow, 2 normal
+[18:9]     received   10     Grant cells received by the VOQ, modulo 1,024
+[8:0]      backlog    9      Uncovered backlog in cells, saturating at 511
+=========  =========  =====  ====================================================================
+
+Status vector (``bcf_msg_vector_t``), one of 64 messages that report all 128 VOQs {port, class} of the
+sender toward the destination. The local VOQ number is port x 8 + class. Message ``index`` carries local
+VOQs 2 x index (even entry) and 2 x index + 1 (odd entry).
+
+=========  =================  =====  =============================================================
+Bits       Field              Width  Meaning
+=========  =================  =====  =============================================================
+[31]       vector             1      1
+[30:25]    index              6      Pair of local VOQs, 0 to 63
+[24:23]    odd.status         2      Status of local VOQ 2 x index + 1
+[22:13]    odd.received       10     Received count of that VOQ
+[12:11]    even.status        2      Status of local VOQ 2 x index
+[10:1]     even.received      10     Received count of that VOQ
+[0]        rsvd               1      Zero
+=========  =================  =====  =============================================================
+
+Link-control word
+~~~~~~~~~~~~~~~~~
+
+A link-control word (``bcf_lcw_t``) is one word with ``start`` set. It carries its own CRC, which is zlib's
+``crc32()`` of bytes 0 to 11 stored in bytes 12 to 15.
+
+=========  ============  =====  ===========================================================================
+Bits       Field         Width  Meaning
+=========  ============  =====  ===========================================================================
+[1:0]      kind          2      2
+[2]        sender        1      0 adapter, 1 fabric element
+[3]        rsvd0         1      Zero
+[9:4]      node          6      Sender's node number (an adapter)
+[10]       xoff_data     1      The receiver must stop starting data cells on this link
+[11]       xoff_ctl      1      The receiver must stop starting control cells on this link
+[12]       reach_valid   1      ``reach`` is meaningful (sent by fabric elements)
+[15:13]    rsvd1         3      Zero
+[23:16]    keepalive     8      Count of link-control words sent on the link, modulo 256
+[87:24]    reach         64     Nodes reachable through this link, bit n for node n
+[95:88]    rsvd2         8      Zero
+[127:96]   crc           32     CRC-32 of bytes 0 to 11
+=========  ============  =====  ===========================================================================
+
+The adapter sends sender 0, its own node, reach_valid 0 and reach 0. The keepalive count is not checked on
+receive. As an example, the word that node 9 sends with xoff_data set and keepalive count 0x2a reads
+``92 04 2a 00 00 00 00 00 00 00 00 00 77 3a 97 13``.
+
+Queues, flows and contexts
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Object
+     - Number
+     - Notes
+   * - VOQ
+     - node x 128 + port x 8 + class (0 to 8,191)
+     - Unicast queue at the source, {node, port, class}
+   * - Multicast queue
+     - 8,192 + class
+     - One per class at the source
+   * - Local VOQ
+     - port x 8 + class (0 to 127)
+     - Position of a VOQ in a status vector toward its node
+   * - Flow
+     - source x 128 + port x 8 + class (0 to 8,191)
+     - Unicast credit and reassembly state at the egress
+   * - Multicast context
+     - source x 8 + class (0 to 511)
+     - Reassembly state for multicast at the egress
+   * - Multicast stream
+     - destination x 8 + class
+     - vcount of multicast copies at the source
+
+The reduced layout build keeps 512 VOQs and 512 flows, which are nodes 0 to 3 as destination and as source.
+Packets to other nodes are dropped as bad destination, and cells from other sources as out of range.
+
+Ingress
+-------
+
+bcf_ing_seg accepts one beat every cycle. At the first beat it checks the packet and, for a packet that
+passes, asks for admission. A dropped packet is still taken beat by beat up to TLAST and does not leave the
+adapter. It is counted once, under the reason found first, and reasons found on the same beat are taken in
+this order:
+
+=====  ======================  ==================================================================================
+Order  Reason                  Condition
+=====  ======================  ==================================================================================
+1      bad destination         node x 128 is not below the build's VOQ count, or port not below its port count
+2      bad class               tc is 4 or more while MODE.classes8 is 0
+3      unready destination     unicast and ``ready_vec[node]`` is 0 at the first beat
+4      closed                  the queue is closed by a mode change in progress
+5      bad keep                TKEEP breaks the rules on any beat
+6      bad length              the packet is shorter than 64 or longer than 9,216 bytes
+7      admission refused       the buffer refuses the packet at its first beat
+8      buffer cut              the free buffers run out in the middle of the packet
+=====  ======================  ==================================================================================
+
+Admission is decided at the first beat. Reasons 5 and 6 can also be found on a later beat of an admitted
+packet, and reason 8 only there. The beats already written are then freed. Only the reduced build has
+destinations that fail reason 1. A packet longer than
+9,216 bytes is cut at the beat that passes the limit.
+
+A packet is admitted into its queue if the queue is not over VOQ_CAP and either its class holds fewer buffers
+than GUARANTEED[tc] or the shared pool holds fewer than SHARED_THRESHOLD[tc][dp]. The buffer has 32,768
+buffers of 128 bytes, and each beat of a packet takes one. A class's buffers count against its guaranteed
+number first and against the shared pool beyond it. Buffers are charged as beats are written, so the pool
+can overshoot a threshold by the packets in flight, and the thresholds must leave room for that.
+
+Multicast
+~~~~~~~~~
+
+A multicast packet is stored once, in the multicast queue of its class. For each node set in the group's
+node mask (table GROUPS), in ascending node order, a copy is read from the buffer and sent as cells to that
+node with that node's sequence numbers and the vcount of its multicast stream. The mask is read once per
+packet, so every copy of a packet follows one mask. A copy to a node whose ready bit is 0 is dropped and
+counted, and a packet whose mask is empty is freed and counted. The buffers are freed after the last copy.
+Copies take no credit. Each class is paced by a token bucket that gains MCAST_RATE[class] per cycle (in the
+rate unit given under Registers), holds at most 4,096 bytes and is charged with the payload bytes of every
+copy cell. A class is served while its bucket is not negative.
+
+Credit protocol
+---------------
+
+Credit is counted in cells of 240 payload bytes. The credit size of 1, 2 or 4 KB is a grant of 4, 8 or 16
+cells.
+
+bcf_ctl keeps up to 60 waiting messages per destination node, beside a cell's worth already being sent. It
+sends a control cell when 60 messages have gathered or the oldest has waited GATHER_WAIT cycles, and only
+while the node's ready bit is set. A message for a node that already holds 60 waits while the node is
+ready, since that node is about to be served. If the node is not ready, the message is dropped and
+counted. Vectors and lost-grant detection
+repair what such a loss leaves behind, and a lost return is left to the backstop write-off.
+
+Status at the source
+~~~~~~~~~~~~~~~~~~~~
+
+For every VOQ the source keeps its backlog in bytes (the sum of length plus 4 over its queued packets), the
+backlog in cells b = ceil(bytes / 240), its balance c (cells granted and not yet used or returned) and its
+received count (grant cells accepted, modulo 1,024). The uncovered backlog is u = b - c when positive and 0
+otherwise. The status is off when u is 0, slow when u is below SLOW_THRESHOLD and normal otherwise. Because
+jobs end at row boundaries a VOQ can need more cells than b, and it then asks again for the rest.
+
+A status message goes out when the status changes, and also whenever the status is slow and u changes. A
+VOQ is eligible to send while it holds data and a positive balance. Its cells each use one cell of balance.
+
+The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
+
+* every REFRESH_PERIOD cycles to every node whose ready bit is set,
+* to every ready node at once when one of its own links goes down,
+* to a peer as soon as it learns that peer's incarnation, at first contact or at a restart.
+
+Entries for a class that is not active report off.
+
+Status at the egress
+~~~~~~~~~~~~~~~~~~~~
+
+The egress keeps, per flow, the status and backlog of the latest status message. A vector entry sets the
+status, and if it changes the status it also marks the backlog unknown. A flow never heard from is off.
+Messages carry no order, so an old status message can overtake a newer one. The wrong status then lasts at
+most until the next vector arrives, that is REFRESH_PERIOD plus the control latency.
+
+Grants
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Flow status at the egress
+     - Grant size in cells
+     - When a grant may be issued
+   * - normal
+     - credit size
+     - while outstanding plus size stays within FLOW_LIMIT
+   * - slow, backlog known
+     - smaller of backlog and credit size
+     - when nothing is outstanding, or the newest grant is older than REORDER_TIMEOUT
+   * - slow, backlog known only from a vector
+     - 1
+     - as for slow
+   * - off
+     - none
+     -
+
+The timeout rule in the slow rows gives a slow flow one more grant from free cells when its last grant has
+not come back in time. The older grant stays outstanding until it is consumed, returned or written off.
+This way a data cell lost on a cut link cannot hold a slow VOQ until the backstop write-off. A grant of
+this kind is counted as an extra grant.
+
+The scheduler serves ports, then classes, then flows:
+
+* Ports take turns among those with a requesting flow, a store gate that allows the grant and a grant
+  bucket that is not negative. The grant bucket gains PORT_RATE per cycle, holds at most 16 beats and is
+  charged with the payload bytes of each unicast cell of the port that consumes credit.
+* Within a port, classes set in CLASS_STRICT come first, highest class number first. The other classes
+  share by deficit round robin with a quantum of CLASS_WEIGHT x 16 cells (a weight of 0 counts as 1).
+* Within a port and class, flows with an open packet come first, in turn. The others share by deficit
+  round robin with a quantum of the credit size.
+
+At most one grant is issued per cycle. The source adds each grant it accepts to its balance and its
+received count. A grant for a VOQ that is closed by a mode change, flushed, or of a class that is not
+active is dropped and counted, and it is not added to the received count, so the egress will find it lost.
+
+Store gate and open packets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Packets wait in the egress store until they are complete, so credit must never leave a port full of partial
+packets. A packet is open from the arrival of its first cell until its last cell or its discard. Its need
+is the cells it may still take. Jobs end at 128-byte row boundaries, so in the worst case (one-cell grants)
+every cell carries a single row, and a cell can be shared with the previous packet's tail. The need is
+therefore counted as ceil(remaining bytes / 128) + 1, and a maximum-size packet is counted as 73 cells, not
+the 39 it takes when cells are full. For each port we keep:
+
+* used, the store cells holding unicast cells of the port,
+* outstanding, the cells granted to the port's flows and not yet consumed, returned or written off,
+* the reserve, 73 cells (one maximum-size packet in the worst case) held back for the port.
+
+A grant of n cells to a flow of port p must keep used + outstanding + the undrawn reserve within
+PORT_SHARE[p], and the sum of that over all ports within 8,192 - MCAST_SHARE store cells. Port shares may
+add up to more than the store, and the reserves are always kept out of the common part. Beyond this:
+
+* A flow with an open packet is served ahead of the other flows of its port and class.
+* The reserve belongs to one open packet at a time, the first that needs it, until that packet completes or
+  is discarded. That packet may draw on the reserve up to its need. Freed cells refill the reserve first.
+* A flow without an open packet is granted only if the share, after the needs of the open packets and the
+  reserve, still holds a maximum-size packet (73 cells). That room stays set aside for the flow until its
+  first cell arrives.
+
+Received counts and lost grants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Grants carry no sequence number. The egress keeps, per flow, a 10-bit grant count of the cells it issued and
+a copy of that count taken CONTROL_BOUND to 2 x CONTROL_BOUND cycles ago. CONTROL_BOUND must exceed the
+longest time from the issue of a grant until a report that the source sent after receiving it reaches the
+egress. When a status message or vector entry with received count r arrives for a flow:
+
+* let d = (old copy - r) modulo 1,024,
+* if d is 1 to 511, d is not more than the flow's outstanding, and fewer than 512 cells were granted to the
+  flow since the copy was taken, then d cells are known lost,
+* the lost cells are written off, and d is taken off the flow's outstanding, its grant count and its old
+  copy, so the same loss is not found twice. The flow may be granted again at once.
+
+A grant that is merely slow is never written off by this rule, because every grant issued before the copy
+has either reached the source or been lost by the time the report is sent. When the loss is 512 cells or
+more, or the flow is busy, the rule waits for a quieter report or leaves the loss to the backstop.
+
+Returns, write-off and late cells
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The source gives credit back in return messages of up to 511 cells each:
+
+* whenever a VOQ is empty and holds a balance, the whole balance,
+* when a VOQ's balance has gone unused for AGE_LIMIT cycles, the whole balance,
+* when a VOQ is flushed by a mode change, the whole balance.
+
+The egress takes a return off the flow's outstanding. The part of a return beyond the outstanding is counted
+as excess and otherwise ignored.
+
+Every unicast data cell that passes the incarnation and destination checks consumes one cell of its flow's
+outstanding, whether it is then stored, recorded as an empty entry, or dropped as stale or duplicate. A cell
+that finds the outstanding at 0 is late. It is counted as late and not as consumed, and it is stored like
+any other cell.
+
+As a backstop, a flow whose outstanding has seen no grant, consumption or return for WRITEOFF_LIMIT cycles
+has it written off. WRITEOFF_LIMIT must be far above the data latency and above AGE_LIMIT, so that sources
+return unused credit first.
+
+Conservation
+~~~~~~~~~~~~
+
+For every port, at every instant:
+
+   issued = consumed + returned + written off + outstanding
+
+Issued counts every granted cell. Written off counts lost grants, backstop write-offs and the write-off at a
+peer restart. Late cells and excess returns are counted apart and are not part of the sum. All of these
+are visible per port in table PORT_CREDIT, where a snapshot reads them from a single instant.
+
+Incarnations and restart
+------------------------
+
+Software sets the 2-bit incarnation in NODE_CFG once after every core reset and increments it from one
+initialization to the next. Every cell carries its sender's incarnation as src_inc, and as dst_inc the
+incarnation the sender holds for the destination (0 while it knows none). Every node keeps, per peer, the
+newest incarnation it has seen and whether it has seen one at all. Only control cells change these values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Received
+     - Outcome
+   * - Control cell from a peer not yet known
+     - Accepted. The peer's incarnation is recorded. This is not a restart.
+   * - Control cell, src_inc equal to the recorded value
+     - Accepted.
+   * - Control cell, src_inc one more than the recorded value (modulo 4)
+     - Accepted as a restart of the peer, with the actions below, IRQ_PEER_RESTART and a count.
+   * - Control cell, any other src_inc
+     - Dropped and counted. Nothing changes. A cell delayed across the peer's restart lands here.
+   * - Control cell accepted, dst_inc not our own incarnation
+     - The restart rule above still applies, but the messages are dropped and the cell is counted.
+   * - Data cell, src_inc equal to the recorded value and dst_inc equal to our own incarnation
+     - Accepted.
+   * - Any other data cell, or a data cell from a peer not yet known
+     - Dropped and counted, without consuming credit.
+
+We check dst_inc on control cells too. Without that check, a grant issued before we learned of a source's
+restart could reach the restarted source and be spent as credit we had already written off, and a status
+report from before our own restart would feed stale received counts into lost-grant detection.
+
+When node N sees a restart of peer P:
+
+* N's sequence numbers toward P start again at 0 with the next job toward P, and N's received counts toward
+  P return to 0.
+* The balances of N's VOQs toward P are cleared and counted. Their data stays queued and asks again.
+* Every message waiting in N's gather buffer for P is discarded and counted, and N sends P a status vector.
+* N's reorder window for P returns to 0. The cells waiting in it are freed and counted.
+* P's partial packets at N are discarded and counted. Complete packets still leave.
+* The outstanding credit of P's flows at N is written off, their grant counts return to 0 and their status
+  becomes off.
+
+A job toward P that is already running when the restart is seen finishes with the incarnation and sequence
+numbers it started with. P drops those cells as wrong incarnation.
+
+Reordering
+----------
+
+Each source has a window of 1,024 sequence numbers over the shared store of 8,192 cells. The window starts
+at 0 after reset and after a restart of the source. For a cell with sequence q and a window head h, let d
+= (q - h) modulo 4,096:
+
+============================  ============================================================================
+d                             Outcome
+============================  ============================================================================
+0 to 1,023                    Stored in the window (a second cell for a full entry is a duplicate)
+1,024 to 2,047                Beyond the window. The head skips until the cell fits, then it is stored
+2,048 to 4,095                Stale, behind the head. Dropped and counted
+============================  ============================================================================
+
+The head entry is released as soon as it holds a cell, up to one cell per cycle, and the head moves on. A
+missing head is skipped once the oldest cell waiting in the window has waited REORDER_TIMEOUT cycles, and
+from then on every missing head is skipped at once for as long as that remains true. Several lost cells
+therefore cost one timeout and not one each. The skip happens between REORDER_TIMEOUT and REORDER_TIMEOUT +
+64 cycles after that arrival, because arrival times are kept coarse. A cell beyond the window forces the
+same skip. Entries that hold cells are released in order and missing ones are skipped until the cell fits.
+Each skipped entry is counted and raises IRQ_REORDER_SKIP.
+
+A multicast cell that finds MCAST_SHARE cells of the store already holding multicast cells is recorded as
+an empty entry. A cell that finds no free store cell at all (possible only for late cells) is recorded the
+same way. An empty entry is released like a cell that carries nothing, so its sequence number is not waited
+for. Both are counted.
+
+Two links can deliver cells of one source in the same cycle. They are taken in either order, and the
+outcome is the same because only the sequence number places a cell.
+
+Reassembly and transmit
+-----------------------
+
+bcf_egr_reasm follows every flow and multicast context through its released cells in order. A context
+expects the vcount after the last one it saw and knows where the open packet ends. A packet is complete
+when its last byte has arrived. It is then queued on its port and class.
+
+A packet is discarded, counted and reported with IRQ_REASM_DISCARD when:
+
+=====================  ==============================================================================
+Reason                 Condition
+=====================  ==============================================================================
+gap                    A cell arrives with a vcount other than the expected one while a packet is
+                       open
+bad segment header     The mark is not 0xB5, the length is outside 64 to 9,216, the cell len is not a
+                       multiple of 4, first_seg is neither 0xFF nor a multiple of 4 below len, or the
+                       first segment header does not start where the open packet and its padding end
+idle                   An open packet has gone IDLE_LIMIT counted cycles without a new cell
+restart                The source restarted
+=====================  ==============================================================================
+
+After a discard the context picks up again at the next segment header. After a gap or a bad first_seg, that is
+first_seg of the same cell (if first_seg itself is out of range, the whole cell is dropped). After any other
+bad segment header it is first_seg of the next cell, and the rest of the current cell is dropped. A cell with
+first_seg 0xFF that reaches a context that is not synchronized is dropped whole. After reset or a restart a
+context starts unsynchronized in the same way and takes the vcount of the first cell it uses. A loss of
+exactly a multiple of 256 cells of one VOQ leaves no vcount gap, and the segment header checks then catch most
+cases.
+
+The idle time of an open packet counts only while its flow has credit outstanding or its status at the
+egress is off. A packet that waits for credit therefore keeps its cells however long it waits. For a
+multicast context the idle time always counts. The check runs as a background scan, so a discard happens
+between IDLE_LIMIT and IDLE_LIMIT + 8,192 cycles of counted idle time.
+
+The transmitter sends complete packets on the egress stream. Within a port it serves classes by strict
+priority, highest class number first, and within a class in order of completion. Ports take turns among
+those with a complete packet and a bucket that is not negative. Each port bucket gains PORT_RATE per cycle,
+holds at most 16 beats and is charged one beat (128 bytes) per beat sent, the last one included. A
+packet is started only when its port's bucket is not negative, and its beats then follow without waiting
+for the bucket. The stream moves at most one beat per cycle, so a port sending 64-byte packets reaches at
+most 230 Gb/s and one sending 129-byte packets at most 232 Gb/s. Configured rates must allow for this.
+
+Spray
+-----
+
+bcf_spray takes up to one data cell and one control cell per cycle. The candidates for a cell are the links
+that are set in LINK_MASK, are up, reach the cell's destination and have room in their TX queue for the
+cell's class. Links that are not XOFF for the cell's class are preferred, because XOFF stops a link's
+transmitter but not its queue. A data cell goes to the preferred candidate with the smallest byte deficit
+(ties go to the lowest link number) and adds its length in bytes (16 x words) to that link's deficit. A link
+that becomes a candidate again after being down or out of the mask starts at the smallest deficit among the
+current candidates. Control cells take their candidates in turn and do not touch the deficits. A cell
+without any candidate is dropped and counted.
+
+Each link queue sends control cells ahead of data cells at each cell boundary, and a due link-control word
+goes ahead of both.
+
+The ready bit of destination d, ``ready_vec[d]``, is 1 when some link that is set in the mask, up, reaches d
+and is not XOFF for data has room for all the cells that can already be on their way to spray. bcf_ing_sched
+checks the bit before every cell of a job and ends the job at the next row boundary once it has fallen. The
+cells already on their way still find room, so cells dequeued before a destination's links went XOFF are
+never dropped for that reason. The ready vector also gates unicast admission, multicast copies and the
+sending of gathered control messages. It can be read in READY_LO and READY_HI.
+
+Links
+-----
+
+Transmit
+~~~~~~~~
+
+A link sends its queued cells word by word. It inserts a link-control word when its XOFF state changes
+and at least every KEEPALIVE_INTERVAL cycles, at the first word boundary after KEEPALIVE_INTERVAL - 32 cycles
+since the previous one started. A link that has received XOFF for a class starts no new cell of that class
+later than 32 cycles after the link-control word arrived. The cell in progress always finishes, and
+link-control words are never held back by XOFF.
+
+A link sends link-control words whether or not it is up, set in the mask or enabled, as soon as NODE_CFG has
+been written. Cells are sent only while ENABLE is 1 and the link is up and in the mask.
+
+Receive
+~~~~~~~
+
+The receiver frames words by ``rx_start`` and the header. A word with ``rx_start`` set begins a cell if its
+kind is 0 or 1, and a link-control word if its kind is 2. A cell then takes 1 + ceil(len/16) words. A word
+that follows the header of a cell belongs to it. A cell is discarded and counted as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Counted as
+   * - kind 3, len 0 or len above 240 in a word with ``rx_start``
+     - framing error, and words are skipped until the next ``rx_start``
+   * - words without ``rx_start`` outside a cell
+     - framing error, one per run of such words
+   * - a cycle without a valid word inside a cell
+     - cut short
+   * - ``rx_start`` inside a cell
+     - cut short, and the new word starts the next cell
+   * - ``rx_pcs_ok`` low inside a cell
+     - cut short
+   * - CRC mismatch
+     - cell CRC error, or link-control word CRC error
+
+A good cell goes to the RX FIFO of its class, data or control. Every good cell is accepted whether the link
+is up or not. A link raises XOFF for a class at a FIFO threshold that leaves room for the round trip. No
+cell is lost as long as no cell of that class starts on ``rx_data`` later than 24 cycles after our
+link-control word with XOFF set left ``tx_data``. The threshold is 64 words of free room, and a link
+partner with a longer round trip needs a larger one. A cell that finds its FIFO full anyway is dropped and
+counted.
+
+Keepalive and reachability
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link is down after reset. Good words are the words of link-control words and of cells that pass their
+CRC. The link comes up at a good link-control word once at least LINK_UP_WORDS good words have arrived with
+no error in between. A CRC error, a framing error or a keepalive interval without a good link-control word
+starts the count again. The link goes down after three keepalive intervals in a row without a good
+link-control word, between 3 x KEEPALIVE_INTERVAL and 3 x KEEPALIVE_INTERVAL + 16 cycles after the last
+one. A peer that sends one at least every KEEPALIVE_INTERVAL cycles thus survives two lost words in a row,
+and the third takes the link down. Coming up
+raises IRQ_LINK_UP and going down raises IRQ_LINK_DOWN.
+
+Reachability follows every good link-control word. In fabric mode it is the ``reach`` field of the latest
+word with reach_valid set. In mesh mode it is the single node of the latest word from an adapter, so links
+group themselves per peer. A link that goes down loses its reachability, and both modes clear it when the
+mode changes, so it is learned again from the next word.
+
+When a link goes down, the cells in its TX queues are dropped and counted. The cell in transmission
+finishes. The link's reachability is cleared, the ready vector follows, and the node sends status vectors to
+every ready node.
+
+Mode changes
+------------
+
+Software writes new values into MODE_SHADOW and LINK_MASK_SHADOW and sets MODE_CTRL.REQUEST. The mode
+sequencer then runs these steps, with MODE_CTRL.BUSY set throughout:
+
+1. Close. Admission closes for the affected queues, and their packets are dropped as closed. Spray stops
+   using links that leave the mask.
+2. Drain. The sequencer waits until the affected VOQs and TX queues are empty.
+3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, what is left is discarded and counted, the
+   balances of flushed VOQs are returned, and MODE_CTRL.FLUSHED is set.
+4. Apply. All new values take effect together in one cycle.
+5. Reopen. Admission reopens, BUSY clears and IRQ_MODE_DONE is raised.
+
+==========================  ======================================================================================
+Change                      Affected
+==========================  ======================================================================================
+classes8 from 1 to 0        VOQs and multicast queues of classes 4 to 7, which stay disabled afterwards
+classes8 from 0 to 1        nothing to drain
+credit                      nothing to drain, new grant size from the apply step
+link_mask                   TX queues of links that leave the mask
+mode                        every queue and every TX queue, and reachability is learned again
+==========================  ======================================================================================
+
+The class count only concerns the ingress. The egress keeps serving all 8 classes. A grant that arrives for
+a closed, flushed or disabled VOQ is dropped and counted. REORDER_TIMEOUT and every other register take
+effect at once, without the sequencer.
+
+Errors
+------
+
+Each error drops what the table shows and counts it. Counters are named as table:index (hexadecimal), and
+the tables are listed under Tables and counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Event
+     - Dropped
+     - Counter
+     - Interrupt
+   * - Ingress packet dropped, each reason
+     - the packet
+     - ING:0002 to ING:0009
+     - IRQ_DROP
+   * - Multicast copy to an unready node
+     - the copy
+     - ING:0302
+     - IRQ_DROP
+   * - Multicast packet with an empty group
+     - the packet
+     - ING:0303
+     - IRQ_DROP
+   * - Grant for a closed, flushed or disabled VOQ
+     - the grant
+     - ING:0201
+     - IRQ_DROP
+   * - Data or control cell with no spray candidate
+     - the cell
+     - LINK:0C00, LINK:0C01
+     - IRQ_DROP
+   * - Cell CRC error, link-control word CRC error
+     - the word or cell
+     - LINK:l06, LINK:l07
+     - IRQ_CRC_ERROR
+   * - Cut-short cell, framing error
+     - the cell or words
+     - LINK:l08, LINK:l09
+     - IRQ_CRC_ERROR
+   * - RX FIFO full
+     - the cell
+     - LINK:l0A
+     - IRQ_DROP
+   * - Link down
+     - the link's TX queues
+     - LINK:l0B, LINK:0C0C, LINK:0C0D
+     - IRQ_LINK_DOWN
+   * - Control cell with a stale incarnation
+     - the cell
+     - CTL:0007
+     - IRQ_DROP
+   * - Control cell with a wrong dst_inc
+     - its messages
+     - CTL:0008
+     - IRQ_DROP
+   * - Control cell for another node, bad control length
+     - the cell
+     - CTL:0009, CTL:000A
+     - IRQ_DROP
+   * - Malformed message, gather buffer full
+     - the message
+     - CTL:000B, CTL:000C
+     - IRQ_DROP
+   * - Peer restart
+     - see Incarnations and restart
+     - CTL:000D, CTL:000E, ING:0203, EGR:000B, EGR:0106, EGR:0205
+     - IRQ_PEER_RESTART
+   * - Data cell with a wrong incarnation, for another node, or from a source out of range
+     - the cell, no credit consumed
+     - EGR:0001 to EGR:0003
+     - IRQ_DROP
+   * - Stale or duplicate data cell
+     - the cell
+     - EGR:0004, EGR:0005
+     - IRQ_DROP
+   * - Window entry skipped on timeout or by a cell beyond the window
+     - the entry
+     - EGR:0007, EGR:0008
+     - IRQ_REORDER_SKIP
+   * - Multicast share full, store full
+     - the cell, as an empty entry
+     - EGR:0009, EGR:000A
+     - IRQ_DROP
+   * - Reassembly discard (gap, bad segment header, idle)
+     - the packet
+     - EGR:0103 to EGR:0105
+     - IRQ_REASM_DISCARD
+   * - Lost grant, backstop write-off
+     - the credit
+     - EGR:0201, EGR:0202, PORT_CREDIT written off
+     - IRQ_CREDIT_LOST
+   * - Late cell, excess return
+     - nothing
+     - PORT_CREDIT late, EGR:0204
+     - IRQ_CREDIT_LOST
+   * - Packets and cells flushed by a mode change
+     - the packets and cells
+     - ING:0100, LINK:0C0E
+     - IRQ_MODE_DONE
+   * - Cells received while ENABLE is 0
+     - the cell
+     - CTL:000F, EGR:0006
+     - none
+
+Here l is the link number in hexadecimal, so LINK:l06 of link 10 is index 0x0A06.
+
+Concurrent events
+-----------------
+
+Where two events meet on one address or resource, the outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Events
+     - Outcome
+   * - A W1C write of an IRQ_CAUSE bit and a new event of that cause in the same cycle
+     - The bit stays set.
+   * - An APB write to a register the core updates in the same cycle (MODE_CTRL.REQUEST as BUSY clears,
+       TBL_CMD.GO as BUSY clears)
+     - The write is judged against the value in the core cycle it lands in. It is taken if BUSY is 0 then,
+       and answers PSLVERR otherwise.
+   * - A write to MODE_SHADOW or LINK_MASK_SHADOW while BUSY is set
+     - PSLVERR, nothing changes.
+   * - A write to NODE_CFG after the first one since reset
+     - PSLVERR, nothing changes.
+   * - A write to a TBL register while TBL_CMD.BUSY is set
+     - PSLVERR, nothing changes.
+   * - A counter incremented in the cycle it is read
+     - The read returns either value. The increment is never lost.
+   * - A register changed while the core uses it (REORDER_TIMEOUT while cells wait, a port rate)
+     - The new value applies from the next cycle to everything, the cells already waiting included.
+   * - A GROUPS write while the group is being replicated
+     - Each packet uses the mask it read, old or new, for all of its copies.
+   * - A grant and a flush for one VOQ
+     - The order is free. Either the grant is applied and returned by the flush, or it is dropped and
+       counted. Conservation holds both ways.
+   * - Enqueue into a queue in the cycle its last job ends
+     - The packet is queued and sent later, in order. Nothing is lost.
+   * - Enqueue, grant and job report on one VOQ in one cycle
+     - Applied in some order, one at a time. The result does not depend on the order.
+   * - A restart of P while a job toward P runs
+     - The job finishes with its old incarnation and sequence numbers. P drops its cells.
+   * - A restart of P and a data cell from P in one cycle
+     - The order is free. The cell is accepted only if it matches the incarnation in force when it is
+       checked.
+   * - Two control cells from one peer in one cycle, one of them a restart
+     - The order is free. The older cell's messages are applied before the restart or dropped after it.
+   * - Two links deliver cells of one source in one cycle
+     - The order is free and the outcome the same.
+   * - A reorder skip and the arrival of the missing cell
+     - The cell is either stored and released, or arrives after the skip and is dropped as stale. It is
+       never both.
+   * - The idle limit of an open packet and the arrival of its next cell
+     - Either the packet continues, or it is discarded and the cell is parsed from first_seg.
+   * - A return and a lost-grant or backstop write-off of one flow
+     - Applied one after the other. The outstanding never goes below 0, and the excess counts as an excess
+       return.
+   * - A status message and a vector entry for one flow
+     - The one applied last wins. A wrong status lasts at most one refresh period plus the control latency.
+   * - A link going down as spray places a cell on it
+     - The cell is counted once, either as dropped at link down or as having no candidate.
+   * - An XOFF change in the middle of a TX cell
+     - The cell finishes. XOFF applies from the next cell boundary.
+   * - Core reset during an APB access to a core register
+     - The access ends with PSLVERR.
+
+Registers
+---------
+
+Registers are 32 bits wide. Fields not listed read as 0 and ignore writes. ID and BRIDGE are in the APB
+domain and readable during a core reset. Every other register is in the core domain. The field names in
+the last column are those of ``bcf_csr_t``. DRAIN_TIMEOUT and the control registers serve bcf_regs itself
+and have no field there.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x0000
+     - ID
+     - RO
+     - [31:16] block 0xBCF0, [15:0] version 0x0100
+   * - 0x0004
+     - BRIDGE
+     - RO
+     - [0] CORE_READY
+   * - 0x0010
+     - NODE_CFG
+     - RW once
+     - [5:0] ``node`` (0), [9:8] ``incarnation`` (0)
+   * - 0x0014
+     - STATUS
+     - RO
+     - [0] INIT_DONE, [1] CONFIGURED
+   * - 0x0018
+     - CTRL
+     - RW
+     - [0] ``enable`` (1)
+   * - 0x0020
+     - MODE
+     - RO
+     - Active values: [0] ``mode`` (0 fabric), [1] ``classes8`` (1), [3:2] ``credit`` (1, 2 KB)
+   * - 0x0024
+     - MODE_SHADOW
+     - RW
+     - Same fields as MODE, same reset values
+   * - 0x0028
+     - LINK_MASK
+     - RO
+     - Active value: [11:0] ``link_mask`` (0xFFF)
+   * - 0x002C
+     - LINK_MASK_SHADOW
+     - RW
+     - [11:0] (0xFFF)
+   * - 0x0030
+     - MODE_CTRL
+     - mixed
+     - [0] REQUEST (W1S, reads 0), [8] BUSY (RO), [9] FLUSHED (RO, last change flushed)
+   * - 0x0034
+     - DRAIN_TIMEOUT
+     - RW
+     - [31:0] cycles (262,144)
+   * - 0x0040
+     - REORDER_TIMEOUT
+     - RW
+     - [15:0] ``reorder_timeout``, cycles (2,048)
+   * - 0x0044
+     - KEEPALIVE_INTERVAL
+     - RW
+     - [15:0] ``keepalive_interval``, cycles (256)
+   * - 0x0048
+     - LINK_UP_WORDS
+     - RW
+     - [7:0] ``link_up_words`` (3)
+   * - 0x004C
+     - GATHER_WAIT
+     - RW
+     - [11:0] ``gather_wait``, cycles (64)
+   * - 0x0050
+     - REFRESH_PERIOD
+     - RW
+     - [15:0] ``refresh_period``, cycles (16,384)
+   * - 0x0054
+     - SLOW_THRESHOLD
+     - RW
+     - [8:0] ``slow_threshold``, cells (16)
+   * - 0x0058
+     - AGE_LIMIT
+     - RW
+     - [19:0] ``age_limit``, cycles (65,536)
+   * - 0x005C
+     - WRITEOFF_LIMIT
+     - RW
+     - [19:0] ``writeoff_limit``, cycles (524,288)
+   * - 0x0060
+     - CONTROL_BOUND
+     - RW
+     - [15:0] ``control_bound``, cycles (4,096)
+   * - 0x0064
+     - FLOW_LIMIT
+     - RW
+     - [9:0] ``flow_limit``, cells (1,023)
+   * - 0x0068
+     - IDLE_LIMIT
+     - RW
+     - [19:0] ``idle_limit``, cycles (131,072)
+   * - 0x006C
+     - VOQ_CAP
+     - RW
+     - [14:0] ``voq_cap``, buffers (8,192)
+   * - 0x0080 + 4c
+     - GUARANTEED[c]
+     - RW
+     - [14:0] ``guaranteed[c]``, buffers (256)
+   * - 0x00A0 + 16c + 4dp
+     - SHARED_THRESHOLD[c][dp]
+     - RW
+     - [14:0] ``shared_threshold[c][dp]``, buffers (dp 0 to 3: 24,576, 20,480, 16,384, 12,288)
+   * - 0x0120 + 4p
+     - PORT_RATE[p]
+     - RW
+     - [15:0] ``port_rate[p]``, rate units (0xFFFF)
+   * - 0x0160 + 4p
+     - PORT_SHARE[p]
+     - RW
+     - [12:0] ``port_share[p]``, store cells (2,048)
+   * - 0x01A0 + 4c
+     - CLASS_WEIGHT[c]
+     - RW
+     - [7:0] ``class_weight[c]`` (1)
+   * - 0x01C0
+     - CLASS_STRICT
+     - RW
+     - [7:0] ``class_strict``, one bit per class (0)
+   * - 0x01C4
+     - MCAST_SHARE
+     - RW
+     - [12:0] ``mcast_share``, store cells (1,024)
+   * - 0x01E0 + 4c
+     - MCAST_RATE[c]
+     - RW
+     - [15:0] ``mcast_rate[c]``, rate units (4,096)
+   * - 0x0200
+     - IRQ_CAUSE
+     - W1C
+     - [8:0] one bit per cause (0)
+   * - 0x0204
+     - IRQ_ENABLE
+     - RW
+     - [8:0] (0)
+   * - 0x0208
+     - IRQ_STATUS
+     - RO
+     - [8:0] IRQ_CAUSE and IRQ_ENABLE
+   * - 0x0210
+     - LINK_UP
+     - RO
+     - [11:0] link is up
+   * - 0x0214
+     - LINK_XOFF
+     - RO
+     - [11:0] peer sent XOFF for data, [27:16] peer sent XOFF for control
+   * - 0x0218
+     - READY_LO
+     - RO
+     - ``ready_vec[31:0]``
+   * - 0x021C
+     - READY_HI
+     - RO
+     - ``ready_vec[63:32]``
+   * - 0x0300
+     - TBL_ID
+     - RW
+     - [7:0] table id (0)
+   * - 0x0304
+     - TBL_INDEX
+     - RW
+     - [15:0] entry index (0)
+   * - 0x0308
+     - TBL_DATA_LO
+     - RW
+     - Entry bits [31:0]
+   * - 0x030C
+     - TBL_DATA_HI
+     - RW
+     - Entry bits [63:32]
+   * - 0x0310
+     - TBL_CMD
+     - mixed
+     - [0] GO (W1S, reads 0), [1] WRITE (RW), [8] BUSY (RO), [9] ERROR (RO)
+
+Here c is a class (0 to 7), dp a drop precedence (0 to 3) and p a port (0 to 15). A rate unit is 1/65,536
+of one 128-byte beat per cycle, about 7.03 Mb/s, so 14,222 is 100 Gb/s and 56,889 is 400 Gb/s. Buckets
+keep fractions of this unit. The mode field encodings are those of ``bcf_mode_e`` and ``bcf_credit_e``,
+and credit value 3 is read back as written but acts as 2 KB.
+
+With the reset values a node runs 8 classes in fabric mode over all 12 links with 2 KB credit, unpaced
+ports and a 2,048-cell share per port. The first write to NODE_CFG sets the node and incarnation, sets
+STATUS.CONFIGURED and starts the links. Node and incarnation cannot change again until the next core reset.
+Clearing ENABLE pauses the node. TREADY falls at a packet boundary, no data or control cell is started,
+link-control words continue and received cells are counted and dropped. Setting it again resumes with the
+state kept.
+
+Interrupts
+~~~~~~~~~~
+
+A cause bit is set by its event and cleared by writing 1 to it. ``irq`` is high while any bit of
+IRQ_STATUS is set.
+
+===  ==================  =========================================================================
+Bit  Cause               Event
+===  ==================  =========================================================================
+0    IRQ_LINK_DOWN       A link went down
+1    IRQ_LINK_UP         A link came up
+2    IRQ_MODE_DONE       A mode change finished
+3    IRQ_CRC_ERROR       A CRC error, cut-short cell or framing error on a link
+4    IRQ_DROP            A counted drop not covered by another cause
+5    IRQ_REORDER_SKIP    A reorder window entry was skipped
+6    IRQ_REASM_DISCARD   A partial packet was discarded
+7    IRQ_PEER_RESTART    A peer restarted
+8    IRQ_CREDIT_LOST     Credit was written off as lost or by the backstop, or a late cell or an
+                         excess return arrived
+===  ==================  =========================================================================
+
+Table access
+~~~~~~~~~~~~
+
+Counters and tables are read through one indirect port. Software writes TBL_ID and TBL_INDEX (and
+TBL_DATA_LO and TBL_DATA_HI for a write) and then TBL_CMD with GO set and WRITE chosen. BUSY stays set until
+the owning unit answers, within 16 core cycles plus the crossing. A read leaves the 64-bit entry in
+TBL_DATA_LO and TBL_DATA_HI, captured in one core cycle, so a 32-bit counter never tears. ERROR is set when
+the table id or index does not exist, when the entry is read-only and WRITE was set, or when no answer came
+within 64 cycles. The data then reads 0.
+
+The five credit values of a port must be read at one instant to check conservation. A write of any value
+to index 0xFFFF of PORT_CREDIT copies all of them, for all ports, into a snapshot in one cycle. Reads with
+index bit 15 set return the snapshot.
+
+Tables and counters
+-------------------
+
+Counters are 32 bits, wrap, sit in bits [31:0] of the entry and cannot be written. Gauges are current
+values. The owning unit of each index range is named so that bcf_regs can route the request.
+
+ING (0x01)
+~~~~~~~~~~
+
+=======  ==============  ==================================================================
+Index    Owner           Content
+=======  ==============  ==================================================================
+0x0000   bcf_ing_seg     Packets accepted
+0x0001   bcf_ing_seg     Bytes accepted
+0x0002   bcf_ing_seg     Dropped: bad destination
+0x0003   bcf_ing_seg     Dropped: bad class
+0x0004   bcf_ing_seg     Dropped: unready destination
+0x0005   bcf_ing_seg     Dropped: closed
+0x0006   bcf_ing_seg     Dropped: bad keep
+0x0007   bcf_ing_seg     Dropped: bad length
+0x0008   bcf_ing_seg     Dropped: admission refused
+0x0009   bcf_ing_seg     Dropped: buffer cut
+0x0100   bcf_ing_buf     Packets flushed by a mode change
+0x0101   bcf_ing_buf     Gauge: free buffers in [15:0], used buffers in [47:32], same cycle
+0x0200   bcf_voq_ctl     Grant cells accepted
+0x0201   bcf_voq_ctl     Grants dropped: VOQ closed, flushed or disabled
+0x0202   bcf_voq_ctl     Cells returned
+0x0203   bcf_voq_ctl     Balance cells cleared at peer restarts
+0x0204   bcf_voq_ctl     Status messages sent
+0x0205   bcf_voq_ctl     Vector messages sent
+0x0300   bcf_ing_sched   Unicast data cells sent
+0x0301   bcf_ing_sched   Multicast data cells sent
+0x0302   bcf_ing_sched   Multicast copies dropped: unready node
+0x0303   bcf_ing_sched   Multicast packets with an empty group
+=======  ==============  ==================================================================
+
+Used plus free buffers always equal the buffer count, a buffer being freed in the background counting as
+used.
+
+VOQ_STATE (0x02)
+~~~~~~~~~~~~~~~~
+
+Read-only, owned by bcf_voq_ctl, indexed by queue number (multicast queues at 0x2000 + class).
+
+=========  ==================================================================
+Bits       Content
+=========  ==================================================================
+[23:0]     Backlog in bytes, 4 per packet included
+[33:24]    Balance in cells
+[35:34]    Status
+[45:36]    Received count
+[46]       Over VOQ_CAP
+[47]       Closed or disabled
+[62:48]    Buffers held
+=========  ==================================================================
+
+GROUPS (0x03)
+~~~~~~~~~~~~~
+
+Read and write, owned by bcf_ing_sched, indexed by group (0 to 4,095). Bit n of the 64-bit entry puts node n
+in the group. Every group is empty after a core reset.
+
+LINK (0x04)
+~~~~~~~~~~~
+
+The index is link x 256 + k for links 0 to 11, owned by that bcf_link, and 0x0C00 + k for bcf_spray.
+
+=======  ================================================================================
+k        Content
+=======  ================================================================================
+0x00     Data cells sent
+0x01     Control cells sent
+0x02     Link-control words sent
+0x03     Good data cells received
+0x04     Good control cells received
+0x05     Good link-control words received
+0x06     Cell CRC errors
+0x07     Link-control word CRC errors
+0x08     Cut-short cells
+0x09     Framing errors
+0x0A     Cells dropped: RX FIFO full
+0x0B     Link-down events
+0x0C     Link-up events
+0x0D     Keepalive intervals without a good link-control word
+0x80     Gauge: reachability, bit n for node n
+0x81     Gauge: [0] up, [1] XOFF data received, [2] XOFF control received, [3] XOFF data sent,
+         [4] XOFF control sent
+=======  ================================================================================
+
+bcf_spray keeps the TX queues, so it counts their drops:
+
+=======  ================================================================================
+k        Content
+=======  ================================================================================
+0x00     Data cells dropped: no candidate
+0x01     Control cells dropped: no candidate
+0x0C     Data cells dropped from the queues of a link that went down
+0x0D     Control cells dropped from the queues of a link that went down
+0x0E     Cells flushed from link queues by a mode change
+=======  ================================================================================
+
+CTL (0x05)
+~~~~~~~~~~
+
+=================  ===========================================================================
+Index              Content
+=================  ===========================================================================
+0x0000             Control cells sent
+0x0001             Messages sent
+0x0002             Control cells received
+0x0003             Grants received
+0x0004             Returns received
+0x0005             Status messages received
+0x0006             Vector messages received
+0x0007             Cells dropped: stale incarnation
+0x0008             Cells whose messages were dropped: wrong dst_inc
+0x0009             Cells dropped: for another node
+0x000A             Cells dropped: bad length
+0x000B             Messages dropped: malformed
+0x000C             Messages dropped: gather buffer full
+0x000D             Peer restarts
+0x000E             Messages discarded at peer restarts
+0x000F             Control cells dropped while ENABLE is 0
+0x0100 + node      Gauge: [1:0] incarnation held for the node, [2] known
+=================  ===========================================================================
+
+EGR (0x06)
+~~~~~~~~~~
+
+=================  ===============  ==========================================================
+Index              Owner            Content
+=================  ===============  ==========================================================
+0x0000             bcf_egr_reord    Data cells received
+0x0001             bcf_egr_reord    Dropped: wrong incarnation or unknown source
+0x0002             bcf_egr_reord    Dropped: for another node
+0x0003             bcf_egr_reord    Dropped: source out of range
+0x0004             bcf_egr_reord    Dropped: stale
+0x0005             bcf_egr_reord    Dropped: duplicate
+0x0006             bcf_egr_reord    Dropped while ENABLE is 0
+0x0007             bcf_egr_reord    Entries skipped on timeout
+0x0008             bcf_egr_reord    Entries skipped by a cell beyond the window
+0x0009             bcf_egr_reord    Empty entries: multicast share full
+0x000A             bcf_egr_reord    Empty entries: store full
+0x000B             bcf_egr_reord    Cells freed at peer restarts
+0x000C             bcf_egr_reord    Gauge: free store cells in [15:0], used in [47:32]
+0x0100             bcf_egr_reasm    Packets sent
+0x0101             bcf_egr_reasm    Bytes sent
+0x0102             bcf_egr_reasm    Multicast packets sent
+0x0103             bcf_egr_reasm    Discarded: gap
+0x0104             bcf_egr_reasm    Discarded: bad segment header
+0x0105             bcf_egr_reasm    Discarded: idle
+0x0106             bcf_egr_reasm    Discarded: peer restart
+0x0110 + port      bcf_egr_reasm    Packets sent on the port
+0x0120 + port      bcf_egr_reasm    Bytes sent on the port
+0x0200             bcf_egr_credit   Grant messages issued
+0x0201             bcf_egr_credit   Lost-grant write-offs (events)
+0x0202             bcf_egr_credit   Backstop write-offs (events)
+0x0203             bcf_egr_credit   Extra grants after the reorder timeout
+0x0204             bcf_egr_credit   Excess returned cells
+0x0205             bcf_egr_credit   Restart write-offs (events)
+=================  ===============  ==========================================================
+
+PORT_CREDIT (0x07)
+~~~~~~~~~~~~~~~~~~
+
+Owned by bcf_egr_credit. The index is port x 8 + k, with bit 15 set to read the snapshot.
+
+===  ================================================================
+k    Content
+===  ================================================================
+0    Cells issued
+1    Cells consumed
+2    Cells returned
+3    Cells written off
+4    Gauge: cells outstanding
+5    Late cells
+6    Gauge: store cells used
+7    Gauge: reserve cells not drawn
+===  ================================================================
+
+FLOW_STATE (0x08)
+~~~~~~~~~~~~~~~~~
+
+Read-only, owned by bcf_egr_credit, indexed by flow number.
+
+=========  ==================================================================
+Bits       Content
+=========  ==================================================================
+[1:0]      Status
+[2]        Backlog known
+[11:3]     Backlog in cells
+[21:12]    Grant count
+[31:22]    Outstanding cells
+[32]       Open packet
+=========  ==================================================================
+
+Test plan
+---------
+
+The top-level tests run on the C++ harness with the reference model. Every run checks each cell CRC with
+zlib, per-port conservation from PORT_CREDIT snapshots, free plus used buffers and store cells, and that
+every packet of a source, port and class flow is delivered once and in order, any loss being tied to a
+counted fault.
+
+Resets, registers and streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checks
+   * - Core reset alone, mid-traffic
+     - TREADY, TX and irq go low at once, RX is ignored, core registers answer PSLVERR while CORE_READY is
+       0, registers return to reset values, links come back and traffic resumes after NODE_CFG.
+   * - APB reset alone, mid-traffic
+     - PREADY stays low, traffic and counters continue undisturbed, an in-flight write takes effect.
+   * - Access in the first cycle after each reset
+     - PSLVERR after the core reset, a normal answer after the APB reset, and the first access after
+       CORE_READY works.
+   * - Defaults
+     - A node started by a single NODE_CFG write carries uniform traffic with every other register at reset.
+   * - Register map
+     - Reset values, read and write masks, PSTRB, W1C and W1S fields, PSLVERR on unmapped addresses and
+       on the writes listed under Concurrent events.
+   * - Table access
+     - Every table id and index range, ERROR on bad ids, bad indexes and writes to read-only entries, the
+       PORT_CREDIT snapshot.
+   * - Ingress rules
+     - Each drop reason with its counter and precedence, lengths 63, 64, 9,216 and 9,217, TKEEP holes on a
+       middle and a last beat, TUSER changing after the first beat, ENABLE cleared mid-packet.
+   * - Egress rules
+     - TKEEP, TDEST and TUSER per packet, random TREADY backpressure, port pacing and class priority.
+
+Protocol and recovery
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checks
+   * - Formats
+     - Every cell length from 2 to 16 words, first_seg 0xFF, a packet ending exactly at a cell boundary
+       next to a 9,216-byte packet that spans 39 cells, fewer than 4 bytes left after a packet.
+   * - Sequence wrap while a cell is missing
+     - The skip and release are correct across 4,095 to 0.
+   * - Reorder window
+     - Beyond-window cells force the skip, stale cells are dropped and counted, a full multicast share
+       gives empty entries.
+   * - All 8,192 VOQs turn on at once
+     - Every VOQ is served, and conservation and the store gate hold.
+   * - Link cut mid-cell
+     - Missing word, early ``rx_start`` and ``rx_pcs_ok`` low each give a cut-short count, and only packets
+       with a cell on that link are lost.
+   * - Keepalive and reachability
+     - Down after three missed words, up after LINK_UP_WORDS, bitmaps in fabric mode, peer grouping in
+       mesh mode.
+   * - XOFF
+     - Lossless RX within the stated round trip, control cells pass while data is XOFF.
+   * - Mode changes
+     - Each change of the table in Mode changes, with and without a flush, and a credit arriving for a
+       flushed VOQ is dropped and counted and later written off as lost.
+   * - Multicast
+     - Group replication, copies to unready nodes dropped, class rates, one packet per copy.
+   * - Restart (``--system=4 --reset-at``)
+     - Restart actions at every peer, conservation across the restart, traffic among the others stays at
+       99% or more.
+   * - Cells dequeued when a destination's links go XOFF
+     - None of them is dropped.
+   * - Packets opened late in a grant
+     - A packet whose first cell is the last cell of a grant counts as open and the port share does not
+       deadlock.
+   * - Data cell lost on a cut link
+     - A slow VOQ resumes within REORDER_TIMEOUT plus 1,000 cycles through the extra grant.
+   * - Reordered grants
+     - Grants delayed and reordered within CONTROL_BOUND are never written off.
+   * - Delayed cell from before a peer's restart
+     - It is dropped as stale incarnation and declares no restart.
+   * - Strict-priority class at full load
+     - A lower class's partial packet waiting for credit does not reach its idle limit.
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+The Design Review keeps these cases with their fixes. Each has a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Case
+     - Test
+   * - DR-1
+     - One port with a 512-cell share, 1 KB credit and 16 flows of 9,216-byte packets finishes every
+       packet, with no idle discard.
+   * - DR-2
+     - Enqueue, grant and job report on one VOQ in the same and in adjacent cycles never send a cell
+       without credit.
+   * - DR-3
+     - Ingress writes and dequeue reads meet every bank pattern at full rate with no bank conflict.
+   * - DR-4
+     - 128-byte uniform traffic over all VOQs with 12 and with 10 links, figures reported.
+   * - DR-5
+     - The linked lists keep every buffer when a packet is queued in the cycle the queue's last job ends.
+   * - DR-6
+     - When one of four adapters resets, traffic among the other three stays at 99% or more and cells
+       without a link are counted.
+   * - DR-7
+     - Credit granted before a node's reset is never spent after it, and the store never overruns.
+   * - DR-8
+     - Two lost cells of one source cost one reorder timeout.
+   * - DR-9
+     - Data held under XOFF past AGE_LIMIT arrives without breaking conservation.
+   * - DR-10
+     - 128-byte uniform traffic keeps peak reservations within the store, peak reported.
+   * - DR-11
+     - The isolation run with 128-byte packets on the other ports keeps up with store reads.
+   * - DR-12
+     - Over a long 9,216-byte run, buffer reads equal buffer writes for unicast.
+   * - DR-13
+     - After a link cut at full load, every VOQ resumes within REORDER_TIMEOUT plus 1,000 cycles.
+   * - DR-14
+     - Status messages delivered out of order are corrected within one refresh period.
+   * - DR-15
+     - A single VOQ reaches 400 Gb/s.
+   * - DR-16
+     - No buffer is parked, so free plus used buffers stay at the total throughout.
+   * - DR-17
+     - A receiver after its own reset accepts the first cells of every source from sequence 0.
+   * - DR-18
+     - A link that rejoins takes no more than its share of cells.
+   * - DR-19
+     - The egress limit for 64-byte and 129-byte packets is measured and matches Reassembly and transmit.
+   * - DR-20
+     - Spray choices balance bytes over the candidates at one cell per cycle.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Pass condition
+   * - Uniform 64 to 9,216 bytes to 64 nodes at 95% load, with all links and with any 2 links down
+     - Ingress takes one beat per cycle, and delivery is at least 99% of offered load over 200,000 cycles
+       after warm-up.
+   * - Isolation, 8 sources oversubscribe one 100 Gb/s port 4:1 with equal weights, other ports at full load
+     - Each source gets within 3% of one eighth in every 50,000-cycle window. Other ports lose nothing and
+       run at 99% or more.
+   * - Fabric delay random between 200 and 1,200 cycles
+     - Every packet leaves in order, and the 99.9th-percentile reorder wait is at most 1,064 cycles.
+   * - Link cut at full load
+     - Only packets with a cell on the cut link are lost, and every VOQ resumes within REORDER_TIMEOUT plus
+       1,000 cycles.
