@@ -30,11 +30,11 @@ all: lint test elab
 lint: $(addprefix lint-,$(UNIT_TOPS) bcf_pkg)
 
 lint-bcf_pkg:
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM rtl/bcf_pkg.sv
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt rtl/bcf_pkg.sv
 	$(SLANG) -q rtl/bcf_pkg.sv --ignore-unknown-modules
 
 lint-%:
-	$(VERILATOR) --lint-only -Wall $(UNIT_LISTS) --top-module $*
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt $(UNIT_LISTS) --top-module $*
 	$(SLANG) -q $(UNIT_LISTS) --top $*
 
 # Elab: Yosys reads each unit top, no latch, loop, undriven or multiply driven net

@@ -1,0 +1,26 @@
+# Common wrapper tests: bcf_fifo against a queue, bcf_crc32_cell and the CRC functions against zlib
+VERILATOR ?= verilator
+VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0
+RUN_FLAGS ?= +verilator+rand+reset+2
+COMMON_F ?= -f rtl/common.f
+
+COMMON_BUILD := build/common
+COMMON_RTL := $(shell sed 's/\r//' rtl/common.f 2>/dev/null)
+
+.PHONY: test-common
+TESTS += test-common
+UNIT_TOPS += bcf_ram_1r1w bcf_ram_sp bcf_sync2 bcf_rst_sync bcf_fifo bcf_rr_arb bcf_crc32_cell
+
+$(COMMON_BUILD)/fifo/Vbcf_fifo_tb: rtl/common.f $(COMMON_RTL) dv/common/bcf_fifo_bench.sv dv/common/bcf_fifo_tb.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VSIM_FLAGS) $(COMMON_F) dv/common/bcf_fifo_bench.sv dv/common/bcf_fifo_tb.sv \
+	  --top-module bcf_fifo_tb --Mdir $(@D) -o Vbcf_fifo_tb
+
+$(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb: rtl/common.f $(COMMON_RTL) dv/common/bcf_crc32_cell_tb.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VSIM_FLAGS) $(COMMON_F) dv/common/bcf_crc32_cell_tb.sv \
+	  --top-module bcf_crc32_cell_tb --Mdir $(@D) -o Vbcf_crc32_cell_tb
+
+test-common: $(COMMON_BUILD)/fifo/Vbcf_fifo_tb $(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb dv/tests/cases/crc_vectors.hex
+	$(COMMON_BUILD)/fifo/Vbcf_fifo_tb $(RUN_FLAGS) +verilator+seed+3
+	$(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb $(RUN_FLAGS) +verilator+seed+5

@@ -1,0 +1,443 @@
+// bcf_ctl focused testbench
+module tb_ctl;
+  import bcf_pkg::*;
+
+  localparam int unsigned CYCLES = 60000;
+  localparam logic [NODE_W-1:0] OWN_NODE = 6'd9;
+  localparam logic [INC_W-1:0] OWN_INC = 2'd2;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  bcf_csr_t csr;
+
+  logic status_msg_valid, status_msg_ready;
+  bcf_msg_t status_msg;
+  logic grant_msg_valid, grant_msg_ready;
+  bcf_msg_t grant_msg;
+  logic [NODES-1:0] ready_vec;
+  logic ctl_cell_valid, ctl_cell_ready;
+  bcf_cell_t ctl_cell;
+  logic [LINKS-1:0] rx_ctl_valid, rx_ctl_ready;
+  bcf_cell_t [LINKS-1:0] rx_ctl;
+  logic grant_valid, grant_ready;
+  bcf_msg_t grant;
+  logic credit_msg_valid, credit_msg_ready;
+  bcf_msg_t credit_msg;
+  logic restart_valid;
+  bcf_restart_t restart;
+  logic [NODES-1:0][INC_W-1:0] peer_inc;
+  logic [NODES-1:0] peer_known;
+  logic tbl_req_valid, tbl_rsp_valid;
+  bcf_tbl_req_t tbl_req;
+  bcf_tbl_rsp_t tbl_rsp;
+  logic [IRQ_COUNT-1:0] irq_event;
+
+  bcf_ctl dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr             (csr),
+      .status_msg_valid(status_msg_valid),
+      .status_msg_ready(status_msg_ready),
+      .status_msg      (status_msg),
+      .grant_msg_valid (grant_msg_valid),
+      .grant_msg_ready (grant_msg_ready),
+      .grant_msg       (grant_msg),
+      .ready_vec       (ready_vec),
+      .ctl_cell_valid  (ctl_cell_valid),
+      .ctl_cell_ready  (ctl_cell_ready),
+      .ctl_cell        (ctl_cell),
+      .rx_ctl_valid    (rx_ctl_valid),
+      .rx_ctl_ready    (rx_ctl_ready),
+      .rx_ctl          (rx_ctl),
+      .grant_valid     (grant_valid),
+      .grant_ready     (grant_ready),
+      .grant           (grant),
+      .credit_msg_valid(credit_msg_valid),
+      .credit_msg_ready(credit_msg_ready),
+      .credit_msg      (credit_msg),
+      .restart_valid   (restart_valid),
+      .restart         (restart),
+      .peer_inc        (peer_inc),
+      .peer_known      (peer_known),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .irq_event       (irq_event)
+  );
+
+  timeunit 1ns; timeprecision 100ps;
+  always #1 clk = !clk;
+
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  task automatic fail(input string text);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, text);
+    if (errors > 10) begin
+      $display("FAIL too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  // Transmit model: messages in order per node, some dropped while unready
+  logic [MSG_W-1:0] sent_queue[NODES][$];
+  int unsigned first_wait[NODES];
+  int unsigned offered = 0;
+  int unsigned delivered = 0;
+  int unsigned dropped = 0;
+  int unsigned tx_cells = 0;
+  int unsigned latest_cell = 0;
+
+  function automatic logic [MSG_W-1:0] random_grant();
+    bcf_msg_grant_t message;
+    message = '0;
+    message.kind = MSG_GRANT;
+    message.port = PORT_W'($urandom);
+    message.tc = CLASS_W'($urandom);
+    message.cells_m1 = 4'($urandom);
+    return message;
+  endfunction
+
+  function automatic logic [MSG_W-1:0] random_credit();
+    bcf_msg_status_t message;
+    bcf_msg_vector_t vector;
+    if ($urandom_range(3) == 0) begin
+      vector = bcf_msg_vector_t'($urandom);
+      vector.vector = 1'b1;
+      return vector;
+    end
+    message = bcf_msg_status_t'($urandom);
+    message.vector = 1'b0;
+    message.kind = $urandom_range(1) ? MSG_STATUS : MSG_RETURN;
+    return message;
+  endfunction
+
+  // Drive inputs on the falling edge, sample on the rising edge
+  logic phase_unready;
+  logic stimulus_on;
+  int unsigned last_ready[NODES];
+  logic status_taken = 1'b0;
+  logic grant_taken = 1'b0;
+
+  always @(posedge clk) begin
+    status_taken <= status_msg_valid && status_msg_ready;
+    grant_taken  <= grant_msg_valid && grant_msg_ready;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (!status_msg_valid || status_taken) begin
+        status_msg_valid <= stimulus_on && $urandom_range(3) == 0;
+        status_msg.node  <= NODE_W'($urandom_range(7));
+        status_msg.msg   <= random_credit();
+      end
+      if (!grant_msg_valid || grant_taken) begin
+        grant_msg_valid <= stimulus_on && $urandom_range(3) == 0;
+        grant_msg.node  <= NODE_W'($urandom_range(7));
+        grant_msg.msg   <= random_grant();
+      end
+      ctl_cell_ready <= $urandom_range(3) != 0;
+      foreach (last_ready[node]) if (ready_vec[node]) last_ready[node] = cycle;
+      if (cycle % 2000 == 0) begin
+        ready_vec <= phase_unready ? {{(NODES - 8) {1'b1}}, 8'($urandom)} : '1;
+      end
+    end
+  end
+
+  // Expected cell check
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      foreach (sent_queue[node]) begin
+        if (!phase_unready && dut.u_tx.count[node] != 0 && cycle - first_wait[node] > 600) begin
+          fail($sformatf("node %0d waited past the gather bound", node));
+          first_wait[node] = cycle;
+        end
+      end
+      if (status_msg_valid && status_msg_ready) begin
+        offered++;
+        if (dut.u_tx.count[status_msg.node] == 0) first_wait[status_msg.node] = cycle;
+        sent_queue[status_msg.node].push_back(status_msg.msg);
+      end
+      if (grant_msg_valid && grant_msg_ready) begin
+        offered++;
+        if (dut.u_tx.count[grant_msg.node] == 0) first_wait[grant_msg.node] = cycle;
+        sent_queue[grant_msg.node].push_back(grant_msg.msg);
+      end
+      if (ctl_cell_valid && ctl_cell_ready) begin
+        check_tx_cell(ctl_cell);
+      end
+    end
+  end
+
+  task automatic check_tx_cell(input bcf_cell_t sent);
+    bcf_cell_hdr_t header;
+    int unsigned   messages;
+    header   = sent.data[WORD_W-1:0];
+    messages = header.len / 4;
+    tx_cells++;
+    latest_cell = cycle;
+    if (header.kind != KIND_CONTROL || header.src != OWN_NODE || header.src_inc != OWN_INC
+        || header.first_seg != SEG_NONE || header.len % 4 != 0 || messages == 0
+        || messages > MSGS_PER_CELL || sent.words != 1 + (header.len + 15) / 16) begin
+      fail($sformatf("bad control cell header %h words %0d", header, sent.words));
+      return;
+    end
+    // The node was ready when the cell was chosen, a few cycles back
+    if (cycle - last_ready[header.dst] > 8)
+      fail($sformatf("cell sent to unready node %0d", header.dst));
+    for (int index = 0; index < int'(messages); index++) begin
+      logic [MSG_W-1:0] seen;
+      seen = sent.data[WORD_W+MSG_W*index+:MSG_W];
+      // Messages lost to an unready full node are skipped in the expected order
+      while (sent_queue[header.dst].size() != 0 && sent_queue[header.dst][0] != seen) begin
+        void'(sent_queue[header.dst].pop_front());
+        dropped++;
+      end
+      if (sent_queue[header.dst].size() == 0) begin
+        fail($sformatf("node %0d message %h not expected", header.dst, seen));
+        return;
+      end
+      void'(sent_queue[header.dst].pop_front());
+      delivered++;
+    end
+    first_wait[header.dst] = cycle;
+    for (
+        int index = WORD_W + MSG_W * int'(messages); index < WORD_W * int'(sent.words); index++
+    ) begin
+      if (sent.data[index] !== 1'b0) begin
+        fail("pad bytes not zero");
+        break;
+      end
+    end
+  endtask
+
+  // Receive side: control cells built by the testbench
+  typedef struct {
+    logic [MSG_W-1:0]  msg;
+    logic [NODE_W-1:0] node;
+  } expected_t;
+
+  expected_t expect_grants[$];
+  expected_t expect_credit[$];
+  logic [INC_W-1:0] model_inc[NODES];
+  bit model_known[NODES];
+  int unsigned restarts_expected = 0;
+  int unsigned restarts_seen = 0;
+  int unsigned rx_cells = 0;
+
+  task automatic send_rx_cell(input int link, input logic [NODE_W-1:0] source,
+                              input logic [INC_W-1:0] inc, input int unsigned messages,
+                              input int unsigned flaw);
+    bcf_cell_hdr_t header;
+    bcf_cell_t built;
+    logic [MSG_W-1:0] message;
+    bit accept;
+    bit learn;
+    bit grant_kind;
+    header = '0;
+    header.kind = KIND_CONTROL;
+    header.src = source;
+    header.dst = flaw == 1 ? OWN_NODE + 1'b1 : OWN_NODE;
+    header.src_inc = inc;
+    header.dst_inc = flaw == 2 ? OWN_INC + 1'b1 : OWN_INC;
+    header.first_seg = SEG_NONE;
+    header.len = PAYLOAD_W'(messages * 4);
+    built = '0;
+    built.words = WORDS_W'(1 + (messages * 4 + 15) / 16);
+    // A wrong dst_inc still teaches the sender's incarnation; a first contact is no restart
+    learn = flaw != 1 && (!model_known[source] || inc == model_inc[source]
+                          || inc == model_inc[source] + 1'b1);
+    accept = learn && flaw != 2;
+    if (learn && model_known[source] && inc != model_inc[source]) restarts_expected++;
+    if (learn) begin
+      model_known[source] = 1'b1;
+      model_inc[source]   = inc;
+    end
+    for (int index = 0; index < int'(messages); index++) begin
+      grant_kind = $urandom_range(1);
+      message = grant_kind ? random_grant() : random_credit();
+      if (flaw == 3 && index == 0) begin
+        message = '0;
+      end
+      built.data[WORD_W+MSG_W*index+:MSG_W] = message;
+      if (accept && message != '0) begin
+        if (grant_kind) expect_grants.push_back('{message, source});
+        else expect_credit.push_back('{message, source});
+      end
+    end
+    built.data[WORD_W-1:0] = header;
+    rx_ctl[link] = built;
+    rx_ctl_valid[link] = 1'b1;
+    // Ready is sampled away from the clock edge to avoid racing the DUT's flops
+    #0.5;
+    while (!rx_ctl_ready[link]) begin
+      @(negedge clk);
+      #0.5;
+    end
+    @(negedge clk);
+    rx_ctl_valid[link] = 1'b0;
+    rx_cells++;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      grant_ready <= $urandom_range(2) != 0;
+      credit_msg_ready <= $urandom_range(2) != 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (grant_valid && grant_ready) begin
+        if (expect_grants.size() == 0) fail("unexpected grant");
+        else begin
+          if (expect_grants[0].msg != grant.msg || expect_grants[0].node != grant.node) begin
+            fail($sformatf(
+                 "grant %h from %0d, expected %h from %0d",
+                 grant.msg,
+                 grant.node,
+                 expect_grants[0].msg,
+                 expect_grants[0].node
+                 ));
+          end
+          void'(expect_grants.pop_front());
+        end
+      end
+      if (credit_msg_valid && credit_msg_ready) begin
+        if (expect_credit.size() == 0) fail("unexpected credit message");
+        else begin
+          if (expect_credit[0].msg != credit_msg.msg || expect_credit[0].node != credit_msg.node) begin
+            fail($sformatf(
+                 "credit message %h from %0d, expected %h from %0d",
+                 credit_msg.msg,
+                 credit_msg.node,
+                 expect_credit[0].msg,
+                 expect_credit[0].node
+                 ));
+          end
+          void'(expect_credit.pop_front());
+        end
+      end
+      if (restart_valid) restarts_seen++;
+    end
+  end
+
+  // One link at a time keeps the expected order simple; links change between cells
+  initial begin : rx_stimulus
+    wait (rst_n);
+    repeat (20) @(negedge clk);
+    for (int round = 0; round < 1500; round++) begin
+      int unsigned source;
+      int unsigned choice;
+      logic [INC_W-1:0] inc;
+      source = $urandom_range(5);
+      choice = $urandom_range(19);
+      inc = model_known[source] ? model_inc[source] : INC_W'($urandom);
+      if (choice == 0) inc = inc + 1'b1;
+      else if (choice == 1) inc = inc - 1'b1;
+      else if (choice == 2) inc = inc + 2'd2;
+      send_rx_cell($urandom_range(LINKS - 1), NODE_W'(source), inc, $urandom_range(1, MSGS_PER_CELL
+                   ), choice == 3 ? 1 : choice == 4 ? 2 : choice == 5 ? 3 : 0);
+      repeat ($urandom_range(3)) @(negedge clk);
+    end
+  end
+
+  task automatic read_counter(input int unsigned index, output logic [63:0] value);
+    tbl_req_valid <= 1'b1;
+    tbl_req.table_id <= TABLE_CTL_COUNTERS;
+    tbl_req.index <= 16'(index);
+    tbl_req.write <= 1'b0;
+    @(negedge clk);
+    tbl_req_valid <= 1'b0;
+    #0.5;
+    while (!tbl_rsp_valid) begin
+      @(negedge clk);
+      #0.5;
+    end
+    value = tbl_rsp.rdata;
+  endtask
+
+  logic [63:0] counter_value;
+  logic [63:0] discarded;
+
+  // Run
+  initial begin
+    csr = '0;
+    csr.node = OWN_NODE;
+    csr.incarnation = OWN_INC;
+    csr.classes8 = 1'b1;
+    csr.enable = 1'b1;
+    csr.gather_wait = 12'd200;
+    status_msg_valid = 1'b0;
+    grant_msg_valid = 1'b0;
+    status_msg = '0;
+    grant_msg = '0;
+    ready_vec = '1;
+    ctl_cell_ready = 1'b1;
+    rx_ctl_valid = '0;
+    rx_ctl = '0;
+    grant_ready = 1'b1;
+    credit_msg_ready = 1'b1;
+    tbl_req_valid = 1'b0;
+    tbl_req = '0;
+    phase_unready = 1'b0;
+    stimulus_on = 1'b1;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (CYCLES / 2) @(negedge clk);
+    phase_unready = 1'b1;
+    repeat (CYCLES / 2) @(negedge clk);
+    stimulus_on = 1'b0;
+    phase_unready = 1'b0;
+    ready_vec = '1;
+    foreach (first_wait[node]) first_wait[node] = cycle;
+    repeat (2000) @(negedge clk);
+
+    // Messages dropped after the last delivery to their node are still queued in the model
+    foreach (sent_queue[node]) begin
+      if (dut.u_tx.count[node] != 0) fail($sformatf("node %0d kept messages", node));
+      dropped += sent_queue[node].size();
+    end
+    read_counter(1, counter_value);
+    if (counter_value != delivered)
+      fail($sformatf("sent counter %0d, delivered %0d", counter_value, delivered));
+    read_counter('hC, counter_value);
+    discarded = counter_value;
+    read_counter('hE, counter_value);
+    discarded += counter_value;
+    if (discarded != dropped)
+      fail($sformatf("drop and discard counters %0d, model %0d", discarded, dropped));
+    if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
+      fail($sformatf(
+           "%0d grants and %0d credit messages not delivered",
+           expect_grants.size(),
+           expect_credit.size()
+           ));
+    end
+    if (restarts_seen != restarts_expected) begin
+      fail($sformatf("%0d restarts, expected %0d", restarts_seen, restarts_expected));
+    end
+    if (dropped == 0 || delivered < offered / 2) fail("unready phase did not exercise drops");
+    $display("tx: %0d messages offered, %0d delivered, %0d dropped while unready, %0d cells",
+             offered, delivered, dropped, tx_cells);
+    $display("rx: %0d cells, %0d restarts", rx_cells, restarts_seen);
+    if (errors == 0) $display("PASS");
+    else begin
+      $display("FAIL %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(4 * CYCLES + 200000);
+    $display("FAIL watchdog");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,225 @@
+// Control cell unit: message gathering toward each node and parsing of received control cells
+//
+// The transmit half packs grants, statuses, vectors and returns into control cells per destination node.
+// The receive half checks incarnations, announces peer restarts and hands grants to bcf_voq_ctl and
+// everything else to bcf_egr_credit. Both halves count into one small counter table.
+module bcf_ctl
+  import bcf_pkg::*;
+#(
+    parameter bcf_cfg_t CFG = BCF_CFG_FULL,
+    parameter type msg_t = bcf_msg_t,
+    parameter type cell_t = bcf_cell_t,
+    parameter type restart_t = bcf_restart_t,
+    parameter type tbl_req_t = bcf_tbl_req_t,
+    parameter type tbl_rsp_t = bcf_tbl_rsp_t
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input bcf_csr_t csr,
+
+    input  logic status_msg_valid,
+    output logic status_msg_ready,
+    input  msg_t status_msg,
+    input  logic grant_msg_valid,
+    output logic grant_msg_ready,
+    input  msg_t grant_msg,
+
+    input logic [NODES-1:0] ready_vec,
+
+    output logic  ctl_cell_valid,
+    input  logic  ctl_cell_ready,
+    output cell_t ctl_cell,
+
+    input  logic  [LINKS-1:0] rx_ctl_valid,
+    output logic  [LINKS-1:0] rx_ctl_ready,
+    input  cell_t [LINKS-1:0] rx_ctl,
+
+    output logic grant_valid,
+    input  logic grant_ready,
+    output msg_t grant,
+
+    output logic credit_msg_valid,
+    input  logic credit_msg_ready,
+    output msg_t credit_msg,
+
+    output logic     restart_valid,
+    output restart_t restart,
+
+    output logic [NODES-1:0][INC_W-1:0] peer_inc,
+    output logic [NODES-1:0]            peer_known,
+
+    input  logic                     tbl_req_valid,
+    input  tbl_req_t                 tbl_req,
+    output logic                     tbl_rsp_valid,
+    output tbl_rsp_t                 tbl_rsp,
+    output logic     [IRQ_COUNT-1:0] irq_event
+);
+
+  // Counter indices in TABLE_CTL_COUNTERS
+  typedef enum int unsigned {
+    COUNT_CELLS_SENT      = 'h0,
+    COUNT_MSGS_SENT       = 'h1,
+    COUNT_CELLS_RECEIVED  = 'h2,
+    COUNT_GRANTS          = 'h3,
+    COUNT_RETURNS         = 'h4,
+    COUNT_STATUSES        = 'h5,
+    COUNT_VECTORS         = 'h6,
+    COUNT_CELLS_STALE     = 'h7,
+    COUNT_CELLS_WRONG_INC = 'h8,
+    COUNT_CELLS_MISROUTED = 'h9,
+    COUNT_CELLS_BAD_LEN   = 'hA,
+    COUNT_MSGS_MALFORMED  = 'hB,
+    COUNT_MSGS_FULL       = 'hC,
+    COUNT_RESTARTS        = 'hD,
+    COUNT_MSGS_DISCARDED  = 'hE,
+    COUNT_CELLS_DISABLED  = 'hF,
+    COUNTERS              = 16
+  } counter_e;
+
+  localparam int unsigned GAUGE_BASE = 'h100;
+  localparam int unsigned STEP_W = 7;
+
+  logic              cell_sent;
+  logic [STEP_W-2:0] msg_sent;
+  logic              msg_dropped;
+  logic [STEP_W-2:0] msg_discarded;
+  logic              cell_received;
+  logic              cell_disabled;
+  logic              cell_stale;
+  logic              cell_wrong_inc;
+  logic              cell_misrouted;
+  logic              cell_malformed;
+  logic              msg_grant;
+  logic              msg_return;
+  logic              msg_status;
+  logic              msg_vector;
+  logic [       2:0] msg_malformed;
+
+  bcf_ctl_tx #(
+      .msg_t (msg_t),
+      .cell_t(cell_t)
+  ) u_tx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr             (csr),
+      .status_msg_valid(status_msg_valid),
+      .status_msg_ready(status_msg_ready),
+      .status_msg      (status_msg),
+      .grant_msg_valid (grant_msg_valid),
+      .grant_msg_ready (grant_msg_ready),
+      .grant_msg       (grant_msg),
+      .ready_vec       (ready_vec),
+      .peer_inc        (peer_inc),
+      .ctl_cell_valid  (ctl_cell_valid),
+      .ctl_cell_ready  (ctl_cell_ready),
+      .ctl_cell        (ctl_cell),
+      .cell_sent       (cell_sent),
+      .msg_sent        (msg_sent),
+      .msg_dropped     (msg_dropped),
+      .msg_discarded   (msg_discarded),
+      .restart_valid   (restart_valid),
+      .restart_node    (restart.node)
+  );
+
+  bcf_ctl_rx #(
+      .msg_t    (msg_t),
+      .cell_t   (cell_t),
+      .restart_t(restart_t)
+  ) u_rx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr             (csr),
+      .rx_ctl_valid    (rx_ctl_valid),
+      .rx_ctl_ready    (rx_ctl_ready),
+      .rx_ctl          (rx_ctl),
+      .grant_valid     (grant_valid),
+      .grant_ready     (grant_ready),
+      .grant           (grant),
+      .credit_msg_valid(credit_msg_valid),
+      .credit_msg_ready(credit_msg_ready),
+      .credit_msg      (credit_msg),
+      .restart_valid   (restart_valid),
+      .restart         (restart),
+      .peer_inc        (peer_inc),
+      .peer_known      (peer_known),
+      .cell_received   (cell_received),
+      .cell_disabled   (cell_disabled),
+      .cell_stale      (cell_stale),
+      .cell_wrong_inc  (cell_wrong_inc),
+      .cell_misrouted  (cell_misrouted),
+      .cell_malformed  (cell_malformed),
+      .msg_grant       (msg_grant),
+      .msg_return      (msg_return),
+      .msg_status      (msg_status),
+      .msg_vector      (msg_vector),
+      .msg_malformed   (msg_malformed)
+  );
+
+  // Counters
+  logic [COUNTERS-1:0][      31:0] counter;
+  logic [COUNTERS-1:0][STEP_W-1:0] increment;
+
+  always_comb begin
+    increment = '0;
+    increment[COUNT_CELLS_SENT] = STEP_W'(cell_sent);
+    increment[COUNT_MSGS_SENT] = STEP_W'(msg_sent);
+    increment[COUNT_CELLS_RECEIVED] = STEP_W'(cell_received);
+    increment[COUNT_GRANTS] = STEP_W'(msg_grant);
+    increment[COUNT_RETURNS] = STEP_W'(msg_return);
+    increment[COUNT_STATUSES] = STEP_W'(msg_status);
+    increment[COUNT_VECTORS] = STEP_W'(msg_vector);
+    increment[COUNT_CELLS_STALE] = STEP_W'(cell_stale);
+    increment[COUNT_CELLS_WRONG_INC] = STEP_W'(cell_wrong_inc);
+    increment[COUNT_CELLS_MISROUTED] = STEP_W'(cell_misrouted);
+    increment[COUNT_CELLS_BAD_LEN] = STEP_W'(cell_malformed);
+    increment[COUNT_MSGS_MALFORMED] = STEP_W'(msg_malformed);
+    increment[COUNT_MSGS_FULL] = STEP_W'(msg_dropped);
+    increment[COUNT_RESTARTS] = STEP_W'(restart_valid);
+    increment[COUNT_MSGS_DISCARDED] = STEP_W'(msg_discarded);
+    increment[COUNT_CELLS_DISABLED] = STEP_W'(cell_disabled);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter <= '0;
+    end else begin
+      for (int index = 0; index < COUNTERS; index++) begin
+        counter[index] <= counter[index] + 32'(increment[index]);
+      end
+    end
+  end
+
+  // Table port, answered the next cycle
+  logic counter_hit;
+  logic gauge_hit;
+
+  assign counter_hit = 32'(tbl_req.index) < COUNTERS;
+  assign gauge_hit   = 32'(tbl_req.index) >= GAUGE_BASE && 32'(tbl_req.index) < GAUGE_BASE + NODES;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp_valid <= 1'b0;
+      tbl_rsp <= '0;
+    end else begin
+      tbl_rsp_valid <= tbl_req_valid && tbl_req.table_id == TABLE_CTL_COUNTERS;
+      tbl_rsp.error <= tbl_req.write || !(counter_hit || gauge_hit);
+      if (counter_hit) begin
+        tbl_rsp.rdata <= 64'(counter[tbl_req.index[3:0]]);
+      end else if (gauge_hit) begin
+        tbl_rsp.rdata <= 64'({
+          peer_known[tbl_req.index[NODE_W-1:0]], peer_inc[tbl_req.index[NODE_W-1:0]]
+        });
+      end else begin
+        tbl_rsp.rdata <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_PEER_RESTART] = restart_valid;
+    irq_event[IRQ_DROP] = msg_dropped || cell_stale || cell_wrong_inc || cell_misrouted || cell_malformed
+        || |msg_malformed;
+  end
+
+endmodule
