@@ -1,0 +1,576 @@
+// bcf_spray focused test: a scheduler model that honors ready_vec, and 12 link models
+module tb_spray;
+  import bcf_pkg::*;
+
+  import "DPI-C" function int unsigned bcf_zlib_crc32(
+    input bit [CELL_W-1:0] data,
+    input int unsigned bytes
+  );
+
+  // Cycles from a ready_vec sample to the cell at the spray input, as the DUT assumes
+  localparam int unsigned AHEAD = 2;
+  localparam int unsigned CELL_BYTES = CELL_WORDS * WORD_BYTES;
+  localparam int unsigned BALANCE_LIMIT = 2 * CELL_BYTES;
+  localparam int unsigned WATCHDOG = 200000;
+
+  typedef struct {
+    bit                valid;
+    logic [NODE_W-1:0] dst;
+    bit                ctl;
+    bit                checked;
+    bit                may_drop;
+    bit                delivered;
+    logic [LINKS-1:0]  reach;
+    logic [LINKS-1:0]  allowed;
+    bcf_cell_t         frame;
+  } entry_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  bcf_csr_t csr;
+
+  logic data_cell_valid, data_cell_ready, ctl_cell_valid, ctl_cell_ready;
+  bcf_cell_t data_cell, ctl_cell;
+  logic [NODES-1:0] ready_vec;
+  bcf_link_state_t [LINKS-1:0] link_state;
+  logic [LINKS-1:0] tx_data_valid, tx_data_ready, tx_ctl_valid, tx_ctl_ready;
+  bcf_cell_t [LINKS-1:0] tx_data, tx_ctl;
+  logic tbl_req_valid, tbl_rsp_valid;
+  bcf_tbl_req_t tbl_req;
+  bcf_tbl_rsp_t tbl_rsp;
+  logic [IRQ_COUNT-1:0] irq_event;
+
+  bcf_spray #(
+      .READY_AHEAD(AHEAD)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr            (csr),
+      .data_cell_valid(data_cell_valid),
+      .data_cell_ready(data_cell_ready),
+      .data_cell      (data_cell),
+      .ctl_cell_valid (ctl_cell_valid),
+      .ctl_cell_ready (ctl_cell_ready),
+      .ctl_cell       (ctl_cell),
+      .ready_vec      (ready_vec),
+      .link_state     (link_state),
+      .tx_data_valid  (tx_data_valid),
+      .tx_data_ready  (tx_data_ready),
+      .tx_data        (tx_data),
+      .tx_ctl_valid   (tx_ctl_valid),
+      .tx_ctl_ready   (tx_ctl_ready),
+      .tx_ctl         (tx_ctl),
+      .tbl_req_valid  (tbl_req_valid),
+      .tbl_req        (tbl_req),
+      .tbl_rsp_valid  (tbl_rsp_valid),
+      .tbl_rsp        (tbl_rsp),
+      .irq_event      (irq_event)
+  );
+
+  always #5 clk = ~clk;
+
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors >= 10) begin
+      $display("FAIL: too many errors");
+      $fatal(1);
+    end
+  endfunction
+
+  // Knobs
+  int unsigned data_pct = 0;
+  int unsigned ctl_pct = 0;
+  int unsigned unchecked_pct = 0;
+  int unsigned stall_pct = 0;
+  logic [NODES-1:0] dst_mask = '1;
+
+  // Scoreboard, by cell id
+  entry_t board[int];
+  int unsigned next_id = 0;
+  int unsigned accepted[2] = '{0, 0};
+  int unsigned delivered[2] = '{0, 0};
+  longint unsigned link_bytes[LINKS];
+  int unsigned link_ctl_cells[LINKS];
+  longint unsigned change_until = 0;
+  bit checked_ready_seen = 0;
+
+  function automatic bcf_cell_t make_cell(bit ctl, logic [NODE_W-1:0] dst, int unsigned id);
+    bcf_cell_t frame;
+    bcf_cell_hdr_t header;
+    int unsigned words;
+    words = $urandom_range(CELL_WORDS, 2);
+    for (int word = 0; word < CELL_WORDS; word++) begin
+      frame.data[word*WORD_W+:WORD_W] = {$urandom, $urandom, $urandom, $urandom};
+    end
+    header = '0;
+    header.kind = ctl ? KIND_CONTROL : KIND_DATA;
+    header.dst = dst;
+    header.src = NODE_W'($urandom);
+    header.len = PAYLOAD_W'($urandom_range((words - 1) * WORD_BYTES, (words - 2) * WORD_BYTES + 1));
+    frame.data[WORD_W-1:0] = header;
+    frame.data[WORD_W+:32] = id;
+    frame.words = WORDS_W'(words);
+    return frame;
+  endfunction
+
+  function automatic logic [LINKS-1:0] reach_of(logic [NODE_W-1:0] dst);
+    logic [LINKS-1:0] reach;
+    for (int link = 0; link < LINKS; link++) reach[link] = link_state[link].reach[dst];
+    return reach;
+  endfunction
+
+  function automatic logic [LINKS-1:0] active_links();
+    logic [LINKS-1:0] active;
+    for (int link = 0; link < LINKS; link++)
+    active[link] = csr.link_mask[link] && link_state[link].up;
+    return active;
+  endfunction
+
+  // Cells still inside the spray may be lost to a change of link, mask or reachability
+  function automatic void topology_change();
+    foreach (board[id]) begin
+      if (!board[id].delivered) board[id].may_drop = 1;
+    end
+    change_until = cycle + longint'(AHEAD) + 4;
+  endfunction
+
+  // Scheduler model: checks ready_vec, and the cell reaches the spray AHEAD cycles later
+  entry_t data_line[$];
+  int data_accept_id = -1;
+  int ctl_accept_id = -1;
+  int pick_ids[2] = '{-1, -1};
+
+  always @(posedge clk) begin
+    entry_t entry;
+    logic [NODE_W-1:0] dst;
+    if (!rst_n) begin
+      data_cell_valid <= 1'b0;
+      ctl_cell_valid  <= 1'b0;
+      data_line.delete();
+      pick_ids = '{-1, -1};
+    end else begin
+      // Choice of the cells accepted one edge ago, with the links of that cycle
+      for (int cls = 0; cls < 2; cls++) begin
+        if (pick_ids[cls] >= 0)
+          board[pick_ids[cls]].allowed = board[pick_ids[cls]].reach & active_links();
+      end
+      pick_ids = '{-1, -1};
+
+      // Acceptance at this edge
+      if (data_cell_valid && data_cell_ready) begin
+        int id;
+        id = int'(data_cell.data[WORD_W+:32]);
+        board[id].reach = reach_of(board[id].dst);
+        accepted[0]++;
+        pick_ids[0] = id;
+      end
+      if (ctl_cell_valid && ctl_cell_ready) begin
+        int id;
+        id = int'(ctl_cell.data[WORD_W+:32]);
+        board[id].reach = reach_of(board[id].dst);
+        accepted[1]++;
+        pick_ids[1] = id;
+      end
+
+      // New data cell, only to a ready destination unless told otherwise
+      entry.valid = 0;
+      if ($urandom_range(99) < data_pct) begin
+        dst = NODE_W'($urandom);
+        while (!dst_mask[dst]) dst = NODE_W'($urandom);
+        entry.dst = dst;
+        entry.ctl = 0;
+        entry.delivered = 0;
+        entry.checked = ready_vec[dst];
+        entry.may_drop = !entry.checked || cycle <= change_until;
+        if (entry.checked || $urandom_range(99) < unchecked_pct) begin
+          if (entry.checked) checked_ready_seen = 1;
+          entry.valid = 1;
+          entry.frame = make_cell(0, dst, next_id);
+          board[int'(next_id)] = entry;
+          next_id++;
+        end
+      end
+      data_line.push_back(entry);
+      if (data_line.size() > AHEAD - 1) begin
+        entry = data_line.pop_front();
+        data_cell_valid <= entry.valid;
+        data_cell <= entry.frame;
+      end else begin
+        data_cell_valid <= 1'b0;
+      end
+
+      // Control cells, to any destination
+      if (!ctl_cell_valid || ctl_cell_ready) begin
+        ctl_cell_valid <= 1'b0;
+        if ($urandom_range(99) < ctl_pct) begin
+          dst = NODE_W'($urandom);
+          entry.dst = dst;
+          entry.ctl = 1;
+          entry.delivered = 0;
+          entry.checked = 0;
+          entry.may_drop = 1;
+          entry.frame = make_cell(1, dst, next_id);
+          board[int'(next_id)] = entry;
+          next_id++;
+          ctl_cell_valid <= 1'b1;
+          ctl_cell <= entry.frame;
+        end
+      end
+    end
+  end
+
+  // Link models: take control first at a cell boundary, then stay busy for the cell's words
+  int unsigned busy[LINKS];
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      tx_ctl_ready[link] = busy[link] == 0 && link_state[link].up && !link_state[link].xoff_ctl;
+      tx_data_ready[link] = busy[link] == 0 && link_state[link].up && !link_state[link].xoff_data
+                          && !(tx_ctl_valid[link] && !link_state[link].xoff_ctl);
+    end
+  end
+
+  function automatic void deliver(int link, bcf_cell_t frame, bit ctl);
+    bcf_cell_hdr_t header;
+    bit [CELL_W-1:0] data;
+    int id;
+    header = bcf_cell_hdr_t'(frame.data[WORD_W-1:0]);
+    data = CELL_W'(frame.data);
+    data[127:96] = '0;
+    if (header.crc != bcf_zlib_crc32(data, 16 * 32'(frame.words))) fail("bad CRC from spray");
+    id = int'(frame.data[WORD_W+:32]);
+    if (!board.exists(id)) begin
+      fail($sformatf("link %0d sent cell %0d that was never accepted", link, id));
+      return;
+    end
+    if (board[id].delivered) fail($sformatf("cell %0d sent twice", id));
+    if (board[id].ctl != ctl) fail($sformatf("cell %0d in the wrong class", id));
+    if (!board[id].allowed[link]) begin
+      fail($sformatf(
+           "cell %0d for node %0d on link %0d, allowed %03x",
+           id,
+           board[id].dst,
+           link,
+           board[id].allowed
+           ));
+    end
+    data = CELL_W'(frame.data);
+    data[127:96] = '0;
+    for (int word = 32'(frame.words); word < CELL_WORDS; word++) data[word*WORD_W+:WORD_W] = '0;
+    begin
+      bit [CELL_W-1:0] want;
+      want = CELL_W'(board[id].frame.data);
+      for (int word = 32'(frame.words); word < CELL_WORDS; word++) want[word*WORD_W+:WORD_W] = '0;
+      if (want != data || board[id].frame.words != frame.words) begin
+        fail($sformatf("cell %0d changed on the way", id));
+      end
+    end
+    board[id].delivered = 1;
+    delivered[int'(ctl)]++;
+    link_bytes[link] += 16 * longint'(frame.words);
+    if (ctl) link_ctl_cells[link]++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= '{default: 0};
+    end else begin
+      for (int link = 0; link < LINKS; link++) begin
+        if (tx_ctl_valid[link] && tx_ctl_ready[link]) begin
+          deliver(link, tx_ctl[link], 1);
+          busy[link] <= 32'(tx_ctl[link].words) - 1 + ($urandom_range(99) < stall_pct ? 4 : 0);
+        end else if (tx_data_valid[link] && tx_data_ready[link]) begin
+          deliver(link, tx_data[link], 0);
+          busy[link] <= 32'(tx_data[link].words) - 1 + ($urandom_range(99) < stall_pct ? 4 : 0);
+        end else if (busy[link] != 0) begin
+          busy[link] <= busy[link] - 1;
+        end
+      end
+    end
+  end
+
+  // Ready vector: a ready destination has a usable link, and an empty spray offers every one
+  bcf_link_state_t [LINKS-1:0] state_before;
+  logic [LINKS-1:0] mask_before;
+  int unsigned quiet = 0;
+  int unsigned ready_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int node = 0; node < NODES; node++) begin
+        bit usable;
+        usable = 0;
+        for (int link = 0; link < LINKS; link++) begin
+          usable |= mask_before[link] && state_before[link].up && !state_before[link].xoff_data
+                  && state_before[link].reach[node];
+        end
+        if (ready_vec[node] && !usable) fail($sformatf("node %0d ready with no usable link", node));
+        if (quiet > 8 && ready_vec[node] != usable) begin
+          fail($sformatf("empty spray has node %0d at ready %0d", node, ready_vec[node]));
+        end
+      end
+      if (quiet > 8) ready_checks++;
+      quiet = data_cell_valid || ctl_cell_valid || tx_data_valid != '0 || tx_ctl_valid != '0
+            || state_before != link_state || mask_before != csr.link_mask ? 0 : quiet + 1;
+    end else begin
+      quiet = 0;
+      if (ready_vec != '0 || data_cell_ready || ctl_cell_ready) fail("spray active in reset");
+    end
+    state_before <= link_state;
+    mask_before  <= csr.link_mask;
+  end
+
+  // Table reads
+  task automatic read_counter(input int unsigned index, output logic [31:0] value);
+    @(negedge clk);
+    tbl_req_valid = 1'b1;
+    tbl_req = '0;
+    tbl_req.table_id = TABLE_LINK_COUNTERS;
+    tbl_req.index = 16'(index);
+    @(negedge clk);
+    tbl_req_valid = 1'b0;
+    value = 'x;
+    for (int wait_cycles = 0; wait_cycles < 16; wait_cycles++) begin
+      if (tbl_rsp_valid) begin
+        value = tbl_rsp.rdata[31:0];
+        return;
+      end
+      @(negedge clk);
+    end
+    fail($sformatf("no answer for counter index %0d", index));
+  endtask
+
+  task automatic run(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic set_links(input logic [LINKS-1:0] up, input logic [NODES-1:0] reach);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) begin
+      link_state[link].up = up[link];
+      link_state[link].xoff_data = 1'b0;
+      link_state[link].xoff_ctl = 1'b0;
+      link_state[link].reach = up[link] ? reach : '0;
+    end
+    topology_change();
+  endtask
+
+  // Every cell the spray took is sent or counted as dropped, and only cells that could be lost
+  // were lost
+  task automatic settle(input string phase);
+    logic [31:0] value;
+    int unsigned dropped[2];
+    int unsigned lost[2];
+    data_pct = 0;
+    ctl_pct  = 0;
+    run(200);
+    dropped = '{0, 0};
+    for (int link = 0; link <= LINKS; link++) begin
+      for (int cls = 0; cls < 2; cls++) begin
+        read_counter(link * 16 + (link == LINKS ? cls : 12 + cls), value);
+        dropped[cls] += value;
+      end
+    end
+    lost = '{0, 0};
+    foreach (board[id]) begin
+      if (!board[id].delivered) begin
+        lost[int'(board[id].ctl)]++;
+        if (!board[id].may_drop) begin
+          fail($sformatf("%s: cell %0d to node %0d lost without cause", phase, id, board[id].dst));
+        end
+      end
+    end
+    for (int cls = 0; cls < 2; cls++) begin
+      if (lost[cls] != dropped[cls]) begin
+        fail($sformatf(
+             "%s: %0d %s cells lost, %0d counted",
+             phase,
+             lost[cls],
+             cls != 0 ? "control" : "data",
+             dropped[cls]
+             ));
+      end
+      if (accepted[cls] != delivered[cls] + lost[cls]) fail("cells accepted and sent disagree");
+    end
+    $display("%-12s data %0d sent %0d dropped, control %0d sent %0d dropped", phase, delivered[0],
+             lost[0], delivered[1], lost[1]);
+  endtask
+
+  function automatic longint unsigned spread(logic [LINKS-1:0] links);
+    longint unsigned low;
+    longint unsigned high;
+    low  = '1;
+    high = 0;
+    for (int link = 0; link < LINKS; link++) begin
+      if (links[link]) begin
+        if (link_bytes[link] < low) low = link_bytes[link];
+        if (link_bytes[link] > high) high = link_bytes[link];
+      end
+    end
+    return high - low;
+  endfunction
+
+  task automatic clear_bytes();
+    link_bytes = '{default: 0};
+    link_ctl_cells = '{default: 0};
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("FAIL: watchdog");
+    $fatal(1);
+  end
+
+  initial begin
+    longint unsigned measured;
+    int unsigned low_ctl, high_ctl;
+    logic [LINKS-1:0] full_reach;
+
+    csr = '0;
+    csr.node = 6'd2;
+    csr.link_mask = '1;
+    tbl_req_valid = 1'b0;
+    tbl_req = '0;
+    for (int link = 0; link < LINKS; link++) link_state[link] = '0;
+    clear_bytes();
+
+    // Reset asserts at once, before the first edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Balance from reset, every link up and reaching every node
+    set_links('1, '1);
+    clear_bytes();
+    data_pct = 55;
+    ctl_pct  = 3;
+    run(20000);
+    settle("balance");
+    measured = spread('1);
+    low_ctl  = '1;
+    high_ctl = 0;
+    for (int link = 0; link < LINKS; link++) begin
+      if (link_ctl_cells[link] < low_ctl) low_ctl = link_ctl_cells[link];
+      if (link_ctl_cells[link] > high_ctl) high_ctl = link_ctl_cells[link];
+    end
+    $display("Balance: %0d bytes between the busiest and idlest link, limit %0d", measured,
+             BALANCE_LIMIT);
+    $display("Control rotation: %0d to %0d cells per link", low_ctl, high_ctl);
+    if (measured > longint'(BALANCE_LIMIT)) fail("links not level");
+    if (high_ctl - low_ctl > 2) fail("control cells not rotated");
+
+    // Half the links reach only half the nodes: the full links stay level among themselves
+    full_reach = 12'h0f3;
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) begin
+      link_state[link].reach = full_reach[link] ? '1 : {32'h0, 32'hffff_ffff} << (32 * (link % 2));
+    end
+    topology_change();
+    clear_bytes();
+    data_pct = 55;
+    run(20000);
+    settle("reach");
+    measured = spread(full_reach);
+    $display("Partial reach: %0d bytes between full links, %0d over all", measured, spread('1));
+    if (measured > longint'(BALANCE_LIMIT)) fail("full links not level");
+
+    // One link to a node, XOFF toggling under load: cells already on their way still get in
+    set_links('1, '0);
+    @(negedge clk);
+    link_state[5].reach = NODES'(1) << 9;
+    link_state[6].reach = NODES'(1) << 10;
+    link_state[7].reach = NODES'(1) << 10;
+    topology_change();
+    run(10);
+    dst_mask = NODES'(1) << 9 | NODES'(1) << 10;
+    data_pct = 100;
+    for (int step = 0; step < 200; step++) begin
+      @(negedge clk);
+      link_state[5].xoff_data = $urandom_range(1) == 1;
+      link_state[6].xoff_data = $urandom_range(3) == 0;
+      link_state[7].xoff_data = $urandom_range(3) == 0;
+      run($urandom_range(60, 5));
+    end
+    @(negedge clk);
+    for (int link = 5; link < 8; link++) link_state[link].xoff_data = 1'b0;
+    dst_mask = '1;
+    settle("xoff");
+
+    // Everything at once: reachability, XOFF, links and mask coming and going
+    set_links('1, '1);
+    data_pct = 70;
+    ctl_pct = 5;
+    unchecked_pct = 3;
+    stall_pct = 20;
+    for (int step = 0; step < 400; step++) begin
+      int link;
+      @(negedge clk);
+      link = $urandom_range(LINKS - 1);
+      case ($urandom_range(
+          9
+      ))
+        0: begin
+          link_state[link].up = !link_state[link].up;
+          link_state[link].reach = '0;
+          if (link_state[link].up)
+            link_state[link].reach = {$urandom, $urandom} | {$urandom, $urandom};
+          topology_change();
+        end
+        1: begin
+          if (link_state[link].up)
+            link_state[link].reach = {$urandom, $urandom} | {$urandom, $urandom};
+          topology_change();
+        end
+        2: begin
+          csr.link_mask[link] = !csr.link_mask[link] || $urandom_range(1) == 0;
+          topology_change();
+        end
+        default: begin
+          link_state[link].xoff_data = $urandom_range(2) == 0;
+          link_state[link].xoff_ctl  = $urandom_range(4) == 0;
+        end
+      endcase
+      run($urandom_range(100, 10));
+    end
+    unchecked_pct = 0;
+    stall_pct = 0;
+    csr.link_mask = '1;
+    set_links('1, '1);
+    settle("random");
+    if (!checked_ready_seen) fail("no cell was sent on a ready check");
+
+    // Reset with cells inside, then traffic again
+    data_pct = 60;
+    ctl_pct  = 5;
+    run(500);
+    @(negedge clk);
+    rst_n = 1'b0;
+    board.delete();
+    accepted  = '{0, 0};
+    delivered = '{0, 0};
+    run(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    run(3000);
+    settle("reset");
+
+    $display("Ready vector checked exactly on %0d quiet cycles", ready_checks);
+    if (ready_checks == 0) fail("ready vector never checked on an empty spray");
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,473 @@
+// Cell spray over the fabric links, with a data and a control queue per link
+//
+// Each path takes one cell per cycle, starts its CRC at once, picks a link in the next cycle
+// and writes the cell with its CRC into that link's queue in the cycle after. Data cells go to
+// the candidate with the smallest byte count and control cells rotate over theirs. A cell with
+// no candidate is dropped, and so is every cell left in the queues of a link that is down.
+// ready_vec tells the scheduler which destinations can still take READY_AHEAD cells in flight.
+module bcf_spray
+  import bcf_pkg::*;
+  import bcf_crc_pkg::*;
+#(
+    parameter bcf_cfg_t CFG = BCF_CFG_FULL,
+    parameter type cell_t = bcf_cell_t,
+    parameter type state_t = bcf_link_state_t,
+    parameter type tbl_req_t = bcf_tbl_req_t,
+    parameter type tbl_rsp_t = bcf_tbl_rsp_t,
+    parameter int unsigned DATA_CELLS = 6,
+    parameter int unsigned CTL_CELLS = 4,
+    parameter int unsigned READY_AHEAD = 2
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input bcf_csr_t csr,
+
+    input  logic  data_cell_valid,
+    output logic  data_cell_ready,
+    input  cell_t data_cell,
+    input  logic  ctl_cell_valid,
+    output logic  ctl_cell_ready,
+    input  cell_t ctl_cell,
+
+    output logic [NODES-1:0] ready_vec,
+
+    input state_t [LINKS-1:0] link_state,
+
+    output logic  [LINKS-1:0] tx_data_valid,
+    input  logic  [LINKS-1:0] tx_data_ready,
+    output cell_t [LINKS-1:0] tx_data,
+    output logic  [LINKS-1:0] tx_ctl_valid,
+    input  logic  [LINKS-1:0] tx_ctl_ready,
+    output cell_t [LINKS-1:0] tx_ctl,
+
+    input  logic                     tbl_req_valid,
+    input  tbl_req_t                 tbl_req,
+    output logic                     tbl_rsp_valid,
+    output tbl_rsp_t                 tbl_rsp,
+    output logic     [IRQ_COUNT-1:0] irq_event
+);
+
+  // ready_vec shows the queues after the previous cycle's pick. A cell checked against it is
+  // picked READY_AHEAD + 1 cycles later, behind as many picks that may all take the same link,
+  // and then needs a place of its own.
+  localparam int unsigned READY_ROOM = READY_AHEAD + 2;
+  localparam int unsigned DATA_COUNT_W = $clog2(DATA_CELLS + 1);
+  localparam int unsigned CTL_COUNT_W = $clog2(CTL_CELLS + 1);
+  localparam int unsigned BYTES_W = $clog2(CELL_WORDS * WORD_BYTES + 1);
+  localparam int unsigned CRC_LSB = 96;
+
+  if (READY_ROOM > DATA_CELLS) begin : g_bad_room
+    $error("bcf_spray: DATA_CELLS %0d cannot cover READY_AHEAD %0d", DATA_CELLS, READY_AHEAD);
+  end
+
+  // Counter indices in TABLE_LINK_COUNTERS, added to link * 16 for the per-link counters and
+  // to LINKS * 16 for the unit's own
+  localparam int unsigned COUNT_DOWN_DATA = 12;
+  localparam int unsigned COUNT_DOWN_CTL = 13;
+  localparam int unsigned COUNT_UNREACHED_DATA = 0;
+  localparam int unsigned COUNT_UNREACHED_CTL = 1;
+
+  logic running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  assign data_cell_ready = running;
+  assign ctl_cell_ready  = running;
+
+  // Link view
+  logic [LINKS-1:0] active;
+  logic [LINKS-1:0] xoff_data;
+  logic [LINKS-1:0] xoff_ctl;
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      active[link]    = csr.link_mask[link] && link_state[link].up;
+      xoff_data[link] = link_state[link].xoff_data;
+      xoff_ctl[link]  = link_state[link].xoff_ctl;
+    end
+  end
+
+  // Input stage: CRC and reachability lookup
+  bcf_cell_hdr_t             data_header;
+  bcf_cell_hdr_t             ctl_header;
+  logic                      data_accept;
+  logic                      ctl_accept;
+  logic          [LINKS-1:0] data_reach;
+  logic          [LINKS-1:0] ctl_reach;
+
+  assign data_header = bcf_cell_hdr_t'(data_cell.data[WORD_W-1:0]);
+  assign ctl_header  = bcf_cell_hdr_t'(ctl_cell.data[WORD_W-1:0]);
+  assign data_accept = data_cell_valid && data_cell_ready;
+  assign ctl_accept  = ctl_cell_valid && ctl_cell_ready;
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      data_reach[link] = link_state[link].reach[data_header.dst];
+      ctl_reach[link]  = link_state[link].reach[ctl_header.dst];
+    end
+  end
+
+  logic   data_crc_valid;
+  crc32_t data_crc;
+  logic   ctl_crc_valid;
+  crc32_t ctl_crc;
+
+  bcf_crc32_cell u_data_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (data_accept),
+      .cell_data(data_cell.data),
+      .words    (data_cell.words),
+      .out_valid(data_crc_valid),
+      .crc      (data_crc)
+  );
+
+  bcf_crc32_cell u_ctl_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ctl_accept),
+      .cell_data(ctl_cell.data),
+      .words    (ctl_cell.words),
+      .out_valid(ctl_crc_valid),
+      .crc      (ctl_crc)
+  );
+
+  // Pick stage
+  logic              data_pick_valid;
+  cell_t             data_pick_cell;
+  logic  [LINKS-1:0] data_pick_reach;
+  logic              ctl_pick_valid;
+  cell_t             ctl_pick_cell;
+  logic  [LINKS-1:0] ctl_pick_reach;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_pick_valid <= 1'b0;
+      data_pick_reach <= '0;
+      ctl_pick_valid  <= 1'b0;
+      ctl_pick_reach  <= '0;
+    end else begin
+      data_pick_valid <= data_accept;
+      data_pick_reach <= data_reach;
+      ctl_pick_valid  <= ctl_accept;
+      ctl_pick_reach  <= ctl_reach;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_accept) begin
+      data_pick_cell <= data_cell;
+    end
+    if (ctl_accept) begin
+      ctl_pick_cell <= ctl_cell;
+    end
+  end
+
+  logic [LINKS-1:0][DATA_COUNT_W-1:0] data_count;
+  logic [LINKS-1:0][ CTL_COUNT_W-1:0] ctl_count;
+  logic [LINKS-1:0]                   data_room;
+  logic [LINKS-1:0]                   ctl_room;
+  logic [LINKS-1:0]                   data_allowed;
+  logic [LINKS-1:0]                   data_preferred;
+  logic [LINKS-1:0]                   ctl_allowed;
+  logic [LINKS-1:0]                   ctl_preferred;
+  logic [LINKS-1:0]                   data_target;
+  logic [LINKS-1:0]                   ctl_target;
+  logic [LINKS-1:0]                   ctl_request;
+  logic                               data_unreached;
+  logic                               ctl_unreached;
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      data_room[link] = 32'(data_count[link]) < DATA_CELLS;
+      ctl_room[link]  = 32'(ctl_count[link]) < CTL_CELLS;
+    end
+  end
+
+  assign data_allowed   = data_pick_reach & active & data_room;
+  assign data_preferred = data_allowed & ~xoff_data;
+  assign ctl_allowed    = ctl_pick_reach & active & ctl_room;
+  assign ctl_preferred  = ctl_allowed & ~xoff_ctl;
+  assign ctl_request    = ctl_pick_valid ? (|ctl_preferred ? ctl_preferred : ctl_allowed) : '0;
+  assign data_unreached = data_pick_valid && data_allowed == '0;
+  assign ctl_unreached  = ctl_pick_valid && ctl_allowed == '0;
+
+  bcf_spray_pick #(
+      .N      (LINKS),
+      .BYTES_W(BYTES_W)
+  ) u_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .active    (active),
+      .valid     (data_pick_valid),
+      .preferred (data_preferred),
+      .allowed   (data_allowed),
+      .bytes     (BYTES_W'(data_pick_cell.words) << $clog2(WORD_BYTES)),
+      .winner    (data_target),
+      .ctl_target(ctl_target),
+      .ctl_bytes (BYTES_W'(ctl_pick_cell.words) << $clog2(WORD_BYTES))
+  );
+
+  bcf_rr_arb #(
+      .N(LINKS)
+  ) u_ctl_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ctl_request),
+      .advance(ctl_pick_valid),
+      .grant  (ctl_target)
+  );
+
+  // Write stage: the CRC goes into the header on the way into the queue
+  logic              data_write_valid;
+  logic  [LINKS-1:0] data_write_target;
+  cell_t             data_write_cell;
+  cell_t             data_queued;
+  logic              ctl_write_valid;
+  logic  [LINKS-1:0] ctl_write_target;
+  cell_t             ctl_write_cell;
+  cell_t             ctl_queued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_write_valid  <= 1'b0;
+      data_write_target <= '0;
+      ctl_write_valid   <= 1'b0;
+      ctl_write_target  <= '0;
+    end else begin
+      data_write_valid  <= |data_target;
+      data_write_target <= data_target;
+      ctl_write_valid   <= |ctl_target;
+      ctl_write_target  <= ctl_target;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_pick_valid) begin
+      data_write_cell <= data_pick_cell;
+    end
+    if (ctl_pick_valid) begin
+      ctl_write_cell <= ctl_pick_cell;
+    end
+  end
+
+  always_comb begin
+    data_queued = data_write_cell;
+    data_queued.data[CRC_LSB+:32] = data_crc;
+    ctl_queued = ctl_write_cell;
+    ctl_queued.data[CRC_LSB+:32] = ctl_crc;
+  end
+
+  // Link queues
+  // A link that is down takes nothing, so its queues are emptied one cell per cycle and the
+  // cells counted as dropped.
+  logic [LINKS-1:0]                   data_fifo_ready;
+  logic [LINKS-1:0]                   data_head_valid;
+  logic [LINKS-1:0]                   data_pop;
+  logic [LINKS-1:0]                   data_flushed;
+  logic [LINKS-1:0][DATA_COUNT_W-1:0] data_fifo_count;
+  logic [LINKS-1:0]                   ctl_fifo_ready;
+  logic [LINKS-1:0]                   ctl_head_valid;
+  logic [LINKS-1:0]                   ctl_pop;
+  logic [LINKS-1:0]                   ctl_flushed;
+  logic [LINKS-1:0][ CTL_COUNT_W-1:0] ctl_fifo_count;
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_link
+    bcf_fifo #(
+        .data_t (cell_t),
+        .DEPTH  (DATA_CELLS),
+        .USE_RAM(1'b1)
+    ) u_data_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (data_write_valid && data_write_target[link]),
+        .in_ready   (data_fifo_ready[link]),
+        .in         (data_queued),
+        .out_valid  (data_head_valid[link]),
+        .out_ready  (data_pop[link]),
+        .out        (tx_data[link]),
+        .count      (data_fifo_count[link]),
+        .almost_full()
+    );
+
+    bcf_fifo #(
+        .data_t (cell_t),
+        .DEPTH  (CTL_CELLS),
+        .USE_RAM(1'b1)
+    ) u_ctl_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (ctl_write_valid && ctl_write_target[link]),
+        .in_ready   (ctl_fifo_ready[link]),
+        .in         (ctl_queued),
+        .out_valid  (ctl_head_valid[link]),
+        .out_ready  (ctl_pop[link]),
+        .out        (tx_ctl[link]),
+        .count      (ctl_fifo_count[link]),
+        .almost_full()
+    );
+
+    assign tx_data_valid[link] = data_head_valid[link] && link_state[link].up;
+    assign tx_ctl_valid[link]  = ctl_head_valid[link] && link_state[link].up;
+    assign data_flushed[link]  = data_head_valid[link] && !link_state[link].up;
+    assign ctl_flushed[link]   = ctl_head_valid[link] && !link_state[link].up;
+    assign data_pop[link]      = tx_data_valid[link] && tx_data_ready[link] || data_flushed[link];
+    assign ctl_pop[link]       = tx_ctl_valid[link] && tx_ctl_ready[link] || ctl_flushed[link];
+  end
+
+  // Queue occupancy, counted from the pick so that a cell in the write stage holds its place
+  logic [LINKS-1:0][DATA_COUNT_W-1:0] data_count_next;
+  logic [LINKS-1:0][ CTL_COUNT_W-1:0] ctl_count_next;
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      data_count_next[link] = data_count[link] + DATA_COUNT_W'(data_target[link])
+                            - DATA_COUNT_W'(data_pop[link]);
+      ctl_count_next[link]  = ctl_count[link] + CTL_COUNT_W'(ctl_target[link])
+                            - CTL_COUNT_W'(ctl_pop[link]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_count <= '0;
+      ctl_count  <= '0;
+    end else begin
+      data_count <= data_count_next;
+      ctl_count  <= ctl_count_next;
+    end
+  end
+
+  // Ready vector
+  logic [LINKS-1:0] ready_link;
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      ready_link[link] = active[link] && !xoff_data[link]
+                       && 32'(data_count_next[link]) <= DATA_CELLS - READY_ROOM;
+    end
+  end
+
+  logic [NODES-1:0] ready_next;
+
+  always_comb begin
+    ready_next = '0;
+    for (int link = 0; link < LINKS; link++) begin
+      ready_next |= ready_link[link] ? link_state[link].reach : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_vec <= '0;
+    end else begin
+      ready_vec <= ready_next;
+    end
+  end
+
+  // Counters
+  logic [LINKS-1:0][31:0] down_data_count;
+  logic [LINKS-1:0][31:0] down_ctl_count;
+  logic [     31:0]       unreached_data_count;
+  logic [     31:0]       unreached_ctl_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_data_count      <= '0;
+      down_ctl_count       <= '0;
+      unreached_data_count <= '0;
+      unreached_ctl_count  <= '0;
+    end else begin
+      for (int link = 0; link < LINKS; link++) begin
+        down_data_count[link] <= down_data_count[link] + 32'(data_flushed[link]);
+        down_ctl_count[link]  <= down_ctl_count[link] + 32'(ctl_flushed[link]);
+      end
+      unreached_data_count <= unreached_data_count + 32'(data_unreached);
+      unreached_ctl_count  <= unreached_ctl_count + 32'(ctl_unreached);
+    end
+  end
+
+  // Table port, answered the next cycle
+  logic [11:0] index_link;
+  logic [ 3:0] index_counter;
+  logic        per_link;
+  logic        whole_unit;
+
+  assign index_link = tbl_req.index[15:4];
+  assign index_counter = tbl_req.index[3:0];
+  assign per_link      = 32'(index_link) < LINKS
+                       && (32'(index_counter) == COUNT_DOWN_DATA
+                           || 32'(index_counter) == COUNT_DOWN_CTL);
+  assign whole_unit    = 32'(index_link) == LINKS
+                       && (32'(index_counter) == COUNT_UNREACHED_DATA
+                           || 32'(index_counter) == COUNT_UNREACHED_CTL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp_valid <= 1'b0;
+      tbl_rsp       <= '0;
+    end else begin
+      tbl_rsp_valid <= tbl_req_valid && tbl_req.table_id == TABLE_LINK_COUNTERS
+                     && (per_link || whole_unit);
+      tbl_rsp.error <= tbl_req.write;
+      if (whole_unit) begin
+        tbl_rsp.rdata <= 64'(index_counter[0] ? unreached_ctl_count : unreached_data_count);
+      end else if (per_link) begin
+        tbl_rsp.rdata <= 64'(index_counter[0] ? down_ctl_count[LINK_W'(index_link)]
+                                              : down_data_count[LINK_W'(index_link)]);
+      end
+    end
+  end
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_DROP] = data_unreached || ctl_unreached || |data_flushed || |ctl_flushed;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Lint takes disable iff for a synchronous use of the asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  data_crc_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) data_write_valid |-> data_crc_valid);
+  ctl_crc_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_write_valid |-> ctl_crc_valid);
+  data_write_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((data_write_valid ? data_write_target : '0) & ~data_fifo_ready) == '0);
+  ctl_write_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((ctl_write_valid ? ctl_write_target : '0) & ~ctl_fifo_ready) == '0);
+  ctl_target_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctl_target & ~ctl_allowed) == '0);
+  ctl_target_found :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_pick_valid && |ctl_allowed |-> $onehot(
+      ctl_target
+  ));
+  for (genvar link = 0; link < LINKS; link++) begin : g_check
+    data_count_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      data_count[link] == data_fifo_count[link]
+                          + DATA_COUNT_W'(data_write_valid && data_write_target[link]));
+    ctl_count_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_count[link] == ctl_fifo_count[link]
+                         + CTL_COUNT_W'(ctl_write_valid && ctl_write_target[link]));
+    // The queue heads hold their cells by themselves, so only valid is checked here
+    tx_data_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tx_data_valid[link] && !tx_data_ready[link] |=> !link_state[link].up || tx_data_valid[link]);
+    tx_ctl_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tx_ctl_valid[link] && !tx_ctl_ready[link] |=> !link_state[link].up || tx_ctl_valid[link]);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
