@@ -540,9 +540,10 @@ Grants
    * - Flow status at the egress
      - Grant size in cells
      - When a grant may be issued
-   * - normal
+      * - normal
      - credit size
-     - while outstanding plus size stays within FLOW_LIMIT
+     - while outstanding plus size stays within FLOW_LIMIT and the grant cells in flight do not yet cover
+       the reported backlog
    * - slow, backlog known
      - smaller of backlog and credit size
      - when nothing is outstanding, or the newest grant is older than REORDER_TIMEOUT
@@ -553,6 +554,12 @@ Grants
      - none
      -
 
+The grant cells in flight of a flow are the cells it was issued minus the received count of its latest
+report, modulo 1,024. A normal flow is served while they are below the uncovered backlog of that report,
+so a flow that reports 20 cells with 2 KB credit gets three grants (24 cells) and then waits for the next
+report. Granting up to FLOW_LIMIT regardless of the backlog would tie up store space for credit that comes
+back unused.
+
 The timeout rule in the slow rows gives a slow flow one more grant from free cells when its last grant has
 not come back in time. The older grant stays outstanding until it is consumed, returned or written off.
 This way a data cell lost on a cut link cannot hold a slow VOQ until the backstop write-off. A grant of
@@ -562,11 +569,14 @@ The scheduler serves ports, then classes, then flows:
 
 * Ports take turns among those with a requesting flow, a store gate that allows the grant and a grant
   bucket that is not negative. The grant bucket gains PORT_RATE per cycle, holds at most 16 beats and is
-  charged with the payload bytes of each unicast cell of the port that consumes credit.
+  charged with 240 bytes per cell when a grant is issued. Charging at issue keeps a port from receiving
+  its whole share in one burst once a bucket charged only at consumption turns positive.
 * Within a port, classes set in CLASS_STRICT come first, highest class number first. The other classes
   share by deficit round robin with a quantum of CLASS_WEIGHT x 16 cells (a weight of 0 counts as 1).
-* Within a port and class, flows with an open packet come first, in turn. The others share by deficit
-  round robin with a quantum of the credit size.
+* Within a port and class, flows share by deficit round robin with a quantum of the credit size. Only
+  when the store gate refuses flows without an open packet (see below) are the flows with an open packet
+  served alone, in turn. Giving open packets priority at all times would starve a flow whose cells happen to
+  end on packet boundaries.
 
 At most one grant is issued per cycle. The source adds each grant it accepts to its balance and its
 received count. A grant for a VOQ that is closed by a mode change, flushed, or of a class that is not
@@ -588,7 +598,9 @@ the 39 it takes when cells are full. For each port we keep:
 
 A grant of n cells to a flow of port p must keep used + outstanding + the undrawn reserve within
 PORT_SHARE[p], and the sum of that over all ports within 8,192 - MCAST_SHARE store cells. Port shares may
-add up to more than the store, and the reserves are always kept out of the common part. Beyond this:
+add up to more than the store, and the reserves are always kept out of the common part. The needs of the
+open packets count only beyond what their flows already hold as outstanding credit, since those cells are
+already counted. Beyond this:
 
 * A flow with an open packet is served ahead of the other flows of its port and class.
 * The reserve belongs to one open packet at a time, the first that needs it, until that packet completes or
@@ -608,8 +620,8 @@ egress. When a status message or vector entry with received count r arrives for 
 * let d = (old copy - r) modulo 1,024,
 * if d is 1 to 511, d is not more than the flow's outstanding, and fewer than 512 cells were granted to the
   flow since the copy was taken, then d cells are known lost,
-* the lost cells are written off, and d is taken off the flow's outstanding, its grant count and its old
-  copy, so the same loss is not found twice. The flow may be granted again at once.
+* the lost cells are written off, and d is taken off the flow's outstanding, its grant count, its old
+  copy and the copy being taken, so the same loss is not found twice. The flow may be granted again at once.
 
 A grant that is merely slow is never written off by this rule, because every grant issued before the copy
 has either reached the source or been lost by the time the report is sent. When the loss is 512 cells or
@@ -956,7 +968,8 @@ the tables are listed under Tables and counters.
      - see Incarnations and restart
      - CTL:000D, CTL:000E, ING:0203, EGR:000B, EGR:0106, EGR:0205
      - IRQ_PEER_RESTART
-   * - Data cell with a wrong incarnation, for another node, or from a source out of range
+      * - Data cell with a wrong incarnation, for another node, or from a source out of range (when several
+       apply, only the first of other node, out of range, incarnation is counted)
      - the cell, no credit consumed
      - EGR:0001 to EGR:0003
      - IRQ_DROP
@@ -1123,11 +1136,11 @@ Register map
    * - 0x0040
      - REORDER_TIMEOUT
      - RW
-     - [15:0] ``reorder_timeout``, cycles (2,048)
+     - [15:0] ``reorder_timeout``, cycles (1,280)
    * - 0x0044
      - KEEPALIVE_INTERVAL
      - RW
-     - [15:0] ``keepalive_interval``, cycles (256)
+     - [15:0] ``keepalive_interval``, cycles (64)
    * - 0x0048
      - LINK_UP_WORDS
      - RW
@@ -1648,10 +1661,14 @@ Targets
      - Ingress takes one beat per cycle, and delivery is at least 99% of offered load over 200,000 cycles
        after warm-up.
    * - Isolation, 8 sources oversubscribe one 100 Gb/s port 4:1 with equal weights, other ports at full load
-     - Each source gets within 3% of one eighth in every 50,000-cycle window. Other ports lose nothing and
-       run at 99% or more.
+          - Each source gets within 3% of one eighth in every 50,000-cycle window, taken as a relative error
+       (a share between 0.97/8 and 1.03/8 of the port's delivered bytes). Other ports lose nothing and run
+       at 99% or more.
    * - Fabric delay random between 200 and 1,200 cycles
      - Every packet leaves in order, and the 99.9th-percentile reorder wait is at most 1,064 cycles.
    * - Link cut at full load
-     - Only packets with a cell on the cut link are lost, and every VOQ resumes within REORDER_TIMEOUT plus
-       1,000 cycles.
+          - Only packets with a cell on the cut link are lost, and every VOQ resumes within REORDER_TIMEOUT plus
+       1,000 cycles. The time is measured from the cut to the first delivery after the last gap of every
+       source and destination pair that was sending, so link-down detection (up to three keepalive
+       intervals) is part of the budget. The reset values (a 1,280-cycle reorder timeout and a 64-cycle
+       keepalive interval) are chosen to fit it.
