@@ -52,7 +52,7 @@ checks:
 	@echo elab
 	@for t in $(TESTS); do echo $$t; done
 	@for t in $(KNOWN_ISSUE_TESTS); do echo known:$$t; done
-	@for u in $(MUTANT_UNITS); do echo mutants-$$u; done
+	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
 
 # Mutants: the committed table in dv/mutants/mutants.tsv, applied to copies
 mutants:

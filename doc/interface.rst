@@ -602,7 +602,8 @@ add up to more than the store, and the reserves are always kept out of the commo
 open packets count only beyond what their flows already hold as outstanding credit, since those cells are
 already counted. Beyond this:
 
-* A flow with an open packet is served ahead of the other flows of its port and class.
+* While the gate refuses flows without an open packet, the flows with an open packet of the port and
+  class are served alone, in turn.
 * The reserve belongs to one open packet at a time, the first that needs it, until that packet completes or
   is discarded. That packet may draw on the reserve up to its need. Freed cells refill the reserve first.
 * A flow without an open packet is granted only if the share, after the needs of the open packets and the

@@ -173,9 +173,9 @@ package bcf_pkg;
   localparam logic [7:0] SEG_MARK = 8'hb5;
 
   typedef struct packed {
-    logic [7:0]      mark;
-    logic [7:0]      rsvd;
-    logic [DP_W-1:0] dp;
+    logic [7:0]       mark;
+    logic [7:0]       rsvd;
+    logic [DP_W-1:0]  dp;
     logic [LEN_W-1:0] len;
   } bcf_seg_hdr_t;
 
@@ -230,11 +230,11 @@ package bcf_pkg;
 
   // Entries 2*index and 2*index+1 of the local VOQ number {port, class}
   typedef struct packed {
-    logic                     vector;
-    logic [LOCAL_VOQ_W-2:0]   index;
-    bcf_vec_entry_t           odd;
-    bcf_vec_entry_t           even;
-    logic                     rsvd;
+    logic                   vector;
+    logic [LOCAL_VOQ_W-2:0] index;
+    bcf_vec_entry_t         odd;
+    bcf_vec_entry_t         even;
+    logic                   rsvd;
   } bcf_msg_vector_t;
 
   localparam int unsigned VECTOR_MSGS = (1 << LOCAL_VOQ_W) / 2;
@@ -252,47 +252,48 @@ package bcf_pkg;
   } bcf_credit_e;
 
   typedef struct packed {
-    bcf_mode_e                          mode;
-    logic [NODE_W-1:0]                  node;
-    logic [INC_W-1:0]                   incarnation;
-    logic                               enable;
-    logic [LINKS-1:0]                   link_mask;
-    logic                               classes8;
-    bcf_credit_e                        credit;
-    logic [15:0]                        reorder_timeout;
-    logic [15:0]                        keepalive_interval;
-    logic [7:0]                         link_up_words;
-    logic [11:0]                        gather_wait;
-    logic [15:0]                        refresh_period;
-    logic [BACKLOG_W-1:0]               slow_threshold;
-    logic [19:0]                        age_limit;
-    logic [19:0]                        writeoff_limit;
-    logic [15:0]                        control_bound;
-    logic [9:0]                         flow_limit;
-    logic [19:0]                        idle_limit;
-    logic [BUF_W-1:0]                   voq_cap;
-    logic [CLASSES-1:0][BUF_W-1:0]      guaranteed;
+    bcf_mode_e                              mode;
+    logic [NODE_W-1:0]                      node;
+    logic [INC_W-1:0]                       incarnation;
+    logic                                   configured;
+    logic                                   enable;
+    logic [LINKS-1:0]                       link_mask;
+    logic                                   classes8;
+    bcf_credit_e                            credit;
+    logic [15:0]                            reorder_timeout;
+    logic [15:0]                            keepalive_interval;
+    logic [7:0]                             link_up_words;
+    logic [11:0]                            gather_wait;
+    logic [15:0]                            refresh_period;
+    logic [BACKLOG_W-1:0]                   slow_threshold;
+    logic [19:0]                            age_limit;
+    logic [19:0]                            writeoff_limit;
+    logic [15:0]                            control_bound;
+    logic [9:0]                             flow_limit;
+    logic [19:0]                            idle_limit;
+    logic [BUF_W-1:0]                       voq_cap;
+    logic [CLASSES-1:0][BUF_W-1:0]          guaranteed;
     logic [CLASSES-1:0][DPS-1:0][BUF_W-1:0] shared_threshold;
-    logic [PORTS-1:0][15:0]             port_rate;
-    logic [PORTS-1:0][STORE_W-1:0]      port_share;
-    logic [CLASSES-1:0][7:0]            class_weight;
-    logic [CLASSES-1:0]                 class_strict;
-    logic [CLASSES-1:0][15:0]           mcast_rate;
-    logic [STORE_W-1:0]                 mcast_share;
+    logic [PORTS-1:0][15:0]                 port_rate;
+    logic [PORTS-1:0][STORE_W-1:0]          port_share;
+    logic [CLASSES-1:0][7:0]                class_weight;
+    logic [CLASSES-1:0]                     class_strict;
+    logic [CLASSES-1:0][15:0]               mcast_rate;
+    logic [STORE_W-1:0]                     mcast_share;
   } bcf_csr_t;
 
   // Interrupt causes
   typedef enum int unsigned {
-    IRQ_LINK_DOWN   = 0,
-    IRQ_LINK_UP     = 1,
-    IRQ_MODE_DONE   = 2,
-    IRQ_CRC_ERROR   = 3,
-    IRQ_DROP        = 4,
-    IRQ_REORDER_SKIP = 5,
+    IRQ_LINK_DOWN     = 0,
+    IRQ_LINK_UP       = 1,
+    IRQ_MODE_DONE     = 2,
+    IRQ_CRC_ERROR     = 3,
+    IRQ_DROP          = 4,
+    IRQ_REORDER_SKIP  = 5,
     IRQ_REASM_DISCARD = 6,
-    IRQ_PEER_RESTART = 7,
-    IRQ_CREDIT_LOST = 8,
-    IRQ_COUNT       = 9
+    IRQ_PEER_RESTART  = 7,
+    IRQ_CREDIT_LOST   = 8,
+    IRQ_COUNT         = 9
   } bcf_irq_e;
 
   // Indirect table and counter access from bcf_regs
@@ -446,11 +447,11 @@ package bcf_pkg;
   // Parsed segment headers of one data cell. The first count headers are good. When bad is set, the
   // cell is broken from offset[count] on (offset 0 for a first_seg out of range).
   typedef struct packed {
-    logic [PAYLOAD_W-1:0]                  len;
-    logic [2:0]                            count;
+    logic [PAYLOAD_W-1:0]                    len;
+    logic [2:0]                              count;
     logic [SEGS_PER_CELL-1:0][PAYLOAD_W-1:0] offset;
-    logic [SEGS_PER_CELL-1:0][LEN_W-1:0]   pkt_len;
-    logic                                  bad;
+    logic [SEGS_PER_CELL-1:0][LEN_W-1:0]     pkt_len;
+    logic                                    bad;
   } bcf_segmap_t;
 
   typedef struct packed {
@@ -463,16 +464,16 @@ package bcf_pkg;
   // cell now holds a store cell that a later free event returns.
   typedef struct packed {
     bcf_flow_t flow;
-    logic      mcast;
-    logic      stored;
+    logic            mcast;
+    logic            stored;
   } bcf_consume_t;
 
   // bcf_egr_reord to bcf_egr_reasm: one released window entry. A skipped entry has no cell and only
   // flow.src is known. An empty entry has no cell but flow, mcast and vcount are those of the cell
   // that was not stored. A drop entry is a waiting cell of a restarted source, to be freed unsent.
   typedef struct packed {
-    logic [STORE_W-1:0] slot;
-    bcf_flow_t           flow;
+    logic [STORE_W-1:0]  slot;
+    bcf_flow_t flow;
     logic                mcast;
     logic [VCOUNT_W-1:0] vcount;
     bcf_segmap_t         segmap;
@@ -494,8 +495,8 @@ package bcf_pkg;
   // bcf_egr_reasm to bcf_egr_credit: a packet opened or closed on a flow
   typedef struct packed {
     bcf_flow_t flow;
-    logic      open;
-    logic      discard;
+    logic            open;
+    logic            discard;
   } bcf_pkt_event_t;
 
   // end egress

@@ -4,6 +4,8 @@ import csv
 import pathlib
 import re
 import shutil
+import concurrent.futures
+import os
 import subprocess
 import sys
 
@@ -55,8 +57,10 @@ def main():
         print("no mutants for", " ".join(sorted(units)))
         return 1
     bad = 0
-    for row in rows:
-        outcome, _ = run(row)
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        outcomes = list(pool.map(run, rows))
+    for row, (outcome, _) in zip(rows, outcomes):
         waived = outcome == "survived" and row["waiver"]
         if outcome != "killed" and not waived:
             bad += 1
