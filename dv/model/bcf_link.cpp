@@ -1,0 +1,304 @@
+// Spray, links and control cells of the model adapter
+#include <algorithm>
+#include <limits>
+
+#include "bcf_adapter.h"
+
+namespace bcf {
+
+// Gather buffers, one per destination node
+void Adapter::Impl::message(int node, uint32_t word) {
+  GatherBuffer& buffer = gather[node];
+  if (buffer.messages.size() >= kMessagesPerCell && !((ready >> node) & 1)) {
+    count(CTL_GATHER_FULL);
+    return;
+  }
+  buffer.messages.push_back({now, word});
+  gather_mask |= uint64_t{1} << node;
+}
+
+bool Adapter::Impl::ctl_candidate(int dst) const {
+  for (int l = 0; l < kLinks; ++l) {
+    const Link& link = links[l];
+    if (((cfg.link_mask >> l) & 1) && link.up && ((link.reach >> dst) & 1) &&
+        static_cast<int>(link.ctl_queue.size()) < cfg.tx_ctl_cells)
+      return true;
+  }
+  return false;
+}
+
+// At most one control cell per cycle, for a node whose buffer is full or whose oldest message is due
+void Adapter::Impl::gather_scan() {
+  if (!gather_mask || !cfg.enable) return;
+  for (int step = 0; step < kNodes; ++step) {
+    int node = (gather_pointer + step) % kNodes;
+    if (!((gather_mask >> node) & 1)) continue;
+    GatherBuffer& buffer = gather[node];
+    bool due = buffer.messages.size() >= kMessagesPerCell || now >= buffer.messages.front().first + cfg.gather_wait;
+    if (!due || !((ready >> node) & 1) || !ctl_candidate(node)) continue;
+
+    Cell cell;
+    int messages = std::min<int>(kMessagesPerCell, static_cast<int>(buffer.messages.size()));
+    for (int m = 0; m < messages; ++m) {
+      uint32_t word = buffer.messages.front().second;
+      buffer.messages.pop_front();
+      for (int k = 0; k < 4; ++k) cell.bytes[kWordBytes + 4 * m + k] = static_cast<uint8_t>(word >> (8 * k));
+    }
+    CellHeader header;
+    header.kind = CellKind::control;
+    header.src = cfg.node;
+    header.dst = node;
+    header.src_inc = cfg.incarnation;
+    header.dst_inc = peers[node].known ? peers[node].inc : 0;
+    header.first_seg = 0;
+    header.len = 4 * messages;
+    write_header(cell, header);
+    seal(cell);
+    count(CTL_CELLS_SENT);
+    count(CTL_MSGS_SENT, static_cast<uint64_t>(messages));
+    if (buffer.messages.empty()) gather_mask &= ~(uint64_t{1} << node);
+    gather_pointer = (node + 1) % kNodes;
+
+    // Control cells take their candidates in turn, preferring links without XOFF
+    int chosen = -1;
+    for (int pass = 0; pass < 2 && chosen < 0; ++pass) {
+      for (int step_link = 0; step_link < kLinks; ++step_link) {
+        int l = (ctl_pointer + step_link) % kLinks;
+        Link& link = links[l];
+        if (!((cfg.link_mask >> l) & 1) || !link.up || !((link.reach >> node) & 1) ||
+            static_cast<int>(link.ctl_queue.size()) >= cfg.tx_ctl_cells)
+          continue;
+        if (pass == 0 && link.xoff_ctl) continue;
+        chosen = l;
+        break;
+      }
+    }
+    if (chosen < 0) {
+      count(SPRAY_CTL_NO_CANDIDATE);
+    } else {
+      ctl_pointer = (chosen + 1) % kLinks;
+      links[chosen].ctl_queue.push_back(cell);
+    }
+    return;
+  }
+}
+
+// Node d is ready when a usable link to it, not XOFF for data, has room beyond the cells in flight
+void Adapter::Impl::update_ready() {
+  uint64_t vector = 0;
+  for (int l = 0; l < kLinks; ++l) {
+    const Link& link = links[l];
+    if (((cfg.link_mask >> l) & 1) && link.up && !link.xoff_data &&
+        static_cast<int>(link.data_queue.size()) + cfg.ready_room <= cfg.tx_data_cells)
+      vector |= link.reach;
+  }
+  if (cfg.voqs < kVoqs) vector &= (uint64_t{1} << (cfg.voqs / kLocalVoqs)) - 1;
+  ready = vector;
+}
+
+// Data cells go to the preferred candidate with the smallest byte deficit
+bool Adapter::Impl::spray_data(Cell& cell) {
+  int dst = static_cast<int>(get_bits(cell.bytes.data(), 10, 6));
+  int candidates[kLinks];
+  int count_candidates = 0;
+  bool any_clear = false;
+  for (int l = 0; l < kLinks; ++l) {
+    Link& link = links[l];
+    if (!((cfg.link_mask >> l) & 1) || !link.up || !((link.reach >> dst) & 1) ||
+        static_cast<int>(link.data_queue.size()) >= cfg.tx_data_cells)
+      continue;
+    candidates[count_candidates++] = l;
+    if (!link.xoff_data) any_clear = true;
+  }
+  if (count_candidates == 0) {
+    count(SPRAY_DATA_NO_CANDIDATE);
+    return false;
+  }
+
+  // A link back from down or out of the mask starts at the smallest deficit of the others
+  int64_t smallest = std::numeric_limits<int64_t>::max();
+  for (int i = 0; i < count_candidates; ++i) {
+    const Link& link = links[candidates[i]];
+    if (!link.rejoin) smallest = std::min(smallest, link.deficit);
+  }
+  for (int i = 0; i < count_candidates; ++i) {
+    Link& link = links[candidates[i]];
+    if (link.rejoin) {
+      if (smallest != std::numeric_limits<int64_t>::max()) link.deficit = smallest;
+      link.rejoin = false;
+    }
+  }
+
+  int chosen = -1;
+  for (int i = 0; i < count_candidates; ++i) {
+    const Link& link = links[candidates[i]];
+    if (any_clear && link.xoff_data) continue;
+    if (chosen < 0 || link.deficit < links[chosen].deficit) chosen = candidates[i];
+  }
+  links[chosen].deficit += static_cast<int64_t>(kWordBytes) * cell.words;
+  links[chosen].data_queue.push_back(cell);
+  return true;
+}
+
+void Adapter::Impl::spray() {
+  if (!to_spray.empty() && to_spray.front().ready <= now) {
+    spray_data(to_spray.front().cell);
+    to_spray.pop_front();
+  }
+}
+
+// At a cell boundary a due link-control word goes first, then control cells, then data cells
+void Adapter::Impl::link_tick() {
+  for (int l = 0; l < kLinks; ++l) {
+    Link& link = links[l];
+    if (now < link.busy_until) continue;
+    uint64_t spacing = cfg.keepalive_interval > 32 ? cfg.keepalive_interval - 32 : cfg.keepalive_interval;
+    if (now >= link.last_link_word + spacing || link.last_link_word == 0) {
+      link.last_link_word = std::max<uint64_t>(now, 1);
+      link.busy_until = now + 1;
+      continue;
+    }
+    if (!cfg.enable || !link.up || !((cfg.link_mask >> l) & 1) || link.has_out) continue;
+    std::deque<Cell>* queue = nullptr;
+    if (!link.ctl_queue.empty() && !link.xoff_ctl) {
+      queue = &link.ctl_queue;
+      link_ctr[l][LINK_CTL_SENT]++;
+    } else if (!link.data_queue.empty() && !link.xoff_data) {
+      queue = &link.data_queue;
+      link_ctr[l][LINK_DATA_SENT]++;
+    }
+    if (!queue) continue;
+    link.out = queue->front();
+    queue->pop_front();
+    link.has_out = true;
+    link.busy_until = now + static_cast<uint64_t>(link.out.words);
+  }
+}
+
+void Adapter::Impl::set_link_state(int l, bool up, bool xoff_data, bool xoff_ctl, uint64_t reach) {
+  Link& link = links[l];
+  bool was_up = link.up;
+  link.up = up;
+  link.xoff_data = xoff_data;
+  link.xoff_ctl = xoff_ctl;
+  link.reach = up ? reach : 0;
+  if (was_up && !up) {
+    link_ctr[l][LINK_DOWN_EVENTS]++;
+    count(SPRAY_DATA_LINK_DOWN, link.data_queue.size());
+    count(SPRAY_CTL_LINK_DOWN, link.ctl_queue.size());
+    link.data_queue.clear();
+    link.ctl_queue.clear();
+    link.rejoin = true;
+    update_ready();
+    for (int node = 0; node < kNodes; ++node) {
+      if (((ready >> node) & 1) && node_in_range(node)) send_vector(node);
+    }
+  } else if (!was_up && up) {
+    link_ctr[l][LINK_UP_EVENTS]++;
+    link.rejoin = true;
+  }
+  if (!((cfg.link_mask >> l) & 1)) link.rejoin = true;
+  update_ready();
+}
+
+// Received cells pass the link checks, then data cells go to the reorder and control cells are parsed
+void Adapter::Impl::rx_cell(int l, const Cell& cell) {
+  CellHeader header = read_header(cell);
+  if (header.kind == CellKind::link) return;
+  if (header.kind == CellKind::invalid || header.len == 0 || header.len > kPayloadMax ||
+      cell.words != cell_words(header.len)) {
+    link_ctr[l][LINK_FRAMING]++;
+    return;
+  }
+  if (!crc_ok(cell)) {
+    link_ctr[l][LINK_CRC_ERRORS]++;
+    return;
+  }
+  if (header.kind == CellKind::data) {
+    link_ctr[l][LINK_DATA_RECEIVED]++;
+    rx_data(header, cell);
+  } else {
+    link_ctr[l][LINK_CTL_RECEIVED]++;
+    rx_control(header, cell);
+  }
+}
+
+void Adapter::Impl::rx_control(const CellHeader& header, const Cell& cell) {
+  count(CTL_CELLS_RECEIVED);
+  if (!cfg.enable) {
+    count(CTL_DISABLED);
+    return;
+  }
+  if (header.dst != cfg.node) {
+    count(CTL_OTHER_NODE);
+    return;
+  }
+  if (header.len % 4 != 0) {
+    count(CTL_BAD_LENGTH);
+    return;
+  }
+
+  // Incarnation of the sender
+  Peer& peer = peers[header.src];
+  if (!peer.known) {
+    peer.known = true;
+    peer.inc = header.src_inc;
+    if (node_in_range(header.src)) send_vector(header.src);
+  } else if (header.src_inc == peer.inc) {
+  } else if (header.src_inc == ((peer.inc + 1) & 3)) {
+    peer.inc = header.src_inc;
+    peer_restart(header.src);
+  } else {
+    count(CTL_STALE);
+    return;
+  }
+  if (header.dst_inc != cfg.incarnation) {
+    count(CTL_WRONG_DST_INC);
+    return;
+  }
+
+  for (int m = 0; m < header.len / 4; ++m) {
+    uint32_t word = 0;
+    for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[kWordBytes + 4 * m + k]) << (8 * k);
+    Message msg = parse_message(word);
+    switch (msg.kind) {
+      case MsgKind::none:
+        break;
+      case MsgKind::malformed:
+        count(CTL_MALFORMED);
+        break;
+      case MsgKind::grant:
+        count(CTL_GRANTS);
+        grant_received(header.src, msg.port, msg.tc, msg.cells);
+        break;
+      case MsgKind::ret:
+        count(CTL_RETURNS);
+        credit_message(header.src, msg);
+        break;
+      case MsgKind::status:
+        count(CTL_STATUS);
+        credit_message(header.src, msg);
+        break;
+      case MsgKind::vector:
+        count(CTL_VECTORS);
+        credit_message(header.src, msg);
+        break;
+    }
+  }
+}
+
+// At a restart of peer P every side of this node forgets what it held for P
+void Adapter::Impl::peer_restart(int node) {
+  count(CTL_RESTARTS);
+  GatherBuffer& buffer = gather[node];
+  count(CTL_RESTART_DISCARDS, buffer.messages.size());
+  buffer.messages.clear();
+  gather_mask &= ~(uint64_t{1} << node);
+  if (node_in_range(node)) {
+    peer_restart_source(node);
+    peer_restart_sink(node);
+    peer_restart_credit(node);
+  }
+}
+
+}  // namespace bcf

@@ -1,0 +1,453 @@
+// Packet verdicts for the testbench
+#include <algorithm>
+#include <map>
+#include <set>
+#include <sstream>
+#include <stdexcept>
+#include <unordered_map>
+
+#include "bcf_model.h"
+
+namespace bcf {
+
+namespace {
+
+uint64_t data_hash(const std::vector<uint8_t>& data) {
+  uint64_t hash = 1469598103934665603ULL;
+  for (uint8_t byte : data) {
+    hash ^= byte;
+    hash *= 1099511628211ULL;
+  }
+  return hash ^ data.size();
+}
+
+uint64_t flow_key(int src, int dst, int port, int tc) {
+  return (static_cast<uint64_t>(src) << 16) | (static_cast<uint64_t>(dst) << 8) |
+         (static_cast<uint64_t>(port) << 3) | static_cast<uint64_t>(tc);
+}
+
+// A sent data cell, named by its pair, incarnations, sequence number and CRC
+uint64_t cell_key(const CellHeader& h) {
+  return (static_cast<uint64_t>(h.crc) << 32) | (static_cast<uint64_t>(h.src) << 26) |
+         (static_cast<uint64_t>(h.dst) << 20) | (static_cast<uint64_t>(h.src_inc) << 18) |
+         (static_cast<uint64_t>(h.dst_inc) << 16) | static_cast<uint64_t>(h.seq);
+}
+
+int record_length(int len) { return 4 + 4 * ((len + 3) / 4); }
+
+}  // namespace
+
+struct Scoreboard::Impl {
+  enum class State { pending, delivered, skipped };
+
+  struct SentCell {
+    uint64_t key;
+    int link;
+    uint64_t cycle;
+    int dst_inc;
+  };
+
+  struct Record {
+    Packet packet;
+    uint64_t hash = 0;
+    int len = 0;
+    State state = State::pending;
+    DropReason drop = DropReason::none;
+    uint64_t delivered_cycle = 0;
+    bool parsed = false;
+    bool source_gap = false;
+    std::vector<SentCell> cells;
+    std::string verdict;
+    bool mismatch = false;
+  };
+
+  struct FlowState {
+    std::vector<size_t> records;
+    size_t deliver_cursor = 0;
+    size_t parse_cursor = 0;
+    std::unordered_multimap<uint64_t, size_t> by_hash;
+  };
+
+  // Source-side view of one VOQ byte stream, rebuilt from the cells that left the source
+  struct Parser {
+    bool synced = false;
+    int expect_vcount = 0;
+    bool open = false;
+    int len = 0;
+    int record_left = 0;
+    std::vector<uint8_t> data;
+    std::vector<SentCell> cells;
+  };
+
+  struct Waiting {
+    Cell cell;
+    int link;
+    uint64_t cycle;
+  };
+
+  struct Partition {
+    uint64_t next = 0;
+    std::map<uint64_t, Waiting> waiting;
+  };
+
+  std::vector<Record> records;
+  std::unordered_map<uint64_t, size_t> by_id;
+  std::unordered_map<uint64_t, FlowState> flows;
+  std::unordered_map<uint64_t, Parser> parsers;
+  std::map<std::tuple<int, int, int, int>, Partition> partitions;
+  std::multimap<uint64_t, std::string> faulted_cells;
+  std::vector<Fault> faults;
+  std::map<std::pair<int, int>, uint64_t> resumed;
+  std::array<uint64_t, kNodes> counted_drops{};
+  std::vector<std::string> errors;
+  std::vector<std::string> unexpected;
+  uint64_t gap_wait = 20000;
+  uint64_t settle = 65536;
+  uint64_t late_cells = 0;
+  uint64_t last_cycle = 0;
+
+  Record* find(uint64_t id) {
+    auto it = by_id.find(id);
+    return it == by_id.end() ? nullptr : &records[it->second];
+  }
+
+  // Smallest position in [from, to) of a flow whose record has this content hash and length
+  template <typename Accept>
+  long match(FlowState& flow, uint64_t hash, int len, size_t from, size_t to, Accept accept) {
+    long best = -1;
+    auto range = flow.by_hash.equal_range(hash);
+    for (auto it = range.first; it != range.second; ++it) {
+      size_t position = it->second;
+      if (position < from || position >= to) continue;
+      const Record& record = records[flow.records[position]];
+      if (record.len != len || !accept(record)) continue;
+      if (best < 0 || static_cast<long>(position) < best) best = static_cast<long>(position);
+    }
+    return best;
+  }
+
+  void parsed_packet(uint64_t key, Parser& parser, bool broken) {
+    auto it = flows.find(key);
+    if (it == flows.end()) return;
+    FlowState& flow = it->second;
+    long position = -1;
+    if (!broken) {
+      position = match(flow, data_hash(parser.data), static_cast<int>(parser.data.size()), flow.parse_cursor,
+                       flow.records.size(), [](const Record& record) { return !record.parsed; });
+    } else {
+      // A packet cut by a gap at the source: match on length and the bytes seen
+      for (size_t i = flow.parse_cursor; i < flow.records.size() && i < flow.parse_cursor + 256; ++i) {
+        const Record& record = records[flow.records[i]];
+        if (record.len != parser.len || record.parsed) continue;
+        if (record.packet.data.size() < parser.data.size() && record.state == State::delivered) continue;
+        if (std::equal(parser.data.begin(), parser.data.end(), record.packet.data.begin())) {
+          position = static_cast<long>(i);
+          break;
+        }
+      }
+    }
+    if (position < 0) return;
+    Record& record = records[flow.records[static_cast<size_t>(position)]];
+    record.parsed = true;
+    record.source_gap = broken;
+    record.cells.insert(record.cells.end(), parser.cells.begin(), parser.cells.end());
+    flow.parse_cursor = static_cast<size_t>(position) + 1;
+  }
+
+  void parse_cell(const Cell& cell, int link, uint64_t cycle) {
+    CellHeader h = read_header(cell);
+    uint64_t key = flow_key(h.src, h.dst, h.port, h.tc);
+    Parser& parser = parsers[key];
+    SentCell sent{cell_key(h), link, cycle, h.dst_inc};
+    const uint8_t* payload = cell.bytes.data() + kWordBytes;
+
+    if (parser.synced && h.vcount != parser.expect_vcount) {
+      if (parser.open) parsed_packet(key, parser, true);
+      parser.open = false;
+      parser.synced = false;
+    }
+    int position = 0;
+    if (!parser.synced) {
+      if (h.first_seg == kNoSegment || h.first_seg >= h.len) return;
+      parser.synced = true;
+      position = h.first_seg;
+    }
+    parser.expect_vcount = (h.vcount + 1) & 0xFF;
+
+    if (parser.open && position == 0) {
+      int take = std::min(parser.record_left, h.len);
+      int done = record_length(parser.len) - 4 - parser.record_left;
+      for (int k = 0; k < take; ++k) {
+        if (done + k < parser.len) parser.data.push_back(payload[k]);
+      }
+      parser.record_left -= take;
+      parser.cells.push_back(sent);
+      position = take;
+      if (parser.record_left == 0) {
+        parsed_packet(key, parser, false);
+        parser.open = false;
+      }
+    }
+    while (position + 4 <= h.len) {
+      uint32_t word = 0;
+      for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(payload[position + k]) << (8 * k);
+      int len = static_cast<int>(word & 0x3FFF);
+      if ((word >> 24) != kSegmentMark || len < kPacketMin || len > kPacketMax) {
+        errors.push_back("source " + std::to_string(h.src) + " sent a bad segment header to " +
+                         std::to_string(h.dst) + " at cycle " + std::to_string(cycle));
+        parser.synced = false;
+        parser.open = false;
+        return;
+      }
+      parser.open = true;
+      parser.len = len;
+      parser.record_left = record_length(len) - 4;
+      parser.data.clear();
+      parser.cells.clear();
+      position += 4;
+      int take = std::min(parser.record_left, h.len - position);
+      for (int k = 0; k < take && k < len; ++k) parser.data.push_back(payload[position + k]);
+      parser.record_left -= take;
+      parser.cells.push_back(sent);
+      position += take;
+      if (parser.record_left == 0) {
+        parsed_packet(key, parser, false);
+        parser.open = false;
+      }
+    }
+  }
+
+  // Cells of one source and destination pair come out in sequence order. A number that never shows up
+  // was dropped at the source, and we stop waiting for it after gap_wait cycles.
+  void drain(Partition& partition, uint64_t cycle, bool all) {
+    while (!partition.waiting.empty()) {
+      auto first = partition.waiting.begin();
+      if (first->first != partition.next) {
+        if (!all && cycle < first->second.cycle + gap_wait) return;
+        partition.next = first->first;
+      }
+      parse_cell(first->second.cell, first->second.link, first->second.cycle);
+      partition.waiting.erase(first);
+      partition.next++;
+    }
+  }
+
+  void sent(const Cell& cell, int link, uint64_t cycle) {
+    last_cycle = std::max(last_cycle, cycle);
+    CellHeader h = read_header(cell);
+    if (h.kind != CellKind::data) return;
+    if (h.mcast) throw std::invalid_argument("bcf::Scoreboard: multicast is not modelled yet");
+    Partition& partition = partitions[{h.src, h.dst, h.src_inc, h.dst_inc}];
+
+    for (const Fault& f : faults) {
+      if (f.kind == FaultKind::reset && f.node == h.dst && f.incarnation == h.dst_inc && f.cycle <= cycle) {
+        auto pair = std::make_pair(h.src, h.dst);
+        auto it = resumed.find(pair);
+        if (it == resumed.end() || it->second < f.cycle) resumed[pair] = cycle;
+      }
+    }
+
+    uint64_t distance = (static_cast<uint64_t>(h.seq) - partition.next) & (kSeqModulo - 1);
+    uint64_t unwrapped;
+    if (distance < kSeqModulo / 2) {
+      unwrapped = partition.next + distance;
+    } else {
+      ++late_cells;
+      return;
+    }
+    partition.waiting[unwrapped] = Waiting{cell, link, cycle};
+    drain(partition, cycle, false);
+  }
+
+  // Why a packet that was not delivered is missing, or an empty string when nothing explains it
+  std::string explain(Record& record, std::array<uint64_t, kNodes>& drops_left) {
+    const Packet& p = record.packet;
+    if (record.drop != DropReason::none) return std::string("dropped at ingress: ") + to_string(record.drop);
+    for (const SentCell& sent : record.cells) {
+      auto range = faulted_cells.equal_range(sent.key);
+      for (auto it = range.first; it != range.second; ++it) {
+        return "lost: " + it->second + " (cell sent on link " + std::to_string(sent.link) + " at cycle " +
+               std::to_string(sent.cycle) + ")";
+      }
+    }
+    for (const Fault& f : faults) {
+      if (f.kind != FaultKind::reset) continue;
+      if (f.node == p.src && p.offered_cycle <= f.cycle)
+        return "lost: source reset at cycle " + std::to_string(f.cycle);
+      if (f.node == p.dst && p.offered_cycle <= f.cycle)
+        return "lost: destination reset at cycle " + std::to_string(f.cycle);
+      if (f.node == p.dst && p.offered_cycle > f.cycle) {
+        auto it = resumed.find({p.src, p.dst});
+        bool waiting = it == resumed.end() ? p.offered_cycle < f.cycle + settle : p.offered_cycle < it->second;
+        if (waiting)
+          return "lost: destination reset at cycle " + std::to_string(f.cycle) + ", before the source resumed";
+      }
+    }
+    if (record.source_gap || record.cells.empty()) {
+      for (const Fault& f : faults) {
+        if (f.kind == FaultKind::link_cut && f.node == p.src && p.offered_cycle <= f.cycle + 10000)
+          return "lost at the source: link " + std::to_string(f.link) + " cut at cycle " + std::to_string(f.cycle);
+      }
+    }
+    if (record.cells.empty() && !record.source_gap && drops_left[p.src] > 0) {
+      drops_left[p.src]--;
+      return "dropped at ingress (counted)";
+    }
+    return "";
+  }
+};
+
+Scoreboard::Scoreboard() : impl_(std::make_unique<Impl>()) {}
+Scoreboard::~Scoreboard() = default;
+
+void Scoreboard::expect(const Packet& packet) {
+  if (packet.mcast) throw std::invalid_argument("bcf::Scoreboard: multicast is not modelled yet");
+  Impl& m = *impl_;
+  if (m.by_id.count(packet.id)) throw std::invalid_argument("bcf::Scoreboard: packet id offered twice");
+  size_t index = m.records.size();
+  m.records.emplace_back();
+  Impl::Record& record = m.records.back();
+  record.packet = packet;
+  record.len = static_cast<int>(packet.data.size());
+  record.hash = data_hash(packet.data);
+  m.by_id[packet.id] = index;
+  Impl::FlowState& flow = m.flows[flow_key(packet.src, packet.dst, packet.port, packet.tc)];
+  flow.by_hash.insert({record.hash, flow.records.size()});
+  flow.records.push_back(index);
+}
+
+void Scoreboard::drop(uint64_t id, DropReason reason) {
+  Impl::Record* record = impl_->find(id);
+  if (!record) throw std::invalid_argument("bcf::Scoreboard: drop of a packet never offered");
+  record->drop = reason;
+}
+
+void Scoreboard::drop_count(int node, uint64_t count) { impl_->counted_drops.at(static_cast<size_t>(node)) = count; }
+
+void Scoreboard::sent(const Cell& cell, int link, uint64_t cycle) { impl_->sent(cell, link, cycle); }
+
+void Scoreboard::fault(const Fault& fault) {
+  Impl& m = *impl_;
+  m.faults.push_back(fault);
+  if (fault.kind == FaultKind::cell_dropped || fault.kind == FaultKind::cell_corrupted) {
+    CellHeader h = read_header(fault.cell);
+    if (h.kind == CellKind::data) {
+      std::string what = fault.kind == FaultKind::cell_dropped ? "cell dropped" : "cell corrupted";
+      m.faulted_cells.insert({cell_key(h), what + " at cycle " + std::to_string(fault.cycle)});
+    }
+  }
+}
+
+void Scoreboard::observe(const Packet& packet, uint64_t cycle) {
+  Impl& m = *impl_;
+  m.last_cycle = std::max(m.last_cycle, cycle);
+  std::ostringstream where;
+  where << "packet of " << packet.data.size() << " bytes from " << packet.src << " at " << packet.dst << " port "
+        << packet.port << " class " << packet.tc << " at cycle " << cycle;
+  if (packet.mcast) {
+    m.unexpected.push_back("multicast flag set on a unicast " + where.str());
+    return;
+  }
+  auto it = m.flows.find(flow_key(packet.src, packet.dst, packet.port, packet.tc));
+  if (it == m.flows.end()) {
+    m.unexpected.push_back("unexpected " + where.str() + " (no such flow)");
+    return;
+  }
+  Impl::FlowState& flow = it->second;
+  uint64_t hash = data_hash(packet.data);
+  int len = static_cast<int>(packet.data.size());
+  long position = m.match(flow, hash, len, flow.deliver_cursor, flow.records.size(),
+                          [&](const Impl::Record& record) { return record.packet.data == packet.data; });
+  if (position < 0) {
+    long earlier = m.match(flow, hash, len, 0, flow.deliver_cursor, [](const Impl::Record&) { return true; });
+    if (earlier >= 0) {
+      Impl::Record& record = m.records[flow.records[static_cast<size_t>(earlier)]];
+      std::string kind = record.state == Impl::State::delivered ? "duplicate" : "out of order";
+      record.mismatch = true;
+      record.verdict = "MISMATCH " + kind + ": delivered again at cycle " + std::to_string(cycle);
+      return;
+    }
+    m.unexpected.push_back("corrupt or unexpected " + where.str());
+    return;
+  }
+  for (size_t i = flow.deliver_cursor; i < static_cast<size_t>(position); ++i) {
+    Impl::Record& skipped = m.records[flow.records[i]];
+    if (skipped.state == Impl::State::pending) skipped.state = Impl::State::skipped;
+  }
+  flow.deliver_cursor = static_cast<size_t>(position) + 1;
+  Impl::Record& record = m.records[flow.records[static_cast<size_t>(position)]];
+  record.state = Impl::State::delivered;
+  record.delivered_cycle = cycle;
+  if (record.drop != DropReason::none) {
+    record.mismatch = true;
+    record.verdict = std::string("MISMATCH delivered although dropped at ingress as ") + to_string(record.drop);
+  }
+  record.packet.data.clear();
+  record.packet.data.shrink_to_fit();
+}
+
+void Scoreboard::error(const std::string& what) { impl_->errors.push_back(what); }
+
+uint64_t Scoreboard::mismatches() const {
+  uint64_t count = impl_->errors.size() + impl_->unexpected.size();
+  for (const auto& record : impl_->records) count += record.mismatch;
+  return count;
+}
+
+uint64_t Scoreboard::pending() const {
+  uint64_t count = 0;
+  for (const auto& record : impl_->records)
+    count += record.state == Impl::State::pending && record.drop == DropReason::none;
+  return count;
+}
+
+int Scoreboard::report(std::ostream& log, std::ostream& console) {
+  Impl& m = *impl_;
+  for (auto& entry : m.partitions) m.drain(entry.second, m.last_cycle, true);
+
+  std::array<uint64_t, kNodes> drops_left = m.counted_drops;
+  std::map<std::string, uint64_t> tally;
+  uint64_t mismatches = 0;
+  for (Impl::Record& record : m.records) {
+    const Packet& p = record.packet;
+    if (!record.mismatch) {
+      if (record.state == Impl::State::delivered) {
+        record.verdict = "delivered at cycle " + std::to_string(record.delivered_cycle);
+        tally["delivered"]++;
+      } else {
+        std::string why = m.explain(record, drops_left);
+        if (why.empty()) {
+          record.mismatch = true;
+          record.verdict = record.state == Impl::State::skipped ? "MISMATCH lost, later packets of the flow arrived"
+                                                                 : "MISMATCH never delivered";
+        } else {
+          record.verdict = why;
+          std::string category = why.substr(0, why.find_first_of(":("));
+          while (!category.empty() && category.back() == ' ') category.pop_back();
+          tally[category]++;
+        }
+      }
+    }
+    if (record.mismatch) {
+      ++mismatches;
+      tally["MISMATCH"]++;
+    }
+    log << "packet " << p.id << " src " << p.src << " dst " << p.dst << " port " << p.port << " tc " << p.tc << " len "
+        << record.len << " offered " << p.offered_cycle << ": " << record.verdict << "\n";
+  }
+  for (const std::string& what : m.unexpected) log << "MISMATCH " << what << "\n";
+  for (const std::string& what : m.errors) log << "ERROR " << what << "\n";
+  mismatches += m.unexpected.size() + m.errors.size();
+
+  console << "scoreboard: " << m.records.size() << " packets offered\n";
+  for (const auto& entry : tally) console << "  " << entry.first << ": " << entry.second << "\n";
+  if (!m.unexpected.empty()) console << "  unexpected deliveries: " << m.unexpected.size() << "\n";
+  if (!m.errors.empty()) {
+    console << "  errors: " << m.errors.size() << "\n";
+    for (size_t i = 0; i < m.errors.size() && i < 5; ++i) console << "    " << m.errors[i] << "\n";
+  }
+  console << "  mismatches: " << mismatches << "\n";
+  return static_cast<int>(std::min<uint64_t>(mismatches, 0x7FFFFFFF));
+}
+
+}  // namespace bcf

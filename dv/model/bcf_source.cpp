@@ -1,0 +1,376 @@
+// Source side of the model adapter
+#include <algorithm>
+#include <stdexcept>
+
+#include "bcf_adapter.h"
+
+namespace bcf {
+
+namespace {
+
+int record_length(int len) { return 4 + 4 * ((len + 3) / 4); }
+
+int ceil_div(int64_t value, int64_t unit) { return static_cast<int>((value + unit - 1) / unit); }
+
+// Stream offset in a packet record where buffer row k starts (row 0 carries the segment header)
+int row_start(int row) { return row == 0 ? 0 : 4 + kBeatBytes * row; }
+
+}  // namespace
+
+Adapter::Impl::Impl(const Settings& settings) : cfg(settings) {
+  if (cfg.mode == Mode::mesh) throw std::invalid_argument("bcf::Adapter: mesh mode is not modelled yet");
+  if (cfg.node < 0 || cfg.node >= kNodes) throw std::invalid_argument("bcf::Adapter: node out of range");
+  if (cfg.voqs != kVoqs && cfg.voqs != 512) throw std::invalid_argument("bcf::Adapter: voqs is 8192 or 512");
+  for (auto& port : ports) port.credit.reserve = kPacketMaxCells;
+  reserved_total = static_cast<int64_t>(kPorts) * kPacketMaxCells;
+  for (int p = 0; p < kPorts; ++p) tx_bucket[p] = 16LL * kRateOne;
+  next_refresh = cfg.refresh_period;
+}
+
+// Ingress
+bool Adapter::Impl::offer(const Packet& packet, DropReason* reason) {
+  if (packet.mcast) throw std::invalid_argument("bcf::Adapter: multicast is not modelled yet");
+  DropReason verdict = DropReason::none;
+  if (reason) *reason = DropReason::none;
+  if (!cfg.enable) {
+    if (reason) *reason = DropReason::refused;
+    return false;
+  }
+
+  int len = static_cast<int>(packet.data.size());
+  int beats = std::max(1, ceil_div(len, kBeatBytes));
+  uint64_t first_beat = std::max(now, ingress_free);
+  ingress_free = first_beat + beats;
+
+  int voq_index = packet.dst * kLocalVoqs + packet.port * kClasses + packet.tc;
+  if (packet.dst < 0 || packet.dst >= kNodes || !node_in_range(packet.dst) || packet.port < 0 ||
+      packet.port >= kPorts) {
+    verdict = DropReason::bad_destination;
+  } else if (packet.tc < 0 || packet.tc >= kClasses || !class_active(packet.tc)) {
+    verdict = DropReason::bad_class;
+  } else if (!((ready >> packet.dst) & 1)) {
+    verdict = DropReason::unready_destination;
+  } else if (len < kPacketMin) {
+    verdict = DropReason::bad_length;
+  } else {
+    // Admission at the first beat. A class counts against its guaranteed buffers first and the shared pool
+    // beyond. A packet that is too long shows only at the beat that passes the limit, after admission.
+    const Voq& voq = voqs[voq_index];
+    int64_t shared = 0;
+    for (int c = 0; c < kClasses; ++c) shared += std::max<int64_t>(0, class_buffers[c] - cfg.guaranteed[c]);
+    bool under_cap = voq.buffers <= static_cast<int64_t>(cfg.voq_cap);
+    bool guaranteed = class_buffers[packet.tc] < static_cast<int64_t>(cfg.guaranteed[packet.tc]);
+    bool pool = shared < static_cast<int64_t>(cfg.shared_threshold[packet.tc][packet.dp & 3]);
+    int limit_beat = kPacketMax / kBeatBytes;
+    if (!under_cap || !(guaranteed || pool)) {
+      verdict = DropReason::admission_refused;
+    } else if (len > kPacketMax) {
+      verdict = buffers_free < limit_beat ? DropReason::buffer_cut : DropReason::bad_length;
+    } else if (buffers_free < beats) {
+      verdict = DropReason::buffer_cut;
+    }
+  }
+
+  if (verdict != DropReason::none) {
+    drops[static_cast<int>(verdict)]++;
+    if (reason) *reason = verdict;
+    return false;
+  }
+
+  count(ING_PACKETS);
+  count(ING_BYTES, len);
+  buffers_free -= beats;
+  class_buffers[packet.tc] += beats;
+  voqs[voq_index].buffers += beats;
+  PendingPacket entry;
+  entry.last_beat = first_beat + beats - 1;
+  entry.voq = voq_index;
+  entry.packet.id = packet.id;
+  entry.packet.len = len;
+  entry.packet.dp = packet.dp & 3;
+  entry.packet.data = packet.data;
+  pending.push_back(std::move(entry));
+  return true;
+}
+
+void Adapter::Impl::enqueue_arrivals() {
+  while (!pending.empty() && pending.front().last_beat <= now) {
+    PendingPacket& entry = pending.front();
+    Voq& voq = voqs[entry.voq];
+    if (voq.head > 64 && voq.head * 2 > voq.packets.size()) {
+      voq.packets.erase(voq.packets.begin(), voq.packets.begin() + static_cast<long>(voq.head));
+      voq.head = 0;
+    }
+    voq.backlog += entry.packet.len + 4;
+    voq.packets.push_back(std::move(entry.packet));
+    int index = entry.voq;
+    pending.pop_front();
+    voq_changed(index);
+  }
+}
+
+// VOQ status, eligibility and returns
+Status Adapter::Impl::voq_status(const Voq& voq, int* uncovered) const {
+  int cells = ceil_div(voq.backlog, kPayloadMax);
+  int u = std::max(0, cells - voq.balance);
+  if (uncovered) *uncovered = u;
+  if (u == 0) return Status::off;
+  return u < static_cast<int>(cfg.slow_threshold) ? Status::slow : Status::normal;
+}
+
+void Adapter::Impl::voq_changed(int index) {
+  Voq& voq = voqs[index];
+  int node = index / kLocalVoqs;
+  int local = index % kLocalVoqs;
+
+  if (voq.empty() && voq.balance > 0 && !voq.in_job) return_balance(index, voq.balance);
+
+  int uncovered = 0;
+  Status status = voq_status(voq, &uncovered);
+  if (status != voq.reported || (status == Status::slow && uncovered != voq.reported_uncovered)) {
+    voq.reported = status;
+    voq.reported_uncovered = uncovered;
+    message(node, make_status(local / kClasses, local % kClasses, status, voq.received, uncovered));
+    count(ING_STATUS_SENT);
+  }
+
+  bool can_send = !voq.empty() && voq.balance > 0 && !voq.in_job;
+  if (can_send && !voq.listed) {
+    voq.listed = true;
+    eligible[node].push_back(index);
+    eligible_mask |= uint64_t{1} << node;
+  }
+  if (voq.balance > 0 && !voq.empty()) age_timers.push({voq.last_use + cfg.age_limit, index});
+}
+
+void Adapter::Impl::return_balance(int index, int cells) {
+  Voq& voq = voqs[index];
+  int local = index % kLocalVoqs;
+  voq.balance -= cells;
+  count(ING_RETURNED, cells);
+  while (cells > 0) {
+    int part = std::min(cells, 511);
+    message(index / kLocalVoqs, make_return(local / kClasses, local % kClasses, part));
+    cells -= part;
+  }
+}
+
+void Adapter::Impl::grant_received(int src, int port, int tc, int cells) {
+  if (!node_in_range(src) || !class_active(tc)) {
+    count(ING_GRANTS_DROPPED);
+    return;
+  }
+  int index = src * kLocalVoqs + port * kClasses + tc;
+  Voq& voq = voqs[index];
+  voq.balance += cells;
+  voq.received = (voq.received + cells) & 1023;
+  voq.last_use = now;
+  count(ING_GRANT_CELLS, cells);
+  voq_changed(index);
+}
+
+void Adapter::Impl::send_vector(int node) {
+  for (int index = 0; index < kLocalVoqs / 2; ++index) {
+    VectorEntry entries[2];
+    for (int half = 0; half < 2; ++half) {
+      int local = 2 * index + half;
+      Voq& voq = voqs[node * kLocalVoqs + local];
+      int uncovered = 0;
+      Status status = class_active(local % kClasses) ? voq_status(voq, &uncovered) : Status::off;
+      voq.reported = status;
+      entries[half].status = status;
+      entries[half].received = voq.received;
+    }
+    message(node, make_vector(index, entries[0], entries[1]));
+    count(ING_VECTORS_SENT);
+  }
+}
+
+void Adapter::Impl::age_scan() {
+  while (!age_timers.empty() && age_timers.top().first <= now) {
+    int index = age_timers.top().second;
+    age_timers.pop();
+    Voq& voq = voqs[index];
+    if (voq.balance > 0 && !voq.in_job && now >= voq.last_use + cfg.age_limit) {
+      return_balance(index, voq.balance);
+      voq.last_use = now;
+      voq_changed(index);
+    }
+  }
+}
+
+void Adapter::Impl::refresh_scan() {
+  if (now < next_refresh) return;
+  next_refresh = now + std::max<uint32_t>(1, cfg.refresh_period);
+  for (int node = 0; node < kNodes; ++node) {
+    if (((ready >> node) & 1) && node_in_range(node)) send_vector(node);
+  }
+}
+
+// The scheduler runs one job at a time and reads one buffer row per cycle
+void Adapter::Impl::schedule() {
+  if (job.active) {
+    if (now >= read_free && to_spray.size() < 2) {
+      bool stop = !((ready >> job.dst) & 1);
+      if (!build_cell(stop) || job.used >= job.allowance || voqs[job.voq].empty()) end_job();
+    }
+    return;
+  }
+  if (now < read_free || !cfg.enable) return;
+
+  uint64_t candidates = eligible_mask & ready;
+  if (!candidates) return;
+  for (int step = 0; step < kNodes; ++step) {
+    int node = (dst_pointer + step) % kNodes;
+    if (!((candidates >> node) & 1)) continue;
+    auto& list = eligible[node];
+    while (!list.empty()) {
+      int index = list.front();
+      list.pop_front();
+      Voq& voq = voqs[index];
+      voq.listed = false;
+      if (voq.empty() || voq.balance <= 0 || voq.in_job) continue;
+      if (list.empty()) eligible_mask &= ~(uint64_t{1} << node);
+      dst_pointer = (node + 1) % kNodes;
+      voq.in_job = true;
+      job.active = true;
+      job.voq = index;
+      job.dst = node;
+      job.allowance = std::min(voq.balance, kJobMaxCells);
+      job.used = 0;
+      job.dst_inc = peers[node].known ? peers[node].inc : 0;
+      job.seq = seq[node];
+      job.restart_epoch = restart_epoch[node];
+      if (!build_cell(false) || job.used >= job.allowance || voq.empty()) end_job();
+      return;
+    }
+    eligible_mask &= ~(uint64_t{1} << node);
+  }
+}
+
+// Packs the next cell of the running job. A cell is full unless it is the job's last, which ends at the
+// last row or packet boundary that fits. With stop set the job ends at the next boundary instead.
+bool Adapter::Impl::build_cell(bool stop) {
+  Voq& voq = voqs[job.voq];
+  if (job.used >= job.allowance || voq.empty()) return false;
+
+  QueuedPacket* first = &voq.packets[voq.head];
+  bool at_boundary = first->sent == 0 || (first->sent >= row_start(1) && (first->sent - 4) % kBeatBytes == 0);
+  if (stop && at_boundary) return false;
+  bool last = stop || job.used + 1 == job.allowance;
+
+  Cell cell;
+  uint8_t* payload = cell.bytes.data() + kWordBytes;
+  int len = 0;
+  int first_seg = kNoSegment;
+  int rows = 0;
+  size_t cursor = voq.head;
+  while (len < kPayloadMax && cursor < voq.packets.size()) {
+    QueuedPacket& packet = voq.packets[cursor];
+    int record = record_length(packet.len);
+    int limit = record;
+    if (stop) limit = std::min(record, row_start((packet.sent - 4) / kBeatBytes + 1));
+    int end = std::min(packet.sent + kPayloadMax - len, limit);
+    if (last && end < record) end = std::max(packet.sent, end >= 4 ? row_start((end - 4) / kBeatBytes) : 0);
+    int take = end - packet.sent;
+    if (take == 0) break;
+    if (packet.sent == 0 && first_seg == kNoSegment) first_seg = len;
+
+    // Copy header, data and padding of this slice of the record
+    uint32_t header = make_segment_header(packet.len, packet.dp);
+    for (int k = 0; k < take; ++k) {
+      int offset = packet.sent + k;
+      uint8_t byte = 0;
+      if (offset < 4) {
+        byte = static_cast<uint8_t>(header >> (8 * offset));
+      } else if (offset - 4 < packet.len) {
+        byte = packet.data[offset - 4];
+      }
+      payload[len + k] = byte;
+    }
+    int row_count = ceil_div(packet.len, kBeatBytes);
+    while (packet.rows_read < row_count && row_start(packet.rows_read) < end) {
+      ++packet.rows_read;
+      ++rows;
+    }
+    int unpadded_before = std::min(packet.sent, packet.len + 4);
+    packet.sent = end;
+    voq.backlog -= std::min(packet.sent, packet.len + 4) - unpadded_before;
+    len += take;
+
+    if (packet.sent < record) break;
+    ++cursor;
+    if (stop) break;
+  }
+  if (len == 0) return false;
+
+  // Retire whole packets and their buffers
+  int tc = job.voq % kClasses;
+  while (voq.head < voq.packets.size() && voq.head < cursor) {
+    QueuedPacket& done = voq.packets[voq.head];
+    int buffers = ceil_div(done.len, kBeatBytes);
+    buffers_free += buffers;
+    class_buffers[tc] -= buffers;
+    voq.buffers -= buffers;
+    done.data.clear();
+    done.data.shrink_to_fit();
+    ++voq.head;
+  }
+
+  CellHeader header;
+  header.kind = CellKind::data;
+  header.src = cfg.node;
+  header.dst = job.dst;
+  header.src_inc = cfg.incarnation;
+  header.dst_inc = job.dst_inc;
+  header.seq = job.seq;
+  header.port = (job.voq % kLocalVoqs) / kClasses;
+  header.tc = tc;
+  header.vcount = voq.vcount;
+  header.first_seg = first_seg;
+  header.len = len;
+  write_header(cell, header);
+  seal(cell);
+
+  job.seq = (job.seq + 1) % kSeqModulo;
+  voq.vcount = (voq.vcount + 1) & 0xFF;
+  voq.balance = std::max(0, voq.balance - 1);
+  voq.last_use = now;
+  job.used++;
+  count(ING_DATA_CELLS);
+
+  uint64_t start = std::max(now, read_free);
+  uint64_t done = start + static_cast<uint64_t>(std::max(rows, 1));
+  uint64_t previous = to_spray.empty() ? 0 : to_spray.back().ready + 1;
+  read_free = start + static_cast<uint64_t>(rows);
+  to_spray.push_back({std::max(done, previous), cell});
+  if (last) job.allowance = job.used;
+  return true;
+}
+
+void Adapter::Impl::end_job() {
+  if (!job.active) return;
+  job.active = false;
+  if (restart_epoch[job.dst] == job.restart_epoch) seq[job.dst] = job.seq;
+  Voq& voq = voqs[job.voq];
+  voq.in_job = false;
+  voq_changed(job.voq);
+}
+
+// A restart of peer P seen at the source side
+void Adapter::Impl::peer_restart_source(int node) {
+  seq[node] = 0;
+  restart_epoch[node]++;
+  for (int local = 0; local < kLocalVoqs; ++local) {
+    Voq& voq = voqs[node * kLocalVoqs + local];
+    count(ING_RESTART_CLEARED, static_cast<uint64_t>(voq.balance));
+    voq.balance = 0;
+    voq.received = 0;
+    voq.reported = Status::off;
+    voq.reported_uncovered = 0;
+  }
+  send_vector(node);
+  for (int local = 0; local < kLocalVoqs; ++local) voq_changed(node * kLocalVoqs + local);
+}
+
+}  // namespace bcf
