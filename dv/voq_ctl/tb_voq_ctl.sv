@@ -1,0 +1,1397 @@
+// Unit testbench of bcf_voq_ctl against a per-VOQ model of the credit rules
+module tb_voq_ctl;
+
+  import bcf_pkg::*;
+
+  localparam int VOQS = 8192;
+  localparam int RING = 32;
+  localparam int LAP = VOQS / 8 * 4;
+  localparam int MAX_CYCLES = 3_000_000;
+  localparam int COUNTER_GRANT_CELLS = 0;
+  localparam int COUNTER_GRANT_DROPPED = 1;
+  localparam int COUNTER_RETURN_CELLS = 2;
+  localparam int COUNTER_CLEARED_CELLS = 3;
+  localparam int COUNTER_GRANT_UNKNOWN = 6;
+  localparam int COUNTER_EVENT_DROPPED = 7;
+  localparam int COUNTER_OVERDRAW = 8;
+  localparam int COUNTER_UNDERFLOW = 9;
+  localparam int COUNTER_STATUS_DEFERRED = 10;
+  localparam int COUNTER_ELIG_DEFERRED = 11;
+  localparam int COUNTERS = 13;
+  localparam int COUNTER_BASE = 'h200;
+
+  typedef enum int {
+    DIRECT_ENQ,
+    DIRECT_GRANT,
+    DIRECT_REPORT
+  } direct_e;
+
+  typedef struct {
+    longint  cycle;
+    direct_e kind;
+    int      voq;
+    int      value;
+  } direct_t;
+
+  // Clock, reset and DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  bcf_csr_t                        csr;
+  logic                            tbl_req_valid;
+  bcf_tbl_req_t                    tbl_req;
+  logic                            tbl_rsp_valid;
+  bcf_tbl_rsp_t                    tbl_rsp;
+  logic            [IRQ_COUNT-1:0] irq_event;
+  logic                            enq_valid;
+  bcf_enq_t                        enq;
+  logic                            job_report_valid;
+  bcf_job_report_t                 job_report;
+  logic                            grant_valid;
+  logic                            grant_ready;
+  bcf_msg_t                        grant;
+  logic                            restart_valid;
+  bcf_restart_t                    restart;
+  logic                            restart_done_valid;
+  bcf_restart_t                    restart_done;
+  logic                            link_down_event;
+  logic                            flush_valid;
+  logic                            flush_ready;
+  bcf_voq_flush_t                  flush;
+  logic                            flush_done;
+  logic                            elig_valid;
+  logic                            elig_ready;
+  bcf_elig_t                       elig;
+  logic                            msg_out_valid;
+  logic                            msg_out_ready;
+  bcf_msg_t                        msg_out;
+
+  bcf_voq_ctl #(
+      .CFG(BCF_CFG_FULL)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr               (csr),
+      .tbl_req_valid     (tbl_req_valid),
+      .tbl_req           (tbl_req),
+      .tbl_rsp_valid     (tbl_rsp_valid),
+      .tbl_rsp           (tbl_rsp),
+      .irq_event         (irq_event),
+      .enq_valid         (enq_valid),
+      .enq               (enq),
+      .job_report_valid  (job_report_valid),
+      .job_report        (job_report),
+      .grant_valid       (grant_valid),
+      .grant_ready       (grant_ready),
+      .grant             (grant),
+      .restart_valid     (restart_valid),
+      .restart           (restart),
+      .restart_done_valid(restart_done_valid),
+      .restart_done      (restart_done),
+      .link_down_event   (link_down_event),
+      .flush_valid       (flush_valid),
+      .flush_ready       (flush_ready),
+      .flush             (flush),
+      .flush_done        (flush_done),
+      .elig_valid        (elig_valid),
+      .elig_ready        (elig_ready),
+      .elig              (elig),
+      .msg_out_valid     (msg_out_valid),
+      .msg_out_ready     (msg_out_ready),
+      .msg_out           (msg_out)
+  );
+
+  // Verdict
+  longint cycle;
+  int     errors;
+
+  function automatic void fail(string why);
+    $display("FAIL cycle %0d: %s", cycle, why);
+    $fatal(1, "FAIL %s", why);
+  endfunction
+
+  // Model of each VOQ
+  int backlog     [VOQS];
+  int granted     [VOQS];
+  int used        [VOQS];
+  int returned    [VOQS];
+  int cleared     [VOQS];
+  int received    [VOQS];
+  int ring        [VOQS] [RING];
+  int ring_pos    [VOQS];
+  bit flushed     [VOQS];
+  bit touched     [VOQS];
+  int touched_list[   $];
+
+  function automatic int ledger(int v);
+    return granted[v] - used[v] - returned[v] - cleared[v];
+  endfunction
+
+  function automatic int estimate(int bytes);
+    return (bytes + PAYLOAD_MAX - 1) / PAYLOAD_MAX;
+  endfunction
+
+  function automatic bcf_status_e model_status(int v, output int uncovered);
+    int u;
+    u = estimate(backlog[v]) - ledger(v);
+    if (u <= 0) begin
+      uncovered = 0;
+      return STATUS_OFF;
+    end
+    uncovered = u > 511 ? 511 : u;
+    return u < int'(csr.slow_threshold) ? STATUS_SLOW : STATUS_NORMAL;
+  endfunction
+
+  function automatic void touch(int v);
+    if (!touched[v]) begin
+      touched[v] = 1'b1;
+      touched_list.push_back(v);
+    end
+  endfunction
+
+  function automatic void ring_push(int v, int value);
+    ring[v][ring_pos[v]] = value;
+    ring_pos[v] = (ring_pos[v] + 1) % RING;
+  endfunction
+
+  function automatic bit ring_has(int v, int value);
+    if (received[v] == value) return 1'b1;
+    for (int i = 0; i < RING; i++) begin
+      if (ring[v][i] == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Picker: eligible set, jobs in flight and settle waits
+  int     allow          [ VOQS];
+  bit     busy           [ VOQS];
+  bit     job_active     [ VOQS];
+  longint job_end        [ VOQS];
+  int     job_cells      [ VOQS];
+  int     job_bytes      [ VOQS];
+  int     eligible_pos   [ VOQS];
+  int     eligible_list  [ VOQS];
+  int     eligible_count;
+  int     active_jobs    [    $];
+  int     report_queue   [    $];
+  bit     restarting     [NODES];
+  longint restarts_done;
+
+  function automatic void eligible_set(int v, int a);
+    allow[v] = a;
+    if (a > 0 && eligible_pos[v] < 0) begin
+      eligible_pos[v] = eligible_count;
+      eligible_list[eligible_count] = v;
+      eligible_count++;
+    end else if (a == 0 && eligible_pos[v] >= 0) begin
+      int last;
+      last = eligible_list[eligible_count-1];
+      eligible_list[eligible_pos[v]] = last;
+      eligible_pos[last] = eligible_pos[v];
+      eligible_pos[v] = -1;
+      eligible_count--;
+    end
+  endfunction
+
+  // Egress view of status
+  bcf_status_e view_status      [VOQS];
+  int          view_backlog     [VOQS];
+  bit          view_vector      [VOQS];
+  int          requesting_pos   [VOQS];
+  int          requesting_list  [VOQS];
+  int          requesting_count;
+
+  function automatic void view_set(int v, bcf_status_e s);
+    view_status[v] = s;
+    if (s != STATUS_OFF && requesting_pos[v] < 0) begin
+      requesting_pos[v] = requesting_count;
+      requesting_list[requesting_count] = v;
+      requesting_count++;
+    end else if (s == STATUS_OFF && requesting_pos[v] >= 0) begin
+      int last;
+      last = requesting_list[requesting_count-1];
+      requesting_list[requesting_pos[v]] = last;
+      requesting_pos[last] = requesting_pos[v];
+      requesting_pos[v] = -1;
+      requesting_count--;
+    end
+  endfunction
+
+  // Traffic controls
+  int      enq_rate;
+  int      grant_rate;
+  int      pick_rate;
+  int      elig_ready_rate;
+  int      msg_ready_rate;
+  int      job_min;
+  int      job_max;
+  int      backlog_cap;
+  int      ledger_cap;
+  int      enq_min;
+  int      enq_max;
+  int      job_cells_max;
+  int      voq_set           [      $];
+  bit      block_pick_node   [  NODES];
+  bit      block_pick_class  [CLASSES];
+  bit      block_pick_voq    [   VOQS];
+  bit      block_enq_node    [  NODES];
+  bit      block_enq_class   [CLASSES];
+  bit      block_grant_node  [  NODES];
+  bit      block_grant_class [CLASSES];
+  int      bad_grant_rate;
+  direct_t direct_queue      [      $];
+
+  // Vector collection
+  bit      collect_vectors;
+  int      vectors_seen;
+  bit      vector_seen       [   VOQS];
+
+  // Measurements
+  longint  enq_events;
+  longint  report_events;
+  longint  grant_events;
+  longint  elig_events;
+  longint  msg_events;
+  longint  settles;
+  longint  ignored_eligs;
+  longint  return_cells_seen;
+  longint  status_seen;
+  longint  vectors_total;
+  int      queue_peak;
+  longint  activity_cycle;
+
+  function automatic int node_of(int v);
+    return v >> (PORT_W + CLASS_W);
+  endfunction
+
+  function automatic int class_of_voq(int v);
+    return v % CLASSES;
+  endfunction
+
+  function automatic bit pick_blocked(int v);
+    return block_pick_node[node_of(v)] || block_pick_class[class_of_voq(v)] || block_pick_voq[v];
+  endfunction
+
+  function automatic bit enq_blocked(int v);
+    return block_enq_node[node_of(v)] || block_enq_class[class_of_voq(v)];
+  endfunction
+
+  function automatic bit grant_blocked(int v);
+    return block_grant_node[node_of(v)] || block_grant_class[class_of_voq(v)];
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Model reset, also used after a DUT reset
+  function automatic void model_reset();
+    for (int v = 0; v < VOQS; v++) begin
+      backlog[v]  = 0;
+      granted[v]  = 0;
+      used[v]     = 0;
+      returned[v] = 0;
+      cleared[v]  = 0;
+      received[v] = 0;
+      ring_pos[v] = 0;
+      for (int i = 0; i < RING; i++) ring[v][i] = 0;
+      flushed[v]        = 1'b0;
+      touched[v]        = 1'b0;
+      allow[v]          = 0;
+      busy[v]           = 1'b0;
+      job_active[v]     = 1'b0;
+      eligible_pos[v]   = -1;
+      view_status[v]    = STATUS_OFF;
+      view_backlog[v]   = 0;
+      view_vector[v]    = 1'b0;
+      requesting_pos[v] = -1;
+      block_pick_voq[v] = 1'b0;
+    end
+    touched_list.delete();
+    active_jobs.delete();
+    report_queue.delete();
+    direct_queue.delete();
+    eligible_count   = 0;
+    requesting_count = 0;
+    for (int n = 0; n < NODES; n++) begin
+      restarting[n] = 1'b0;
+    end
+  endfunction
+
+  // Event helpers, called from the agent at a clock edge
+  function automatic void model_enq(int v, int bytes);
+    backlog[v] += bytes;
+    touch(v);
+    enq_events++;
+  endfunction
+
+  function automatic void model_grant(int v, int cells);
+    granted[v] += cells;
+    received[v] = (received[v] + cells) % 1024;
+    ring_push(v, received[v]);
+    touch(v);
+    grant_events++;
+  endfunction
+
+  function automatic void elig_accept(int v, int a, bit settle);
+    int limit;
+    if (a > 255) fail($sformatf("allowance %0d above 255", a));
+    if (settle) begin
+      if (!busy[v]) fail($sformatf("settle for VOQ %0d with no job", v));
+      if (job_active[v]) fail($sformatf("settle for VOQ %0d before its report", v));
+      busy[v] = 1'b0;
+      settles++;
+    end
+    // Toward a restarting peer only settles count, and they leave the VOQ idle
+    if (restarting[node_of(v)]) begin
+      ignored_eligs++;
+      return;
+    end
+    if (!settle && busy[v]) begin
+      ignored_eligs++;
+      return;
+    end
+    // Allowance never exceeds the credit held or the backlog in cells
+    if (a > 0) begin
+      if (a > ledger(v))
+        fail($sformatf("VOQ %0d offered %0d cells with %0d credit", v, a, ledger(v)));
+      limit = estimate(backlog[v]);
+      if (a > limit) fail($sformatf("VOQ %0d offered %0d cells for %0d bytes", v, a, backlog[v]));
+    end
+    eligible_set(v, a);
+  endfunction
+
+  function automatic void check_received(int v, int value, string what);
+    if (!ring_has(v, value)) begin
+      fail($sformatf("%s for VOQ %0d reports received %0d, model %0d", what, v, value, received[v]
+           ));
+    end
+  endfunction
+
+  function automatic void msg_accept(bcf_msg_t m);
+    bcf_msg_status_t status_msg;
+    bcf_msg_return_t return_msg;
+    bcf_msg_vector_t vector_msg;
+    int v;
+    int v_even;
+    int v_odd;
+    status_msg = bcf_msg_status_t'(m.msg);
+    return_msg = bcf_msg_return_t'(m.msg);
+    vector_msg = bcf_msg_vector_t'(m.msg);
+    msg_events++;
+    if (vector_msg.vector) begin
+      v_even = (int'(m.node) << (PORT_W + CLASS_W)) | (int'(vector_msg.index) << 1);
+      v_odd  = v_even + 1;
+      check_received(v_even, int'(vector_msg.even.received), "vector");
+      check_received(v_odd, int'(vector_msg.odd.received), "vector");
+      if (vector_msg.even.status == 2'd3 || vector_msg.odd.status == 2'd3)
+        fail("bad vector status");
+      view_set(v_even, vector_msg.even.status);
+      view_set(v_odd, vector_msg.odd.status);
+      view_vector[v_even] = 1'b1;
+      view_vector[v_odd]  = 1'b1;
+      vectors_total++;
+      if (collect_vectors) begin
+        bcf_status_e s;
+        int unc;
+        for (int k = 0; k < 2; k++) begin
+          int vv;
+          bcf_vec_entry_t e;
+          vv = k == 0 ? v_even : v_odd;
+          e  = k == 0 ? vector_msg.even : vector_msg.odd;
+          s  = model_status(vv, unc);
+          if (e.status != s) begin
+            fail($sformatf("vector status of VOQ %0d is %0d, model %0d", vv, e.status, s));
+          end
+          if (int'(e.received) != received[vv]) begin
+            fail($sformatf(
+                 "vector received of VOQ %0d is %0d, model %0d", vv, e.received, received[vv]));
+          end
+          if (!vector_seen[vv]) begin
+            vector_seen[vv] = 1'b1;
+            vectors_seen++;
+          end
+        end
+      end
+      return;
+    end
+    v = (int'(m.node) << (PORT_W + CLASS_W)) | (int'(status_msg.port) << CLASS_W)
+        | int'(status_msg.tc);
+    case (status_msg.kind)
+      MSG_STATUS: begin
+        status_seen++;
+        case (status_msg.status)
+          STATUS_OFF: if (status_msg.backlog != 0) fail("off status with a backlog");
+          STATUS_SLOW: begin
+            if (status_msg.backlog == 0 || int'(status_msg.backlog) >= int'(csr.slow_threshold))
+              fail($sformatf("slow status of VOQ %0d with backlog %0d", v, status_msg.backlog));
+          end
+          STATUS_NORMAL: begin
+            if (int'(status_msg.backlog) < int'(csr.slow_threshold) || status_msg.backlog == 0)
+              fail($sformatf("normal status of VOQ %0d with backlog %0d", v, status_msg.backlog));
+          end
+          default: fail("bad status code");
+        endcase
+        check_received(v, int'(status_msg.received), "status");
+        view_set(v, status_msg.status);
+        view_backlog[v] = int'(status_msg.backlog);
+        view_vector[v]  = 1'b0;
+      end
+      MSG_RETURN: begin
+        if (return_msg.cells == 0) fail("empty return");
+        returned[v] += int'(return_msg.cells);
+        return_cells_seen += longint'(return_msg.cells);
+        // A cell never leaves without credit: a job in flight still needs its cells
+        if (ledger(v) < (job_active[v] ? job_cells[v] : 0)) begin
+          fail($sformatf(
+               "VOQ %0d returned %0d cells, leaving %0d for a job of %0d",
+               v,
+               return_msg.cells,
+               ledger(
+                   v
+               ),
+               job_active[v] ? job_cells[v] : 0
+               ));
+        end
+        if (ledger(v) < 0) fail("return beyond the balance");
+      end
+      default: fail($sformatf("unexpected message %08x", m.msg));
+    endcase
+  endfunction
+
+  // Agent
+  bit debug;
+  int debug_voq;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enq_valid        <= 1'b0;
+      job_report_valid <= 1'b0;
+      grant_valid      <= 1'b0;
+      elig_ready       <= 1'b0;
+      msg_out_ready    <= 1'b0;
+    end else begin
+      bit enq_now;
+      bit report_now;
+      bit grant_now;
+      int enq_voq;
+      int enq_bytes;
+      int grant_voq;
+      int grant_cells;
+      int report_voq;
+
+      cycle++;
+      enq_now    = 1'b0;
+      report_now = 1'b0;
+      grant_now  = 1'b0;
+
+      // Handshakes of the last cycle
+      if (grant_valid && grant_ready) begin
+        bcf_msg_grant_t g;
+        int v;
+        g = bcf_msg_grant_t'(grant.msg);
+        v = (int'(grant.node) << (PORT_W + CLASS_W)) | (int'(g.port) << CLASS_W) | int'(g.tc);
+        if (g.kind == MSG_GRANT && !g.vector && !flushed[v]) begin
+          model_grant(v, int'(g.cells_m1) + 1);
+        end
+        activity_cycle = cycle;
+      end
+      if (debug_voq >= 0) begin
+        bcf_msg_grant_t gm;
+        int gv;
+        gm = bcf_msg_grant_t'(grant.msg);
+        gv = (int'(grant.node) << (PORT_W + CLASS_W)) | (int'(gm.port) << CLASS_W) | int'(gm.tc);
+        if (elig_valid && elig_ready && int'(elig.voq) == debug_voq)
+          $display(
+              "%0d elig %0d settle %0d ledger %0d backlog %0d busy %0d",
+              cycle,
+              elig.allowance,
+              elig.settle,
+              ledger(
+                  debug_voq
+              ),
+              backlog[debug_voq],
+              busy[debug_voq]
+          );
+        if (grant_valid && grant_ready && gv == debug_voq)
+          $display("%0d grant %0d", cycle, gm.cells_m1 + 1);
+        if (enq_valid && int'(enq.queue) == debug_voq) $display("%0d enq %0d", cycle, enq.bytes);
+        if (job_report_valid && int'(job_report.voq) == debug_voq)
+          $display("%0d report cells %0d bytes %0d", cycle, job_report.cells, job_report.bytes);
+        if (msg_out_valid && msg_out_ready) begin
+          bcf_msg_status_t sm;
+          sm = bcf_msg_status_t'(msg_out.msg);
+          if (!sm.vector && ((int'(msg_out.node) << 7) | (int'(sm.port) << 3) | int'(sm.tc))
+              == debug_voq)
+            $display("%0d msg %08x", cycle, msg_out.msg);
+        end
+      end
+      if (debug && elig_valid && elig_ready) begin
+        $display("%0d elig voq %0d allowance %0d settle %0d", cycle, elig.voq, elig.allowance,
+                 elig.settle);
+      end
+      if (debug && msg_out_valid && msg_out_ready) begin
+        $display("%0d msg node %0d %08x", cycle, msg_out.node, msg_out.msg);
+      end
+      if (debug && grant_valid && grant_ready) begin
+        $display("%0d grant node %0d %08x", cycle, grant.node, grant.msg);
+      end
+      if (debug && enq_valid) $display("%0d enq %0d bytes %0d", cycle, enq.queue, enq.bytes);
+      if (debug && job_report_valid) begin
+        $display("%0d report %0d cells %0d bytes %0d", cycle, job_report.voq, job_report.cells,
+                 job_report.bytes);
+      end
+      if (restart_done_valid) begin
+        if (!restarting[restart_done.node]) fail("restart done for a peer not restarting");
+        restarting[restart_done.node] = 1'b0;
+        restarts_done++;
+      end
+      if (elig_valid && elig_ready) begin
+        elig_accept(int'(elig.voq), int'(elig.allowance), elig.settle);
+        elig_events++;
+        activity_cycle = cycle;
+      end
+      if (msg_out_valid && msg_out_ready) begin
+        msg_accept(msg_out);
+        activity_cycle = cycle;
+      end
+      // An enqueue reopens a flushed VOQ after any grant taken in the same cycle
+      if (enq_valid) flushed[int'(enq.queue)] = 1'b0;
+
+      // Jobs that end now queue their reports
+      for (int i = active_jobs.size() - 1; i >= 0; i--) begin
+        int v;
+        v = active_jobs[i];
+        if (job_end[v] <= cycle) begin
+          report_queue.push_back(v);
+          active_jobs.delete(i);
+        end
+      end
+
+      // Directed events
+      for (int i = direct_queue.size() - 1; i >= 0; i--) begin
+        if (direct_queue[i].cycle == cycle) begin
+          case (direct_queue[i].kind)
+            DIRECT_ENQ: begin
+              enq_now   = 1'b1;
+              enq_voq   = direct_queue[i].voq;
+              enq_bytes = direct_queue[i].value;
+            end
+            DIRECT_GRANT: begin
+              grant_now   = 1'b1;
+              grant_voq   = direct_queue[i].voq;
+              grant_cells = direct_queue[i].value;
+            end
+            default: begin
+              job_end[direct_queue[i].voq] = cycle;
+            end
+          endcase
+          direct_queue.delete(i);
+        end
+      end
+
+      // Random enqueue
+      if (!enq_now && voq_set.size() != 0 && chance(enq_rate)) begin
+        enq_voq   = voq_set[$urandom_range(voq_set.size()-1)];
+        enq_bytes = $urandom_range(enq_max, enq_min) + SEG_HDR_BYTES;
+        enq_now   = !enq_blocked(enq_voq) && backlog[enq_voq] + enq_bytes <= backlog_cap;
+      end
+      enq_valid <= enq_now;
+      if (enq_now) begin
+        enq.queue <= QUEUE_W'(enq_voq);
+        enq.bytes <= LEN_W'(enq_bytes);
+        model_enq(enq_voq, enq_bytes);
+        activity_cycle = cycle;
+      end
+
+      // Job report
+      report_now = 1'b0;
+      for (int i = 0; i < report_queue.size(); i++) begin
+        if (job_end[report_queue[i]] <= cycle) begin
+          report_voq = report_queue[i];
+          report_queue.delete(i);
+          report_now = 1'b1;
+          break;
+        end
+      end
+      if (!report_now) begin
+        for (int i = active_jobs.size() - 1; i >= 0; i--) begin
+          if (job_end[active_jobs[i]] == cycle) begin
+            report_voq = active_jobs[i];
+            active_jobs.delete(i);
+            report_now = 1'b1;
+            break;
+          end
+        end
+      end
+      job_report_valid <= report_now;
+      if (report_now) begin
+        job_report.voq   <= VOQ_W'(report_voq);
+        job_report.cells <= CELLS_W'(job_cells[report_voq]);
+        job_report.bytes <= 23'(job_bytes[report_voq]);
+        job_report.last  <= job_bytes[report_voq] == backlog[report_voq];
+        used[report_voq] += job_cells[report_voq];
+        backlog[report_voq] -= job_bytes[report_voq];
+        job_active[report_voq] = 1'b0;
+        report_events++;
+        activity_cycle = cycle;
+        if (ledger(report_voq) < 0) begin
+          fail($sformatf("VOQ %0d used more cells than it was granted", report_voq));
+        end
+      end
+
+      // Grant, held until taken
+      if (!(grant_valid && !grant_ready)) begin
+        if (!grant_now && chance(grant_rate)) begin
+          grant_voq = -1;
+          if (requesting_count != 0 && chance(85)) begin
+            grant_voq = requesting_list[$urandom_range(requesting_count-1)];
+          end else if (voq_set.size() != 0) begin
+            grant_voq = voq_set[$urandom_range(voq_set.size()-1)];
+          end
+          if (grant_voq >= 0 && !grant_blocked(grant_voq) && ledger(grant_voq) < ledger_cap) begin
+            grant_now = 1'b1;
+            if (view_status[grant_voq] == STATUS_SLOW && !view_vector[grant_voq]) begin
+              grant_cells = view_backlog[grant_voq] > 16 ? 16 : view_backlog[grant_voq];
+              if (grant_cells == 0) grant_cells = 1;
+            end else if (view_status[grant_voq] == STATUS_NORMAL) begin
+              grant_cells = 4 << $urandom_range(2);
+            end else begin
+              grant_cells = $urandom_range(16, 1);
+            end
+          end
+        end
+        grant_valid <= grant_now;
+        if (grant_now) begin
+          bcf_msg_grant_t g;
+          g          = '0;
+          g.kind     = chance(bad_grant_rate) ? MSG_STATUS : MSG_GRANT;
+          g.port     = PORT_W'(grant_voq >> CLASS_W);
+          g.tc       = CLASS_W'(grant_voq);
+          g.cells_m1 = 4'(grant_cells - 1);
+          grant.node <= NODE_W'(grant_voq >> (PORT_W + CLASS_W));
+          grant.msg  <= g;
+        end
+      end
+
+      // Picks
+      if (eligible_count != 0 && chance(pick_rate)) begin
+        int v;
+        int a;
+        int bytes;
+        v = eligible_list[$urandom_range(eligible_count-1)];
+        a = allow[v];
+        if (!pick_blocked(v) && !busy[v] && a > 0) begin
+          if (a > job_cells_max) a = job_cells_max;
+          bytes = a * PAYLOAD_MAX - $urandom_range(100);
+          if (bytes > backlog[v]) bytes = backlog[v];
+          if (bytes < 1) bytes = backlog[v] < 1 ? 0 : 1;
+          job_bytes[v] = bytes;
+          job_cells[v] = estimate(bytes);
+          if (job_cells[v] < a && chance(20)) job_cells[v]++;
+          if (job_cells[v] > ledger(v)) begin
+            fail($sformatf(
+                 "VOQ %0d picked for %0d cells with %0d credit", v, job_cells[v], ledger(v)));
+          end
+          job_end[v] = cycle + longint'($urandom_range(job_max, job_min));
+          job_active[v] = 1'b1;
+          busy[v] = 1'b1;
+          eligible_set(v, 0);
+          active_jobs.push_back(v);
+        end
+      end
+
+      elig_ready    <= chance(elig_ready_rate);
+      msg_out_ready <= chance(msg_ready_rate);
+    end
+  end
+
+  // Queue occupancy, a measurement only
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(u_dut.g_bank[0].u_bank.count) > queue_peak)
+        queue_peak = int'(u_dut.g_bank[0].u_bank.count);
+      if (int'(u_dut.g_bank[1].u_bank.count) > queue_peak)
+        queue_peak = int'(u_dut.g_bank[1].u_bank.count);
+      if (int'(u_dut.g_bank[2].u_bank.count) > queue_peak)
+        queue_peak = int'(u_dut.g_bank[2].u_bank.count);
+      if (int'(u_dut.g_bank[3].u_bank.count) > queue_peak)
+        queue_peak = int'(u_dut.g_bank[3].u_bank.count);
+      if (int'(u_dut.g_bank[4].u_bank.count) > queue_peak)
+        queue_peak = int'(u_dut.g_bank[4].u_bank.count);
+      if (int'(u_dut.g_bank[5].u_bank.count) > queue_peak)
+        queue_peak = int'(u_dut.g_bank[5].u_bank.count);
+      if (int'(u_dut.g_bank[6].u_bank.count) > queue_peak)
+        queue_peak = int'(u_dut.g_bank[6].u_bank.count);
+      if (int'(u_dut.g_bank[7].u_bank.count) > queue_peak)
+        queue_peak = int'(u_dut.g_bank[7].u_bank.count);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (debug && (link_down_event || u_dut.bank_vector_valid[0])) begin
+      $display(
+          "%0d link_down %0d request %0d active %0d steps %0d inflight %0d queued %0d vvalid %0d",
+          cycle, link_down_event, u_dut.vector_request, u_dut.vector_active, u_dut.vector_steps,
+          u_dut.vector_inflight, u_dut.vector_queued, u_dut.bank_vector_valid);
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > longint'(MAX_CYCLES)) fail("watchdog: cycle limit");
+  end
+
+  // Table access
+  task automatic table_read(bcf_table_e table_id, int index, output logic error,
+                            output logic [63:0] data);
+    int waited;
+    @(posedge clk);
+    tbl_req_valid    <= 1'b1;
+    tbl_req.table_id <= table_id;
+    tbl_req.index    <= 16'(index);
+    tbl_req.write    <= 1'b0;
+    tbl_req.wdata    <= '0;
+    @(posedge clk);
+    tbl_req_valid <= 1'b0;
+    waited = 0;
+    while (!tbl_rsp_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 16) fail("table read not answered within 16 cycles");
+    end
+    error = tbl_rsp.error;
+    data  = tbl_rsp.rdata;
+  endtask
+
+  function automatic int counter_value(int index);
+    return int'(u_dut.counter[index]);
+  endfunction
+
+  task automatic read_counter(int index, output int value);
+    logic        error;
+    logic [63:0] data;
+    table_read(TABLE_ING_COUNTERS, COUNTER_BASE + index, error, data);
+    if (error) fail($sformatf("counter %0d read failed", index));
+    value = int'(data);
+  endtask
+
+  task automatic check_row(int v);
+    logic               error;
+    logic        [63:0] data;
+    int                 row_backlog;
+    int                 row_balance;
+    int                 row_received;
+    int                 row_reported;
+    int                 unc;
+    bcf_status_e        s;
+    table_read(TABLE_VOQ_STATE, v, error, data);
+    if (error) fail($sformatf("peek of VOQ %0d failed", v));
+    row_backlog  = int'(data[23:0]);
+    row_balance  = int'(data[33:24]);
+    row_reported = int'(data[35:34]);
+    row_received = int'(data[45:36]);
+    s            = model_status(v, unc);
+    if (row_backlog != backlog[v]) begin
+      fail($sformatf("VOQ %0d backlog %0d, model %0d", v, row_backlog, backlog[v]));
+    end
+    // Credit conservation: granted = used + returned + cleared + balance
+    if (row_balance != ledger(v)) begin
+      fail($sformatf(
+           "VOQ %0d balance %0d, but granted %0d used %0d returned %0d cleared %0d",
+           v,
+           row_balance,
+           granted[v],
+           used[v],
+           returned[v],
+           cleared[v]
+           ));
+    end
+    if (row_received != received[v]) begin
+      fail($sformatf("VOQ %0d received %0d, model %0d", v, row_received, received[v]));
+    end
+    if (row_reported != int'(s)) begin
+      fail($sformatf("VOQ %0d status %0d, model %0d", v, row_reported, s));
+    end
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic set_rates(int enq_percent, int grant_percent, int pick_percent, int elig_percent,
+                           int msg_percent);
+    enq_rate        = enq_percent;
+    grant_rate      = grant_percent;
+    pick_rate       = pick_percent;
+    elig_ready_rate = elig_percent;
+    msg_ready_rate  = msg_percent;
+  endtask
+
+  // Quiet point: no new events, the picker drains every credited VOQ, and the walk repairs
+  task automatic settle(int min_cycles);
+    longint start;
+    set_rates(0, 0, 100, 100, 100);
+    start = cycle;
+    while (cycle < start + longint'(min_cycles) || cycle < activity_cycle + 600 || active_jobs.size() != 0
+           || report_queue.size() != 0 || grant_valid) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic check_counters_clean();
+    if (counter_value(COUNTER_EVENT_DROPPED) != 0) fail("events were dropped");
+    if (counter_value(COUNTER_OVERDRAW) != 0) fail("a job report overdrew a balance");
+    if (counter_value(COUNTER_UNDERFLOW) != 0) fail("a job report removed more than the backlog");
+  endtask
+
+  // Checkpoint: every touched row against the model, the egress view, and optionally vectors
+  task automatic checkpoint(string name, bit check_view, bit check_vectors);
+    int          unc;
+    bcf_status_e s;
+    int          lost;
+    longint      pass_start;
+    settle(3 * LAP + 200);
+    for (int i = 0; i < eligible_count; i++) begin
+      if (!pick_blocked(eligible_list[i])) fail("picker left holding an eligible VOQ");
+    end
+    foreach (touched_list[i]) begin
+      int v;
+      v = touched_list[i];
+      check_row(v);
+      if (backlog[v] == 0 && ledger(v) != 0) begin
+        fail($sformatf("VOQ %0d kept %0d cells with no backlog", v, ledger(v)));
+      end
+      if (backlog[v] > 0 && ledger(v) > 0 && !pick_blocked(v)) begin
+        fail($sformatf("eligible VOQ %0d lost: %0d bytes, %0d cells", v, backlog[v], ledger(v)));
+      end
+    end
+    if (check_view) begin
+      lost = 0;
+      for (int v = 0; v < VOQS; v++) begin
+        s = model_status(v, unc);
+        if (view_status[v] != s) begin
+          fail($sformatf("egress sees VOQ %0d as %0d, model %0d", v, view_status[v], s));
+        end
+        // A slow VOQ reports every change of its uncovered backlog
+        if (s == STATUS_SLOW && !view_vector[v] && view_backlog[v] != unc) begin
+          fail($sformatf(
+               "egress has backlog %0d for slow VOQ %0d, model %0d", view_backlog[v], v, unc));
+        end
+      end
+    end
+    if (check_vectors) begin
+      for (int v = 0; v < VOQS; v++) vector_seen[v] = 1'b0;
+      vectors_seen    = 0;
+      collect_vectors = 1'b1;
+      pass_start      = cycle;
+      @(posedge clk);
+      link_down_event <= 1'b1;
+      @(posedge clk);
+      link_down_event <= 1'b0;
+      while (vectors_seen < VOQS) begin
+        @(posedge clk);
+        if (cycle > pass_start + 3 * LAP) begin
+          fail($sformatf("vector pass covered %0d VOQs", vectors_seen));
+        end
+      end
+      collect_vectors = 1'b0;
+      settle(200);
+    end
+    check_counters_clean();
+    foreach (touched_list[i]) touched[touched_list[i]] = 1'b0;
+    touched_list.delete();
+    $display("checkpoint %s at cycle %0d passed", name, cycle);
+  endtask
+
+  // Reset, with traffic stopped and the model cleared
+  task automatic apply_reset(int low_cycles);
+    #0.3;
+    rst_n = 1'b0;
+    model_reset();
+    repeat (low_cycles) @(posedge clk);
+    #0.3;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    while (!u_dut.init_done) @(posedge clk);
+  endtask
+
+  function automatic void base_csr();
+    csr                = '0;
+    csr.slow_threshold = 9'd8;
+    csr.age_limit      = '0;
+    csr.refresh_period = '0;
+    csr.classes8       = 1'b1;
+  endfunction
+
+  function automatic void clear_blocks();
+    for (int n = 0; n < NODES; n++) begin
+      block_pick_node[n]  = 1'b0;
+      block_enq_node[n]   = 1'b0;
+      block_grant_node[n] = 1'b0;
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      block_pick_class[c]  = 1'b0;
+      block_enq_class[c]   = 1'b0;
+      block_grant_class[c] = 1'b0;
+    end
+    for (int v = 0; v < VOQS; v++) block_pick_voq[v] = 1'b0;
+  endfunction
+
+  function automatic void choose_voqs(int count);
+    voq_set.delete();
+    for (int i = 0; i < count; i++) voq_set.push_back($urandom_range(VOQS - 1));
+  endfunction
+
+  // DR-2: enqueue, grant and job report on one VOQ in one cycle or a few cycles apart
+  task automatic wait_eligible(int v);
+    int waited;
+    waited = 0;
+    while (allow[v] == 0 || busy[v]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > LAP) fail($sformatf("VOQ %0d never became eligible", v));
+    end
+  endtask
+
+  task automatic start_job(int v, int cells, int bytes);
+    job_bytes[v]  = bytes;
+    job_cells[v]  = cells;
+    job_end[v]    = cycle + 1_000_000;
+    job_active[v] = 1'b1;
+    busy[v]       = 1'b1;
+    eligible_set(v, 0);
+    active_jobs.push_back(v);
+  endtask
+
+  task automatic same_row_case(int v, int order, int gap);
+    longint base;
+    int     times [3];
+    int     first;
+    set_rates(0, 0, 0, 100, 100);
+    // Enqueue, grant, then wait for the offer
+    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 1000});
+    direct_queue.push_back('{cycle + 3, DIRECT_GRANT, v, 6});
+    wait_eligible(v);
+    start_job(v, allow[v] > 2 ? 2 : allow[v], 300);
+    base = cycle + 4;
+    case (order)
+      0: times = '{0, 1, 2};
+      1: times = '{0, 2, 1};
+      2: times = '{1, 0, 2};
+      3: times = '{1, 2, 0};
+      4: times = '{2, 0, 1};
+      default: times = '{2, 1, 0};
+    endcase
+    direct_queue.push_back('{base + times[0] * gap, DIRECT_ENQ, v, 500 + gap});
+    direct_queue.push_back('{base + times[1] * gap, DIRECT_GRANT, v, 1 + order});
+    direct_queue.push_back('{base + times[2] * gap, DIRECT_REPORT, v, 0});
+    // A neighbour in the same bank and row keeps the pipeline busy in between
+    first = v ^ 8;
+    direct_queue.push_back('{base + 1, DIRECT_ENQ, first, 70});
+    wait_cycles(3 * gap + 40);
+  endtask
+
+  task automatic test_same_row();
+    int v;
+    set_rates(0, 0, 0, 100, 100);
+    voq_set.delete();
+    v = 137;
+    for (int gap = 0; gap <= 8; gap++) begin
+      for (int order = 0; order < 6; order++) begin
+        same_row_case(v, order, gap);
+        // Drain so each case starts from an empty VOQ
+        settle(200);
+        check_row(v);
+        check_row(v ^ 8);
+      end
+    end
+    checkpoint("same VOQ events", 1'b1, 1'b0);
+  endtask
+
+  // Random traffic over a set of VOQs
+  task automatic run_random(string name, int voqs, int cycles, int enq_percent, int grant_percent,
+                            int pick_percent, int elig_percent, int msg_percent);
+    choose_voqs(voqs);
+    set_rates(enq_percent, grant_percent, pick_percent, elig_percent, msg_percent);
+    wait_cycles(cycles);
+    $display("%s: %0d enqueues, %0d reports, %0d grants, peak bank queue %0d", name, enq_events,
+             report_events, grant_events, queue_peak);
+  endtask
+
+  // Full rate: about three events per cycle, spread over the banks
+  task automatic test_full_rate();
+    longint start;
+    longint enq0;
+    longint report0;
+    longint grant0;
+    longint elig0;
+    int     status_deferred0;
+    int     elig_deferred0;
+    real    rate;
+    // Deep VOQs with small jobs keep most settle events carrying a new offer, so the
+    // single elig port is not what limits the report rate
+    choose_voqs(2048);
+    enq_min          = 200;
+    enq_max          = 1500;
+    job_min          = 2;
+    job_max          = 12;
+    job_cells_max    = 1;
+    ledger_cap       = 300;
+    backlog_cap      = 30000;
+    start            = cycle;
+    enq0             = enq_events;
+    report0          = report_events;
+    grant0           = grant_events;
+    elig0            = elig_events;
+    status_deferred0 = counter_value(COUNTER_STATUS_DEFERRED);
+    elig_deferred0   = counter_value(COUNTER_ELIG_DEFERRED);
+    queue_peak       = 0;
+    set_rates(100, 100, 100, 100, 100);
+    wait_cycles(40000);
+    rate = real'(enq_events - enq0 + report_events - report0 + grant_events - grant0)
+        / real'(cycle - start);
+    $display(
+        "full rate: %0.2f events per cycle (%0d enqueues, %0d reports, %0d grants in %0d cycles), %0d eligs, peak bank queue %0d, dropped %0d, status deferred %0d, elig deferred %0d",
+        rate, enq_events - enq0, report_events - report0, grant_events - grant0, cycle - start,
+        elig_events - elig0, queue_peak, counter_value(COUNTER_EVENT_DROPPED), counter_value(
+        COUNTER_STATUS_DEFERRED) - status_deferred0, counter_value(COUNTER_ELIG_DEFERRED
+        ) - elig_deferred0);
+    if (rate < 2.7) fail($sformatf("full-rate run reached only %0.2f events per cycle", rate));
+    job_cells_max = 255;
+    checkpoint("full rate", 1'b1, 1'b0);
+    enq_min     = 60;
+    enq_max     = 2000;
+    job_min     = 2;
+    job_max     = 40;
+    ledger_cap  = 1000;
+    backlog_cap = 100000;
+  endtask
+
+  // Peer restart: node P is quiet for a moment, then restarts while the rest keeps going
+  task automatic test_restart(int node);
+    int v0;
+    int cleared_total;
+    int cleared_count0;
+    run_random("before restart", 1024, 5000, 60, 60, 60, 90, 90);
+    v0 = node << (PORT_W + CLASS_W);
+    for (int i = 0; i < 128; i++) voq_set.push_back(v0 + i);
+    wait_cycles(3000);
+    block_pick_node[node]  = 1'b1;
+    block_grant_node[node] = 1'b1;
+    block_enq_node[node]   = 1'b1;
+    msg_ready_rate         = 100;
+    while (1) begin
+      bit busy_node;
+      busy_node = 1'b0;
+      for (int i = 0; i < 128; i++) busy_node |= busy[v0+i];
+      if (!busy_node) break;
+      @(posedge clk);
+    end
+    wait_cycles(300);
+    @(posedge clk);
+    restart_valid <= 1'b1;
+    restart.node <= NODE_W'(node);
+    restart.incarnation <= 2'd1;
+    restarting[node] = 1'b1;
+    cleared_total = 0;
+    cleared_count0 = counter_value(COUNTER_CLEARED_CELLS);
+    for (int i = 0; i < 128; i++) begin
+      eligible_set(v0 + i, 0);
+      cleared_total += ledger(v0 + i);
+      cleared[v0+i] += ledger(v0 + i);
+      received[v0+i] = 0;
+      ring_push(v0 + i, 0);
+      view_set(v0 + i, STATUS_OFF);
+      view_vector[v0+i] = 1'b0;
+      touch(v0 + i);
+    end
+    @(posedge clk);
+    restart_valid <= 1'b0;
+    block_grant_node[node] = 1'b0;
+    block_pick_node[node]  = 1'b0;
+    block_enq_node[node]   = 1'b0;
+    wait_cycles(5000);
+    if (restarting[node]) begin
+      fail($sformatf(
+           "restart never completed, state %0d port %0d stale %x out %0d",
+           u_dut.restart_state,
+           u_dut.restart_port,
+           u_dut.stale_bank,
+           u_dut.stale_out
+           ));
+    end
+    if (counter_value(COUNTER_CLEARED_CELLS) - cleared_count0 != cleared_total) begin
+      fail($sformatf(
+           "restart cleared %0d cells, counted %0d",
+           cleared_total,
+           counter_value(
+               COUNTER_CLEARED_CELLS
+           ) - cleared_count0
+           ));
+    end
+    checkpoint("peer restart", 1'b1, 1'b1);
+  endtask
+
+  // Flush of some classes: admission closed, picks held, balances returned, later grants dropped
+  task automatic test_flush(logic [CLASSES-1:0] classes);
+    int dropped_before;
+    int dropped_after;
+    int cleared_before;
+    int dropped;
+    run_random("before flush", 1024, 6000, 70, 70, 60, 90, 90);
+    for (int c = 0; c < CLASSES; c++) begin
+      if (classes[c]) begin
+        block_pick_class[c]  = 1'b1;
+        block_enq_class[c]   = 1'b1;
+        block_grant_class[c] = 1'b1;
+      end
+    end
+    while (1) begin
+      bit busy_class;
+      busy_class = 1'b0;
+      foreach (voq_set[i]) if (classes[class_of_voq(voq_set[i])]) busy_class |= busy[voq_set[i]];
+      if (!busy_class) break;
+      @(posedge clk);
+    end
+    wait_cycles(50);
+    @(posedge clk);
+    flush_valid   <= 1'b1;
+    flush.classes <= classes;
+    @(posedge clk);
+    while (!flush_ready) @(posedge clk);
+    flush_valid <= 1'b0;
+    while (!flush_done) @(posedge clk);
+    for (int v = 0; v < VOQS; v++) begin
+      if (classes[class_of_voq(v)]) begin
+        backlog[v] = 0;
+        flushed[v] = 1'b1;
+        if (granted[v] != 0) touch(v);
+      end
+    end
+    // Grants for flushed VOQs are dropped and counted
+    dropped_before = counter_value(COUNTER_GRANT_DROPPED);
+    dropped = 0;
+    foreach (voq_set[i]) begin
+      if (classes[class_of_voq(voq_set[i])] && dropped < 20) begin
+        direct_queue.push_back('{cycle + 2 + 2 * dropped, DIRECT_GRANT, voq_set[i], 3});
+        dropped++;
+      end
+    end
+    wait_cycles(2 * dropped + 20);
+    dropped_after = counter_value(COUNTER_GRANT_DROPPED);
+    if (dropped_after - dropped_before != dropped) begin
+      fail($sformatf(
+           "%0d grants for flushed VOQs, %0d counted", dropped, dropped_after - dropped_before));
+    end
+    checkpoint("flush", 1'b1, 1'b0);
+    for (int c = 0; c < CLASSES; c++) begin
+      block_pick_class[c]  = 1'b0;
+      block_enq_class[c]   = 1'b0;
+      block_grant_class[c] = 1'b0;
+    end
+    run_random("after flush", 1024, 6000, 70, 70, 60, 90, 90);
+    checkpoint("after flush", 1'b1, 1'b0);
+  endtask
+
+  // Aging: credited VOQs that the picker leaves alone give their balance back
+  task automatic test_aging();
+    int held [$];
+    int ret0;
+    csr.age_limit = 20'd2048;
+    run_random("before aging", 256, 3000, 50, 60, 60, 90, 90);
+    for (int i = 0; i < 40; i++) begin
+      int v;
+      v = voq_set[i];
+      block_pick_voq[v] = 1'b1;
+      held.push_back(v);
+    end
+    wait_cycles(3000);
+    set_rates(0, 0, 100, 100, 100);
+    settle(4 * LAP);
+    foreach (held[i]) begin
+      int v;
+      v = held[i];
+      if (ledger(v) != 0) fail($sformatf("aged VOQ %0d still holds %0d cells", v, ledger(v)));
+    end
+    csr.age_limit = '0;
+    foreach (held[i]) block_pick_voq[held[i]] = 1'b0;
+    checkpoint("aging", 1'b1, 1'b0);
+  endtask
+
+  // Periodic vectors under traffic, then a quiet pass checked exactly
+  task automatic test_refresh();
+    longint vectors0;
+    csr.refresh_period = 16'd3000;
+    vectors0 = vectors_total;
+    run_random("refresh", 512, 20000, 60, 60, 60, 80, 80);
+    if (vectors_total - vectors0 < 4096) fail("periodic vectors did not cover the table");
+    csr.refresh_period = '0;
+    checkpoint("refresh", 1'b0, 1'b1);
+  endtask
+
+  // Every VOQ turns on at once
+  task automatic test_all_on();
+    longint start;
+    voq_set.delete();
+    set_rates(0, 0, 0, 100, 100);
+    start = cycle;
+    for (int v = 0; v < VOQS; v++) begin
+      direct_queue.push_back('{start + 2 + longint'(v), DIRECT_ENQ, v, 100 + (v % 7) * 300});
+    end
+    wait_cycles(VOQS + 50);
+    for (int v = 0; v < VOQS; v++) voq_set.push_back(v);
+    set_rates(0, 100, 100, 100, 100);
+    ledger_cap = 40;
+    wait_cycles(VOQS * 2);
+    ledger_cap = 1000;
+    checkpoint("all VOQs on", 1'b1, 1'b1);
+  endtask
+
+  // Reset in mid-traffic, with an enqueue in the first cycle dropped_after it
+  task automatic test_reset();
+    run_random("before reset", 1024, 4000, 80, 80, 80, 80, 80);
+    // The ingress sends nothing during the init walk, except one enqueue right after reset
+    set_rates(0, 0, 0, 100, 100);
+    apply_reset(3);
+    cycle = cycle;
+    @(posedge clk);
+    direct_queue.push_back('{cycle + 1, DIRECT_ENQ, 4321, 200});
+    wait_init();
+    run_random("after reset", 512, 6000, 60, 60, 60, 80, 80);
+    checkpoint("reset", 1'b1, 1'b1);
+  endtask
+
+  // With four classes, grants for the upper four are dropped and counted
+  task automatic test_four_classes();
+    int dropped0;
+    csr.classes8 = 1'b0;
+    dropped0 = counter_value(COUNTER_GRANT_DROPPED);
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, 'h0a06, 5});
+    direct_queue.push_back('{cycle + 4, DIRECT_GRANT, 'h0b02, 5});
+    flushed['h0a06] = 1'b1;
+    wait_cycles(10);
+    flushed['h0a06] = 1'b0;
+    csr.classes8 = 1'b1;
+    if (counter_value(COUNTER_GRANT_DROPPED) - dropped0 != 1)
+      fail("inactive class grant not dropped");
+    checkpoint("four classes", 1'b1, 1'b0);
+  endtask
+
+  task automatic test_table();
+    logic        error;
+    logic [63:0] data;
+    int          value;
+    table_read(TABLE_ING_COUNTERS, COUNTER_BASE + COUNTERS, error, data);
+    if (!error) fail("counter index beyond the table answered without error");
+    table_read(TABLE_VOQ_STATE, 'h2003, error, data);
+    if (error || data != 0) fail("multicast queue state is not zero");
+    read_counter(COUNTER_GRANT_CELLS, value);
+    if (value != counter_value(COUNTER_GRANT_CELLS)) fail("counter read differs");
+    @(posedge clk);
+    tbl_req_valid    <= 1'b1;
+    tbl_req.table_id <= TABLE_VOQ_STATE;
+    tbl_req.index    <= 16'd0;
+    tbl_req.write    <= 1'b1;
+    @(posedge clk);
+    tbl_req_valid <= 1'b0;
+    @(posedge clk);
+    if (!tbl_rsp_valid || !tbl_rsp.error) fail("table write answered without error");
+    bad_grant_rate = 100;
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, 77, 2});
+    wait_cycles(10);
+    bad_grant_rate = 0;
+    if (counter_value(COUNTER_GRANT_UNKNOWN) == 0) fail("malformed grant not counted");
+  endtask
+
+  // Handshake rules at the testbench side
+  tb_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant
+  ));
+  tb_flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_valid && !flush_ready |=> flush_valid && $stable(
+      flush
+  ));
+  tb_elig_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    elig_valid && !elig_ready |=> elig_valid && $stable(
+      elig
+  ));
+  tb_msg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    msg_out_valid && !msg_out_ready |=> msg_out_valid && $stable(
+      msg_out
+  ));
+  tb_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !grant_ready && !elig_valid && !msg_out_valid);
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug = $test$plusargs("trace");
+    if (!$value$plusargs("debug_voq=%d", debug_voq)) debug_voq = -1;
+    void'($urandom(seed));
+    cycle           = 0;
+    errors          = 0;
+    queue_peak      = 0;
+    bad_grant_rate  = 0;
+    tbl_req_valid   = 1'b0;
+    tbl_req         = '0;
+    flush_valid     = 1'b0;
+    flush           = '0;
+    restart         = '0;
+    enq             = '0;
+    job_report      = '0;
+    grant           = '0;
+    collect_vectors = 1'b0;
+    link_down_event = 1'b0;
+    restart_valid   = 1'b0;
+    base_csr();
+    clear_blocks();
+    model_reset();
+    enq_min       = 60;
+    enq_max       = 2000;
+    job_min       = 2;
+    job_max       = 40;
+    job_cells_max = 255;
+    backlog_cap   = 100000;
+    ledger_cap    = 1000;
+    set_rates(0, 0, 0, 100, 100);
+    #0.1;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #0.3;
+    rst_n = 1'b1;
+    wait_init();
+
+    test_same_row();
+    run_random("random", 512, 30000, 50, 60, 60, 70, 70);
+    checkpoint("random", 1'b1, 1'b1);
+    run_random("heavy backpressure", 512, 20000, 50, 60, 60, 25, 25);
+    checkpoint("heavy backpressure", 1'b1, 1'b0);
+    test_full_rate();
+    test_restart(5);
+    test_flush(8'b1010_0010);
+    test_aging();
+    test_refresh();
+    test_all_on();
+    test_reset();
+    test_four_classes();
+    test_table();
+
+    $display(
+        "events: %0d enqueues, %0d reports, %0d grants, %0d eligs (%0d settles, %0d ignored), %0d messages (%0d status, %0d vectors, %0d cells returned)",
+        enq_events, report_events, grant_events, elig_events, settles, ignored_eligs, msg_events,
+        status_seen, vectors_total, return_cells_seen);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

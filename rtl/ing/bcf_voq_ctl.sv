@@ -1,0 +1,845 @@
+// Per-VOQ occupancy, credit balance and status for the unicast VOQs.
+// Enqueues, job reports and grants are combined per VOQ and sent to one of eight
+// bcf_voq_bank pipelines, chosen by a hash of the VOQ number. A walk steps all banks
+// through their rows in lockstep every fourth cycle, for aging, repair of unsent
+// messages, status vectors and flushes, and peer restarts borrow the same scan slots.
+// Eligibility and control messages from the banks are merged round-robin.
+module bcf_voq_ctl
+  import bcf_pkg::*;
+  import bcf_voq_pkg::*;
+#(
+    parameter bcf_cfg_t CFG = BCF_CFG_FULL,
+    parameter int unsigned QUEUE_DEPTH = 12,
+    parameter type enq_t = bcf_enq_t,
+    parameter type job_report_t = bcf_job_report_t,
+    parameter type elig_t = bcf_elig_t,
+    parameter type msg_t = bcf_msg_t,
+    parameter type restart_t = bcf_restart_t,
+    parameter type flush_t = bcf_voq_flush_t,
+    parameter type tbl_req_t = bcf_tbl_req_t,
+    parameter type tbl_rsp_t = bcf_tbl_rsp_t
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input bcf_csr_t csr,
+
+    input  logic     tbl_req_valid,
+    input  tbl_req_t tbl_req,
+    output logic     tbl_rsp_valid,
+    output tbl_rsp_t tbl_rsp,
+
+    output logic [IRQ_COUNT-1:0] irq_event,
+
+    input logic enq_valid,
+    input enq_t enq,
+
+    input logic        job_report_valid,
+    // The backlog bytes show when a queue is empty, so the last flag is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_report_t job_report,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic grant_valid,
+    output logic grant_ready,
+    input  msg_t grant,
+
+    input logic     restart_valid,
+    // Any new incarnation clears the same state
+    /* verilator lint_off UNUSEDSIGNAL */
+    input restart_t restart,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic     restart_done_valid,
+    output restart_t restart_done,
+
+    input logic link_down_event,
+
+    input  logic   flush_valid,
+    output logic   flush_ready,
+    input  flush_t flush,
+    output logic   flush_done,
+
+    output logic  elig_valid,
+    input  logic  elig_ready,
+    output elig_t elig,
+
+    output logic msg_out_valid,
+    input  logic msg_out_ready,
+    output msg_t msg_out
+);
+
+  localparam int unsigned ROWS = CFG.voqs / BANKS;
+  localparam int unsigned ADDR_W = $clog2(ROWS);
+  localparam int unsigned PORT_ROWS = 1 << PORT_W;
+  localparam int unsigned VECTOR_GROUPS = 2;
+  localparam int unsigned PIPE_DEPTH = 8;
+  localparam int unsigned WALK_GAP = ROWS * 4 >= LAP_MIN ? 4 : LAP_MIN / ROWS;
+  localparam int unsigned WALK_GAP_W = $clog2(WALK_GAP);
+  localparam int unsigned BANK_FIFO_DEPTH = 4;
+  localparam int unsigned ELIG_COUNT_W = $clog2(BANK_FIFO_DEPTH + 1);
+
+  // Counters in the ING table, from index 0x0200
+  localparam logic [7:0] COUNTER_PAGE = 8'h02;
+
+  typedef enum int unsigned {
+    COUNT_GRANT_CELLS     = 0,
+    COUNT_GRANT_DROPPED   = 1,
+    COUNT_RETURN_CELLS    = 2,
+    COUNT_CLEARED_CELLS   = 3,
+    COUNT_STATUS_SENT     = 4,
+    COUNT_VECTOR_SENT     = 5,
+    COUNT_GRANT_UNKNOWN   = 6,
+    COUNT_EVENT_DROPPED   = 7,
+    COUNT_OVERDRAW        = 8,
+    COUNT_UNDERFLOW       = 9,
+    COUNT_STATUS_DEFERRED = 10,
+    COUNT_ELIG_DEFERRED   = 11,
+    COUNT_ELIG_SENT       = 12,
+    COUNTERS              = 13
+  } counter_e;
+
+  typedef enum logic [2:0] {
+    RESTART_IDLE  = 3'd0,
+    RESTART_DRAIN = 3'd1,
+    RESTART_STEP  = 3'd2,
+    RESTART_LAND  = 3'd3,
+    RESTART_BANKS = 3'd4,
+    RESTART_OUT   = 3'd5
+  } restart_state_e;
+
+  function automatic logic in_table(logic [VOQ_W-1:0] voq);
+    return 32'(voq) < CFG.voqs;
+  endfunction
+
+  // Bank status
+  logic [BANKS-1:0] bank_ready;
+  logic [BANKS-1:0] bank_accept;
+  logic [BANKS-1:0] bank_grant_queued;
+  logic [BANKS-1:0] bank_overflow;
+  logic             init_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= &bank_ready;
+    end
+  end
+
+  // Coarse time for aging
+  logic [STAMP_W+TICK_SHIFT-1:0] now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  // Flushed VOQs drop their grants until their next enqueue
+  logic           [ ROWS-1:0][     CLASSES-1:0] flushed;
+
+  // Bank outputs
+  logic           [BANKS-1:0][ELIG_COUNT_W-1:0] bank_elig_count;
+  logic           [BANKS-1:0]                   bank_elig_valid;
+  logic           [BANKS-1:0]                   bank_elig_ready;
+  elig_t                                        bank_elig            [BANKS];
+  logic           [BANKS-1:0]                   bank_status_valid;
+  logic           [BANKS-1:0]                   bank_status_ready;
+  msg_t                                         bank_status          [BANKS];
+  logic           [BANKS-1:0]                   bank_return_valid;
+  logic           [BANKS-1:0]                   bank_return_ready;
+  msg_t                                         bank_return          [BANKS];
+  logic           [BANKS-1:0]                   bank_vector_valid;
+  bcf_vec_entry_t                               bank_vector          [BANKS];
+  logic           [BANKS-1:0]                   bank_status_deferred;
+  logic           [BANKS-1:0]                   bank_elig_deferred;
+  logic           [BANKS-1:0]                   bank_underflow;
+  logic           [BANKS-1:0]                   bank_overdraw;
+  logic           [BANKS-1:0][   BALANCE_W-1:0] bank_cleared;
+
+  // Restart control
+  restart_state_e                               restart_state;
+  logic           [NODES-1:0]                   restart_pending;
+  logic                                         grant_block;
+
+  assign grant_block = restart_state != RESTART_IDLE || |restart_pending;
+
+  // Intake decode
+  logic                       enq_unicast;
+  logic           [VOQ_W-1:0] enq_voq;
+  logic                       enq_take;
+  logic                       enq_dropped;
+  logic                       report_take;
+  logic                       report_dropped;
+  logic                       grant_take;
+  // Reserved bits of the grant are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  bcf_msg_grant_t             grant_body;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [VOQ_W-1:0] grant_voq;
+  logic                       grant_known;
+  logic                       grant_flushed;
+  logic                       grant_apply;
+  logic                       grant_unknown;
+  logic                       grant_dropped_flushed;
+
+  assign enq_unicast = !enq.queue[QUEUE_W-1];
+  assign enq_voq = enq.queue[VOQ_W-1:0];
+  assign enq_take = enq_valid && enq_unicast && in_table(enq_voq);
+  assign enq_dropped = enq_valid && enq_unicast && !in_table(enq_voq);
+  assign report_take = job_report_valid && in_table(job_report.voq);
+  assign report_dropped = job_report_valid && !in_table(job_report.voq);
+
+  // A grant in the cycle of a restart event belongs to the new incarnation
+  assign grant_ready = init_done && !grant_block && !restart_valid && &bank_accept;
+  assign grant_take = grant_valid && grant_ready;
+  assign grant_body = bcf_msg_grant_t'(grant.msg);
+  assign grant_voq = {grant.node, grant_body.port, grant_body.tc};
+  assign grant_known = !grant_body.vector && grant_body.kind == MSG_GRANT && in_table(grant_voq);
+  assign grant_flushed = flushed[grant_voq[VOQ_W-1:BANK_W]][grant_body.tc]
+      || !csr.classes8 && grant_body.tc >= CLASS_W'(CLASSES / 2);
+  assign grant_apply = grant_take && grant_known && !grant_flushed;
+  assign grant_unknown = grant_take && !grant_known;
+  assign grant_dropped_flushed = grant_take && grant_known && grant_flushed;
+
+  // Combine the events of one cycle per VOQ
+  typedef enum int unsigned {
+    SLOT_ENQ    = 0,
+    SLOT_REPORT = 1,
+    SLOT_GRANT  = 2
+  } slot_e;
+
+  logic          [ITEM_SLOTS-1:0]             slot_valid;
+  logic          [ITEM_SLOTS-1:0][ VOQ_W-1:0] slot_voq;
+  bcf_voq_item_t [ITEM_SLOTS-1:0]             slot_item;
+  logic          [ITEM_SLOTS-1:0]             slot_valid_q;
+  logic          [ITEM_SLOTS-1:0][BANK_W-1:0] slot_bank_q;
+  bcf_voq_item_t [ITEM_SLOTS-1:0]             slot_item_q;
+
+  always_comb begin
+    slot_item = '0;
+    slot_valid = {grant_apply, report_take, enq_take};
+    slot_voq[SLOT_ENQ] = enq_voq;
+    slot_voq[SLOT_REPORT] = job_report.voq;
+    slot_voq[SLOT_GRANT] = grant_voq;
+    for (int s = 0; s < ITEM_SLOTS; s++) begin
+      slot_item[s].row = slot_voq[s][VOQ_W-1:BANK_W];
+    end
+    slot_item[SLOT_ENQ].enq_bytes = BYTES_W'(enq.bytes);
+    slot_item[SLOT_REPORT].report = 1'b1;
+    slot_item[SLOT_REPORT].used = job_report.cells;
+    slot_item[SLOT_REPORT].removed = BYTES_W'(job_report.bytes);
+    slot_item[SLOT_GRANT].grant = 1'b1;
+    slot_item[SLOT_GRANT].granted = BALANCE_W'(grant_body.cells_m1) + 1'b1;
+
+    if (slot_valid[SLOT_REPORT] && slot_valid[SLOT_ENQ]
+        && slot_voq[SLOT_REPORT] == slot_voq[SLOT_ENQ]) begin
+      slot_item[SLOT_ENQ] = merge_items(slot_item[SLOT_ENQ], slot_item[SLOT_REPORT]);
+      slot_valid[SLOT_REPORT] = 1'b0;
+    end
+    if (slot_valid[SLOT_GRANT] && slot_valid[SLOT_ENQ]
+        && slot_voq[SLOT_GRANT] == slot_voq[SLOT_ENQ]) begin
+      slot_item[SLOT_ENQ] = merge_items(slot_item[SLOT_ENQ], slot_item[SLOT_GRANT]);
+      slot_valid[SLOT_GRANT] = 1'b0;
+    end else if (slot_valid[SLOT_GRANT] && slot_valid[SLOT_REPORT]
+        && slot_voq[SLOT_GRANT] == slot_voq[SLOT_REPORT]) begin
+      slot_item[SLOT_REPORT] = merge_items(slot_item[SLOT_REPORT], slot_item[SLOT_GRANT]);
+      slot_valid[SLOT_GRANT] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else begin
+      slot_valid_q <= slot_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < ITEM_SLOTS; s++) begin
+      slot_bank_q[s] <= bank_of(slot_voq[s]);
+      slot_item_q[s] <= slot_item[s];
+    end
+  end
+
+  logic slot_grant_pending;
+
+  always_comb begin
+    slot_grant_pending = 1'b0;
+    for (int s = 0; s < ITEM_SLOTS; s++) begin
+      if (slot_valid_q[s] && slot_item_q[s].grant) begin
+        slot_grant_pending = 1'b1;
+      end
+    end
+  end
+
+  // Scan slots
+  logic          [WALK_GAP_W-1:0] slot_phase;
+  logic          [    ADDR_W-1:0] walk_row;
+  logic                           walk_step;
+  logic                           restart_step;
+  logic                           scan_issue;
+  bcf_voq_scan_t                  scan_next;
+  logic                           scan_valid_q;
+  bcf_voq_scan_t                  scan_q;
+
+  logic                           vector_request;
+  logic                           vector_active;
+  logic          [    ADDR_W-1:0] vector_steps;
+  logic          [           1:0] vector_inflight;
+  logic          [           1:0] vector_queued;
+  logic                           vector_room;
+  logic          [          15:0] refresh_count;
+  logic                           refresh_due;
+
+  logic                           flush_active;
+  logic                           flush_closing;
+  logic          [   CLASSES-1:0] flush_classes;
+  logic          [    ADDR_W-1:0] flush_steps;
+  logic          [           3:0] flush_close_count;
+  logic                           flush_take;
+
+  logic          [    NODE_W-1:0] restart_node;
+  logic          [    PORT_W-1:0] restart_port;
+  logic                           restart_held;
+  logic                           restart_drained;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_phase <= '0;
+    end else if (init_done) begin
+      slot_phase <= slot_phase + 1'b1;
+    end
+  end
+
+  assign vector_room = 32'(vector_queued) + 32'(vector_inflight) < VECTOR_GROUPS;
+  assign walk_step = init_done && restart_state != RESTART_STEP && slot_phase == '0
+      && (!vector_active || vector_room);
+  assign restart_step = restart_state == RESTART_STEP && !slot_phase[0] && vector_room;
+  assign scan_issue = walk_step || restart_step;
+
+  always_comb begin
+    scan_next = '0;
+    if (restart_step) begin
+      scan_next.kind   = OP_RESTART;
+      scan_next.row    = {restart_node, restart_port};
+      scan_next.vector = 1'b1;
+    end else begin
+      scan_next.kind   = OP_WALK;
+      scan_next.row    = ROW_W'(walk_row);
+      scan_next.vector = vector_active;
+      scan_next.flush  = flush_active ? flush_classes : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid_q <= 1'b0;
+    end else begin
+      scan_valid_q <= scan_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_q <= scan_next;
+  end
+
+  // Walk position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_row <= '0;
+    end else if (walk_step) begin
+      walk_row <= walk_row == ADDR_W'(ROWS - 1) ? '0 : walk_row + 1'b1;
+    end
+  end
+
+  // Status vector passes
+  assign refresh_due = csr.refresh_period != '0 && refresh_count >= csr.refresh_period - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_count  <= '0;
+      vector_request <= 1'b0;
+      vector_active  <= 1'b0;
+      vector_steps   <= '0;
+    end else begin
+      refresh_count <= refresh_due || csr.refresh_period == '0 ? '0 : refresh_count + 1'b1;
+      if (refresh_due || link_down_event) begin
+        vector_request <= 1'b1;
+      end
+      if (!vector_active && vector_request && init_done) begin
+        vector_request <= refresh_due || link_down_event;
+        vector_active  <= 1'b1;
+        vector_steps   <= '0;
+      end else if (vector_active && walk_step) begin
+        vector_steps <= vector_steps + 1'b1;
+        if (vector_steps == ADDR_W'(ROWS - 1)) begin
+          vector_active <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Flush passes
+  assign flush_ready = init_done && !flush_active && !flush_closing;
+  assign flush_take  = flush_valid && flush_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_active      <= 1'b0;
+      flush_closing     <= 1'b0;
+      flush_classes     <= '0;
+      flush_steps       <= '0;
+      flush_close_count <= '0;
+      flush_done        <= 1'b0;
+    end else begin
+      flush_done <= 1'b0;
+      if (flush_take) begin
+        flush_active  <= 1'b1;
+        flush_classes <= flush.classes;
+        flush_steps   <= '0;
+      end else if (flush_active && walk_step) begin
+        flush_steps <= flush_steps + 1'b1;
+        if (flush_steps == ADDR_W'(ROWS - 1)) begin
+          flush_active      <= 1'b0;
+          flush_closing     <= 1'b1;
+          flush_close_count <= 4'(PIPE_DEPTH);
+        end
+      end
+      if (flush_closing) begin
+        flush_close_count <= flush_close_count - 1'b1;
+        if (flush_close_count == '0) begin
+          flush_closing <= 1'b0;
+          flush_done    <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Flushed flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed <= '0;
+    end else begin
+      if (enq_take) begin
+        flushed[enq_voq[VOQ_W-1:BANK_W]][enq_voq[CLASS_W-1:0]] <= 1'b0;
+      end
+      if (flush_active && walk_step) begin
+        flushed[walk_row] <= flushed[walk_row] | flush_classes;
+      end
+    end
+  end
+
+  // Peer restarts
+  logic [NODE_W-1:0] restart_first;
+  logic              restart_any;
+
+  always_comb begin
+    restart_first = '0;
+    restart_any   = 1'b0;
+    for (int n = NODES - 1; n >= 0; n--) begin
+      if (restart_pending[n]) begin
+        restart_first = NODE_W'(n);
+        restart_any   = 1'b1;
+      end
+    end
+  end
+
+  assign restart_held    = 32'({restart_node, {PORT_W{1'b0}}}) < ROWS;
+  assign restart_drained = !slot_grant_pending && !(|bank_grant_queued);
+
+  // After the last restart op, every elig that was queued before it must leave before the
+  // picker may trust eligs toward that peer again
+  logic [      3:0]                   restart_land_count;
+  logic [BANKS-1:0][ELIG_COUNT_W-1:0] stale_bank;
+  logic [BANKS-1:0]                   stale_bank_busy;
+  logic [      1:0]                   stale_out;
+  logic [      1:0]                   elig_out_count;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      stale_bank_busy[b] = stale_bank[b] != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_state      <= RESTART_IDLE;
+      restart_pending    <= '0;
+      restart_node       <= '0;
+      restart_port       <= '0;
+      restart_land_count <= '0;
+      stale_bank         <= '0;
+      stale_out          <= '0;
+      restart_done_valid <= 1'b0;
+      restart_done       <= '0;
+    end else begin
+      restart_done_valid <= 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (stale_bank[b] != '0 && bank_elig_valid[b] && bank_elig_ready[b]) begin
+          stale_bank[b] <= stale_bank[b] - 1'b1;
+        end
+      end
+      if (stale_out != '0 && elig_valid && elig_ready) begin
+        stale_out <= stale_out - 1'b1;
+      end
+      case (restart_state)
+        RESTART_IDLE: begin
+          if (restart_any && init_done) begin
+            restart_state                  <= RESTART_DRAIN;
+            restart_node                   <= restart_first;
+            restart_port                   <= '0;
+            restart_pending[restart_first] <= 1'b0;
+          end
+        end
+        RESTART_DRAIN: begin
+          if (restart_drained) begin
+            restart_state <= restart_held ? RESTART_STEP : RESTART_LAND;
+          end
+          restart_land_count <= 4'(PIPE_DEPTH);
+        end
+        RESTART_STEP: begin
+          if (restart_step) begin
+            restart_port <= restart_port + 1'b1;
+            if (restart_port == PORT_W'(PORT_ROWS - 1)) begin
+              restart_state <= RESTART_LAND;
+            end
+          end
+        end
+        RESTART_LAND: begin
+          restart_land_count <= restart_land_count - 1'b1;
+          if (restart_land_count == '0) begin
+            restart_state <= RESTART_BANKS;
+            for (int b = 0; b < BANKS; b++) begin
+              stale_bank[b] <= bank_elig_count[b] - ELIG_COUNT_W'(bank_elig_valid[b]
+                  && bank_elig_ready[b]);
+            end
+          end
+        end
+        RESTART_BANKS: begin
+          if (stale_bank_busy == '0) begin
+            restart_state <= RESTART_OUT;
+            stale_out     <= elig_out_count - 2'(elig_valid && elig_ready);
+          end
+        end
+        RESTART_OUT: begin
+          if (stale_out == '0) begin
+            restart_state            <= RESTART_IDLE;
+            restart_done_valid       <= 1'b1;
+            restart_done.node        <= restart_node;
+            restart_done.incarnation <= '0;
+          end
+        end
+        default: restart_state <= RESTART_IDLE;
+      endcase
+      if (restart_valid) begin
+        restart_pending[restart.node] <= 1'b1;
+      end
+    end
+  end
+
+  // Table peeks
+  logic                      peek_pending;
+  logic                      peek_issued;
+  logic         [BANK_W-1:0] peek_bank;
+  logic         [ ROW_W-1:0] peek_row;
+  logic         [ BANKS-1:0] bank_peek_taken;
+  logic         [ BANKS-1:0] bank_peek_done;
+  bcf_voq_row_t              bank_peek_data  [BANKS];
+  bcf_status_e               bank_peek_status[BANKS];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [ITEM_SLOTS-1:0] item_valid;
+    logic                  peek_valid;
+
+    always_comb begin
+      for (int s = 0; s < ITEM_SLOTS; s++) begin
+        item_valid[s] = slot_valid_q[s] && slot_bank_q[s] == BANK_W'(b);
+      end
+    end
+
+    assign peek_valid = peek_pending && !peek_issued && peek_bank == BANK_W'(b);
+
+    bcf_voq_bank #(
+        .CFG        (CFG),
+        .BANK       (b),
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .FIFO_DEPTH (BANK_FIFO_DEPTH),
+        .elig_t     (elig_t),
+        .msg_t      (msg_t)
+    ) u_bank (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .csr            (csr),
+        .tick           (now[TICK_SHIFT+:STAMP_W]),
+        .item_valid     (item_valid),
+        .item           (slot_item_q),
+        .accept_grant   (bank_accept[b]),
+        .grant_queued   (bank_grant_queued[b]),
+        .overflow       (bank_overflow[b]),
+        .scan_valid     (scan_valid_q),
+        .scan           (scan_q),
+        .peek_valid     (peek_valid),
+        .peek_row       (peek_row),
+        .peek_taken     (bank_peek_taken[b]),
+        .peek_done      (bank_peek_done[b]),
+        .peek_data      (bank_peek_data[b]),
+        .peek_status    (bank_peek_status[b]),
+        .elig_valid     (bank_elig_valid[b]),
+        .elig_ready     (bank_elig_ready[b]),
+        .elig           (bank_elig[b]),
+        .elig_count     (bank_elig_count[b]),
+        .status_valid   (bank_status_valid[b]),
+        .status_ready   (bank_status_ready[b]),
+        .status_msg     (bank_status[b]),
+        .return_valid   (bank_return_valid[b]),
+        .return_ready   (bank_return_ready[b]),
+        .return_msg     (bank_return[b]),
+        .vector_valid   (bank_vector_valid[b]),
+        .vector_entry   (bank_vector[b]),
+        .ready          (bank_ready[b]),
+        .status_deferred(bank_status_deferred[b]),
+        .elig_deferred  (bank_elig_deferred[b]),
+        .underflow      (bank_underflow[b]),
+        .overdraw       (bank_overdraw[b]),
+        .cleared        (bank_cleared[b])
+    );
+  end
+
+  // Vector rows, and vector steps on their way through the banks
+  logic [ROW_W-1:0] vector_row_delay[PIPE_DEPTH];
+  logic [ROW_W-1:0] vector_row;
+
+  // The walk row reaches S5 five cycles after the scan register
+  always_ff @(posedge clk) begin
+    vector_row_delay[0] <= scan_q.row;
+    for (int i = 1; i < PIPE_DEPTH; i++) begin
+      vector_row_delay[i] <= vector_row_delay[i-1];
+    end
+  end
+
+  assign vector_row = vector_row_delay[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vector_inflight <= '0;
+    end else begin
+      vector_inflight <= vector_inflight + 2'(walk_step && vector_active || restart_step)
+          - 2'(bank_vector_valid[0]);
+    end
+  end
+
+  bcf_voq_merge #(
+      .VECTOR_GROUPS(VECTOR_GROUPS),
+      .elig_t       (elig_t),
+      .msg_t        (msg_t)
+  ) u_merge (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_elig_valid  (bank_elig_valid),
+      .bank_elig_ready  (bank_elig_ready),
+      .bank_elig        (bank_elig),
+      .bank_status_valid(bank_status_valid),
+      .bank_status_ready(bank_status_ready),
+      .bank_status      (bank_status),
+      .bank_return_valid(bank_return_valid),
+      .bank_return_ready(bank_return_ready),
+      .bank_return      (bank_return),
+      .vector_valid     (bank_vector_valid[0]),
+      .vector_row       (vector_row),
+      .bank_vector      (bank_vector),
+      .vector_queued    (vector_queued),
+      .elig_out_count   (elig_out_count),
+      .elig_valid       (elig_valid),
+      .elig_ready       (elig_ready),
+      .elig             (elig),
+      .msg_out_valid    (msg_out_valid),
+      .msg_out_ready    (msg_out_ready),
+      .msg_out          (msg_out)
+  );
+
+  // Counters
+  logic            [COUNTERS-1:0][31:0] counter;
+  logic            [COUNTERS-1:0][31:0] counter_add;
+  // Only the kind and cells of an outgoing message are counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  bcf_msg_return_t                      sent_return;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 sent;
+  logic            [        31:0]       cleared_sum;
+
+  assign sent        = msg_out_valid && msg_out_ready;
+  assign sent_return = bcf_msg_return_t'(msg_out.msg);
+
+  always_comb begin
+    cleared_sum = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      cleared_sum = cleared_sum + 32'(bank_cleared[b]);
+    end
+  end
+
+  always_comb begin
+    counter_add = '0;
+    counter_add[COUNT_GRANT_CELLS] = grant_apply ? 32'(grant_body.cells_m1) + 1 : '0;
+    counter_add[COUNT_GRANT_DROPPED] = 32'(grant_dropped_flushed);
+    counter_add[COUNT_RETURN_CELLS] = sent && !sent_return.vector
+        && sent_return.kind == MSG_RETURN ? 32'(sent_return.cells) : '0;
+    counter_add[COUNT_CLEARED_CELLS] = cleared_sum;
+    counter_add[COUNT_STATUS_SENT] = 32'(sent && !sent_return.vector
+        && sent_return.kind == MSG_STATUS);
+    counter_add[COUNT_VECTOR_SENT] = 32'(sent && sent_return.vector);
+    counter_add[COUNT_GRANT_UNKNOWN] = 32'(grant_unknown);
+    counter_add[COUNT_EVENT_DROPPED] = 32'(enq_dropped) + 32'(report_dropped) +
+        32'($countones(bank_overflow));
+    counter_add[COUNT_OVERDRAW] = 32'($countones(bank_overdraw));
+    counter_add[COUNT_UNDERFLOW] = 32'($countones(bank_underflow));
+    counter_add[COUNT_STATUS_DEFERRED] = 32'($countones(bank_status_deferred));
+    counter_add[COUNT_ELIG_DEFERRED] = 32'($countones(bank_elig_deferred));
+    counter_add[COUNT_ELIG_SENT] = 32'(elig_valid && elig_ready);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter <= '0;
+    end else begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        counter[c] <= counter[c] + counter_add[c];
+      end
+    end
+  end
+
+  always_comb begin
+    irq_event           = '0;
+    irq_event[IRQ_DROP] = grant_unknown || enq_dropped || report_dropped || |bank_overflow;
+  end
+
+  // Table port: our counters in the ING table, and the VOQ_STATE rows read through a bank
+  logic                     counter_hit;
+  logic                     state_hit;
+  logic                     state_unicast;
+  logic         [VOQ_W-1:0] table_voq;
+  logic         [      7:0] counter_index;
+  // The activity stamp and the picker fields are not part of the table entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  bcf_voq_row_t             peek_row_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bcf_status_e              peek_row_status;
+  logic         [     63:0] peek_word;
+
+  assign counter_hit = tbl_req_valid && tbl_req.table_id == TABLE_ING_COUNTERS
+      && tbl_req.index[15:8] == COUNTER_PAGE;
+  assign counter_index = tbl_req.index[7:0];
+  assign state_hit = tbl_req_valid && tbl_req.table_id == TABLE_VOQ_STATE;
+  assign table_voq = tbl_req.index[VOQ_W-1:0];
+  assign state_unicast = tbl_req.index[15:VOQ_W] == '0 && in_table(table_voq);
+
+  always_comb begin
+    peek_row_data   = '0;
+    peek_row_status = STATUS_OFF;
+    for (int b = 0; b < BANKS; b++) begin
+      if (peek_bank == BANK_W'(b)) begin
+        peek_row_data   = bank_peek_data[b];
+        peek_row_status = bank_peek_status[b];
+      end
+    end
+    peek_word = '0;
+    peek_word[23:0] = 24'(peek_row_data.backlog);
+    peek_word[33:24] = peek_row_data.balance > BALANCE_W'(1023) ? 10'd1023
+        : 10'(peek_row_data.balance);
+    peek_word[35:34] = peek_row_status;
+    peek_word[45:36] = peek_row_data.received;
+    peek_word[47] = flushed[peek_row][class_of(peek_bank, peek_row)];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp_valid <= 1'b0;
+      tbl_rsp       <= '0;
+      peek_pending  <= 1'b0;
+      peek_issued   <= 1'b0;
+      peek_bank     <= '0;
+      peek_row      <= '0;
+    end else begin
+      tbl_rsp_valid <= 1'b0;
+      if (counter_hit) begin
+        tbl_rsp_valid <= 1'b1;
+        tbl_rsp.error <= tbl_req.write || 32'(counter_index) >= COUNTERS;
+        tbl_rsp.rdata <= 32'(counter_index) < COUNTERS ? 64'(counter[counter_index]) : '0;
+      end
+      if (state_hit) begin
+        if (!tbl_req.write && state_unicast) begin
+          peek_pending <= 1'b1;
+          peek_issued  <= 1'b0;
+          peek_bank    <= bank_of(table_voq);
+          peek_row     <= table_voq[VOQ_W-1:BANK_W];
+        end else begin
+          // Multicast queues hold no state here and read as zero
+          tbl_rsp_valid <= 1'b1;
+          tbl_rsp.error <= tbl_req.write;
+          tbl_rsp.rdata <= '0;
+        end
+      end
+      if (peek_pending && |bank_peek_taken) begin
+        peek_issued <= 1'b1;
+      end
+      if (peek_pending && peek_issued && |bank_peek_done) begin
+        peek_pending  <= 1'b0;
+        tbl_rsp_valid <= 1'b1;
+        tbl_rsp.error <= 1'b0;
+        tbl_rsp.rdata <= peek_word;
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Lint takes disable iff for a synchronous use of the asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  elig_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    elig_valid && !elig_ready |=> elig_valid && $stable(
+      elig
+  ));
+  msg_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    msg_out_valid && !msg_out_ready |=> msg_out_valid && $stable(
+      msg_out
+  ));
+  grant_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+    grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant
+  ));
+  flush_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+    flush_valid && !flush_ready |=> flush_valid && $stable(
+      flush
+  ));
+  no_grant_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !grant_ready);
+  vectors_in_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_vector_valid == '0 || bank_vector_valid == '1);
+  vector_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(vector_queued) + 32'(vector_inflight) <= VECTOR_GROUPS);
+  no_grant_during_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart_state == RESTART_STEP |-> !slot_grant_pending && bank_grant_queued == '0);
+  no_event_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
+  one_peek_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_peek_done));
+  peek_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_hit && !tbl_req.write && state_unicast |-> ##[1:16] tbl_rsp_valid);
+  table_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    counter_hit || state_hit && !(!tbl_req.write && state_unicast) |=> tbl_rsp_valid);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
