@@ -790,16 +790,20 @@ transmitter but not its queue. A data cell goes to the preferred candidate with 
 (ties go to the lowest link number) and adds its length in bytes (16 x words) to that link's deficit. A link
 that becomes a candidate again after being down or out of the mask starts at the smallest deficit among the
 current candidates. Control cells take their candidates in turn and do not touch the deficits. A cell
-without any candidate is dropped and counted.
+whose destination no link in the mask and up reaches is dropped and counted. A data cell whose destination
+is reached but whose reaching links all have full queues waits at spray's input, and the data cells behind
+it wait too. A control cell in that position is dropped and counted.
 
 Each link queue sends control cells ahead of data cells at each cell boundary, and a due link-control word
 goes ahead of both.
 
 The ready bit of destination d, ``ready_vec[d]``, is 1 when some link that is set in the mask, up, reaches d
-and is not XOFF for data has room for all the cells that can already be on their way to spray. bcf_ing_sched
-checks the bit before every cell of a job and ends the job at the next row boundary once it has fallen. The
-cells already on their way still find room, so cells dequeued before a destination's links went XOFF are
-never dropped for that reason. The ready vector also gates unicast admission, multicast copies and the
+and is not XOFF for data has room for four more cells beyond those already queued. bcf_ing_sched checks the
+bit before every cell of a job and ends the job at the next row boundary once it has fallen. Up to 17 cells
+can still be on their way at that point, more than a 6-cell link queue holds, so the cells that find no
+room wait at spray's input rather than being dropped. Cells dequeued before a destination's links went XOFF
+are therefore never lost. The cost is that a long XOFF on every link toward one destination also holds up
+the data cells behind them for other destinations. The ready vector also gates unicast admission, multicast copies and the
 sending of gathered control messages. It can be read in READY_LO and READY_HI.
 
 Links

@@ -147,8 +147,9 @@ module tb_spray;
   int pick_ids[2] = '{-1, -1};
 
   always @(posedge clk) begin
-    entry_t entry;
+        entry_t entry;
     logic [NODE_W-1:0] dst;
+    logic stalled;
     if (!rst_n) begin
       data_cell_valid <= 1'b0;
       ctl_cell_valid  <= 1'b0;
@@ -156,11 +157,15 @@ module tb_spray;
       pick_ids = '{-1, -1};
     end else begin
       // Choice of the cells accepted one edge ago, with the links of that cycle
+            // A data cell held at the pick stage is picked later, with the links of that cycle
+      stalled = dut.data_stall;
       for (int cls = 0; cls < 2; cls++) begin
-        if (pick_ids[cls] >= 0)
+                if (pick_ids[cls] >= 0) begin
           board[pick_ids[cls]].allowed = board[pick_ids[cls]].reach & active_links();
+        end
       end
-      pick_ids = '{-1, -1};
+      pick_ids = '{stalled ? pick_ids[0] : -1, -1};
+      if (pick_ids[0] >= 0) board[pick_ids[0]].reach = reach_of(board[pick_ids[0]].dst);
 
       // Acceptance at this edge
       if (data_cell_valid && data_cell_ready) begin
@@ -196,8 +201,10 @@ module tb_spray;
           next_id++;
         end
       end
-      data_line.push_back(entry);
-      if (data_line.size() > AHEAD - 1) begin
+            data_line.push_back(entry);
+      // A cell that spray holds back stays on offer
+      if (data_cell_valid && !data_cell_ready) begin
+      end else if (data_line.size() > AHEAD - 1) begin
         entry = data_line.pop_front();
         data_cell_valid <= entry.valid;
         data_cell <= entry.frame;

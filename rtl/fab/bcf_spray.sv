@@ -3,7 +3,9 @@
 // Each path takes one cell per cycle, starts its CRC at once, picks a link in the next cycle
 // and writes the cell with its CRC into that link's queue in the cycle after. Data cells go to
 // the candidate with the smallest byte count and control cells rotate over theirs. A cell with
-// no candidate is dropped, and so is every cell left in the queues of a link that is down.
+// no candidate is dropped, and so is every cell left in the queues of a link that is down. A data
+// cell whose candidates are all full waits at the pick stage, because it may already be on its way
+// when ready_vec falls and XOFF must stay lossless.
 // ready_vec tells the scheduler which destinations can still take READY_AHEAD cells in flight.
 module bcf_spray
   import bcf_pkg::*;
@@ -77,7 +79,10 @@ module bcf_spray
     end
   end
 
-  assign data_cell_ready = running;
+  // A data cell whose destination has links but no queue room waits here instead of being dropped
+  logic data_stall;
+
+  assign data_cell_ready = running && !data_stall;
   assign ctl_cell_ready  = running;
 
   // Link view
@@ -139,12 +144,14 @@ module bcf_spray
   );
 
   // Pick stage
-  logic              data_pick_valid;
-  cell_t             data_pick_cell;
-  logic  [LINKS-1:0] data_pick_reach;
-  logic              ctl_pick_valid;
-  cell_t             ctl_pick_cell;
-  logic  [LINKS-1:0] ctl_pick_reach;
+  logic                      data_pick_valid;
+  cell_t                     data_pick_cell;
+  logic          [LINKS-1:0] data_pick_reach;
+  logic          [LINKS-1:0] data_stall_reach;
+  bcf_cell_hdr_t             data_pick_header;
+  logic                      ctl_pick_valid;
+  cell_t                     ctl_pick_cell;
+  logic          [LINKS-1:0] ctl_pick_reach;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,8 +160,8 @@ module bcf_spray
       ctl_pick_valid  <= 1'b0;
       ctl_pick_reach  <= '0;
     end else begin
-      data_pick_valid <= data_accept;
-      data_pick_reach <= data_reach;
+      data_pick_valid <= data_accept || data_stall;
+      data_pick_reach <= data_stall ? data_stall_reach : data_reach;
       ctl_pick_valid  <= ctl_accept;
       ctl_pick_reach  <= ctl_reach;
     end
@@ -190,12 +197,22 @@ module bcf_spray
     end
   end
 
+  // While stalled, reachability follows the links as they change
+  assign data_pick_header = bcf_cell_hdr_t'(data_pick_cell.data[WORD_W-1:0]);
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      data_stall_reach[link] = link_state[link].reach[data_pick_header.dst];
+    end
+  end
+
   assign data_allowed   = data_pick_reach & active & data_room;
+  assign data_stall     = data_pick_valid && data_allowed == '0 && (data_pick_reach & active) != '0;
   assign data_preferred = data_allowed & ~xoff_data;
   assign ctl_allowed    = ctl_pick_reach & active & ctl_room;
   assign ctl_preferred  = ctl_allowed & ~xoff_ctl;
   assign ctl_request    = ctl_pick_valid ? (|ctl_preferred ? ctl_preferred : ctl_allowed) : '0;
-  assign data_unreached = data_pick_valid && data_allowed == '0;
+  assign data_unreached = data_pick_valid && (data_pick_reach & active) == '0;
   assign ctl_unreached  = ctl_pick_valid && ctl_allowed == '0;
 
   bcf_spray_pick #(
@@ -257,9 +274,30 @@ module bcf_spray
     end
   end
 
+  // The CRC of a cell that waited at the pick stage is held until its write
+  crc32_t data_crc_hold;
+  logic   data_pick_waited;
+  logic   data_write_waited;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_pick_waited  <= 1'b0;
+      data_write_waited <= 1'b0;
+    end else begin
+      data_pick_waited  <= data_stall;
+      data_write_waited <= data_pick_waited;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_crc_valid) begin
+      data_crc_hold <= data_crc;
+    end
+  end
+
   always_comb begin
     data_queued = data_write_cell;
-    data_queued.data[CRC_LSB+:32] = data_crc;
+    data_queued.data[CRC_LSB+:32] = data_crc_valid ? data_crc : data_crc_hold;
     ctl_queued = ctl_write_cell;
     ctl_queued.data[CRC_LSB+:32] = ctl_crc;
   end
@@ -435,7 +473,8 @@ module bcf_spray
   // Lint takes disable iff for a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   data_crc_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) data_write_valid |-> data_crc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_write_valid |-> data_crc_valid != data_write_waited);
   ctl_crc_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_write_valid |-> ctl_crc_valid);
   data_write_fits :
