@@ -147,7 +147,7 @@ module tb_spray;
   int pick_ids[2] = '{-1, -1};
 
   always @(posedge clk) begin
-        entry_t entry;
+    entry_t entry;
     logic [NODE_W-1:0] dst;
     logic stalled;
     if (!rst_n) begin
@@ -157,10 +157,10 @@ module tb_spray;
       pick_ids = '{-1, -1};
     end else begin
       // Choice of the cells accepted one edge ago, with the links of that cycle
-            // A data cell held at the pick stage is picked later, with the links of that cycle
+      // A data cell held at the pick stage is picked later, with the links of that cycle
       stalled = dut.data_stall;
       for (int cls = 0; cls < 2; cls++) begin
-                if (pick_ids[cls] >= 0) begin
+        if (pick_ids[cls] >= 0) begin
           board[pick_ids[cls]].allowed = board[pick_ids[cls]].reach & active_links();
         end
       end
@@ -183,9 +183,10 @@ module tb_spray;
         pick_ids[1] = id;
       end
 
-      // New data cell, only to a ready destination unless told otherwise
+      // New data cell, only to a ready destination unless told otherwise; the scheduler model waits
+      // while spray holds a cell back
       entry.valid = 0;
-      if ($urandom_range(99) < data_pct) begin
+      if (!(data_cell_valid && !data_cell_ready) && $urandom_range(99) < data_pct) begin
         dst = NODE_W'($urandom);
         while (!dst_mask[dst]) dst = NODE_W'($urandom);
         entry.dst = dst;
@@ -201,15 +202,16 @@ module tb_spray;
           next_id++;
         end
       end
-            data_line.push_back(entry);
       // A cell that spray holds back stays on offer
-      if (data_cell_valid && !data_cell_ready) begin
-      end else if (data_line.size() > AHEAD - 1) begin
-        entry = data_line.pop_front();
-        data_cell_valid <= entry.valid;
-        data_cell <= entry.frame;
-      end else begin
-        data_cell_valid <= 1'b0;
+      if (!(data_cell_valid && !data_cell_ready)) begin
+        data_line.push_back(entry);
+        if (data_line.size() > AHEAD - 1) begin
+          entry = data_line.pop_front();
+          data_cell_valid <= entry.valid;
+          data_cell <= entry.frame;
+        end else begin
+          data_cell_valid <= 1'b0;
+        end
       end
 
       // Control cells, to any destination
@@ -370,6 +372,9 @@ module tb_spray;
 
   // Every cell the spray took is sent or counted as dropped, and only cells that could be lost
   // were lost
+  int unsigned last_lost_data;
+  longint burst_start;
+
   task automatic settle(input string phase);
     logic [31:0] value;
     int unsigned dropped[2];
@@ -407,6 +412,7 @@ module tb_spray;
     end
     $display("%-12s data %0d sent %0d dropped, control %0d sent %0d dropped", phase, delivered[0],
              lost[0], delivered[1], lost[1]);
+    last_lost_data = lost[0];
   endtask
 
   function automatic longint unsigned spread(logic [LINKS-1:0] links);
@@ -511,6 +517,35 @@ module tb_spray;
     for (int link = 5; link < 8; link++) link_state[link].xoff_data = 1'b0;
     dst_mask = '1;
     settle("xoff");
+
+    // A whole job on its way to a node whose only link is XOFF, more cells than the queue holds
+    set_links('1, '0);
+    @(negedge clk);
+    link_state[5].reach = NODES'(1) << 9;
+    topology_change();
+    run(10);
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b1;
+    dst_mask = NODES'(1) << 9;
+    unchecked_pct = 100;
+    data_pct = 100;
+    burst_start = next_id;
+    // The cells beyond the queue's room wait at spray's input until the XOFF ends
+    for (int step = 0; step < 1000 && next_id - burst_start < 17; step++) begin
+      if (step == 300) begin
+        @(negedge clk);
+        link_state[5].xoff_data = 1'b0;
+      end
+      run(1);
+    end
+    data_pct = 0;
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b0;
+    unchecked_pct = 0;
+    dst_mask = '1;
+    settle("burst");
+    if (last_lost_data != 0) fail("burst: cells on their way were dropped under XOFF");
+    if (next_id - burst_start != 17) fail("burst: 17 cells were not offered");
 
     // Everything at once: reachability, XOFF, links and mask coming and going
     set_links('1, '1);
