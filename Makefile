@@ -20,6 +20,7 @@ KNOWN_ISSUE_TESTS :=
 MUTANT_UNITS :=
 
 -include $(sort $(wildcard dv/*/unit.mk))
+-include dv/tb/tb.mk
 -include model/model.mk
 
 .PHONY: all lint elab test checks mutants clean $(addprefix lint-,$(UNIT_TOPS)) $(addprefix elab-,$(UNIT_TOPS))

@@ -1,0 +1,54 @@
+# Top-level C++ harness obj/bcf_tb, with the Verilated bcf_top when rtl/top/bcf_top.sv exists
+TB_CXX ?= g++
+TB_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
+TB_BUILD := build/tb
+TB_SRCS := $(wildcard dv/tb/*.cpp)
+TB_HDRS := $(wildcard dv/tb/*.h) $(MODEL_HDRS)
+TB_OBJS := $(patsubst dv/tb/%.cpp,$(TB_BUILD)/obj/%.o,$(TB_SRCS))
+TB_LDLIBS := -lz -pthread
+
+# Set TB_RTL=0 to build the model-only harness while the RTL top does not elaborate
+TB_RTL ?= $(if $(wildcard rtl/top/bcf_top.sv),1,0)
+
+# The flavour file changes only when TB_RTL does, so that switching relinks the harness
+TB_FLAVOUR := $(TB_BUILD)/flavour
+$(shell mkdir -p $(TB_BUILD) && (echo $(TB_RTL) | cmp -s - $(TB_FLAVOUR) || echo $(TB_RTL) > $(TB_FLAVOUR)))
+
+ifeq ($(TB_RTL),1)
+TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+TB_VDIR := $(TB_BUILD)/vdut
+TB_VLIBS := $(TB_VDIR)/libVbcf_top.a $(TB_VDIR)/libverilated.a
+TB_RTL_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
+TB_RTL_SRCS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
+TB_VFLAGS ?= --cc --build -j 0 --assert --x-assign unique --x-initial unique -O3 -Wno-fatal -Wno-lint -Wno-style \
+	--output-split 20000 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+TB_RTL_CXXFLAGS := -DBCF_TB_RTL -I$(TB_VDIR) -isystem $(TB_VERILATOR_ROOT)/include \
+	-isystem $(TB_VERILATOR_ROOT)/include/vltstd -Iinclude
+
+$(TB_VDIR)/Vbcf_top.h $(TB_VLIBS) &: $(TB_RTL_SRCS)
+	@mkdir -p $(TB_VDIR)
+	$(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_VDIR) --prefix Vbcf_top --top-module bcf_top $(TB_RTL_LISTS)
+
+$(TB_BUILD)/obj/tb_dut_rtl.o: $(TB_VDIR)/Vbcf_top.h
+endif
+
+.PHONY: tb-smoke
+TESTS += tb-smoke
+
+$(TB_BUILD)/obj/%.o: dv/tb/%.cpp $(TB_HDRS) $(TB_FLAVOUR)
+	@mkdir -p $(@D)
+	$(TB_CXX) $(TB_CXXFLAGS) $(if $(filter 1,$(TB_RTL)),$(TB_RTL_CXXFLAGS)) -Idv/model -Idv/tb -c $< -o $@
+
+obj/bcf_tb: $(TB_OBJS) $(MODEL_LIB) $(TB_VLIBS) $(TB_FLAVOUR)
+	@mkdir -p $(@D)
+	$(TB_CXX) $(TB_CXXFLAGS) $(TB_OBJS) $(MODEL_LIB) $(TB_VLIBS) $(TB_LDLIBS) -o $@
+
+# A short uniform run of each DUT the harness was built with. Exit code 3 (a target missed, no mismatch)
+# passes here, because the targets are judged on the runs of the requirements.
+TB_SMOKE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=10000 --cycles=20000 --seed=1
+
+tb-smoke: obj/bcf_tb
+	obj/bcf_tb --dut=model $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-model.log; status=$$?; \
+		[ $$status -eq 0 ] || [ $$status -eq 3 ]
+	$(if $(filter 1,$(TB_RTL)),obj/bcf_tb --dut=rtl $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-rtl.log; status=$$?; \
+		[ $$status -eq 0 ] || [ $$status -eq 3 ])

@@ -1,0 +1,70 @@
+// The device under test as the harness sees it: a model adapter or the Verilated bcf_top
+#ifndef TB_DUT_H
+#define TB_DUT_H
+
+#include <cstdint>
+#include <memory>
+#include <ostream>
+#include <string>
+
+#include "bcf_model.h"
+#include "tb_link.h"
+#include "tb_options.h"
+
+namespace tb {
+
+struct DutSetup {
+  bcf::Settings settings;
+  uint32_t link_up_words = 3;
+  uint16_t expected_links = 0xFFF;
+  uint64_t all_nodes = ~uint64_t{0};
+  double backpressure = 0;
+  uint64_t seed = 1;
+  int argc = 0;
+  char** argv = nullptr;
+};
+
+class Dut {
+ public:
+  virtual ~Dut() = default;
+  virtual const char* name() const = 0;
+
+  // One core clock cycle: words toward the DUT in, words from the DUT out
+  virtual void step(uint64_t cycle, const LinkBus& rx, LinkBus* tx) = 0;
+
+  // Configured, with every expected link up and every node ready
+  virtual bool ready_for_traffic() const = 0;
+
+  // Ingress. offer returns the cycle at which the ingress is free again, and sets *reason when the DUT
+  // reports a drop itself (the model does, the RTL only counts).
+  virtual bool can_offer(uint64_t cycle) const = 0;
+  virtual uint64_t offer(const bcf::Packet& packet, uint64_t cycle, bcf::DropReason* reason) = 0;
+  virtual uint64_t ingress_stalls() const = 0;
+
+  // Egress, one completed packet per call
+  virtual bool egress(bcf::Packet* packet) = 0;
+
+  // Sampling during the run, the test for an empty DUT while draining, and the checks at the end
+  virtual void sample(uint64_t cycle) = 0;
+  virtual bool drained(uint64_t cycle) = 0;
+  virtual void begin_final(uint64_t cycle) = 0;
+  virtual bool final_done() const = 0;
+  virtual void final_checks(bcf::Scoreboard* scoreboard, std::ostream& console) = 0;
+
+  // A fatal DUT event (a failed assertion, $finish) stops the run
+  virtual bool stopped(std::string* why) const = 0;
+
+  // What only the model stand-in reports
+  virtual bool peak_reservation(uint64_t* cells) const = 0;
+  virtual const bcf::Adapter* adapter() const = 0;
+};
+
+std::unique_ptr<Dut> make_model_dut(const DutSetup& setup);
+
+// Defined by tb_dut_rtl.cpp; rtl_built() is false when the harness was built without the RTL top
+bool rtl_built();
+std::unique_ptr<Dut> make_rtl_dut(const DutSetup& setup);
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,227 @@
+// Model stand-in for the DUT: a bcf::Adapter behind the word-level link layer of the specification
+#include <algorithm>
+#include <array>
+
+#include "tb_dut.h"
+#include "tb_random.h"
+
+namespace tb {
+
+namespace {
+
+class ModelDut : public Dut {
+ public:
+  explicit ModelDut(const DutSetup& setup) : setup_(setup), adapter_(setup.settings), rng_(setup.seed * 31 + 7) {}
+
+  const char* name() const override { return "model"; }
+
+  void step(uint64_t cycle, const LinkBus& rx, LinkBus* tx) override {
+    adapter_.tick(cycle);
+    tx->valid = 0;
+    for (int l = 0; l < bcf::kLinks; ++l) {
+      receive(l, cycle, rx.has(l), (rx.pcs_ok >> l) & 1, rx.word[l]);
+      transmit(l, cycle, tx);
+    }
+    if (!held_valid_ && !rng_.chance(setup_.backpressure) && adapter_.egress(held_)) held_valid_ = true;
+  }
+
+  bool ready_for_traffic() const override {
+    uint16_t up = 0;
+    for (int l = 0; l < bcf::kLinks; ++l) up = static_cast<uint16_t>(up | (links_[l].up << l));
+    return up == setup_.expected_links && (adapter_.ready_vec() & setup_.all_nodes) == setup_.all_nodes;
+  }
+
+  bool can_offer(uint64_t cycle) const override { return adapter_.ingress_free() <= cycle; }
+
+  uint64_t offer(const bcf::Packet& packet, uint64_t, bcf::DropReason* reason) override {
+    adapter_.offer(packet, reason);
+    return adapter_.ingress_free();
+  }
+
+  // The model takes one beat every cycle by construction
+  uint64_t ingress_stalls() const override { return 0; }
+
+  bool egress(bcf::Packet* packet) override {
+    if (!held_valid_) return false;
+    *packet = std::move(held_);
+    held_valid_ = false;
+    return true;
+  }
+
+  void sample(uint64_t cycle) override {
+    if (cycle % 997 == 0) {
+      std::string why;
+      if (!adapter_.check(&why) && problems_.size() < 8) problems_.push_back("at cycle " + std::to_string(cycle) + ": " + why);
+    }
+    if (cycle % 1000 == 0) {
+      const bcf::Counters& counters = adapter_.counters();
+      int64_t reserved = 0;
+      for (const bcf::PortCredit& port : counters.port) reserved += port.store_used + port.outstanding + port.reserve;
+      peak_ = std::max<uint64_t>(peak_, static_cast<uint64_t>(std::max<int64_t>(reserved, 0)));
+    }
+  }
+
+  bool drained(uint64_t) override { return adapter_.idle() && !held_valid_; }
+
+  void begin_final(uint64_t) override {}
+  bool final_done() const override { return true; }
+
+  void final_checks(bcf::Scoreboard* scoreboard, std::ostream& console) override {
+    for (const std::string& problem : problems_) scoreboard->error("DUT model invariant " + problem);
+    std::string why;
+    if (!adapter_.check(&why)) scoreboard->error("DUT model invariant at the end: " + why);
+    const bcf::Counters& counters = adapter_.counters();
+    for (int p = 0; p < bcf::kPorts; ++p) {
+      if (!bcf::conserved(counters.port[p])) scoreboard->error("DUT credit not conserved on port " + std::to_string(p));
+    }
+    if (counters.buffers_free + counters.buffers_used != bcf::kBuffers)
+      scoreboard->error("DUT buffers free plus used is not the total");
+    if (counters.store_free + counters.store_used != bcf::kStoreCells)
+      scoreboard->error("DUT store cells free plus used is not the total");
+    console << "  DUT link layer: " << cut_short_ << " cut-short cells, " << framing_ << " framing errors, "
+            << bad_link_words_ << " bad link-control words received\n";
+    uint64_t drops = 0;
+    for (uint64_t count : counters.drops) drops += count;
+    console << "  DUT counters: " << drops << " ingress drops, " << counters.get("LINK:0C00") << "+"
+            << counters.get("LINK:0C01") << " cells without a spray candidate, " << counters.get("EGR:0007") << "+"
+            << counters.get("EGR:0008") << " reorder skips, " << counters.get("EGR:0004") << " stale and "
+            << counters.get("EGR:0005") << " duplicate cells, " << counters.get("EGR:0103") << "/"
+            << counters.get("EGR:0104") << "/" << counters.get("EGR:0105") << " discards (gap/header/idle), "
+            << counters.get("EGR:0201") << " lost grants, " << counters.get("EGR:0202") << " backstop write-offs, "
+            << counters.get("EGR:0203") << " extra grants, " << counters.get("EGR:0204") << " excess returned cells\n";
+  }
+
+  bool stopped(std::string*) const override { return false; }
+
+  bool peak_reservation(uint64_t* cells) const override {
+    *cells = peak_;
+    return true;
+  }
+
+  const bcf::Adapter* adapter() const override { return &adapter_; }
+
+ private:
+  struct LinkState {
+    WordFramer framer;
+    bool up = false;
+    bool xoff_data = false;
+    bool xoff_ctl = false;
+    uint64_t reach = 0;
+    uint32_t good_words = 0;
+    uint64_t last_good_link_word = 0;
+    uint64_t interval_start = 0;
+
+    bcf::Cell out;
+    int out_word = 0;
+    uint64_t last_link_word = 0;
+    bool link_word_sent = false;
+    int keepalive = 0;
+  };
+
+  void apply(int l) {
+    LinkState& link = links_[l];
+    adapter_.set_link_state(l, link.up, link.xoff_data, link.xoff_ctl, link.up ? link.reach : 0);
+  }
+
+  void error_seen(LinkState& link) { link.good_words = 0; }
+
+  void receive(int l, uint64_t cycle, bool valid, bool pcs_ok, const bcf::LinkWord& word) {
+    LinkState& link = links_[l];
+    const bcf::Settings& cfg = adapter_.settings();
+    WordFramer::Result result = link.framer.feed(valid, pcs_ok, word);
+    if (result.cut_short) {
+      ++cut_short_;
+      error_seen(link);
+    }
+    if (result.framing) {
+      ++framing_;
+      error_seen(link);
+    }
+    if (result.link_word) {
+      bcf::LinkControl control;
+      if (!bcf::parse_link_word(link.framer.link_word(), &control)) {
+        ++bad_link_words_;
+        error_seen(link);
+      } else {
+        ++link.good_words;
+        link.last_good_link_word = cycle;
+        link.interval_start = cycle;
+        bool changed = control.xoff_data != link.xoff_data || control.xoff_ctl != link.xoff_ctl;
+        link.xoff_data = control.xoff_data;
+        link.xoff_ctl = control.xoff_ctl;
+        if (control.reach_valid && control.reach != link.reach) {
+          link.reach = control.reach;
+          changed = true;
+        }
+        if (!link.up && link.good_words >= setup_.link_up_words) {
+          link.up = true;
+          changed = true;
+        }
+        if (changed) apply(l);
+      }
+    }
+    if (result.cell_done) {
+      const bcf::Cell& cell = link.framer.cell();
+      if (bcf::crc_ok(cell)) {
+        link.good_words += static_cast<uint32_t>(cell.words);
+      } else {
+        error_seen(link);
+      }
+      adapter_.rx_cell(l, cell);
+    }
+
+    // Keepalive: an interval without a good word restarts the count, three take the link down
+    uint64_t interval = cfg.keepalive_interval;
+    if (cycle >= link.interval_start + interval) {
+      link.good_words = 0;
+      link.interval_start = cycle;
+    }
+    if (link.up && cycle >= link.last_good_link_word + 3 * interval) {
+      link.up = false;
+      link.reach = 0;
+      apply(l);
+    }
+  }
+
+  void transmit(int l, uint64_t cycle, LinkBus* tx) {
+    LinkState& link = links_[l];
+    const bcf::Settings& cfg = adapter_.settings();
+    if (link.out_word > 0 && link.out_word < link.out.words) {
+      tx->put(l, link.out.bytes.data() + link.out_word * bcf::kWordBytes, false);
+      ++link.out_word;
+      return;
+    }
+    link.out_word = 0;
+    if (!link.link_word_sent || cycle >= link.last_link_word + cfg.keepalive_interval - 32) {
+      bcf::LinkControl control;
+      control.node = cfg.node;
+      control.keepalive = link.keepalive++ & 0xFF;
+      bcf::LinkWord word = bcf::make_link_word(control);
+      tx->put(l, word.bytes.data(), true);
+      link.last_link_word = cycle;
+      link.link_word_sent = true;
+      return;
+    }
+    if (!adapter_.tx_cell(l, link.out)) return;
+    tx->put(l, link.out.bytes.data(), true);
+    link.out_word = 1;
+  }
+
+  DutSetup setup_;
+  bcf::Adapter adapter_;
+  Rng rng_;
+  std::array<LinkState, bcf::kLinks> links_;
+  bcf::Packet held_;
+  bool held_valid_ = false;
+  uint64_t peak_ = 0;
+  uint64_t cut_short_ = 0;
+  uint64_t framing_ = 0;
+  uint64_t bad_link_words_ = 0;
+  std::vector<std::string> problems_;
+};
+
+}  // namespace
+
+std::unique_ptr<Dut> make_model_dut(const DutSetup& setup) { return std::make_unique<ModelDut>(setup); }
+
+}  // namespace tb

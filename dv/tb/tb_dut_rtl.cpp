@@ -1,0 +1,547 @@
+// Verilated bcf_top behind the harness: clocks, resets, APB, streams and link words
+#include "tb_dut.h"
+
+#ifdef BCF_TB_RTL
+
+#include <algorithm>
+#include <deque>
+#include <vector>
+
+#include "Vbcf_top.h"
+#include "bcf_regs.h"
+#include "tb_random.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+// Core clock 450 MHz, APB clock 100 MHz, in picoseconds
+constexpr uint64_t kClkPeriod = 2222;
+constexpr uint64_t kClkHalf = 1111;
+constexpr uint64_t kPclkHalf = 5000;
+constexpr uint64_t kPclkOffset = 700;
+constexpr uint64_t kResetCycles = 24;
+constexpr int kMaxErrors = 20;
+
+template <size_t Words>
+void put_bytes(VlWide<Words>& wide, size_t first_word, const uint8_t* bytes, size_t count) {
+  for (size_t w = 0; w < count / 4; ++w) {
+    const uint8_t* b = bytes + 4 * w;
+    wide[first_word + w] = static_cast<EData>(b[0]) | static_cast<EData>(b[1]) << 8 | static_cast<EData>(b[2]) << 16 |
+                           static_cast<EData>(b[3]) << 24;
+  }
+}
+
+template <size_t Words>
+void get_bytes(const VlWide<Words>& wide, size_t first_word, uint8_t* bytes, size_t count) {
+  for (size_t w = 0; w < count / 4; ++w) {
+    EData word = wide[first_word + w];
+    for (int k = 0; k < 4; ++k) bytes[4 * w + k] = static_cast<uint8_t>(word >> (8 * k));
+  }
+}
+
+struct ApbOp {
+  enum class Kind { write, read, poll };
+  Kind kind = Kind::write;
+  uint16_t addr = 0;
+  uint32_t data = 0;
+  uint32_t mask = 0;
+  uint32_t value = 0;
+  bool check = false;
+  bool errors_ok = false;
+  int slot = -1;
+  uint64_t tries = 0;
+  uint64_t limit = 1;
+  std::string what;
+};
+
+class RtlDut : public Dut {
+ public:
+  explicit RtlDut(const DutSetup& setup) : setup_(setup), rng_(setup.seed * 131 + 5) {
+    context_.randReset(2);
+    context_.randSeed(static_cast<int>(setup.seed % 0x7FFFFFFE) + 1);
+    context_.fatalOnError(false);
+    if (setup.argc) context_.commandArgs(setup.argc, setup.argv);
+    top_ = std::make_unique<Vbcf_top>(&context_, "bcf_top");
+    top_->clk = 0;
+    top_->pclk = 0;
+    top_->rst_n = 1;
+    top_->presetn = 1;
+    top_->psel = 0;
+    top_->penable = 0;
+    top_->pwrite = 0;
+    top_->pstrb = 0xF;
+    top_->pprot = 0;
+    top_->s_axis_tvalid = 0;
+    top_->m_axis_tready = 1;
+    top_->rx_valid = 0;
+    top_->rx_start = 0;
+    top_->rx_pcs_ok = 0;
+    top_->eval();
+
+    // Both resets fall after time zero so that the asynchronous resets see an edge
+    top_->rst_n = 0;
+    top_->presetn = 0;
+    top_->eval();
+    next_pclk_ = kPclkOffset;
+    program_bring_up();
+  }
+
+  ~RtlDut() override { top_->final(); }
+
+  const char* name() const override { return "rtl"; }
+
+  void step(uint64_t cycle, const LinkBus& rx, LinkBus* tx) override {
+    Vbcf_top& top = *top_;
+    if (cycle == kResetCycles) {
+      top.rst_n = 1;
+      top.presetn = 1;
+    }
+
+    // Inputs of this cycle
+    uint16_t start = 0;
+    for (int l = 0; l < bcf::kLinks; ++l) {
+      if (rx.has(l) && rx.word[l].start) start = static_cast<uint16_t>(start | (1u << l));
+      put_bytes(top.rx_data, static_cast<size_t>(4 * l), rx.word[l].bytes.data(), bcf::kWordBytes);
+    }
+    top.rx_valid = rx.valid;
+    top.rx_start = start;
+    top.rx_pcs_ok = rx.pcs_ok;
+    drive_ingress();
+    top.m_axis_tready = rng_.chance(setup_.backpressure) ? 0 : 1;
+    top.eval();
+
+    // Outputs of this cycle and the handshakes that complete at the edge
+    tx->valid = 0;
+    uint16_t valid = static_cast<uint16_t>(top.tx_valid);
+    uint16_t starts = static_cast<uint16_t>(top.tx_start);
+    for (int l = 0; l < bcf::kLinks; ++l) {
+      uint8_t bytes[bcf::kWordBytes];
+      get_bytes(top.tx_data, static_cast<size_t>(4 * l), bytes, bcf::kWordBytes);
+      if ((valid >> l) & 1) {
+        tx->put(l, bytes, (starts >> l) & 1);
+      } else if (std::any_of(bytes, bytes + bcf::kWordBytes, [](uint8_t b) { return b != 0; })) {
+        complain("tx_data of link " + std::to_string(l) + " is not zero while tx_valid is low at cycle " +
+                 std::to_string(cycle));
+      }
+    }
+    if (cycle < kResetCycles && (top.s_axis_tready || top.m_axis_tvalid || valid || top.irq))
+      complain("an output is high during core reset at cycle " + std::to_string(cycle));
+    sample_ingress(cycle);
+    sample_egress(cycle);
+
+    // Rising and falling edge of clk, with the pclk edges that fall in between
+    uint64_t rise = cycle * kClkPeriod;
+    top.clk = 1;
+    top.eval();
+    pclk_until(rise + kClkHalf);
+    top.clk = 0;
+    top.eval();
+    pclk_until(rise + kClkPeriod);
+    context_.timeInc(1);
+  }
+
+  bool ready_for_traffic() const override { return bring_up_done_ && ops_.empty() && !in_transfer_; }
+
+  bool can_offer(uint64_t) const override { return !ingress_busy_; }
+
+  uint64_t offer(const bcf::Packet& packet, uint64_t cycle, bcf::DropReason* reason) override {
+    if (reason) *reason = bcf::DropReason::none;
+    ingress_ = packet;
+    ingress_busy_ = true;
+    ingress_beat_ = 0;
+    ingress_beats_ = static_cast<int>((packet.data.size() + bcf::kBeatBytes - 1) / bcf::kBeatBytes);
+    return cycle + 1 + static_cast<uint64_t>(ingress_beats_);
+  }
+
+  uint64_t ingress_stalls() const override { return stalls_; }
+
+  bool egress(bcf::Packet* packet) override {
+    if (done_.empty()) return false;
+    *packet = std::move(done_.front());
+    done_.pop_front();
+    return true;
+  }
+
+  void sample(uint64_t) override {}
+
+  // The buffer and store gauges, read every few thousand cycles, both show nothing used
+  bool drained(uint64_t cycle) override {
+    if (gauge_pending_ && ops_.empty() && !in_transfer_) {
+      gauge_pending_ = false;
+      uint64_t buffers = entry(gauge_buffers_);
+      uint64_t store = entry(gauge_store_);
+      empty_ = BCF_GAUGE_USED(buffers) == 0 && BCF_GAUGE_USED(store) == 0;
+      next_gauge_ = cycle + 4000;
+    }
+    if (!gauge_pending_ && ops_.empty() && cycle >= next_gauge_) {
+      gauge_buffers_ = table_read(BCF_TABLE_ING_COUNTERS, BCF_ING_BUFFER_GAUGE);
+      gauge_store_ = table_read(BCF_TABLE_EGR_COUNTERS, BCF_EGR_STORE_GAUGE);
+      gauge_pending_ = true;
+    }
+    return empty_;
+  }
+
+  // Counters, gauges and a credit snapshot through the table port
+  void begin_final(uint64_t) override {
+    write(BCF_REG_TBL_ID, BCF_TABLE_PORT_CREDIT, "TBL_ID");
+    write(BCF_REG_TBL_INDEX, BCF_PORT_CREDIT_TAKE_SNAPSHOT, "TBL_INDEX");
+    write(BCF_REG_TBL_DATA_LO, 0, "TBL_DATA_LO");
+    write(BCF_REG_TBL_CMD, BCF_TBL_CMD_GO | BCF_TBL_CMD_WRITE, "TBL_CMD");
+    poll(BCF_REG_TBL_CMD, BCF_TBL_CMD_BUSY, 0, 2000, false, "PORT_CREDIT snapshot");
+    for (int p = 0; p < bcf::kPorts; ++p) {
+      for (uint32_t k = 0; k <= BCF_PORT_CREDIT_OUTSTANDING; ++k)
+        credit_slot_[p][k] = table_read(BCF_TABLE_PORT_CREDIT, BCF_PORT_CREDIT_SNAPSHOT | BCF_PORT_CREDIT_INDEX(p, k));
+    }
+    for (uint32_t k = 0; k < 8; ++k) drop_slot_[k] = table_read(BCF_TABLE_ING_COUNTERS, BCF_ING_DROP_BAD_DESTINATION + k);
+    buffer_slot_ = table_read(BCF_TABLE_ING_COUNTERS, BCF_ING_BUFFER_GAUGE);
+    store_slot_ = table_read(BCF_TABLE_EGR_COUNTERS, BCF_EGR_STORE_GAUGE);
+    skip_slot_ = table_read(BCF_TABLE_EGR_COUNTERS, BCF_EGR_SKIP_TIMEOUT);
+    packets_slot_ = table_read(BCF_TABLE_EGR_COUNTERS, BCF_EGR_PACKETS_SENT);
+  }
+
+  bool final_done() const override { return ops_.empty() && !in_transfer_; }
+
+  void final_checks(bcf::Scoreboard* scoreboard, std::ostream& console) override {
+    for (const std::string& problem : problems_) scoreboard->error("DUT " + problem);
+
+    for (int p = 0; p < bcf::kPorts; ++p) {
+      uint32_t issued = low(credit_slot_[p][BCF_PORT_CREDIT_ISSUED]);
+      uint32_t sum = low(credit_slot_[p][BCF_PORT_CREDIT_CONSUMED]) + low(credit_slot_[p][BCF_PORT_CREDIT_RETURNED]) +
+                     low(credit_slot_[p][BCF_PORT_CREDIT_WRITTEN_OFF]) + low(credit_slot_[p][BCF_PORT_CREDIT_OUTSTANDING]);
+      if (issued != sum)
+        scoreboard->error("DUT credit not conserved on port " + std::to_string(p) + ": issued " + std::to_string(issued) +
+                          ", consumed plus returned plus written off plus outstanding " + std::to_string(sum));
+    }
+    uint64_t buffers = entry(buffer_slot_);
+    uint64_t store = entry(store_slot_);
+    if (BCF_GAUGE_FREE(buffers) + BCF_GAUGE_USED(buffers) != bcf::kBuffers)
+      scoreboard->error("DUT buffers free " + std::to_string(BCF_GAUGE_FREE(buffers)) + " plus used " +
+                        std::to_string(BCF_GAUGE_USED(buffers)) + " is not 32768");
+    if (BCF_GAUGE_FREE(store) + BCF_GAUGE_USED(store) != bcf::kStoreCells)
+      scoreboard->error("DUT store cells free " + std::to_string(BCF_GAUGE_FREE(store)) + " plus used " +
+                        std::to_string(BCF_GAUGE_USED(store)) + " is not 8192");
+
+    uint64_t drops = 0;
+    for (int slot : drop_slot_) drops += low(slot);
+    scoreboard->drop_count(setup_.settings.node, drops);
+    console << "  DUT counters: " << drops << " ingress drops, " << low(skip_slot_) << " reorder skips, "
+            << low(packets_slot_) << " packets sent, " << BCF_GAUGE_USED(buffers) << " buffers and "
+            << BCF_GAUGE_USED(store) << " store cells still used\n";
+  }
+
+  bool stopped(std::string* why) const override {
+    if (!context_.gotError() && !context_.gotFinish()) return false;
+    *why = context_.gotError() ? "the DUT stopped on an error or a failed assertion" : "the DUT executed $finish";
+    return true;
+  }
+
+  bool peak_reservation(uint64_t*) const override { return false; }
+  const bcf::Adapter* adapter() const override { return nullptr; }
+
+ private:
+  void complain(const std::string& what) {
+    if (problems_.size() < kMaxErrors) problems_.push_back(what);
+  }
+
+  // APB programs
+  int slot() {
+    results_.push_back(0);
+    return static_cast<int>(results_.size() - 1);
+  }
+
+  void write(uint16_t addr, uint32_t data, const std::string& what) {
+    ApbOp op;
+    op.kind = ApbOp::Kind::write;
+    op.addr = addr;
+    op.data = data;
+    op.what = what;
+    ops_.push_back(op);
+  }
+
+  void read_check(uint16_t addr, uint32_t mask, uint32_t value, const std::string& what) {
+    ApbOp op;
+    op.kind = ApbOp::Kind::read;
+    op.addr = addr;
+    op.mask = mask;
+    op.value = value;
+    op.check = true;
+    op.what = what;
+    ops_.push_back(op);
+  }
+
+  int read(uint16_t addr, const std::string& what) {
+    ApbOp op;
+    op.kind = ApbOp::Kind::read;
+    op.addr = addr;
+    op.slot = slot();
+    op.what = what;
+    ops_.push_back(op);
+    return op.slot;
+  }
+
+  void poll(uint16_t addr, uint32_t mask, uint32_t value, uint64_t limit, bool errors_ok, const std::string& what) {
+    ApbOp op;
+    op.kind = ApbOp::Kind::poll;
+    op.addr = addr;
+    op.mask = mask;
+    op.value = value;
+    op.limit = limit;
+    op.errors_ok = errors_ok;
+    op.what = what;
+    ops_.push_back(op);
+  }
+
+  // Returns the slot of the low word; the high word is the next slot
+  int table_read(uint32_t id, uint32_t index) {
+    write(BCF_REG_TBL_ID, id, "TBL_ID");
+    write(BCF_REG_TBL_INDEX, index, "TBL_INDEX");
+    write(BCF_REG_TBL_CMD, BCF_TBL_CMD_GO, "TBL_CMD");
+    poll(BCF_REG_TBL_CMD, BCF_TBL_CMD_BUSY, 0, 2000, false, "table read");
+    read_check(BCF_REG_TBL_CMD, BCF_TBL_CMD_ERROR, 0, "TBL_CMD.ERROR after a read of table " + std::to_string(id) +
+                                                          " index " + std::to_string(index));
+    int lo = read(BCF_REG_TBL_DATA_LO, "TBL_DATA_LO");
+    read(BCF_REG_TBL_DATA_HI, "TBL_DATA_HI");
+    return lo;
+  }
+
+  uint32_t low(int slot) const { return slot < 0 ? 0 : results_[slot]; }
+  uint64_t entry(int slot) const {
+    return slot < 0 ? 0 : static_cast<uint64_t>(results_[slot]) | static_cast<uint64_t>(results_[slot + 1]) << 32;
+  }
+
+  void program_bring_up() {
+    const bcf::Settings& s = setup_.settings;
+    poll(BCF_REG_BRIDGE, BCF_BRIDGE_CORE_READY, BCF_BRIDGE_CORE_READY, 100000, true, "BRIDGE.CORE_READY");
+    read_check(BCF_REG_ID, 0xFFFFFFFFu, BCF_ID_VALUE, "ID");
+    poll(BCF_REG_STATUS, BCF_STATUS_INIT_DONE, BCF_STATUS_INIT_DONE, 100000, true, "STATUS.INIT_DONE");
+
+    for (int p = 0; p < bcf::kPorts; ++p) {
+      if (s.port_rate[p] != BCF_PORT_RATE_RESET) write(BCF_REG_PORT_RATE(p), s.port_rate[p], "PORT_RATE");
+    }
+    if (s.reorder_timeout != BCF_REORDER_TIMEOUT_RESET) write(BCF_REG_REORDER_TIMEOUT, s.reorder_timeout, "REORDER_TIMEOUT");
+    write(BCF_REG_IRQ_ENABLE, BCF_IRQ_ALL, "IRQ_ENABLE");
+
+    uint32_t mode = (s.mode == bcf::Mode::mesh ? 1u : 0u) << BCF_MODE_MODE_SHIFT |
+                    (s.classes8 ? 1u : 0u) << BCF_MODE_CLASSES8_SHIFT |
+                    static_cast<uint32_t>(s.credit) << BCF_MODE_CREDIT_SHIFT;
+    if (mode != BCF_MODE_RESET || s.link_mask != BCF_LINK_MASK_RESET) {
+      write(BCF_REG_MODE_SHADOW, mode, "MODE_SHADOW");
+      write(BCF_REG_LINK_MASK_SHADOW, s.link_mask, "LINK_MASK_SHADOW");
+      write(BCF_REG_MODE_CTRL, BCF_MODE_CTRL_REQUEST, "MODE_CTRL");
+      poll(BCF_REG_MODE_CTRL, BCF_MODE_CTRL_BUSY, 0, 100000, false, "MODE_CTRL.BUSY to clear");
+      read_check(BCF_REG_MODE, 0xF, mode, "MODE after the mode change");
+      read_check(BCF_REG_LINK_MASK, BCF_LINK_MASK_MASK, s.link_mask, "LINK_MASK after the mode change");
+    }
+
+    uint32_t node_cfg = static_cast<uint32_t>(s.node) << BCF_NODE_CFG_NODE_SHIFT |
+                        static_cast<uint32_t>(s.incarnation) << BCF_NODE_CFG_INCARNATION_SHIFT;
+    write(BCF_REG_NODE_CFG, node_cfg, "NODE_CFG");
+    poll(BCF_REG_STATUS, BCF_STATUS_CONFIGURED, BCF_STATUS_CONFIGURED, 1000, false, "STATUS.CONFIGURED");
+
+    // Links up and every node ready before traffic starts
+    poll(BCF_REG_LINK_UP, 0xFFF, setup_.expected_links, 50000, false, "LINK_UP");
+    uint32_t ready_lo = static_cast<uint32_t>(setup_.all_nodes);
+    uint32_t ready_hi = static_cast<uint32_t>(setup_.all_nodes >> 32);
+    poll(BCF_REG_READY_LO, ready_lo, ready_lo, 50000, false, "READY_LO");
+    poll(BCF_REG_READY_HI, ready_hi, ready_hi, 50000, false, "READY_HI");
+    bring_up_queued_ = true;
+  }
+
+  // One pclk rising edge of the APB master
+  void apb_edge() {
+    Vbcf_top& top = *top_;
+    if (in_transfer_ && top.penable && top.pready) {
+      ApbOp& op = ops_.front();
+      uint32_t data = top.prdata;
+      bool error = top.pslverr;
+      top.psel = 0;
+      top.penable = 0;
+      in_transfer_ = false;
+      finish(op, data, error);
+    } else if (in_transfer_ && !top.penable) {
+      top.penable = 1;
+      return;
+    }
+    if (in_transfer_ || ops_.empty()) return;
+    const ApbOp& op = ops_.front();
+    top.psel = 1;
+    top.penable = 0;
+    top.paddr = op.addr;
+    top.pwrite = op.kind == ApbOp::Kind::write;
+    top.pwdata = op.data;
+    top.pstrb = 0xF;
+    in_transfer_ = true;
+  }
+
+  void finish(ApbOp& op, uint32_t data, bool error) {
+    bool done = true;
+    switch (op.kind) {
+      case ApbOp::Kind::write:
+        if (error) complain("APB write of " + op.what + " answered PSLVERR");
+        break;
+      case ApbOp::Kind::read:
+        if (error) complain("APB read of " + op.what + " answered PSLVERR");
+        if (op.slot >= 0) results_[op.slot] = data;
+        if (op.check && (data & op.mask) != op.value)
+          complain("APB read of " + op.what + " returned " + std::to_string(data));
+        break;
+      case ApbOp::Kind::poll:
+        if (error && !op.errors_ok) {
+          complain("APB poll of " + op.what + " answered PSLVERR");
+        } else if (error || (data & op.mask) != op.value) {
+          done = ++op.tries >= op.limit;
+          if (done) complain("timed out waiting for " + op.what);
+        }
+        break;
+    }
+    if (done) ops_.pop_front();
+    if (ops_.empty() && bring_up_queued_) {
+      bring_up_queued_ = false;
+      bring_up_done_ = true;
+    }
+  }
+
+  void pclk_until(uint64_t time) {
+    Vbcf_top& top = *top_;
+    while (next_pclk_ < time) {
+      bool rising = !top.pclk;
+      if (rising && top.presetn) apb_edge();
+      top.pclk = rising;
+      top.eval();
+      next_pclk_ += kPclkHalf;
+    }
+  }
+
+  // Ingress stream
+  void drive_ingress() {
+    Vbcf_top& top = *top_;
+    if (!ingress_busy_) {
+      top.s_axis_tvalid = 0;
+      top.s_axis_tlast = 0;
+      return;
+    }
+    const bcf::Packet& p = ingress_;
+    size_t offset = static_cast<size_t>(ingress_beat_) * bcf::kBeatBytes;
+    size_t count = std::min<size_t>(bcf::kBeatBytes, p.data.size() - offset);
+    uint8_t beat[bcf::kBeatBytes] = {};
+    std::copy(p.data.begin() + static_cast<long>(offset), p.data.begin() + static_cast<long>(offset + count), beat);
+    put_bytes(top.s_axis_tdata, 0, beat, bcf::kBeatBytes);
+    for (int w = 0; w < 4; ++w) {
+      int bits = std::max(0, std::min(32, static_cast<int>(count) - 32 * w));
+      top.s_axis_tkeep[w] = bits == 32 ? 0xFFFFFFFFu : (1u << bits) - 1;
+    }
+    top.s_axis_tuser = static_cast<uint32_t>(p.dst) | static_cast<uint32_t>(p.port) << 6 |
+                       static_cast<uint32_t>(p.tc) << 10 | static_cast<uint32_t>(p.dp & 3) << 13 |
+                       static_cast<uint32_t>(p.mcast) << 15 | static_cast<uint32_t>(p.group & 0xFFF) << 16;
+    top.s_axis_tlast = ingress_beat_ == ingress_beats_ - 1;
+    top.s_axis_tvalid = 1;
+  }
+
+  void sample_ingress(uint64_t) {
+    Vbcf_top& top = *top_;
+    if (!top.s_axis_tvalid) return;
+    if (!top.s_axis_tready) {
+      ++stalls_;
+      return;
+    }
+    if (++ingress_beat_ == ingress_beats_) ingress_busy_ = false;
+  }
+
+  // Egress stream, with the rules of the specification on TKEEP, TDEST and TUSER
+  void sample_egress(uint64_t cycle) {
+    Vbcf_top& top = *top_;
+    if (!top.m_axis_tvalid || !top.m_axis_tready) return;
+    uint8_t beat[bcf::kBeatBytes];
+    get_bytes(top.m_axis_tdata, 0, beat, bcf::kBeatBytes);
+    int count = 0;
+    bool contiguous = true;
+    for (int k = 0; k < bcf::kBeatBytes; ++k) {
+      bool keep = (top.m_axis_tkeep[k / 32] >> (k % 32)) & 1;
+      if (keep && count != k) contiguous = false;
+      if (keep) ++count;
+    }
+    bool last = top.m_axis_tlast;
+    uint32_t user = top.m_axis_tuser;
+    uint32_t dest = top.m_axis_tdest;
+    if (!contiguous || count == 0 || (!last && count != bcf::kBeatBytes))
+      complain("egress TKEEP breaks the rules at cycle " + std::to_string(cycle));
+    if (egress_open_ && (user != egress_user_ || dest != egress_dest_))
+      complain("egress TDEST or TUSER changed inside a packet at cycle " + std::to_string(cycle));
+    if (!egress_open_) {
+      egress_open_ = true;
+      egress_user_ = user;
+      egress_dest_ = dest;
+      assembling_ = bcf::Packet();
+      assembling_.data.reserve(bcf::kPacketMax);
+    }
+    assembling_.data.insert(assembling_.data.end(), beat, beat + count);
+    if (!last) return;
+
+    egress_open_ = false;
+    assembling_.dst = setup_.settings.node;
+    assembling_.port = static_cast<int>(dest & 0xF);
+    assembling_.tc = static_cast<int>(user & 7);
+    assembling_.src = static_cast<int>((user >> 3) & 0x3F);
+    assembling_.mcast = (user >> 9) & 1;
+    done_.push_back(std::move(assembling_));
+  }
+
+  DutSetup setup_;
+  Rng rng_;
+  VerilatedContext context_;
+  std::unique_ptr<Vbcf_top> top_;
+  uint64_t next_pclk_ = 0;
+
+  std::deque<ApbOp> ops_;
+  bool in_transfer_ = false;
+  bool bring_up_queued_ = false;
+  bool bring_up_done_ = false;
+  std::vector<uint32_t> results_;
+  int credit_slot_[bcf::kPorts][BCF_PORT_CREDIT_OUTSTANDING + 1] = {};
+  int drop_slot_[8] = {};
+  int buffer_slot_ = -1;
+  int store_slot_ = -1;
+  int skip_slot_ = -1;
+  int packets_slot_ = -1;
+  bool gauge_pending_ = false;
+  bool empty_ = false;
+  int gauge_buffers_ = -1;
+  int gauge_store_ = -1;
+  uint64_t next_gauge_ = 0;
+
+  bcf::Packet ingress_;
+  bool ingress_busy_ = false;
+  int ingress_beat_ = 0;
+  int ingress_beats_ = 0;
+  uint64_t stalls_ = 0;
+
+  bool egress_open_ = false;
+  uint32_t egress_user_ = 0;
+  uint32_t egress_dest_ = 0;
+  bcf::Packet assembling_;
+  std::deque<bcf::Packet> done_;
+
+  std::vector<std::string> problems_;
+};
+
+}  // namespace
+
+bool rtl_built() { return true; }
+
+std::unique_ptr<Dut> make_rtl_dut(const DutSetup& setup) { return std::make_unique<RtlDut>(setup); }
+
+}  // namespace tb
+
+#else
+
+namespace tb {
+
+bool rtl_built() { return false; }
+
+std::unique_ptr<Dut> make_rtl_dut(const DutSetup&) { return nullptr; }
+
+}  // namespace tb
+
+#endif

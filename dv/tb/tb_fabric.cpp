@@ -1,0 +1,411 @@
+// Fabric element planes: random delay, output serialization, link flow control and reachability
+#include "tb_fabric.h"
+
+#include <algorithm>
+#include <string>
+
+#include "tb_measure.h"
+
+namespace tb {
+
+namespace {
+
+std::string where(int link, uint64_t cycle) {
+  return "link " + std::to_string(link) + " at cycle " + std::to_string(cycle);
+}
+
+}  // namespace
+
+void Fabric::Ring::push(int item) {
+  if (count_ == items_.size()) {
+    std::vector<int> bigger(items_.size() * 2);
+    for (size_t i = 0; i < count_; ++i) bigger[i] = items_[(head_ + i) & (items_.size() - 1)];
+    items_.swap(bigger);
+    head_ = 0;
+  }
+  items_[(head_ + count_) & (items_.size() - 1)] = item;
+  ++count_;
+}
+
+Fabric::Fabric(const FabricConfig& config, std::vector<bcf::Adapter*> adapters, bcf::Scoreboard* scoreboard,
+               ReorderMeter* meter)
+    : config_(config), adapters_(std::move(adapters)), scoreboard_(scoreboard), meter_(meter), rng_(config.seed) {
+  size_t wheel_size = 1;
+  while (wheel_size < config_.delay_max + 2) wheel_size <<= 1;
+  wheel_.resize(wheel_size);
+  for (auto& slot : wheel_) slot.reserve(64);
+  wheel_mask_ = wheel_size - 1;
+  pool_.reserve(16384);
+  free_.reserve(16384);
+
+  // A source is held off a plane only once its cells back up behind a slow output, because at one word
+  // per cycle the cells within their random delay never exceed delay_max words.
+  xoff_on_ = config_.xoff_words ? config_.xoff_words : static_cast<int64_t>(config_.delay_max) + 512;
+  xoff_off_ = std::max<int64_t>(xoff_on_ - 256, xoff_on_ / 2);
+  xoff_ctl_on_ = xoff_on_ + 1024;
+
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    Plane& plane = planes_[l];
+    plane.ports.resize(static_cast<size_t>(config_.nodes));
+    plane.ports[config_.dut].up = false;
+    update_reach(plane);
+  }
+}
+
+void Fabric::cut(int link, uint64_t cycle) {
+  cut_at_[link] = cycle;
+  cut_armed_[link] = true;
+}
+
+void Fabric::set_error_rates(int link, double corrupt, double drop) {
+  corrupt_rate_[link] = corrupt;
+  drop_rate_[link] = drop;
+}
+
+int Fabric::allocate() {
+  if (free_.empty()) {
+    pool_.emplace_back();
+    return static_cast<int>(pool_.size() - 1);
+  }
+  int index = free_.back();
+  free_.pop_back();
+  return index;
+}
+
+void Fabric::free_flight(int index) {
+  free_.push_back(index);
+  --in_flight_;
+}
+
+void Fabric::lose(const bcf::Cell& cell, int node, int link, uint64_t cycle, bcf::FaultKind kind) {
+  bcf::Fault fault;
+  fault.kind = kind;
+  fault.cycle = cycle;
+  fault.node = node;
+  fault.link = link;
+  fault.cell = cell;
+  scoreboard_->fault(fault);
+}
+
+void Fabric::update_reach(Plane& plane) {
+  uint64_t reach = 0;
+  for (int n = 0; n < config_.nodes; ++n) {
+    if (plane.ports[n].up) reach |= uint64_t{1} << n;
+  }
+  if (reach != plane.reach) {
+    plane.reach = reach;
+    plane.reach_dirty = true;
+  }
+}
+
+// A cell enters plane l from node src and waits its random delay
+void Fabric::accept(int l, int src, const bcf::Cell& cell, uint64_t cycle) {
+  bcf::CellHeader header = bcf::read_header(cell);
+  int index = allocate();
+  Flight& flight = pool_[index];
+  flight.cell = cell;
+  flight.src = src;
+  flight.dst = header.dst;
+  flight.plane = l;
+  flight.control = header.kind == bcf::CellKind::control;
+  ++in_flight_;
+  ++counters_.cells;
+  planes_[l].ports[src].held_words += cell.words;
+  uint64_t when = cycle + rng_.range(config_.delay_min, config_.delay_max);
+  wheel_[when & wheel_mask_].push_back(index);
+}
+
+void Fabric::release(uint64_t cycle) {
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    if (cut_armed_[l] && cycle >= cut_at_[l]) {
+      cut_armed_[l] = false;
+      cut_[l] = true;
+      bcf::Fault fault;
+      fault.kind = bcf::FaultKind::link_cut;
+      fault.cycle = cycle;
+      fault.node = config_.dut;
+      fault.link = l;
+      scoreboard_->fault(fault);
+
+      // Cells caught on the wire in either direction are gone
+      Port& port = planes_[l].ports[config_.dut];
+      if (port.out_word > 0 && port.out_word < port.out.words) {
+        lose(port.out, config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
+        ++counters_.lost_at_cut;
+      }
+      port.out_word = 0;
+      port.busy_until = 0;
+      if (port.framer.in_cell()) {
+        lose(port.framer.cell(), config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
+        port.framer.abandon();
+        ++counters_.lost_at_cut;
+      }
+    }
+  }
+
+  std::vector<int>& slot = wheel_[cycle & wheel_mask_];
+  for (int index : slot) {
+    Flight& flight = pool_[index];
+    Plane& plane = planes_[flight.plane];
+    if (flight.dst >= config_.nodes || !plane.ports[flight.dst].up) {
+      lose(flight.cell, flight.dst < config_.nodes ? flight.dst : config_.dut, flight.plane, cycle,
+           bcf::FaultKind::cell_dropped);
+      ++counters_.unreachable;
+      plane.ports[flight.src].held_words -= flight.cell.words;
+      free_flight(index);
+      continue;
+    }
+    Port& port = plane.ports[flight.dst];
+    (flight.control ? port.control : port.data).push(index);
+    if (flight.dst != config_.dut) plane.queued |= uint64_t{1} << flight.dst;
+  }
+  slot.clear();
+}
+
+// Starts the next cell toward the DUT on link l, or returns false when nothing may start
+bool Fabric::start_dut_cell(int l, uint64_t cycle) {
+  Plane& plane = planes_[l];
+  Port& port = plane.ports[config_.dut];
+  while (true) {
+    Ring* queue = nullptr;
+    if (!port.control.empty() && !port.peer_xoff_ctl) {
+      queue = &port.control;
+    } else if (!port.data.empty() && !port.peer_xoff_data) {
+      queue = &port.data;
+    }
+    if (!queue) return false;
+    int index = queue->front();
+    queue->pop();
+    Flight& flight = pool_[index];
+    plane.ports[flight.src].held_words -= flight.cell.words;
+    port.out = flight.cell;
+    port.out_data = !flight.control;
+    free_flight(index);
+
+    if (cut_[l]) {
+      lose(port.out, config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
+      ++counters_.lost_at_cut;
+      continue;
+    }
+    if (rng_.chance(drop_rate_[l])) {
+      lose(port.out, config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
+      ++counters_.dropped;
+      continue;
+    }
+    port.out_clean = true;
+    if (rng_.chance(corrupt_rate_[l])) {
+      lose(port.out, config_.dut, l, cycle, bcf::FaultKind::cell_corrupted);
+      ++counters_.corrupted;
+      int bit = static_cast<int>(rng_.range(0, static_cast<uint64_t>(port.out.words) * 128 - 1));
+      port.out.bytes[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+      port.out_clean = false;
+    }
+    port.out_word = 0;
+    return true;
+  }
+}
+
+void Fabric::to_dut(uint64_t cycle, LinkBus* bus) {
+  bus->valid = 0;
+  bus->pcs_ok = 0;
+  uint64_t interval = fast_link_words_ ? 16 : config_.keepalive_interval - 32;
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    Plane& plane = planes_[l];
+    Port& port = plane.ports[config_.dut];
+
+    // Whatever reaches the output of a cut link is lost there
+    if (cut_[l]) {
+      port.peer_xoff_data = false;
+      port.peer_xoff_ctl = false;
+      start_dut_cell(l, cycle);
+      continue;
+    }
+    bus->pcs_ok = static_cast<uint16_t>(bus->pcs_ok | (1u << l));
+
+    // Words of the cell in progress
+    if (port.out_word > 0 && port.out_word < port.out.words) {
+      bus->put(l, port.out.bytes.data() + port.out_word * bcf::kWordBytes, false);
+      if (++port.out_word == port.out.words && port.out_data && port.out_clean && meter_) meter_->arrival(port.out, cycle);
+      continue;
+    }
+    port.out_word = 0;
+
+    // At a cell boundary: a due link-control word, then control cells, then data cells
+    if (port.link_word_due || cycle >= port.last_link_word + interval) {
+      bcf::LinkControl control;
+      control.fabric = true;
+      control.node = 0;
+      control.xoff_data = port.xoff_data;
+      control.xoff_ctl = port.xoff_ctl;
+      control.reach_valid = true;
+      control.keepalive = port.keepalive++ & 0xFF;
+      control.reach = plane.reach;
+      bcf::LinkWord word = bcf::make_link_word(control);
+      if (rng_.chance(corrupt_rate_[l])) word.bytes[rng_.range(0, 15)] ^= static_cast<uint8_t>(1u << rng_.range(0, 7));
+      bus->put(l, word.bytes.data(), true);
+      port.link_word_due = false;
+      port.last_link_word = cycle;
+      if (port.xoff_data && !port.xoff_data_told) port.xoff_data_sent = cycle;
+      port.xoff_data_told = port.xoff_data;
+      ++counters_.link_words_to_dut;
+      continue;
+    }
+    if (!start_dut_cell(l, cycle)) continue;
+    bus->put(l, port.out.bytes.data(), true);
+    port.out_word = 1;
+  }
+}
+
+void Fabric::from_dut(uint64_t cycle, const LinkBus& bus) {
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    if (cut_[l]) continue;
+    Plane& plane = planes_[l];
+    Port& port = plane.ports[config_.dut];
+    bool valid = bus.has(l);
+    const bcf::LinkWord& word = bus.word[l];
+
+    // The DUT may start no data cell later than 32 cycles after our XOFF went out
+    if (valid && word.start && word_kind(word) == bcf::CellKind::data && port.xoff_data_told &&
+        cycle > port.xoff_data_sent + 32 + 1) {
+      scoreboard_->error("DUT started a data cell under XOFF on " + where(l, cycle));
+    }
+
+    WordFramer::Result result = port.framer.feed(valid, true, word);
+    if (result.cut_short) scoreboard_->error("DUT cut a cell short on " + where(l, cycle));
+    if (result.framing) scoreboard_->error("DUT sent a framing error on " + where(l, cycle));
+    if (result.link_word) {
+      bcf::LinkControl control;
+      ++counters_.link_words_from_dut;
+      if (!bcf::parse_link_word(port.framer.link_word(), &control)) {
+        scoreboard_->error("DUT sent a link-control word with a bad CRC on " + where(l, cycle));
+      } else {
+        if (control.fabric || control.node != config_.dut)
+          scoreboard_->error("DUT link-control word names node " + std::to_string(control.node) + " on " + where(l, cycle));
+        if (control.xoff_data && !port.peer_xoff_data) ++counters_.xoff_from_dut;
+        port.peer_xoff_data = control.xoff_data;
+        port.peer_xoff_ctl = control.xoff_ctl;
+        port.last_good_link_word = cycle;
+        if (!port.up) {
+          port.up = true;
+          port.link_word_due = true;
+          update_reach(plane);
+        }
+      }
+    }
+    if (!result.cell_done) continue;
+
+    const bcf::Cell& cell = port.framer.cell();
+    if (!bcf::crc_ok(cell)) {
+      scoreboard_->error("DUT sent a cell with a bad CRC on " + where(l, cycle));
+      continue;
+    }
+    bcf::CellHeader header = bcf::read_header(cell);
+    if (header.src != config_.dut || header.dst >= config_.nodes) {
+      scoreboard_->error("DUT sent a cell from " + std::to_string(header.src) + " to " + std::to_string(header.dst) +
+                         " on " + where(l, cycle));
+      continue;
+    }
+    if (header.kind == bcf::CellKind::data) scoreboard_->sent(cell, l, cycle);
+    if (rng_.chance(drop_rate_[l])) {
+      lose(cell, config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
+      ++counters_.dropped;
+      continue;
+    }
+    if (rng_.chance(corrupt_rate_[l])) {
+      lose(cell, config_.dut, l, cycle, bcf::FaultKind::cell_corrupted);
+      ++counters_.corrupted;
+      continue;
+    }
+    accept(l, config_.dut, cell, cycle);
+  }
+}
+
+void Fabric::collect(uint64_t cycle) {
+  bcf::Cell cell;
+  for (int n = 0; n < config_.nodes; ++n) {
+    bcf::Adapter* adapter = adapters_[n];
+    if (!adapter) continue;
+    for (int l = 0; l < bcf::kLinks; ++l) {
+      if (!adapter->tx_cell(l, cell)) continue;
+      bcf::CellHeader header = bcf::read_header(cell);
+      if (header.kind == bcf::CellKind::data) scoreboard_->sent(cell, l, cycle);
+      accept(l, n, cell, cycle);
+    }
+  }
+}
+
+// Output ports toward the remote adapters hand over a cell as it starts
+void Fabric::serve(uint64_t cycle) {
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    Plane& plane = planes_[l];
+    uint64_t queued = plane.queued;
+    while (queued) {
+      int n = __builtin_ctzll(queued);
+      queued &= queued - 1;
+      Port& port = plane.ports[n];
+      if (cycle < port.busy_until) continue;
+      Ring* queue = nullptr;
+      if (!port.control.empty() && !port.peer_xoff_ctl) {
+        queue = &port.control;
+      } else if (!port.data.empty() && !port.peer_xoff_data) {
+        queue = &port.data;
+      }
+      if (queue) {
+        int index = queue->front();
+        queue->pop();
+        Flight& flight = pool_[index];
+        plane.ports[flight.src].held_words -= flight.cell.words;
+        adapters_[n]->rx_cell(l, flight.cell);
+        port.busy_until = cycle + static_cast<uint64_t>(flight.cell.words);
+        free_flight(index);
+      }
+      if (port.control.empty() && port.data.empty()) plane.queued &= ~(uint64_t{1} << n);
+    }
+  }
+}
+
+void Fabric::end_cycle(uint64_t cycle) {
+  uint64_t timeout = 3ULL * config_.keepalive_interval + 16;
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    Plane& plane = planes_[l];
+
+    // The DUT's end of the link goes down after three keepalive intervals without a good word
+    Port& dut = plane.ports[config_.dut];
+    if (dut.up && cycle > dut.last_good_link_word + timeout) {
+      dut.up = false;
+      dut.peer_xoff_data = false;
+      dut.peer_xoff_ctl = false;
+      update_reach(plane);
+    }
+
+    // Flow control toward every source
+    for (int n = 0; n < config_.nodes; ++n) {
+      Port& port = plane.ports[n];
+      bool data = port.xoff_data ? port.held_words > xoff_off_ : port.held_words > xoff_on_;
+      bool control = port.xoff_ctl ? port.held_words > xoff_on_ : port.held_words > xoff_ctl_on_;
+      if (data == port.xoff_data && control == port.xoff_ctl) continue;
+      if (data && !port.xoff_data) ++(n == config_.dut ? counters_.xoff_to_dut : counters_.xoff_to_remote);
+      port.xoff_data = data;
+      port.xoff_ctl = control;
+      port.state_dirty = true;
+      if (n == config_.dut) port.link_word_due = true;
+    }
+
+    // Reachability and XOFF reach the remote adapters at once, and the DUT with the next word
+    if (plane.reach_dirty) {
+      dut.link_word_due = true;
+      for (int n = 0; n < config_.nodes; ++n) plane.ports[n].state_dirty = true;
+      plane.reach_dirty = false;
+    }
+    for (int n = 0; n < config_.nodes; ++n) {
+      Port& port = plane.ports[n];
+      if (!port.state_dirty || !adapters_[n]) continue;
+      port.state_dirty = false;
+      adapters_[n]->set_link_state(l, port.up, port.xoff_data, port.xoff_ctl, plane.reach);
+    }
+  }
+}
+
+bool Fabric::idle() const { return in_flight_ == 0; }
+
+}  // namespace tb

@@ -1,0 +1,580 @@
+// obj/bcf_tb: the DUT among remote model adapters and 12 fabric planes, checked against the model
+#include <sys/stat.h>
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <fstream>
+#include <iostream>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "bcf_model.h"
+#include "tb_dut.h"
+#include "tb_fabric.h"
+#include "tb_measure.h"
+#include "tb_options.h"
+#include "tb_traffic.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kExitMismatch = 1;
+constexpr int kExitTargetMissed = 3;
+constexpr uint64_t kShareWindow = 50000;
+constexpr uint64_t kRecoveryMargin = 1000;
+constexpr uint32_t kHotspotVoqCap = 512;
+
+std::string grouped(uint64_t value) {
+  std::string digits = std::to_string(value);
+  std::string out;
+  for (size_t i = 0; i < digits.size(); ++i) {
+    if (i && (digits.size() - i) % 3 == 0) out += ',';
+    out += digits[i];
+  }
+  return out;
+}
+
+std::string fixed(double value, int places) {
+  char text[32];
+  std::snprintf(text, sizeof(text), "%.*f", places, value);
+  return text;
+}
+
+void make_parent(const std::string& path) {
+  for (size_t slash = path.find('/'); slash != std::string::npos; slash = path.find('/', slash + 1))
+    mkdir(path.substr(0, slash).c_str(), 0755);
+}
+
+enum class Verdict { met, missed, measured, none };
+
+struct TargetLine {
+  std::string name;
+  std::string measured;
+  Verdict verdict;
+  std::string requirement;
+};
+
+class Run {
+ public:
+  Run(const Options& options, int argc, char** argv);
+  int execute();
+
+ private:
+  bcf::Settings settings_for(int node) const;
+  bool ready_for_traffic() const;
+  void step();
+  void offer(int node);
+  void deliver(bcf::Packet& packet);
+  void watch_remotes();
+  void add(const std::string& name, const std::string& measured, Verdict verdict, const std::string& requirement);
+  void report_targets();
+  std::string describe() const;
+
+  Options options_;
+  int dut_node_;
+  uint64_t all_nodes_;
+  uint16_t cut_at_start_ = 0;
+  bool faults_in_run_ = false;
+
+  bcf::Scoreboard scoreboard_;
+  bcf::Stats stats_in_;
+  bcf::Stats stats_out_;
+  bcf::Stats stats_other_;
+  ReorderMeter meter_;
+  Traffic traffic_;
+  std::vector<bcf::Adapter> remotes_;
+  std::vector<int> remote_index_;
+  std::unique_ptr<Dut> dut_;
+  std::unique_ptr<Fabric> fabric_;
+
+  LinkBus to_dut_;
+  LinkBus from_dut_;
+  uint64_t cycle_ = 0;
+  uint64_t origin_ = 0;
+  uint64_t last_delivery_ = 0;
+  uint64_t window_from_ = ~uint64_t{0};
+  uint64_t window_to_ = 0;
+  std::vector<uint64_t> offered_at_;
+  uint64_t offered_out_bytes_ = 0;
+  uint64_t delivered_out_bytes_ = 0;
+  std::vector<uint32_t> latency_in_;
+  std::vector<uint32_t> latency_out_;
+  std::vector<uint8_t> group_of_;
+
+  struct CutWatch {
+    uint64_t cycle = 0;
+    int link = 0;
+    std::vector<std::vector<uint64_t>> before;
+    uint64_t longest_remote = 0;
+    bool taken = false;
+    bool done = false;
+  };
+  std::vector<CutWatch> watches_;
+
+  std::vector<TargetLine> targets_;
+};
+
+Run::Run(const Options& options, int argc, char** argv)
+    : options_(options),
+      dut_node_(options.dut_node),
+      all_nodes_(options.nodes == 64 ? ~uint64_t{0} : (uint64_t{1} << options.nodes) - 1),
+      meter_(options.dut_node, bcf::Settings().reorder_timeout),
+      traffic_(options, options.seed * 1000003 + 17) {
+  for (const FaultSpec& fault : options_.faults) {
+    if (fault.type == FaultType::link_down && fault.cycle == 0) cut_at_start_ = static_cast<uint16_t>(cut_at_start_ | (1u << fault.link));
+    if (fault.type != FaultType::link_down ? fault.rate > 0 : fault.cycle > 0) faults_in_run_ = true;
+  }
+
+  // Remote adapters, never reallocated once the fabric holds their addresses
+  remotes_.reserve(static_cast<size_t>(options_.nodes));
+  remote_index_.assign(static_cast<size_t>(options_.nodes), -1);
+  std::vector<bcf::Adapter*> adapters(static_cast<size_t>(options_.nodes), nullptr);
+  for (int n = 0; n < options_.nodes; ++n) {
+    if (n == dut_node_) continue;
+    bcf::Settings settings = settings_for(n);
+
+    // The hot sources hold a short backlog so that the oversubscribed port drains soon after traffic stops
+    if (options_.traffic.kind == TrafficKind::hotspot) settings.voq_cap = kHotspotVoqCap;
+    remote_index_[n] = static_cast<int>(remotes_.size());
+    remotes_.emplace_back(settings);
+  }
+  for (int n = 0; n < options_.nodes; ++n) {
+    if (remote_index_[n] >= 0) adapters[n] = &remotes_[static_cast<size_t>(remote_index_[n])];
+  }
+
+  DutSetup setup;
+  setup.settings = settings_for(dut_node_);
+  if (options_.traffic.kind == TrafficKind::hotspot) setup.settings.port_rate[options_.traffic.port] = 14222;
+  setup.expected_links = static_cast<uint16_t>(0xFFF & ~cut_at_start_);
+  setup.all_nodes = all_nodes_;
+  setup.backpressure = options_.backpressure;
+  setup.seed = options_.seed;
+  setup.argc = argc;
+  setup.argv = argv;
+  dut_ = options_.dut == DutKind::rtl ? make_rtl_dut(setup) : make_model_dut(setup);
+
+  FabricConfig fabric;
+  fabric.nodes = options_.nodes;
+  fabric.dut = dut_node_;
+  fabric.delay_min = options_.delay_min;
+  fabric.delay_max = options_.delay_max;
+  fabric.keepalive_interval = setup.settings.keepalive_interval;
+  fabric.xoff_words = options_.fe_xoff_words;
+  fabric.seed = options_.seed * 7 + 1;
+  fabric_ = std::make_unique<Fabric>(fabric, adapters, &scoreboard_, &meter_);
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    if ((cut_at_start_ >> l) & 1) fabric_->cut(l, 0);
+  }
+}
+
+bool Run::ready_for_traffic() const {
+  if (!dut_->ready_for_traffic()) return false;
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    if (!((cut_at_start_ >> l) & 1) && !fabric_->dut_up(l)) return false;
+  }
+  return true;
+}
+
+bcf::Settings Run::settings_for(int node) const {
+  bcf::Settings s;
+  s.node = node;
+  s.incarnation = (node + 1) % 4;
+  s.classes8 = options_.classes == 8;
+  s.credit = options_.credit_bytes == 1024 ? 0 : options_.credit_bytes == 4096 ? 2 : 1;
+  s.link_mask = options_.link_mask;
+  return s;
+}
+
+void Run::offer(int node) {
+  int group = kGroupUniform;
+  bcf::Packet packet = traffic_.make(node, cycle_, &group);
+  if (offered_at_.size() <= packet.id) {
+    offered_at_.resize(packet.id * 2 + 1024);
+    group_of_.resize(packet.id * 2 + 1024);
+  }
+  offered_at_[packet.id] = cycle_;
+  group_of_[packet.id] = static_cast<uint8_t>(group);
+
+  scoreboard_.expect(packet);
+  if (packet.dst == dut_node_) stats_in_.offered(packet, cycle_);
+  if (packet.src == dut_node_) stats_out_.offered(packet, cycle_);
+  if (packet.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_) offered_out_bytes_ += packet.data.size();
+  if (group == kGroupOther) stats_other_.offered(packet, cycle_);
+
+  bcf::DropReason reason = bcf::DropReason::none;
+  uint64_t free;
+  if (node == dut_node_) {
+    free = dut_->offer(packet, cycle_, &reason);
+  } else {
+    bcf::Adapter& adapter = remotes_[static_cast<size_t>(remote_index_[node])];
+    adapter.offer(packet, &reason);
+    free = adapter.ingress_free();
+  }
+  if (reason != bcf::DropReason::none) scoreboard_.drop(packet.id, reason);
+  traffic_.taken(node, free);
+}
+
+void Run::deliver(bcf::Packet& packet) {
+  uint64_t id = 0;
+  for (size_t k = 0; k < 8 && k < packet.data.size(); ++k) id |= static_cast<uint64_t>(packet.data[k]) << (8 * k);
+  int group = -1;
+  if (id < offered_at_.size()) {
+    packet.offered_cycle = offered_at_[id];
+    group = group_of_[id];
+  }
+  if (packet.dst == dut_node_) stats_in_.delivered(packet, cycle_);
+  if (packet.src == dut_node_) stats_out_.delivered(packet, cycle_);
+  if (packet.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_) delivered_out_bytes_ += packet.data.size();
+  if (id < offered_at_.size() && packet.offered_cycle >= window_from_ && packet.offered_cycle < window_to_) {
+    uint32_t latency = static_cast<uint32_t>(cycle_ - packet.offered_cycle);
+    if (packet.dst == dut_node_) latency_in_.push_back(latency);
+    if (packet.src == dut_node_) latency_out_.push_back(latency);
+  }
+  if (group == kGroupOther && packet.dst == dut_node_) stats_other_.delivered(packet, cycle_);
+  scoreboard_.observe(packet, cycle_);
+  last_delivery_ = cycle_;
+}
+
+// Reorder waits at the remote adapters over the span after each link cut
+void Run::watch_remotes() {
+  for (CutWatch& watch : watches_) {
+    if (!watch.taken && cycle_ >= watch.cycle) {
+      for (const bcf::Adapter& adapter : remotes_) watch.before.push_back(adapter.counters().reorder_wait);
+      watch.taken = true;
+    }
+    if (watch.taken && !watch.done && (cycle_ >= watch.cycle + ReorderMeter::kWatchSpan || !traffic_.running())) {
+      for (size_t i = 0; i < remotes_.size(); ++i) {
+        const std::vector<uint64_t>& after = remotes_[i].counters().reorder_wait;
+        for (size_t wait = after.size(); wait-- > 0;) {
+          if (after[wait] > watch.before[i][wait]) {
+            watch.longest_remote = std::max<uint64_t>(watch.longest_remote, wait);
+            break;
+          }
+        }
+      }
+      watch.before.clear();
+      watch.done = true;
+    }
+  }
+}
+
+void Run::step() {
+  const uint64_t cycle = cycle_;
+  for (bcf::Adapter& adapter : remotes_) adapter.tick(cycle);
+
+  fabric_->release(cycle);
+  fabric_->to_dut(cycle, &to_dut_);
+  dut_->step(cycle, to_dut_, &from_dut_);
+  fabric_->from_dut(cycle, from_dut_);
+  fabric_->collect(cycle);
+  fabric_->serve(cycle);
+  fabric_->end_cycle(cycle);
+  meter_.tick(cycle);
+
+  if (traffic_.running()) {
+    for (int n = 0; n < options_.nodes; ++n) {
+      if (!traffic_.due(n, cycle)) continue;
+      bool free = n == dut_node_ ? dut_->can_offer(cycle)
+                                 : remotes_[static_cast<size_t>(remote_index_[n])].ingress_free() <= cycle;
+      if (free) offer(n);
+    }
+  }
+
+  bcf::Packet packet;
+  while (dut_->egress(&packet)) deliver(packet);
+  for (bcf::Adapter& adapter : remotes_) {
+    if (adapter.egress(packet)) deliver(packet);
+  }
+
+  dut_->sample(cycle);
+  if (cycle % 50021 == 0) {
+    for (const bcf::Adapter& adapter : remotes_) {
+      std::string why;
+      if (!adapter.check(&why))
+        scoreboard_.error("remote node " + std::to_string(adapter.settings().node) + " invariant at cycle " +
+                          std::to_string(cycle) + ": " + why);
+    }
+  }
+  if (!watches_.empty()) watch_remotes();
+  ++cycle_;
+}
+
+void Run::add(const std::string& name, const std::string& measured, Verdict verdict, const std::string& requirement) {
+  targets_.push_back({name, measured, verdict, requirement});
+}
+
+std::string Run::describe() const {
+  std::ostringstream out;
+  out << "dut " << dut_->name() << " at node " << dut_node_ << ", " << options_.nodes << " nodes, fabric mode, links 0x"
+      << std::hex << options_.link_mask << std::dec << ", " << options_.classes << " classes, credit "
+      << options_.credit_bytes << " B, traffic " << options_.traffic.text << " (load " << fixed(options_.traffic.load, 2)
+      << ", " << options_.traffic.min_len << " to " << options_.traffic.max_len << " B), fabric delay "
+      << options_.delay_min << " to " << options_.delay_max << " cycles, seed " << options_.seed;
+  for (const FaultSpec& fault : options_.faults) {
+    out << (&fault == &options_.faults.front() ? ", faults " : " ");
+    switch (fault.type) {
+      case FaultType::link_down: out << "linkdown:" << fault.link << "@" << fault.cycle; break;
+      case FaultType::crc: out << "crc:" << fault.link << "@" << fault.rate; break;
+      case FaultType::drop: out << "drop:" << fault.link << "@" << fault.rate; break;
+    }
+  }
+  return out.str();
+}
+
+void Run::report_targets() {
+  const TrafficSpec& t = options_.traffic;
+  uint64_t from = origin_ + options_.warmup;
+  uint64_t to = from + options_.cycles;
+  uint32_t timeout = bcf::Settings().reorder_timeout;
+  int links_in_use = __builtin_popcount(options_.link_mask & 0xFFFu & ~static_cast<uint32_t>(cut_at_start_));
+
+  // Throughput and ingress rate, judged on the run the requirement names
+  bool uniform_run = t.kind == TrafficKind::uniform && t.min_len == 64 && t.max_len == 9216 && t.load >= 0.95 &&
+                     options_.cycles >= 200000 && options_.nodes == 64 && !faults_in_run_ && links_in_use >= 10;
+  Verdict judged_measure = uniform_run ? Verdict::met : Verdict::measured;
+  const std::string throughput_rule = "at least 0.99 of offered at 95% load, uniform 64 to 9,216 B to 64 nodes, "
+                                      "all links or any 2 down, over 200,000 cycles";
+  double into = stats_in_.throughput(from, to);
+  double out = stats_out_.throughput(from, to);
+  auto judge = [&](bool ok) { return judged_measure == Verdict::met ? (ok ? Verdict::met : Verdict::missed) : Verdict::measured; };
+  add("throughput into DUT", fixed(into, 4) + " delivered/offered", judge(into >= 0.99), throughput_rule);
+  add("throughput out of DUT", fixed(out, 4) + " delivered/offered", judge(out >= 0.99), throughput_rule);
+  uint64_t stalls = dut_->ingress_stalls();
+  add("ingress beat rate", grouped(stalls) + " cycles TVALID without TREADY", judge(stalls == 0),
+      "ingress accepts one beat per cycle");
+
+  // Reordering
+  bcf::Stats waits;
+  waits.reorder_waits(meter_.histogram());
+  uint64_t wait = waits.reorder_wait_percentile(0.999);
+  bool reorder_run = options_.delay_min == 200 && options_.delay_max == 1200 && !faults_in_run_ && cut_at_start_ == 0;
+  uint64_t measured_cells = 0;
+  for (uint64_t count : meter_.histogram()) measured_cells += count;
+  if (measured_cells == 0) {
+    add("reorder wait at DUT", "no data cell reached the DUT in the window", Verdict::measured,
+        "at most 1,064 cycles with fabric delay 200 to 1,200 cycles");
+  } else {
+    add("reorder wait at DUT", "99.9th percentile " + grouped(wait) + " cycles",
+        reorder_run ? (wait <= 1064 ? Verdict::met : Verdict::missed) : Verdict::measured,
+        "at most 1,064 cycles with fabric delay 200 to 1,200 cycles");
+  }
+  if (const bcf::Adapter* model = dut_->adapter()) {
+    bcf::Stats own;
+    own.reorder_waits(model->counters().reorder_wait);
+    add("reorder wait (model)", "99.9th percentile " + grouped(own.reorder_wait_percentile(0.999)) + " cycles",
+        Verdict::measured, "the DUT model's own count over the whole run");
+  }
+
+  // A single VOQ at full rate, at 450 MHz
+  if (t.kind == TrafficKind::single) {
+    double scale = 8.0 * 0.45 / static_cast<double>(options_.cycles);
+    add("single VOQ rate", fixed(delivered_out_bytes_ * scale, 1) + " of " + fixed(offered_out_bytes_ * scale, 1) +
+        " Gb/s offered", Verdict::measured, "400 Gb/s for one VOQ (design review case DR-15)");
+  }
+
+  // Isolation
+  if (t.kind == TrafficKind::hotspot) {
+    bool isolation_run = t.sources == 8 && t.oversubscription == 4.0 && options_.cycles >= kShareWindow;
+    double error = stats_in_.share_error(dut_node_, t.port, t.sources, from, to, kShareWindow);
+    double other = stats_other_.throughput(from, to);
+    auto verdict = [&](bool ok) { return isolation_run ? (ok ? Verdict::met : Verdict::missed) : Verdict::measured; };
+    add("isolation share", "worst source off 1/" + std::to_string(t.sources) + " by " + fixed(100 * error, 2) + "%",
+        verdict(error <= 0.03), "each of 8 sources within 3% of one eighth in every 50,000-cycle window");
+    add("isolation other ports", fixed(other, 4) + " delivered/offered", verdict(other >= 0.99),
+        "other ports lose nothing and stay at 99% or more");
+  } else {
+    add("isolation", "not run", Verdict::none, "hotspot traffic only");
+  }
+
+  // Recovery after each link cut
+  bool any_cut = false;
+  for (const CutWatch& watch : watches_) {
+    any_cut = true;
+    uint64_t stall = std::max(meter_.longest_after(watch.cycle), watch.longest_remote);
+    uint64_t gap = stats_in_.resume_time(watch.cycle);
+    add("recovery, link " + std::to_string(watch.link) + " cut",
+        "longest stall " + grouped(stall) + " cycles (delivery gap " + grouped(gap) + ")",
+        stall <= timeout + kRecoveryMargin ? Verdict::met : Verdict::missed,
+        "every VOQ resumes within REORDER_TIMEOUT plus 1,000 cycles (" + grouped(timeout + kRecoveryMargin) + ")");
+  }
+  if (!any_cut) add("recovery", "not run", Verdict::none, "a link cut during traffic only");
+
+  uint64_t peak = 0;
+  if (dut_->peak_reservation(&peak)) {
+    add("peak store reservation", grouped(peak) + " of 8,192 cells", peak <= 8192 ? Verdict::measured : Verdict::missed,
+        "store cells used plus outstanding plus reserves, as the model reports it");
+  } else {
+    add("peak store reservation", "not reported", Verdict::none, "the model reports it, the RTL does not");
+  }
+}
+
+int Run::execute() {
+  std::cout << "bcf_tb: " << describe() << "\n";
+
+  // Bring-up: reset, configuration, links up and every node ready
+  uint64_t limit = options_.dut == DutKind::rtl ? 200000 : 20000;
+  std::string why;
+  while (cycle_ < limit && !ready_for_traffic() && !dut_->stopped(&why)) step();
+  if (cycle_ >= limit || !why.empty()) {
+    std::cout << "bcf_tb: FAIL, the DUT was not ready for traffic after " << grouped(cycle_) << " cycles"
+              << (why.empty() ? "" : " (" + why + ")") << "\n";
+    return kExitMismatch;
+  }
+
+  // Traffic, with the faults placed relative to its start
+  origin_ = cycle_;
+  fabric_->set_bring_up(false);
+  traffic_.start(origin_);
+  uint64_t from = origin_ + options_.warmup;
+  uint64_t end = from + options_.cycles;
+  meter_.set_window(from, end);
+  window_from_ = from;
+  window_to_ = end;
+  std::array<double, bcf::kLinks> corrupt{};
+  std::array<double, bcf::kLinks> drop{};
+  for (const FaultSpec& fault : options_.faults) {
+    if (fault.type == FaultType::crc) corrupt[fault.link] = fault.rate;
+    if (fault.type == FaultType::drop) drop[fault.link] = fault.rate;
+    if (fault.type != FaultType::link_down || fault.cycle == 0) continue;
+    fabric_->cut(fault.link, origin_ + fault.cycle);
+    meter_.watch(origin_ + fault.cycle);
+    CutWatch watch;
+    watch.cycle = origin_ + fault.cycle;
+    watch.link = fault.link;
+    watches_.push_back(watch);
+  }
+  for (int l = 0; l < bcf::kLinks; ++l) fabric_->set_error_rates(l, corrupt[l], drop[l]);
+  while (cycle_ < end && !dut_->stopped(&why)) step();
+
+  // Drain until every packet is out, every adapter and the fabric hold nothing more, or nothing has been
+  // delivered for longer than it takes unused credit to age out and come back
+  traffic_.stop();
+  uint64_t drain_end = cycle_ + options_.drain;
+  uint64_t quiet = bcf::Settings().age_limit + 4 * options_.delay_max + 8192;
+  last_delivery_ = cycle_;
+  bool dut_empty = false;
+  while (cycle_ < drain_end && !dut_->stopped(&why)) {
+    step();
+    dut_empty = dut_->drained(cycle_);
+    if (cycle_ % 1000 != 0 || !fabric_->idle()) continue;
+    if (scoreboard_.pending() == 0 || cycle_ >= last_delivery_ + quiet) break;
+    bool empty = dut_empty;
+    for (const bcf::Adapter& adapter : remotes_) empty = empty && adapter.idle();
+    if (empty) break;
+  }
+  uint64_t drained = cycle_;
+  if (why.empty()) {
+    dut_->begin_final(cycle_);
+    uint64_t final_end = cycle_ + 200000;
+    while (!dut_->final_done() && cycle_ < final_end && !dut_->stopped(&why)) step();
+    if (!dut_->final_done()) scoreboard_.error("the end-of-run register reads did not finish");
+  }
+  if (!why.empty()) scoreboard_.error(why + " at cycle " + std::to_string(cycle_));
+
+  for (size_t i = 0; i < remotes_.size(); ++i) {
+    std::string problem;
+    if (!remotes_[i].check(&problem))
+      scoreboard_.error("remote node " + std::to_string(remotes_[i].settings().node) + " invariant at the end: " + problem);
+  }
+
+  // Report
+  make_parent(options_.log);
+  std::ofstream log(options_.log);
+  if (!log) {
+    std::cout << "bcf_tb: cannot write " << options_.log << "\n";
+    return kExitMismatch;
+  }
+  std::ostringstream head;
+  head << "run: bring-up " << grouped(origin_) << " cycles, warm-up " << grouped(options_.warmup) << ", window "
+       << grouped(options_.cycles) << ", drain " << grouped(drained - end) << " cycles\n";
+  std::string busy;
+  if (!dut_empty) busy += " DUT";
+  for (const bcf::Adapter& adapter : remotes_) {
+    if (!adapter.idle()) busy += " " + std::to_string(adapter.settings().node);
+  }
+  if (!busy.empty()) head << "still holding data after the drain:" << busy << "\n";
+  const FabricCounters& fabric = fabric_->counters();
+  head << "fabric: " << grouped(fabric.cells) << " cells carried, " << grouped(fabric.dropped) << " dropped and "
+       << grouped(fabric.corrupted) << " corrupted on command, " << grouped(fabric.lost_at_cut) << " lost at a cut, "
+       << grouped(fabric.unreachable) << " for an unreachable node, XOFF "
+       << grouped(fabric.xoff_to_dut) << " to the DUT, " << grouped(fabric.xoff_from_dut) << " from the DUT, "
+       << grouped(fabric.xoff_to_remote) << " to remote adapters\n";
+  for (int side = 0; side < 2; ++side) {
+    std::vector<uint32_t>& latency = side == 0 ? latency_in_ : latency_out_;
+    if (latency.empty()) continue;
+    std::sort(latency.begin(), latency.end());
+    double sum = 0;
+    for (uint32_t value : latency) sum += value;
+    head << "latency " << (side == 0 ? "into" : "out of") << " the DUT: mean " << grouped(static_cast<uint64_t>(sum / latency.size()))
+         << ", 99th percentile " << grouped(latency[latency.size() * 99 / 100]) << ", longest "
+         << grouped(latency.back()) << " cycles over " << grouped(latency.size()) << " packets offered in the window\n";
+  }
+  std::cout << head.str();
+  log << "command: " << options_.command << "\n" << describe() << "\n" << head.str();
+  dut_->final_checks(&scoreboard_, std::cout);
+
+  report_targets();
+  std::ostringstream table;
+  bool missed = false;
+  table << "targets:\n";
+  for (const TargetLine& line : targets_) {
+    const char* verdict = "";
+    switch (line.verdict) {
+      case Verdict::met: verdict = "met"; break;
+      case Verdict::missed: verdict = "NOT MET"; missed = true; break;
+      case Verdict::measured: verdict = "measured"; break;
+      case Verdict::none: verdict = "-"; break;
+    }
+    char text[512];
+    std::snprintf(text, sizeof(text), "  %-24s %-48s %-9s %s\n", line.name.c_str(), line.measured.c_str(), verdict,
+                  line.requirement.c_str());
+    table << text;
+  }
+  std::cout << table.str();
+  log << table.str() << "verdicts:\n";
+
+  int mismatches = scoreboard_.report(log, std::cout);
+  std::string result;
+  int code = 0;
+  if (mismatches > 0) {
+    result = "FAIL, " + std::to_string(mismatches) + " mismatches";
+    code = kExitMismatch;
+  } else if (missed) {
+    result = "TARGET MISSED, no mismatch";
+    code = kExitTargetMissed;
+  } else {
+    result = "PASS, no mismatch and no target missed";
+  }
+  log << "result: " << result << "\n";
+  std::cout << "verdicts in " << options_.log << "\nbcf_tb: " << result << "\n";
+  return code;
+}
+
+}  // namespace
+
+}  // namespace tb
+
+int main(int argc, char** argv) {
+  tb::Options options;
+  std::string message;
+  bool help = false;
+  if (!tb::parse_options(argc, argv, tb::rtl_built(), &options, &message, &help)) {
+    if (help) {
+      std::cout << tb::usage();
+      return 0;
+    }
+    std::cerr << "bcf_tb: " << message << "\n";
+    return tb::kExitRefused;
+  }
+  try {
+    tb::Run run(options, argc, argv);
+    return run.execute();
+  } catch (const std::exception& error) {
+    std::cerr << "bcf_tb: " << error.what() << "\n";
+    return 1;
+  }
+}

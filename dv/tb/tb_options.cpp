@@ -1,0 +1,298 @@
+// Command-line parsing and refusal of features that are not built yet
+#include "tb_options.h"
+
+#include <cerrno>
+#include <cmath>
+#include <cstdlib>
+#include <sstream>
+
+namespace tb {
+
+namespace {
+
+std::vector<std::string> split(const std::string& text, char separator) {
+  std::vector<std::string> parts;
+  std::string part;
+  std::istringstream stream(text);
+  while (std::getline(stream, part, separator)) parts.push_back(part);
+  return parts;
+}
+
+bool to_unsigned(const std::string& text, uint64_t* value) {
+  if (text.empty() || text[0] == '-') return false;
+  errno = 0;
+  char* end = nullptr;
+  unsigned long long parsed = std::strtoull(text.c_str(), &end, 0);
+  if (errno || *end) return false;
+  *value = parsed;
+  return true;
+}
+
+bool to_int(const std::string& text, int low, int high, int* value) {
+  uint64_t parsed = 0;
+  if (!to_unsigned(text, &parsed) || parsed < static_cast<uint64_t>(low) || parsed > static_cast<uint64_t>(high))
+    return false;
+  *value = static_cast<int>(parsed);
+  return true;
+}
+
+bool to_double(const std::string& text, double* value) {
+  if (text.empty()) return false;
+  errno = 0;
+  char* end = nullptr;
+  double parsed = std::strtod(text.c_str(), &end);
+  if (errno || *end || !std::isfinite(parsed)) return false;
+  *value = parsed;
+  return true;
+}
+
+// MIN-MAX or a single value
+bool to_range(const std::string& text, uint64_t* low, uint64_t* high) {
+  size_t dash = text.find('-');
+  if (dash == std::string::npos) {
+    if (!to_unsigned(text, low)) return false;
+    *high = *low;
+    return true;
+  }
+  return to_unsigned(text.substr(0, dash), low) && to_unsigned(text.substr(dash + 1), high) && *low <= *high;
+}
+
+struct Parser {
+  Options* out;
+  std::string* message;
+  bool rtl_built;
+
+  bool fail(const std::string& text) {
+    *message = text;
+    return false;
+  }
+
+  bool refuse(const std::string& feature, const std::string& note = "") {
+    return fail("refused: " + feature + " is not built yet" + (note.empty() ? "" : " (" + note + ")"));
+  }
+
+  bool traffic(const std::string& value) {
+    TrafficSpec& t = out->traffic;
+    t = TrafficSpec();
+    t.text = value;
+    std::vector<std::string> parts = split(value, ',');
+    if (parts.empty()) return fail("--traffic needs a kind");
+
+    const std::string& kind = parts[0];
+    if (kind == "uniform") {
+      t.kind = TrafficKind::uniform;
+    } else if (kind == "hotspot") {
+      t.kind = TrafficKind::hotspot;
+    } else if (kind == "single") {
+      t.kind = TrafficKind::single;
+    } else if (kind.compare(0, 4, "mix:") == 0) {
+      uint64_t low = 0;
+      uint64_t high = 0;
+      if (!to_range(kind.substr(4), &low, &high) || low < 64 || high > 9216)
+        return fail("--traffic=mix:MIN-MAX needs packet lengths within 64 to 9216 bytes");
+      t.kind = TrafficKind::uniform;
+      t.min_len = static_cast<int>(low);
+      t.max_len = static_cast<int>(high);
+    } else if (kind == "multicast" || kind == "mcast") {
+      return refuse("multicast traffic (--traffic=" + kind + ")");
+    } else {
+      return fail("unknown traffic kind '" + kind + "' (uniform, hotspot, mix:MIN-MAX or single)");
+    }
+
+    for (size_t i = 1; i < parts.size(); ++i) {
+      const std::string& item = parts[i];
+      size_t equal = item.find('=');
+      if (equal == std::string::npos) return fail("traffic option '" + item + "' needs a value");
+      std::string key = item.substr(0, equal);
+      std::string text = item.substr(equal + 1);
+      bool hot = t.kind == TrafficKind::hotspot;
+      bool single = t.kind == TrafficKind::single;
+      if (key == "load") {
+        if (!to_double(text, &t.load) || t.load <= 0 || t.load > 1) return fail("load= takes a fraction above 0, up to 1");
+      } else if (key == "len") {
+        uint64_t low = 0;
+        uint64_t high = 0;
+        if (!to_range(text, &low, &high) || low < 64 || high > 9216)
+          return fail("len= takes a length or MIN-MAX within 64 to 9216 bytes");
+        t.min_len = static_cast<int>(low);
+        t.max_len = static_cast<int>(high);
+      } else if (key == "port" && (hot || single)) {
+        if (!to_int(text, 0, 15, &t.port)) return fail("port= takes an egress port from 0 to 15");
+      } else if (key == "srcs" && hot) {
+        if (!to_int(text, 1, 63, &t.sources)) return fail("srcs= takes 1 to 63 sources");
+      } else if (key == "over" && hot) {
+        if (!to_double(text, &t.oversubscription) || t.oversubscription <= 0 || t.oversubscription > 16)
+          return fail("over= takes an oversubscription factor above 0, up to 16");
+      } else if (key == "node" && single) {
+        if (!to_int(text, 0, 63, &t.node)) return fail("node= takes a destination node from 0 to 63");
+      } else if (key == "tc" && (hot || single)) {
+        if (!to_int(text, 0, 7, &t.tc)) return fail("tc= takes a class from 0 to 7");
+      } else if (key == "background" && t.kind == TrafficKind::uniform) {
+        int flag = 0;
+        if (!to_int(text, 0, 1, &flag)) return fail("background= takes 0 or 1");
+        t.background = flag == 1;
+      } else if (key == "mcast" || key == "group") {
+        return refuse("multicast traffic (" + key + "=)");
+      } else {
+        return fail("traffic option '" + key + "' does not apply to " + kind + " traffic");
+      }
+    }
+    return true;
+  }
+
+  bool faults(const std::string& value) {
+    for (const std::string& item : split(value, ',')) {
+      size_t colon = item.find(':');
+      size_t at = item.find('@');
+      if (colon == std::string::npos || at == std::string::npos || at < colon)
+        return fail("fault '" + item + "' is not KIND:LINK@VALUE");
+      std::string kind = item.substr(0, colon);
+      FaultSpec fault;
+      if (kind == "linkdown") {
+        fault.type = FaultType::link_down;
+      } else if (kind == "crc") {
+        fault.type = FaultType::crc;
+      } else if (kind == "drop") {
+        fault.type = FaultType::drop;
+      } else {
+        return refuse("fault kind '" + kind + "'", "linkdown, crc and drop are");
+      }
+      if (!to_int(item.substr(colon + 1, at - colon - 1), 0, 11, &fault.link))
+        return fail("fault '" + item + "' needs a link from 0 to 11");
+      std::string text = item.substr(at + 1);
+      if (fault.type == FaultType::link_down) {
+        if (!to_unsigned(text, &fault.cycle)) return fail("fault '" + item + "' needs a cycle after @");
+      } else if (!to_double(text, &fault.rate) || fault.rate < 0 || fault.rate > 1) {
+        return fail("fault '" + item + "' needs a rate from 0 to 1 after @");
+      }
+      out->faults.push_back(fault);
+    }
+    return true;
+  }
+
+  bool option(const std::string& name, const std::string& value, bool has_value) {
+    if (!has_value) return fail("option --" + name + " needs a value (--" + name + "=...)");
+    uint64_t number = 0;
+    if (name == "mode") {
+      if (value == "mesh") return refuse("mesh mode (--mode=mesh)");
+      if (value != "fabric") return fail("--mode takes fabric or mesh");
+    } else if (name == "links") {
+      if (!to_unsigned(value, &number) || number == 0 || number > 0xFFF) return fail("--links takes a mask from 0x1 to 0xfff");
+      out->link_mask = static_cast<uint32_t>(number);
+    } else if (name == "tcs") {
+      if (value != "4" && value != "8") return fail("--tcs takes 4 or 8");
+      out->classes = value == "4" ? 4 : 8;
+    } else if (name == "credit") {
+      if (value != "1024" && value != "2048" && value != "4096") return fail("--credit takes 1024, 2048 or 4096");
+      out->credit_bytes = std::atoi(value.c_str());
+    } else if (name == "traffic") {
+      return traffic(value);
+    } else if (name == "peers") {
+      return refuse("mesh mode (--peers)");
+    } else if (name == "fault") {
+      return faults(value);
+    } else if (name == "seed") {
+      if (!to_unsigned(value, &out->seed)) return fail("--seed takes a number");
+    } else if (name == "system") {
+      if (!to_unsigned(value, &number) || number < 1 || number > 64) return fail("--system takes 1 to 64 adapters");
+      if (number > 1) return refuse("a system of several RTL adapters (--system=" + value + ")");
+    } else if (name == "reset-at") {
+      return refuse("core reset under traffic (--reset-at)");
+    } else if (name == "cycles") {
+      if (!to_unsigned(value, &out->cycles) || out->cycles < 1000) return fail("--cycles takes at least 1000");
+    } else if (name == "warmup") {
+      if (!to_unsigned(value, &out->warmup)) return fail("--warmup takes a number of cycles");
+    } else if (name == "drain") {
+      if (!to_unsigned(value, &out->drain)) return fail("--drain takes a number of cycles");
+    } else if (name == "log") {
+      if (value.empty()) return fail("--log needs a file name");
+      out->log = value;
+    } else if (name == "dut") {
+      if (value == "model") {
+        out->dut = DutKind::model;
+      } else if (value == "rtl") {
+        if (!rtl_built)
+          return fail("refused: --dut=rtl, this obj/bcf_tb was built without the Verilated bcf_top "
+                      "(rtl/top/bcf_top.sv was missing or TB_RTL=0)");
+        out->dut = DutKind::rtl;
+      } else {
+        return fail("--dut takes rtl or model");
+      }
+    } else if (name == "nodes") {
+      if (!to_int(value, 2, 64, &out->nodes)) return fail("--nodes takes 2 to 64");
+    } else if (name == "node") {
+      if (!to_int(value, 0, 63, &out->dut_node)) return fail("--node takes 0 to 63");
+    } else if (name == "delay") {
+      if (!to_range(value, &out->delay_min, &out->delay_max) || out->delay_max > 60000)
+        return fail("--delay takes MIN-MAX cycles, at most 60000");
+    } else if (name == "backpressure") {
+      if (!to_double(value, &out->backpressure) || out->backpressure < 0 || out->backpressure >= 1)
+        return fail("--backpressure takes a probability from 0 to below 1");
+    } else if (name == "fe-xoff") {
+      if (!to_int(value, 64, 1 << 20, &out->fe_xoff_words)) return fail("--fe-xoff takes 64 or more words");
+    } else {
+      return fail("unknown option --" + name + " (try --help)");
+    }
+    return true;
+  }
+};
+
+}  // namespace
+
+const char* usage() {
+  return "usage: obj/bcf_tb [options]\n"
+         "  --dut=rtl|model            device under test (rtl when built with the RTL top)\n"
+         "  --mode=fabric              fabric mode (mesh is not built yet)\n"
+         "  --links=MASK               active link mask of every adapter (0xfff)\n"
+         "  --tcs=4|8                  traffic classes (8)\n"
+         "  --credit=1024|2048|4096    credit size in bytes (2048)\n"
+         "  --traffic=KIND[,KEY=VALUE]...\n"
+         "      uniform | mix:MIN-MAX | hotspot | single\n"
+         "      load=F len=MIN-MAX (every kind), background=0|1 (uniform)\n"
+         "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C (single)\n"
+         "  --fault=linkdown:L@CYCLE,crc:L@RATE,drop:L@RATE   faults on the links of the DUT\n"
+         "  --seed=N --cycles=N (200000) --warmup=N (20000) --drain=N (200000)\n"
+         "  --nodes=N (64) --node=N (0) --delay=MIN-MAX (200-1200) --backpressure=P --fe-xoff=WORDS\n"
+         "  --log=FILE                 packet verdicts (build/tb/SEED.log)\n"
+         "  --system=1                 more adapters and --reset-at are not built yet\n";
+}
+
+bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std::string* message, bool* help) {
+  Options& out = *options;
+  out = Options();
+  out.dut = rtl_built ? DutKind::rtl : DutKind::model;
+  *help = false;
+  Parser parser{options, message, rtl_built};
+
+  for (int i = 0; i < argc; ++i) {
+    if (i) out.command += " ";
+    out.command += argv[i];
+  }
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg == "--help" || arg == "-h") {
+      *help = true;
+      return false;
+    }
+    if (!arg.empty() && arg[0] == '+') continue;
+    if (arg.compare(0, 2, "--") != 0) return parser.fail("unexpected argument '" + arg + "' (try --help)");
+    size_t equal = arg.find('=');
+    std::string name = arg.substr(2, equal == std::string::npos ? std::string::npos : equal - 2);
+    std::string value = equal == std::string::npos ? "" : arg.substr(equal + 1);
+    if (!parser.option(name, value, equal != std::string::npos)) return false;
+  }
+
+  if (out.dut_node >= out.nodes) return parser.fail("--node must be below --nodes");
+  if (out.traffic.kind == TrafficKind::hotspot && out.traffic.sources > out.nodes - 1)
+    return parser.fail("hotspot srcs= needs that many nodes besides the DUT");
+  if (out.traffic.kind == TrafficKind::single) {
+    if (out.traffic.node < 0) out.traffic.node = out.dut_node == 0 ? 1 : 0;
+    if (out.traffic.node >= out.nodes) return parser.fail("single node= must be below --nodes");
+  }
+  if (out.traffic.tc >= out.classes) return parser.fail("traffic tc= must be below --tcs");
+  if (out.delay_min < 1) out.delay_min = 1;
+  if (out.log.empty()) out.log = "build/tb/" + std::to_string(out.seed) + ".log";
+  return true;
+}
+
+}  // namespace tb

@@ -1,0 +1,67 @@
+// Command line of obj/bcf_tb
+#ifndef TB_OPTIONS_H
+#define TB_OPTIONS_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace tb {
+
+enum class DutKind { model, rtl };
+enum class TrafficKind { uniform, hotspot, single };
+enum class FaultType { link_down, crc, drop };
+
+struct FaultSpec {
+  FaultType type = FaultType::link_down;
+  int link = 0;
+  uint64_t cycle = 0;
+  double rate = 0;
+};
+
+struct TrafficSpec {
+  TrafficKind kind = TrafficKind::uniform;
+  std::string text = "uniform";
+  double load = 0.95;
+  int min_len = 64;
+  int max_len = 9216;
+  int port = 0;
+  int sources = 8;
+  double oversubscription = 4.0;
+  int node = -1;
+  int tc = 0;
+  bool background = false;
+};
+
+struct Options {
+  DutKind dut = DutKind::model;
+  uint32_t link_mask = 0xFFF;
+  int classes = 8;
+  int credit_bytes = 2048;
+  TrafficSpec traffic;
+  std::vector<FaultSpec> faults;
+  uint64_t seed = 1;
+  uint64_t warmup = 20000;
+  uint64_t cycles = 200000;
+  uint64_t drain = 200000;
+  std::string log;
+  int nodes = 64;
+  int dut_node = 0;
+  uint64_t delay_min = 200;
+  uint64_t delay_max = 1200;
+  double backpressure = 0;
+  int fe_xoff_words = 0;
+  std::string command;
+};
+
+// Exit code for a bad or refused command line
+constexpr int kExitRefused = 2;
+
+// Returns true when the run can go ahead. Otherwise *message holds one line for the console, and
+// *help is set when the user asked for the usage text.
+bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std::string* message, bool* help);
+const char* usage();
+
+}  // namespace tb
+
+#endif

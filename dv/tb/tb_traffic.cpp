@@ -1,0 +1,160 @@
+// Traffic generators: uniform, hotspot and single-VOQ streams
+#include "tb_traffic.h"
+
+#include <algorithm>
+
+namespace tb {
+
+namespace {
+
+// PORT_RATE for 100 Gb/s, in 1/65,536 of a beat per cycle
+constexpr double kHotPortRate = 14222.0 / 65536.0;
+
+std::vector<int> count_up(int count) {
+  std::vector<int> values(static_cast<size_t>(count));
+  for (int i = 0; i < count; ++i) values[i] = i;
+  return values;
+}
+
+}  // namespace
+
+Traffic::Traffic(const Options& options, uint64_t seed)
+    : streams_(static_cast<size_t>(options.nodes)),
+      next_(static_cast<size_t>(options.nodes), ~uint64_t{0}),
+      pending_stream_(static_cast<size_t>(options.nodes), -1),
+      pending_beats_(static_cast<size_t>(options.nodes), 0),
+      rng_(seed) {
+  const TrafficSpec& spec = options.traffic;
+  const int nodes = options.nodes;
+  const int dut = options.dut_node;
+  std::vector<int> all_nodes = count_up(nodes);
+  std::vector<int> remotes;
+  for (int n = 0; n < nodes; ++n) {
+    if (n != dut) remotes.push_back(n);
+  }
+
+  Stream base;
+  base.ports = count_up(bcf::kPorts);
+  base.classes = count_up(options.classes);
+  base.min_len = spec.min_len;
+  base.max_len = spec.max_len;
+
+  switch (spec.kind) {
+    case TrafficKind::uniform: {
+      // Without background traffic a remote adapter offers only its share toward the DUT, so the DUT's
+      // egress sees the same load as in a fully loaded system.
+      Stream from_dut = base;
+      from_dut.load = spec.load;
+      from_dut.nodes = all_nodes;
+      streams_[dut].push_back(from_dut);
+      for (int n : remotes) {
+        Stream stream = base;
+        stream.load = spec.background ? spec.load : spec.load / nodes;
+        stream.nodes = spec.background ? all_nodes : std::vector<int>{dut};
+        streams_[n].push_back(stream);
+      }
+      break;
+    }
+    case TrafficKind::hotspot: {
+      hot_port_load_ = kHotPortRate;
+      Stream from_dut = base;
+      from_dut.load = spec.load;
+      from_dut.nodes = remotes;
+      streams_[dut].push_back(from_dut);
+
+      std::vector<int> other_ports;
+      for (int p = 0; p < bcf::kPorts; ++p) {
+        if (p != spec.port) other_ports.push_back(p);
+      }
+      for (size_t i = 0; i < remotes.size(); ++i) {
+        int n = remotes[i];
+        if (static_cast<int>(i) < spec.sources) {
+          Stream hot = base;
+          hot.load = spec.oversubscription * kHotPortRate / spec.sources;
+          hot.nodes = {dut};
+          hot.ports = {spec.port};
+          hot.classes = {spec.tc};
+          hot.group = kGroupHot;
+          streams_[n].push_back(hot);
+        }
+        Stream other = base;
+        other.load = spec.load * (1.0 - kHotPortRate) / static_cast<double>(remotes.size());
+        other.nodes = {dut};
+        other.ports = other_ports;
+        other.group = kGroupOther;
+        streams_[n].push_back(other);
+      }
+      break;
+    }
+    case TrafficKind::single: {
+      Stream stream = base;
+      stream.load = spec.load;
+      stream.nodes = {spec.node};
+      stream.ports = {spec.port};
+      stream.classes = {spec.tc};
+      streams_[dut].push_back(stream);
+      break;
+    }
+  }
+}
+
+void Traffic::refresh_next(int n) {
+  uint64_t next = ~uint64_t{0};
+  for (const Stream& stream : streams_[n]) next = std::min(next, stream.next);
+  next_[n] = next;
+}
+
+void Traffic::start(uint64_t cycle) {
+  running_ = true;
+  for (size_t n = 0; n < streams_.size(); ++n) {
+    for (Stream& stream : streams_[n]) {
+      // Spread the first packets so the sources do not start in step
+      double period = static_cast<double>(stream.min_len + stream.max_len) / 256.0 / stream.load;
+      stream.next = cycle + static_cast<uint64_t>(rng_.unit() * period);
+    }
+    refresh_next(static_cast<int>(n));
+  }
+}
+
+bcf::Packet Traffic::make(int n, uint64_t cycle, int* group) {
+  std::vector<Stream>& list = streams_[n];
+  int chosen = 0;
+  for (size_t s = 1; s < list.size(); ++s) {
+    if (list[s].next < list[chosen].next) chosen = static_cast<int>(s);
+  }
+  const Stream& stream = list[chosen];
+
+  bcf::Packet packet;
+  packet.id = next_id_++;
+  packet.src = n;
+  packet.dst = stream.nodes[rng_.next() % stream.nodes.size()];
+  packet.port = stream.ports[rng_.next() % stream.ports.size()];
+  packet.tc = stream.classes[rng_.next() % stream.classes.size()];
+  packet.dp = static_cast<int>(rng_.next() & 3);
+  packet.offered_cycle = cycle;
+  int len = static_cast<int>(rng_.range(static_cast<uint64_t>(stream.min_len), static_cast<uint64_t>(stream.max_len)));
+  packet.data.resize(static_cast<size_t>(len));
+  for (int k = 0; k < len; k += 8) {
+    uint64_t word = k == 0 ? packet.id : rng_.next();
+    for (int b = 0; b < 8 && k + b < len; ++b) packet.data[k + b] = static_cast<uint8_t>(word >> (8 * b));
+  }
+
+  pending_stream_[n] = chosen;
+  pending_beats_[n] = (len + bcf::kBeatBytes - 1) / bcf::kBeatBytes;
+  *group = stream.group;
+  return packet;
+}
+
+void Traffic::taken(int n, uint64_t ingress_free) {
+  int chosen = pending_stream_[n];
+  if (chosen < 0) return;
+  Stream& stream = streams_[n][chosen];
+  stream.idle += pending_beats_[n] * (1.0 / stream.load - 1.0) * rng_.exponential();
+  uint64_t whole = static_cast<uint64_t>(stream.idle);
+  stream.idle -= static_cast<double>(whole);
+  stream.next = ingress_free + whole;
+  pending_stream_[n] = -1;
+  refresh_next(n);
+}
+
+}  // namespace tb

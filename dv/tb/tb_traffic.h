@@ -1,0 +1,63 @@
+// Traffic generators of the command-line traffic kinds
+#ifndef TB_TRAFFIC_H
+#define TB_TRAFFIC_H
+
+#include <cstdint>
+#include <vector>
+
+#include "bcf_model.h"
+#include "tb_options.h"
+#include "tb_random.h"
+
+namespace tb {
+
+// Measurement groups of offered packets
+enum Group : int { kGroupUniform = 0, kGroupHot = 1, kGroupOther = 2 };
+
+// A Poisson stream of packets from one source, with its load in ingress beats per cycle
+struct Stream {
+  double load = 0;
+  std::vector<int> nodes;
+  std::vector<int> ports;
+  std::vector<int> classes;
+  int min_len = 64;
+  int max_len = 9216;
+  int group = kGroupUniform;
+  double idle = 0;
+  uint64_t next = 0;
+};
+
+class Traffic {
+ public:
+  Traffic(const Options& options, uint64_t seed);
+
+  void start(uint64_t cycle);
+  void stop() { running_ = false; }
+  bool running() const { return running_; }
+
+  // A packet for source n when one of its streams is due; the caller offers it only if the ingress is free
+  bool due(int n, uint64_t cycle) const { return running_ && cycle >= next_[n]; }
+  bcf::Packet make(int n, uint64_t cycle, int* group);
+
+  // The ingress of source n takes the packet's beats until this cycle
+  void taken(int n, uint64_t ingress_free);
+
+  double hot_port_load() const { return hot_port_load_; }
+  const std::vector<Stream>& streams(int n) const { return streams_[n]; }
+
+ private:
+  void refresh_next(int n);
+
+  std::vector<std::vector<Stream>> streams_;
+  std::vector<uint64_t> next_;
+  std::vector<int> pending_stream_;
+  std::vector<int> pending_beats_;
+  Rng rng_;
+  uint64_t next_id_ = 1;
+  bool running_ = false;
+  double hot_port_load_ = 0;
+};
+
+}  // namespace tb
+
+#endif
