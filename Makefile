@@ -23,7 +23,7 @@ MUTANT_UNITS :=
 -include dv/tb/tb.mk
 -include model/model.mk
 
-.PHONY: all lint elab test checks mutants clean $(addprefix lint-,$(UNIT_TOPS)) $(addprefix elab-,$(UNIT_TOPS))
+.PHONY: all lint elab test checks mutants clean
 
 all: lint test elab
 

@@ -16,3 +16,4 @@ lint_off -rule SYMRSVDWORD -file "*/bcf_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/bcf_crc_pkg.sv"
 // Assertions read the reset in disable iff, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET
+lint_off -rule UNUSEDPARAM -file "*/bcf_*_pkg.sv"

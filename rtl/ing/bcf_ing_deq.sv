@@ -1,0 +1,745 @@
+// Dequeue engine of bcf_ing_buf
+//
+// Jobs wait in eight slots, and the first job of each pick opens its queue in the pointer pipeline
+// as soon as it is accepted, so the head of the next pick is known long before it is needed. We
+// walk a pick with the link RAM output fed straight back to its read address, one row a cycle, and
+// fix each buffer read a cycle ahead so that the writer can keep out of that bank. A job ends at a
+// row boundary before it would overrun its cell budget, and the pick is closed in the pointer
+// pipeline when its last job ends, at its tail or at a stop.
+module bcf_ing_deq
+  import bcf_pkg::*;
+  import bcf_ing_pkg::*;
+#(
+    parameter bcf_cfg_t CFG = BCF_CFG_FULL,
+    parameter type job_t = bcf_job_t,
+    parameter type row_t = bcf_row_t,
+    parameter int unsigned CLOSE_DEPTH = 4,
+    localparam int unsigned CLOSE_COUNT_W = $clog2(CLOSE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic job_valid,
+    output logic job_ready,
+    input  job_t job,
+    input  logic job_stop,
+
+    output logic row_valid,
+    input  logic row_ready,
+    output row_t row,
+
+    input logic discard_waiting,
+
+    output logic              [PTR_BANKS-1:0]                    open_valid,
+    output bcf_ing_open_op_t                                     open_op,
+    input  logic              [PTR_BANKS-1:0]                    open_room,
+    output logic              [PTR_BANKS-1:0]                    close_valid,
+    output bcf_ing_close_op_t                                    close_op,
+    input  logic              [PTR_BANKS-1:0][CLOSE_COUNT_W-1:0] close_count,
+    input  logic              [PTR_BANKS-1:0]                    opened_valid,
+    input  bcf_ing_opened_t   [PTR_BANKS-1:0]                    opened,
+    input  logic              [PTR_BANKS-1:0]                    closed_valid,
+    input  logic              [PTR_BANKS-1:0][        TAG_W-1:0] closed_tag,
+    input  logic                                                 enq_seen_valid,
+    input  logic              [ QINDEX_W-1:0]                    enq_seen,
+
+    output logic                      link_re,
+    output logic          [BUF_W-1:0] link_raddr,
+    input  bcf_ing_link_t             link_rdata,
+
+    output logic                             read_valid,
+    output logic [    BUF_W-1:0]             read_buffer,
+    input  logic [BUF_BANKS-1:0][DATA_W-1:0] read_data,
+
+    output logic          free_valid,
+    output bcf_ing_free_t free,
+    output logic          tail_free_valid,
+    input  logic          tail_free_ready,
+    output bcf_ing_free_t tail_free,
+
+    output logic job_taken
+);
+
+  localparam int unsigned JOBS = 1 << TAG_W;
+  localparam int unsigned JOB_COUNT_W = TAG_W + 1;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned CLOSES = 1 << TAG_W;
+  localparam int unsigned CLOSE_W = TAG_W;
+  localparam int unsigned CLOSE_SLOT_COUNT_W = CLOSE_W + 1;
+  localparam int unsigned STARVE_W = 8;
+  localparam logic [QINDEX_W-1:0] DISCARD_INDEX = QINDEX_W'(CFG.voqs + CFG.classes);
+  localparam logic [PTR_BANK_W-1:0] DISCARD_BANK = ptr_bank(DISCARD_INDEX);
+
+  typedef struct packed {
+    logic [QUEUE_W-1:0]  queue_number;
+    logic [QINDEX_W-1:0] index;
+    logic [BUDGET_W-1:0] budget;
+    logic                none;
+    logic                first;
+    logic                last;
+    logic                discard;
+    logic                opened;
+    logic                empty;
+    bcf_ing_head_t       head;
+    logic [BUF_W-1:0]    tail;
+    logic                moved;
+  } slot_t;
+
+  typedef struct packed {
+    logic [ROW_BYTES_W-1:0] bytes;
+    logic                   pkt_first;
+    logic                   pkt_last;
+    logic [LEN_W-1:0]       pkt_len;
+    logic [DP_W-1:0]        pkt_dp;
+    logic                   job_last;
+    logic                   queue_empty;
+    logic [QUEUE_W-1:0]     queue_number;
+    logic [QINDEX_W-1:0]    index;
+  } meta_t;
+
+  typedef enum logic [2:0] {
+    SEL_NONE = 3'd0,
+    SEL_WALK = 3'd1,
+    SEL_HEAD = 3'd2,
+    SEL_NULL = 3'd3,
+    SEL_SKIP = 3'd4
+  } sel_e;
+
+  logic live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+    end else begin
+      live <= 1'b1;
+    end
+  end
+
+  // Job slots
+  slot_t [       JOBS-1:0] slots;
+  logic  [      TAG_W-1:0] slot_head;
+  logic  [      TAG_W-1:0] slot_tail;
+  logic  [JOB_COUNT_W-1:0] slot_count;
+  slot_t                   next_job;
+  logic                    next_valid;
+  logic                    in_pick;
+  logic                    discard_queued;
+  logic  [   STARVE_W-1:0] starve;
+  logic                    inject;
+  logic                    accept;
+  logic                    pop;
+  logic  [   QINDEX_W-1:0] accept_index;
+  logic  [ PTR_BANK_W-1:0] accept_bank;
+  logic                    accept_none;
+  logic                    accept_open;
+  logic                    discard_done;
+  logic  [    QUEUE_W-1:0] pick_queue;
+
+  assign next_job = slots[slot_head];
+  assign next_valid = slot_count != '0;
+
+  assign accept_index = queue_index(job.queue, QINDEX_W'(CFG.voqs));
+  assign accept_bank = ptr_bank(accept_index);
+  assign accept_none = job.cells == '0;
+  assign accept_open = !in_pick && !accept_none;
+
+  assign inject = live && discard_waiting && !discard_queued && !in_pick && 32'(slot_count) < JOBS
+                && open_room[DISCARD_BANK] && (!job_valid || &starve);
+  assign job_ready = live && !inject && 32'(slot_count) < JOBS
+                   && (!accept_open || open_room[accept_bank]);
+  assign accept = job_valid && job_ready;
+  assign job_taken = accept;
+
+  always_comb begin
+    open_valid  = '0;
+    open_op.tag = slot_tail;
+    open_op.row = ptr_row(accept_index);
+    if (inject) begin
+      open_valid[DISCARD_BANK] = 1'b1;
+      open_op.row = ptr_row(DISCARD_INDEX);
+    end else if (accept && accept_open) begin
+      open_valid[accept_bank] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_tail      <= '0;
+      slot_head      <= '0;
+      slot_count     <= '0;
+      in_pick        <= 1'b0;
+      pick_queue     <= '0;
+      discard_queued <= 1'b0;
+      starve         <= '0;
+    end else begin
+      if (accept || inject) begin
+        slot_tail <= slot_tail + 1'b1;
+      end
+      if (pop) begin
+        slot_head <= slot_head + 1'b1;
+      end
+      slot_count <= slot_count + JOB_COUNT_W'(accept || inject) - JOB_COUNT_W'(pop);
+      if (accept) begin
+        in_pick    <= !job.last;
+        pick_queue <= job.queue;
+      end
+      if (inject) begin
+        discard_queued <= 1'b1;
+      end else if (discard_done) begin
+        discard_queued <= 1'b0;
+      end
+      if (!discard_waiting || discard_queued || inject) begin
+        starve <= '0;
+      end else if (!(&starve)) begin
+        starve <= starve + 1'b1;
+      end
+    end
+  end
+
+  // Slot contents: a new job, the answer to its open, and enqueues seen after that answer
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < JOBS; slot++) begin
+      if (enq_seen_valid && slots[slot].opened && slots[slot].index == enq_seen) begin
+        slots[slot].moved <= 1'b1;
+      end
+    end
+    for (int unsigned bank = 0; bank < PTR_BANKS; bank++) begin
+      if (opened_valid[bank]) begin
+        slots[opened[bank].tag].opened <= 1'b1;
+        slots[opened[bank].tag].empty  <= opened[bank].empty;
+        slots[opened[bank].tag].head   <= opened[bank].head;
+        slots[opened[bank].tag].tail   <= opened[bank].tail;
+      end
+    end
+    if (inject) begin
+      slots[slot_tail] <= '{
+          queue_number: '0,
+          index: DISCARD_INDEX,
+          budget: '1,
+          none: 1'b0,
+          first: 1'b1,
+          last: 1'b1,
+          discard: 1'b1,
+          opened: 1'b0,
+          empty: 1'b1,
+          head: '0,
+          tail: '0,
+          moved: 1'b0
+      };
+    end else if (accept) begin
+      slots[slot_tail] <= '{
+          queue_number: job.queue,
+          index: accept_index,
+          budget: BUDGET_W'(job.cells) * BUDGET_W'(PAYLOAD_MAX),
+          none: accept_none,
+          first: !in_pick,
+          last: job.last,
+          discard: 1'b0,
+          opened: accept_none,
+          empty: 1'b1,
+          head: '0,
+          tail: '0,
+          moved: 1'b0
+      };
+    end
+  end
+
+  // Walk of the current pick. The walk registers describe the last row chosen.
+  logic                                   walk_active;
+  logic          [          QINDEX_W-1:0] walk_index;
+  logic          [           QUEUE_W-1:0] walk_queue;
+  logic                                   walk_discard;
+  logic          [             BUF_W-1:0] walk_tail;
+  logic          [           COUNT_W-1:0] walk_reads;
+  logic                                   walk_moved;
+  logic                                   walk_at_tail;
+  logic                                   walk_new_packet;
+  logic          [             LEN_W-1:0] walk_left;
+  logic          [              DP_W-1:0] walk_dp;
+  logic                                   job_open;
+  logic                                   job_final;
+  logic          [          BUDGET_W-1:0] job_budget;
+  logic                                   stop_pending;
+  logic                                   ended_empty;
+  logic          [          QINDEX_W-1:0] ended_index;
+
+  // Stage B: the row whose buffer is read this cycle
+  logic                                   b_valid;
+  logic                                   b_walk;
+  logic                                   b_read;
+  logic                                   b_out;
+  logic          [             BUF_W-1:0] b_buffer;
+  logic                                   b_at_tail;
+  meta_t                                  b_meta;
+  meta_t                                  b_final;
+
+  // Stage C: read data arrives
+  logic                                   c_valid;
+  logic                                   c_read;
+  logic          [        BUF_BANK_W-1:0] c_bank;
+  meta_t                                  c_meta;
+
+  // Output queue
+  logic          [       OUT_COUNT_W-1:0] out_count;
+  logic          [          QINDEX_W-1:0] out_index;
+  logic                                   out_room;
+
+  // Close slots, in order, until the pointer pipeline has taken each close
+  logic          [            CLOSES-1:0] close_done;
+  logic          [            CLOSES-1:0] close_tail_free;
+  bcf_ing_free_t [            CLOSES-1:0] close_free;
+  logic          [           CLOSE_W-1:0] close_head;
+  logic          [           CLOSE_W-1:0] close_tail;
+  logic          [CLOSE_SLOT_COUNT_W-1:0] close_slots;
+  logic                                   close_pop;
+
+  logic                                   enq_hits_walk;
+  logic                                   enq_hits_next;
+
+  assign enq_hits_walk = enq_seen_valid && enq_seen == walk_index;
+  assign enq_hits_next = enq_seen_valid && enq_seen == next_job.index;
+
+  // Next row of the walk, from the link entry of the last row read
+  logic [BUF_W-1:0] cand_buffer;
+  logic             cand_first;
+  logic [LEN_W-1:0] cand_left;
+  logic [ DP_W-1:0] cand_dp;
+  logic             cand_exists;
+  logic             cand_fits;
+
+  assign cand_buffer = link_rdata.next;
+  assign cand_first  = walk_new_packet;
+  assign cand_left   = walk_new_packet ? link_rdata.len : walk_left;
+  assign cand_dp     = walk_new_packet ? link_rdata.dp : walk_dp;
+  assign cand_exists = walk_active && !walk_at_tail;
+
+  // The fit of a packet's first row is one compare of the link RAM output against a limit taken
+  // from registers, which keeps the single-cycle loop short. The first row of a packet of len
+  // bytes fits when min(len, 128) <= first_room, the budget less a segment header, in dwords.
+  logic [BUDGET_W-1:0] first_room;
+  logic                first_fits;
+  logic                inside_fits;
+
+  assign first_room = job_budget > BUDGET_W'(SEG_HDR_BYTES)
+                    ? (job_budget - BUDGET_W'(SEG_HDR_BYTES)) & ~BUDGET_W'(DWORD_BYTES - 1) : '0;
+  assign first_fits = first_room >= BUDGET_W'(ROW_BYTES) || link_rdata.len <= LEN_W'(first_room);
+  assign inside_fits = row_cost(walk_left, 1'b0) <= job_budget;
+  assign cand_fits = walk_discard || (walk_new_packet ? first_fits : inside_fits);
+
+  // Stops: the job that owns the oldest row not yet delivered, or the walk when none is in flight
+  logic [QINDEX_W-1:0] stop_index;
+  logic                stop_any;
+  logic                stop_hits;
+  logic                stop_now;
+
+  always_comb begin
+    stop_any   = 1'b1;
+    stop_index = b_meta.index;
+    if (out_count != '0) begin
+      stop_index = out_index;
+    end else if (c_valid) begin
+      stop_index = c_meta.index;
+    end else if (!(b_valid && b_out)) begin
+      stop_any = 1'b0;
+    end
+  end
+
+  assign stop_hits = job_stop && walk_active && !walk_discard
+                   && (!stop_any || stop_index == walk_index);
+  assign stop_now = stop_hits || stop_pending;
+
+  // Job and pick ends for the row in stage B
+  logic closing;
+  logic ending;
+
+  assign closing = b_walk && (!cand_exists || !cand_fits || stop_now);
+  assign ending  = closing && (job_final || !cand_exists || stop_now);
+
+  // Room downstream
+  logic [PTR_BANK_W-1:0] walk_bank;
+  logic [PTR_BANK_W-1:0] next_bank;
+  logic                  close_room;
+  logic                  walk_room;
+  logic                  head_room;
+  logic                  idle_room;
+
+  assign walk_bank = ptr_bank(walk_index);
+  assign next_bank = ptr_bank(next_job.index);
+  assign out_room = 32'(out_count) + 32'(b_valid && b_out) + 32'(c_valid) < OUT_DEPTH;
+  assign close_room = 32'(close_slots) + 2 <= CLOSES;
+  assign walk_room  = (walk_discard || out_room) && close_room
+                    && 32'(close_count[walk_bank]) + 2 <= CLOSE_DEPTH;
+  assign head_room  = (next_job.discard || out_room) && close_room
+                    && 32'(close_count[next_bank]) + 2 <= CLOSE_DEPTH;
+  assign idle_room = 32'(close_slots) < CLOSES && 32'(close_count[walk_bank]) < CLOSE_DEPTH;
+
+  // Choice of the next row
+  sel_e                sel;
+  logic                sel_new_job;
+  logic                idle_end;
+  logic [   BUF_W-1:0] sel_buffer;
+  logic                sel_first;
+  logic [   LEN_W-1:0] sel_left;
+  logic [    DP_W-1:0] sel_dp;
+  logic [BUDGET_W-1:0] sel_budget;
+  logic [   BUF_W-1:0] sel_tail;
+  logic                walk_waiting;
+
+  assign walk_waiting = walk_active && !job_open;
+
+  always_comb begin
+    sel         = SEL_NONE;
+    sel_new_job = 1'b0;
+    idle_end    = 1'b0;
+    if (job_open && !closing) begin
+      if (walk_room) begin
+        sel = SEL_WALK;
+      end
+    end else if (walk_waiting && stop_now) begin
+      if (idle_room && (!next_valid || out_room)) begin
+        idle_end = 1'b1;
+        if (next_valid) begin
+          sel = SEL_NULL;
+        end
+      end
+    end else if (next_valid && !next_job.first) begin
+      if (walk_active && !ending && !next_job.none) begin
+        if (walk_room) begin
+          sel = SEL_WALK;
+          sel_new_job = 1'b1;
+        end
+      end else if (walk_active && !ending && next_job.last) begin
+        if (idle_room && out_room) begin
+          sel = SEL_NULL;
+          idle_end = 1'b1;
+        end
+      end else if (out_room) begin
+        sel = SEL_NULL;
+      end
+    end else if (next_valid && !(walk_active && !ending)) begin
+      if (next_job.none) begin
+        if (out_room) begin
+          sel = SEL_NULL;
+        end
+      end else if (next_job.opened && next_job.empty) begin
+        if (next_job.discard) begin
+          sel = SEL_SKIP;
+        end else if (out_room) begin
+          sel = SEL_NULL;
+        end
+      end else if (next_job.opened && head_room) begin
+        sel = SEL_HEAD;
+      end
+    end
+  end
+
+  // An empty row closes an empty pick, or answers a job of a pick that ended earlier
+  logic null_empty;
+
+  always_comb begin
+    if (next_job.first) begin
+      null_empty = !next_job.none && !next_job.moved && !enq_hits_next;
+    end else if (ending) begin
+      null_empty = b_final.queue_empty;
+    end else begin
+      null_empty = !idle_end && ended_empty && ended_index == next_job.index && !enq_hits_next;
+    end
+  end
+
+  assign pop = sel == SEL_NULL || sel == SEL_SKIP || sel == SEL_HEAD || sel_new_job;
+  assign discard_done = (ending || idle_end) && walk_discard || sel == SEL_SKIP;
+
+  always_comb begin
+    if (sel == SEL_HEAD) begin
+      sel_buffer = next_job.head.buffer;
+      sel_first  = !next_job.head.cont;
+      sel_left   = next_job.head.len;
+      sel_dp     = next_job.head.dp;
+      sel_tail   = next_job.tail;
+    end else begin
+      sel_buffer = cand_buffer;
+      sel_first  = cand_first;
+      sel_left   = cand_left;
+      sel_dp     = cand_dp;
+      sel_tail   = walk_tail;
+    end
+    sel_budget = (sel == SEL_HEAD || sel_new_job ? next_job.budget : job_budget) -
+        row_cost(sel_left, sel_first);
+  end
+
+  // The chosen buffer goes straight to the link RAM, the one single-cycle loop of the unit
+  assign link_re    = sel == SEL_WALK || sel == SEL_HEAD;
+  assign link_raddr = sel_buffer;
+
+  // Walk state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active  <= 1'b0;
+      job_open     <= 1'b0;
+      stop_pending <= 1'b0;
+      ended_empty  <= 1'b0;
+    end else begin
+      if (sel == SEL_HEAD) begin
+        walk_active <= 1'b1;
+      end else if (ending || idle_end) begin
+        walk_active <= 1'b0;
+      end
+      if (sel == SEL_WALK || sel == SEL_HEAD) begin
+        job_open <= 1'b1;
+      end else if (closing) begin
+        job_open <= 1'b0;
+      end
+      if (sel == SEL_HEAD || ending || idle_end) begin
+        stop_pending <= 1'b0;
+      end else if (stop_hits) begin
+        stop_pending <= 1'b1;
+      end
+      if (ending || idle_end) begin
+        ended_empty <= b_final.queue_empty && ending;
+      end else if (sel == SEL_NULL && next_job.first) begin
+        ended_empty <= null_empty;
+      end else if (enq_seen_valid && enq_seen == ended_index) begin
+        ended_empty <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ending || idle_end) begin
+      ended_index <= walk_index;
+    end else if (sel == SEL_NULL && next_job.first) begin
+      ended_index <= next_job.index;
+    end
+    if (sel == SEL_HEAD) begin
+      walk_index   <= next_job.index;
+      walk_queue   <= next_job.queue_number;
+      walk_discard <= next_job.discard;
+      walk_tail    <= next_job.tail;
+      walk_moved   <= next_job.moved || enq_hits_next;
+      walk_reads   <= COUNT_W'(1);
+    end else begin
+      walk_moved <= walk_moved || enq_hits_walk;
+      if (sel == SEL_WALK) begin
+        walk_reads <= walk_reads + 1'b1;
+      end
+    end
+    if (sel == SEL_WALK || sel == SEL_HEAD) begin
+      walk_at_tail    <= sel_buffer == sel_tail;
+      walk_new_packet <= sel_left <= LEN_W'(ROW_BYTES);
+      walk_left       <= sel_left - LEN_W'(ROW_BYTES);
+      walk_dp         <= sel_dp;
+      job_budget      <= sel_budget;
+    end
+    if (sel == SEL_HEAD || sel_new_job) begin
+      job_final <= next_job.last;
+    end
+  end
+
+  // Stage B
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+      b_walk  <= 1'b0;
+      b_read  <= 1'b0;
+      b_out   <= 1'b0;
+    end else begin
+      b_valid <= sel == SEL_WALK || sel == SEL_HEAD || sel == SEL_NULL;
+      b_walk <= sel == SEL_WALK || sel == SEL_HEAD;
+      b_read <= (sel == SEL_WALK && !walk_discard) || (sel == SEL_HEAD && !next_job.discard);
+      b_out   <= (sel == SEL_WALK && !walk_discard) || (sel == SEL_HEAD && !next_job.discard)
+               || sel == SEL_NULL;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b_buffer  <= sel_buffer;
+    b_at_tail <= sel_buffer == sel_tail;
+    if (sel == SEL_NULL) begin
+      b_meta.bytes       <= '0;
+      b_meta.pkt_first   <= 1'b0;
+      b_meta.pkt_last    <= 1'b0;
+      b_meta.pkt_len     <= '0;
+      b_meta.pkt_dp      <= '0;
+      b_meta.job_last    <= 1'b1;
+      b_meta.queue_empty <= null_empty;
+    end else begin
+      b_meta.bytes       <= row_bytes(sel_left);
+      b_meta.pkt_first   <= sel_first;
+      b_meta.pkt_last    <= sel_left <= LEN_W'(ROW_BYTES);
+      b_meta.pkt_len     <= sel_left;
+      b_meta.pkt_dp      <= sel_dp;
+      b_meta.job_last    <= 1'b0;
+      b_meta.queue_empty <= 1'b0;
+    end
+    if (sel == SEL_HEAD || sel == SEL_NULL) begin
+      b_meta.queue_number <= next_job.queue_number;
+      b_meta.index <= next_job.index;
+    end else begin
+      b_meta.queue_number <= walk_queue;
+      b_meta.index <= walk_index;
+    end
+  end
+
+  // A pick's last row tells whether the queue is now empty, counting enqueues up to this cycle
+  always_comb begin
+    b_final = b_meta;
+    if (b_walk) begin
+      b_final.job_last    = closing;
+      b_final.queue_empty = ending && walk_at_tail && !walk_moved && !enq_hits_walk;
+    end else if (enq_seen_valid && enq_seen == b_meta.index) begin
+      b_final.queue_empty = 1'b0;
+    end
+  end
+
+  assign read_valid  = b_valid && b_read;
+  assign read_buffer = b_buffer;
+
+  // Every row read is freed at once, except the tail, which an enqueue may still link behind
+  assign free_valid  = b_valid && b_walk && !b_at_tail;
+  assign free        = '{buffer: b_buffer, tc: walk_queue[CLASS_W-1:0], discard: walk_discard};
+
+  // Close of the pick
+  always_comb begin
+    close_valid = '0;
+    close_valid[walk_bank] = ending || idle_end;
+    close_op.row = ptr_row(walk_index);
+    close_op.tag = TAG_W'(close_tail);
+    close_op.reads = walk_reads;
+    close_op.at_tail = ending && walk_at_tail;
+    close_op.head = '{buffer: cand_buffer, len: cand_left, dp: cand_dp, cont: !cand_first};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_head  <= '0;
+      close_tail  <= '0;
+      close_slots <= '0;
+      close_done  <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < PTR_BANKS; bank++) begin
+        if (closed_valid[bank]) begin
+          close_done[CLOSE_W'(closed_tag[bank])] <= 1'b1;
+        end
+      end
+      if (ending || idle_end) begin
+        close_done[close_tail] <= 1'b0;
+        close_tail <= close_tail + 1'b1;
+      end
+      if (close_pop) begin
+        close_head <= close_head + 1'b1;
+      end
+      close_slots <= close_slots + CLOSE_SLOT_COUNT_W'(ending || idle_end)
+                   - CLOSE_SLOT_COUNT_W'(close_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ending || idle_end) begin
+      close_tail_free[close_tail] <= ending && walk_at_tail;
+      close_free[close_tail] <= '{
+          buffer: walk_tail,
+          tc: walk_queue[CLASS_W-1:0],
+          discard: walk_discard
+      };
+    end
+  end
+
+  assign tail_free_valid = close_slots != '0 && close_done[close_head] && close_tail_free[close_head];
+  assign tail_free = close_free[close_head];
+  assign close_pop = close_slots != '0 && close_done[close_head]
+                   && (!close_tail_free[close_head] || tail_free_ready);
+
+  // Stage C
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+    end else begin
+      c_valid <= b_valid && b_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c_read <= b_read;
+    c_bank <= b_buffer[BUF_BANK_W-1:0];
+    c_meta <= b_final;
+    if (enq_seen_valid && enq_seen == b_final.index) begin
+      c_meta.queue_empty <= 1'b0;
+    end
+  end
+
+  // Output queue
+  row_t c_row;
+
+  always_comb begin
+    c_row             = '0;
+    c_row.data        = c_read ? read_data[c_bank] : '0;
+    c_row.bytes       = c_meta.bytes;
+    c_row.pkt_first   = c_meta.pkt_first;
+    c_row.pkt_last    = c_meta.pkt_last;
+    c_row.pkt_len     = c_meta.pkt_len;
+    c_row.pkt_dp      = c_meta.pkt_dp;
+    c_row.job_last    = c_meta.job_last;
+    c_row.queue_empty = c_meta.queue_empty && !(enq_seen_valid && enq_seen == c_meta.index);
+    c_row.queue       = c_meta.queue_number;
+  end
+
+  bcf_ing_row_queue #(
+      .row_t(row_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_rows (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (c_valid),
+      .in_row        (c_row),
+      .in_index      (c_meta.index),
+      .enq_seen_valid(enq_seen_valid),
+      .enq_seen      (enq_seen),
+      .row_valid     (row_valid),
+      .row_ready     (row_ready),
+      .row           (row),
+      .count         (out_count),
+      .head_index    (out_index)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ));
+  no_job_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !job_ready && !row_valid);
+  slots_never_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(slot_count) + 32'(accept || inject) <= JOBS);
+  closes_never_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(close_slots) + 32'(ending || idle_end) <= CLOSES);
+  close_queue_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ending || idle_end |-> 32'(close_count[walk_bank]) < CLOSE_DEPTH);
+  continuation_follows_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && in_pick |-> job.queue == pick_queue);
+  one_pick_per_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && accept_open |-> !(walk_active && walk_queue == job.queue && !walk_discard));
+  pick_waits_for_its_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid && next_job.first |-> !walk_waiting);
+  walk_row_is_a_job_row :
+  assert property (@(posedge clk) disable iff (!rst_n) b_walk |-> job_open && walk_active);
+  walk_row_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sel == SEL_WALK && !sel_new_job |-> cand_exists && cand_fits);
+  continuation_row_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_new_job |-> cand_exists);
+  tail_free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tail_free_valid && !tail_free_ready |=> tail_free_valid && $stable(
+      tail_free
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,302 @@
+// One bank of the per-queue pointer pipeline of bcf_ing_buf
+//
+// A row holds a queue's head, tail and buffer count. Enqueues have priority and a fixed latency, so
+// their link writes land in the cycle the writer leaves the link RAM free. Closes and opens from
+// the dequeue engine wait in two small queues, closes first, so a close always reaches its row
+// before a later open of the same queue. Every op reads its row and writes it back one cycle later.
+module bcf_ing_ptr
+  import bcf_pkg::*;
+  import bcf_ing_pkg::*;
+#(
+    parameter int unsigned ROWS = 1026,
+    parameter int unsigned OPEN_DEPTH = 4,
+    parameter int unsigned CLOSE_DEPTH = 4,
+    localparam int unsigned OPEN_COUNT_W = $clog2(OPEN_DEPTH + 1),
+    localparam int unsigned CLOSE_COUNT_W = $clog2(CLOSE_DEPTH + 1)
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [BUF_W-1:0] voq_cap,
+
+    input logic                         enq_valid,
+    input logic         [PTR_ROW_W-1:0] enq_row,
+    input bcf_ing_enq_t                 enq,
+
+    input  logic                                  open_valid,
+    input  bcf_ing_open_op_t                      open_op,
+    output logic              [ OPEN_COUNT_W-1:0] open_count,
+    input  logic                                  close_valid,
+    input  bcf_ing_close_op_t                     close_op,
+    output logic              [CLOSE_COUNT_W-1:0] close_count,
+
+    output logic                      link_we,
+    output logic          [BUF_W-1:0] link_waddr,
+    output bcf_ing_link_t             link_wdata,
+
+    output logic                        opened_valid,
+    output bcf_ing_opened_t             opened,
+    output logic                        closed_valid,
+    output logic            [TAG_W-1:0] closed_tag,
+
+    input  logic [PTR_ROW_W-1:0] cap_row,
+    output logic                 cap_flag
+);
+
+  typedef enum logic [1:0] {
+    OP_ENQ   = 2'd0,
+    OP_OPEN  = 2'd1,
+    OP_CLOSE = 2'd2
+  } op_e;
+
+  localparam int unsigned ADDR_W = $clog2(ROWS);
+
+  // Waiting opens and closes
+  logic              open_ready;
+  logic              open_head_valid;
+  bcf_ing_open_op_t  open_head;
+  logic              close_ready;
+  logic              close_head_valid;
+  bcf_ing_close_op_t close_head;
+  logic              take_close;
+  logic              take_open;
+
+  assign take_close = !enq_valid && close_head_valid;
+  assign take_open  = !enq_valid && !close_head_valid && open_head_valid;
+
+  bcf_fifo #(
+      .data_t(bcf_ing_open_op_t),
+      .DEPTH (OPEN_DEPTH)
+  ) u_open_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (open_valid),
+      .in_ready   (open_ready),
+      .in         (open_op),
+      .out_valid  (open_head_valid),
+      .out_ready  (take_open),
+      .out        (open_head),
+      .count      (open_count),
+      .almost_full()
+  );
+
+  bcf_fifo #(
+      .data_t(bcf_ing_close_op_t),
+      .DEPTH (CLOSE_DEPTH)
+  ) u_close_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (close_valid),
+      .in_ready   (close_ready),
+      .in         (close_op),
+      .out_valid  (close_head_valid),
+      .out_ready  (take_close),
+      .out        (close_head),
+      .count      (close_count),
+      .almost_full()
+  );
+
+  // Read stage
+  logic                 read_valid;
+  logic [PTR_ROW_W-1:0] read_row;
+
+  assign read_valid = enq_valid || take_close || take_open;
+
+  always_comb begin
+    read_row = open_head.row;
+    if (enq_valid) begin
+      read_row = enq_row;
+    end else if (take_close) begin
+      read_row = close_head.row;
+    end
+  end
+
+  // Write-back stage
+  logic                             write_valid;
+  op_e                              write_kind;
+  logic             [PTR_ROW_W-1:0] write_row;
+  bcf_ing_enq_t                     write_enq;
+  logic             [    TAG_W-1:0] write_tag;
+  logic             [  COUNT_W-1:0] write_reads;
+  logic                             write_at_tail;
+  bcf_ing_head_t                    write_head;
+  logic                             forward_hit;
+  bcf_ing_ptr_row_t                 forward_row;
+  bcf_ing_ptr_row_t                 ram_row;
+  bcf_ing_ptr_row_t                 current;
+  bcf_ing_ptr_row_t                 updated;
+  logic                             filled;
+  logic                             filled_next;
+  logic             [     ROWS-1:0] nonempty;
+  logic             [     ROWS-1:0] over_cap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      write_kind  <= OP_ENQ;
+      forward_hit <= 1'b0;
+    end else begin
+      write_valid <= read_valid;
+      if (enq_valid) begin
+        write_kind <= OP_ENQ;
+      end else if (take_close) begin
+        write_kind <= OP_CLOSE;
+      end else begin
+        write_kind <= OP_OPEN;
+      end
+      forward_hit <= read_valid && write_valid && read_row == write_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_row     <= read_row;
+    write_enq     <= enq;
+    write_tag     <= take_close ? close_head.tag : open_head.tag;
+    write_reads   <= close_head.reads;
+    write_at_tail <= close_head.at_tail;
+    write_head    <= close_head.head;
+    forward_row   <= updated;
+  end
+
+  bcf_ram_1r1w #(
+      .WIDTH($bits(bcf_ing_ptr_row_t)),
+      .DEPTH(ROWS)
+  ) u_rows (
+      .clk  (clk),
+      .we   (write_valid),
+      .waddr(ADDR_W'(write_row)),
+      .wdata(updated),
+      .re   (read_valid),
+      .raddr(ADDR_W'(read_row)),
+      .rdata(ram_row)
+  );
+
+  // The RAM returns the old row when the op ahead wrote it in the read cycle
+  assign current = forward_hit ? forward_row : ram_row;
+  assign filled  = nonempty[ADDR_W'(write_row)];
+
+  always_comb begin
+    updated     = current;
+    filled_next = filled;
+    link_we     = 1'b0;
+    link_waddr  = current.tail;
+    link_wdata  = '{next: write_enq.first, len: write_enq.len, dp: write_enq.dp};
+    case (write_kind)
+      OP_ENQ: begin
+        filled_next = 1'b1;
+        if (!filled) begin
+          updated.head = '{
+              buffer: write_enq.first,
+              len: write_enq.len,
+              dp: write_enq.dp,
+              cont: 1'b0
+          };
+          updated.tail = write_enq.last;
+          updated.count = COUNT_W'(write_enq.count);
+          updated.moved = 1'b0;
+        end else begin
+          link_we       = write_valid;
+          updated.tail  = write_enq.last;
+          updated.count = current.count + COUNT_W'(write_enq.count);
+          if (!current.moved) begin
+            updated.moved = 1'b1;
+            updated.succ  = link_wdata;
+          end
+        end
+      end
+      OP_OPEN: begin
+        updated.moved = 1'b0;
+      end
+      default: begin
+        updated.count = current.count - write_reads;
+        if (!write_at_tail) begin
+          updated.head = write_head;
+        end else if (current.moved) begin
+          updated.head = '{
+              buffer: current.succ.next,
+              len: current.succ.len,
+              dp: current.succ.dp,
+              cont: 1'b0
+          };
+        end else begin
+          filled_next = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // Occupancy flags. The cap flag follows a cycle later to keep its compare off the RAM path.
+  logic                 cap_valid;
+  logic [PTR_ROW_W-1:0] cap_write_row;
+  logic [  COUNT_W-1:0] cap_count;
+  logic                 cap_filled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty  <= '0;
+      over_cap  <= '0;
+      cap_valid <= 1'b0;
+    end else begin
+      if (write_valid) begin
+        nonempty[ADDR_W'(write_row)] <= filled_next;
+      end
+      cap_valid <= write_valid;
+      if (cap_valid) begin
+        over_cap[ADDR_W'(cap_write_row)] <= cap_filled && cap_count > COUNT_W'(voq_cap);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cap_write_row <= write_row;
+    cap_count     <= updated.count;
+    cap_filled    <= filled_next;
+  end
+
+  assign cap_flag = over_cap[ADDR_W'(cap_row)];
+
+  // Answers to the dequeue engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opened_valid <= 1'b0;
+      closed_valid <= 1'b0;
+    end else begin
+      opened_valid <= write_valid && write_kind == OP_OPEN;
+      closed_valid <= write_valid && write_kind == OP_CLOSE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    opened.tag   <= write_tag;
+    opened.empty <= !filled;
+    opened.head  <= current.head;
+    opened.tail  <= current.tail;
+    closed_tag   <= write_tag;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  open_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) open_valid |-> open_ready);
+  close_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> close_ready);
+  row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> 32'(read_row) < ROWS);
+  close_needs_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_kind == OP_CLOSE |-> filled && write_reads != '0);
+  close_takes_what_is_there :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_kind == OP_CLOSE |-> write_reads <= current.count);
+  emptied_queue_has_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_kind == OP_CLOSE && write_at_tail && !current.moved
+    |-> current.count == write_reads);
+  resumed_queue_keeps_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_kind == OP_CLOSE && !(write_at_tail && !current.moved)
+    |-> current.count > write_reads);
+  enq_brings_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> enq.count != '0);
+`endif
+
+endmodule
