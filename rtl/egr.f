@@ -1,0 +1,13 @@
+rtl/egr/bcf_egr_pkg.sv
+rtl/egr/bcf_egr_store.sv
+rtl/egr/bcf_egr_segparse.sv
+rtl/egr/bcf_egr_oldest.sv
+rtl/egr/bcf_egr_window.sv
+rtl/egr/bcf_egr_release.sv
+rtl/egr/bcf_egr_reord.sv
+rtl/egr/bcf_egr_ring.sv
+rtl/egr/bcf_egr_flow.sv
+rtl/egr/bcf_egr_queues.sv
+rtl/egr/bcf_egr_walk.sv
+rtl/egr/bcf_egr_beat.sv
+rtl/egr/bcf_egr_reasm.sv
