@@ -1,0 +1,261 @@
+Protocol models
+===============
+
+The credit protocol runs over control cells that can be lost or overtaken, and part of its state is read
+and written back later by a pipeline. We check both with two small Murphi models at the smallest sizes at
+which their events collide. model/bcf_credit.m follows the messages between a source VOQ and the egress
+flow that credits it. model/bcf_voq_pipe.m follows one bank of the bcf_voq_ctl pipeline cycle by cycle. In
+both models a message or event that the receiving state does not expect is an error, and every
+counterexample found while writing them is listed at the end as a directed test.
+
+Running the models
+------------------
+
+``make model`` turns each model into C with rumur (Debian package ``rumur``), compiles it with
+``cc -O2 -mcx16`` into build/model/ and runs the checker. The target fails when rumur or the compiler is
+missing, when rumur rejects a model, and when a checker reports an error, a cover that is never hit
+included. Each checker leaves its log in build/model/ under the model's name. The target is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 18 12
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+   * - bcf_credit
+     - 2,111,760
+     - 14,307,070
+     - 79 s
+   * - bcf_voq_pipe
+     - 1,217,352
+     - 11,356,880
+     - 131 s
+
+The times come from one ``make model`` run on the 8-core build machine while other jobs kept it loaded
+(load average 19 to 28). The checkers gain little from more threads there, and the liveness pass after the
+search takes a third of the time of bcf_credit and over half of bcf_voq_pipe. Expect the times to vary
+with the load.
+
+Credit exchange model
+---------------------
+
+bcf_credit.m holds one source node with one VOQ and one egress node with that VOQ's flow at one port. Three
+paths join them:
+
+* the grant path, which carries grants and the egress node's own status vectors,
+* the request path, which carries status messages, status vector entries and returns,
+* the data path.
+
+Any cell on a path can be delivered next or lost, so paths both reorder and lose. A message sent into a
+full path is lost like any other. The source keeps the VOQ's backlog, balance, received count and the
+incarnation it holds for the egress node. The egress keeps the flow's status, outstanding credit, grant
+count, old count and the incarnation it holds for the source, plus the port's used store cells. Both sides
+follow the Interface Specification, sections Credit protocol and Incarnations and restart, except where the
+decisions below say otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Parameter
+     - Model
+     - Full size
+   * - Port store share
+     - 2 cells
+     - PORT_SHARE
+   * - Credit size (normal grant)
+     - 2 cells
+     - 4, 8 or 16 cells
+   * - VOQ backlog
+     - 0 to 2 cells
+     - buffer limits
+   * - Slow threshold
+     - 2, so a slow VOQ lacks one cell
+     - SLOW_THRESHOLD
+   * - Received count and grant count
+     - modulo 6
+     - modulo 1,024
+   * - Messages in flight on each control path
+     - 2
+     - no limit
+   * - Data cells in flight
+     - 1
+     - no limit
+   * - Restarts and flushes
+     - one restart of either node, or one flush
+     - any
+
+The model checks these properties:
+
+* Port conservation. Issued equals consumed plus returned plus written off plus outstanding. The model keeps
+  the four counters as their difference, because the counters themselves grow without bound.
+* The store is never overcommitted. Used cells plus outstanding credit stay within the share, no data cell
+  is taken without outstanding credit, no return exceeds the outstanding, and no grant lifts a balance above
+  the share.
+* Credit is never created or lost unseen. The outstanding covers all live credit (grants in flight, the VOQ's
+  balance, and data cells and returns in flight that the egress will still take) plus the grant cells that
+  were lost and not yet written off. The lost-grant rule never writes off more than was lost.
+* No permanent credit leak. From every state a state with no outstanding credit can be reached.
+* No VOQ is left holding data without credit. From every state a state with the VOQ empty can be reached.
+
+A restart or a flush could otherwise lead the model out of a trap. Each run has a budget of one, and the
+liveness properties must also hold in the states reached after it is spent.
+
+Time is not modelled, so each timer becomes a condition on what is still in flight:
+
+* The old count is taken whenever no grant and no report of the flow is in flight. Every grant it covers
+  has then reached the source or been lost, and every report still to come was sent after that. This is
+  the youngest old count that CONTROL_BOUND allows, so it is the one most likely to write off a grant that
+  is merely slow.
+* Grants wait while half the modulus has been granted since the old count, which stands for a copy age
+  that is short next to the grant rate. The rule that skips busy flows is therefore not exercised.
+* A further slow grant may follow the newest one at any time, which covers every REORDER_TIMEOUT.
+* Refresh vectors leave only while the request path is empty, and the egress node's own vectors are
+  modelled only while the source does not know its current incarnation.
+* The backstop fires only on a silent flow: nothing of it in flight, no balance at the source and its lost
+  grants written off. This stands for a WRITEOFF_LIMIT above AGE_LIMIT, the data latency and the time the
+  lost-grant rule needs.
+
+The model leaves out the second source, because two flows had not finished after 8 million states and five
+minutes (the model still takes FLOWS = 2). It also leaves out a restart and a flush in one run, a second
+restart (so the 2-bit incarnation never wraps), data sequence numbers and the reorder window, and the
+scheduler's choice among flows. With a slow backlog of one cell, the one-cell grant for a flow known only
+from a vector is the same as any slow grant.
+
+Pipeline model
+--------------
+
+bcf_voq_pipe.m holds the RAM row of one VOQ (occupancy, balance, last status sent, received count), the
+bank's merge queue, the pipeline stages, the row written in the previous cycle, the register that carries
+eligibility events to the picker, and the picker's state for the VOQ (eligible, allowance, job in flight,
+report sent). It checks the two-stage pipeline (read, then modify and write) and the three-stage pipeline
+(read, modify, write) in one run, from two start states.
+
+Every cycle the model chooses its inputs: an enqueue of one cell, a grant of up to two cells, an aging scan,
+a pick, the job report of the dequeue engine, and whether another row takes the bank's read port. A read and
+a write of the same address in one cycle return the old row, which is the case that forwarding must cover.
+Occupancy and balance stay within 3 cells and the received count is kept modulo 4. Because the model has a
+single row, every event merges and the merge queue holds one entry.
+
+The model checks that the balance and occupancy never go negative in a read-modify-write, and that a pick
+never takes more cells than were granted and not yet sent, or more than are queued. When the bank and
+picker are idle (nothing queued or in the pipeline, no eligibility event on its way and no job in flight),
+the row must equal the counts of what went in and out, its status must match its occupancy and balance and
+equal the last status message sent, and the picker must mark the VOQ eligible exactly when it holds data
+and balance, with the smaller of the two as allowance. From every state a state with the VOQ empty and no
+job in flight can be reached. If the picker ended a job when the dequeue engine finished it, instead of at
+the report's own eligibility event, the model finds a cell sent without credit within a few cycles, which
+confirms the rule of DR-2 in the Design review.
+
+The model leaves out the other rows of the bank except as cycles in which the read port is taken, status
+refresh scans, flush and the data path behind the picker.
+
+Decisions for the specification
+-------------------------------
+
+The models needed these decisions. Items 1 to 6, 9 and 10 are in the Interface Specification already,
+except for the count that item 2 needs. Items 7 and 8 change or extend it, and items 11 to 13 belong to the
+specification of bcf_voq_ctl.
+
+1. CONTROL_BOUND covers a round trip. The old count must be older than the time from the issue of a grant
+   until a report that the source sent after the grant arrived reaches the egress. A count only one control
+   latency old writes off grants that are merely slow (CM-1).
+2. A loss d found by the received count is written off only if d is 1 to 511, d is not more than the
+   outstanding, and fewer than 512 cells were granted since the old count was taken. The 10-bit grant count
+   cannot tell 0 cells from 1,024, so the egress needs a count of cells granted since the old count that
+   saturates at 512. A flow at 400 Gb/s is granted about 0.46 cells per cycle and reaches 512 cells in about
+   1,100 cycles, which is less than one round trip, so a flow at full rate has its lost grants found only
+   once it slows down.
+3. Control cells carry the receiver's incarnation as dst_inc, and their messages are dropped when it is
+   wrong. The src_inc of such a cell is still recorded, and a restart it shows still takes effect (CM-2,
+   CM-3).
+4. Data cells never record or change a peer's incarnation. A data cell from a peer not yet known is dropped.
+5. At a restart of either node, the source's received count and the egress's grant count and old count for
+   that flow return to 0, and a node sends a vector to a peer as soon as it learns the peer's incarnation,
+   at first contact as well as at a restart.
+6. A grant for a flushed VOQ is dropped and not added to the received count, so the egress finds it lost
+   and writes it off. The balance that a flush discards goes back in a return message, and a lost return is
+   left to the backstop.
+7. A return never includes credit that covers queued cells. The aging scan returns only the balance above
+   the occupancy, because the picker may hold an allowance of up to the occupancy that the row does not
+   show yet (CM-5). This replaces the rule that a balance unused for AGE_LIMIT goes back whole. A VOQ held
+   back for longer than WRITEOFF_LIMIT then has its credit written off and its cells arrive late. If the
+   whole balance must go back, the aging scan has to pass through the picker as a job of no cells whose
+   report returns the balance, which is not modelled.
+8. WRITEOFF_LIMIT must be above AGE_LIMIT plus the data latency plus the time the lost-grant rule needs
+   (REFRESH_PERIOD plus 2 x CONTROL_BOUND), so that the backstop meets only dead credit (lost data cells and
+   lost returns).
+9. A slow flow may be granted again each time its newest grant is older than REORDER_TIMEOUT. The model
+   allows the next grant at any time and finds no harm, so any timeout is safe.
+10. Status messages can overtake one another, and the egress takes whichever arrives last. The liveness
+    checks pass with this, because the next vector repairs the status (DR-14).
+11. bcf_voq_ctl forwards to the modify stage the row in the write stage (three stages only) if it is the
+    same row, and otherwise the row written in the previous cycle, when the read was issued. The result of
+    the RAM for a read and a write of one address in one cycle is never used (CM-4).
+12. The picker ends a job only on the eligibility event that carries its job report, and a merged event
+    keeps the report's mark. A pick uses the picker state of the start of the cycle, so an eligibility
+    event that arrives in the cycle of the pick is ignored. A merge queue entry holds at most one job
+    report.
+13. The status message of a VOQ is decided in the same read-modify-write, against the last status in the
+    row, and leaves in the order of the eligibility events.
+
+Counterexamples
+---------------
+
+Each case below is a failure that a model found in an earlier version of the protocol or the pipeline. The
+models now pass with the fix, and each case is to become a directed test of the unit named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 20 24 20
+
+   * - Case
+     - Stimulus
+     - Expected
+     - Seen before the fix
+     - Fix and test
+   * - CM-1
+     - An empty VOQ receives two one-cell packets, so a slow and then a normal status go out, both with
+       received count 0. The slow status arrives and the egress grants one cell. The grant reaches the VOQ,
+       which sends its cell. The normal status is delivered after that and before the data cell.
+     - No write-off. The data cell consumes the cell, and the flow ends with nothing outstanding, written
+       off or late.
+     - With an old count one control latency old, the count already holds the grant. The late status writes
+       off one cell as lost, and the data cell then finds nothing outstanding and is late.
+     - Decision 1. bcf_egr_credit unit test, not written yet.
+   * - CM-2
+     - A VOQ reports slow. Its node restarts (incarnation 0 to 1), gets one packet and reports slow with
+       the new incarnation. Before that report arrives, the egress grants one cell with dst_inc 0, and the
+       grant reaches the restarted source.
+     - The restarted source drops the grant and counts it. When the egress sees incarnation 1 it writes off
+       the cell. The balance stays 0.
+     - With dst_inc checked on data cells only, the source takes the grant. The egress writes the cell off
+       at the restart, and the source's data cell then arrives with nothing outstanding.
+     - Decision 3. bcf_ctl unit test, not written yet.
+   * - CM-3
+     - A VOQ with a balance above its backlog returns one cell (dst_inc 0). The egress node restarts
+       (incarnation 1), and then the return arrives.
+     - The return is dropped and counted. The new flow's outstanding is unchanged.
+     - Without the dst_inc check on control cells, the return is taken off the new outstanding and would
+       cancel credit granted by the new incarnation.
+     - Decision 3. bcf_ctl unit test, not written yet.
+   * - CM-4
+     - On an idle bank, three events for one VOQ on three cycles in a row: a grant of one cell, an enqueue
+       of one cell, a grant of one cell (two stages). With three stages: a grant of one cell, an idle
+       cycle, then an enqueue and a grant of one cell together. The RAM returns the old row when read and
+       written in one cycle.
+     - Occupancy 1, balance 2, and the VOQ eligible with an allowance of 1.
+     - With forwarding only from the stages still in flight, two stages end with occupancy 0 and balance 2,
+       so a queued cell is never eligible. Three stages end with balance 1, so a granted cell is lost
+       until the backstop.
+     - Decision 11. bcf_voq_ctl unit test, not written yet.
+   * - CM-5
+     - A VOQ holds 2 cells and 1 cell of balance and is eligible with an allowance of 1. An aging scan for
+       it enters the bank, and the picker picks the VOQ before the scan's read-modify-write.
+     - The scan returns nothing, since the balance is not above the occupancy. The job report leaves
+       occupancy 1 and balance 0.
+     - When the scan returns the whole balance, one cell goes back to the egress and the job sends one cell
+       on the same credit. The job report then drives the balance below 0.
+     - Decision 7. bcf_voq_ctl unit test, not written yet.
