@@ -84,7 +84,7 @@ First review
      - Packed cells are read about 2.7 times each, so store reads need 1.3 per cycle against 1.
      - Serious
      - Four store banks with two reads and one write per cycle.
-     - ``make test-egr_reord`` (two reads per cycle); isolation run not run yet
+          - ``make test-egr_reord`` and ``make test-egr_reasm`` (two reads per cycle); isolation run not run yet
    * - DR-12
      - A job ending inside a row made the next job read the row again.
      - Serious
@@ -120,7 +120,7 @@ First review
      - A rejoining link had the lowest deficit and took every cell.
      - Minor
      - A rejoining link starts at the current minimum.
-     - ``make test-spray``
+          - ``make test-spray`` (a rejoining link starts at the deficit of the link chosen last, a known issue)
    * - DR-19
      - The egress stream cannot carry 400 Gb/s of 64 or 129-byte packets at one beat per cycle.
      - Minor
@@ -150,7 +150,8 @@ Second review
      - Serious
      - The scheduler checks ready before every cell and ends the job early. Ready asks for room for the
        cells that can still be on their way, and such cells may enter a queue whose link is under XOFF.
-     - ``make test-ing_sched`` (job ended when ready falls), ``make test-spray`` (no drop under XOFF)
+          - ``make test-ing_sched`` (job ended when ready falls), ``make test-spray`` (17 cells of one job toward a
+       node whose only link is under XOFF, none dropped)
    * - SR-2
      - Packets opened after the first cell of a grant had no reservation, so 21 large packets could hold a
        512-cell share with none able to complete.
@@ -177,10 +178,48 @@ Second review
      - Serious
      - Each node accepts only the newest incarnation of a peer or its successor. Only control cells declare
        a restart, and anything else is dropped and counted.
-     - ``make model``, ``make test-egr_reord`` (wrong incarnation)
+          - ``make model``, ``make test-ctl`` (incarnation rules), ``make test-egr_reord`` (wrong incarnation)
    * - SR-6
      - A strict-priority class takes every grant of a port, and a lower class's partial packet passes its
        idle limit and is discarded with no fault.
      - Serious
      - Idle time counts only while the flow has credit outstanding or its VOQ reports off.
      - Not run yet (bcf_egr_reasm test)
+
+Model counterexamples
+---------------------
+
+Writing the rumur models turned up five cases that the plan got wrong. Each is fixed in the specification
+and in the model that found it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 30 24
+
+   * - Case
+     - Failing case
+     - Fix
+     - Covered by
+   * - CM-1
+     - A stale status with received count 0 arrives after a grant reached the source, and the egress writes
+       the grant off although its cell is on the way.
+     - The old grant count is at least one control round trip old (CONTROL_BOUND).
+     - ``make model``
+   * - CM-2
+     - A grant addressed to a source's old incarnation is taken after the source restarted, and its cell
+       arrives uncredited.
+     - Control cells are checked against the receiver's own incarnation.
+     - ``make model``, ``make test-ctl``
+   * - CM-3
+     - A return sent before an egress restart is taken off the new outstanding.
+     - As CM-2.
+     - ``make model``, ``make test-ctl``
+   * - CM-4
+     - Grant, enqueue and grant on consecutive cycles lose an update when forwarding covers only the stages
+       still in flight.
+     - bcf_voq_ctl forwards from the write stage and from the row written in the previous cycle.
+     - ``make model``, ``make test-voq_ctl`` (events on one VOQ at every spacing)
+   * - CM-5
+     - An aging return and a job take the same cell of balance, which goes negative.
+     - The offer is withdrawn and any job in flight reports before an aging return.
+     - ``make model``, ``make test-voq_ctl`` (aging)

@@ -511,7 +511,11 @@ received count (grant cells accepted, modulo 1,024). The uncovered backlog is u 
 otherwise. The status is off when u is 0, slow when u is below SLOW_THRESHOLD and normal otherwise. Because
 jobs end at row boundaries a VOQ can need more cells than b, and it then asks again for the rest.
 
-A status message goes out when the status changes, and also whenever the status is slow and u changes. A
+A status message goes out when the status changes, whenever the status is slow and u changes, and when a
+normal VOQ has accepted grants since its last status message that add up to the backlog that message
+reported. Without the last rule a VOQ that stays normal would wait for the next vector for more credit. A
+reported backlog of 511 means 511 cells or more, and the egress then grants a normal flow up to FLOW_LIMIT
+in flight, so a single VOQ can reach 400 Gb/s. A
 VOQ is eligible to send while it holds data and a positive balance. Its cells each use one cell of balance.
 
 The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
@@ -608,7 +612,9 @@ already counted. Beyond this:
   is discarded. That packet may draw on the reserve up to its need. Freed cells refill the reserve first.
 * A flow without an open packet is granted only if the share, after the needs of the open packets and the
   reserve, still holds a maximum-size packet (73 cells). That room stays set aside for the flow until its
-  first cell arrives.
+  first cell arrives, or until its outstanding credit falls to 0 through a return or a write-off. Without
+  the second condition, room set aside for flows whose grants came back unused is never released and the
+  port stops granting.
 
 Received counts and lost grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -634,7 +640,9 @@ Returns, write-off and late cells
 The source gives credit back in return messages of up to 511 cells each:
 
 * whenever a VOQ is empty and holds a balance, the whole balance,
-* when a VOQ's balance has gone unused for AGE_LIMIT cycles, the whole balance,
+* when a VOQ's balance has gone unused for AGE_LIMIT cycles, the whole balance, after the VOQ's offer to
+  the picker has been withdrawn (an eligibility event with allowance 0) and any job in flight has reported,
+  so that a job never spends credit that is being returned,
 * when a VOQ is flushed by a mode change, the whole balance.
 
 The egress takes a return off the flow's outstanding. The part of a return beyond the outstanding is counted
@@ -646,8 +654,8 @@ that finds the outstanding at 0 is late. It is counted as late and not as consum
 any other cell.
 
 As a backstop, a flow whose outstanding has seen no grant, consumption or return for WRITEOFF_LIMIT cycles
-has it written off. WRITEOFF_LIMIT must be far above the data latency and above AGE_LIMIT, so that sources
-return unused credit first.
+has it written off. WRITEOFF_LIMIT must exceed AGE_LIMIT plus the data latency plus REFRESH_PERIOD plus twice
+CONTROL_BOUND, so that sources return unused credit first.
 
 Conservation
 ~~~~~~~~~~~~
@@ -794,7 +802,8 @@ whose destination no link in the mask and up reaches is dropped and counted. A d
 is reached but whose reaching links all have full queues waits at spray's input, and the data cells behind
 it wait too. A control cell in that position is dropped and counted.
 
-Each link queue sends control cells ahead of data cells at each cell boundary, and a due link-control word
+Each link has a data queue of 6 cells and a control queue of 4 cells. Each link queue sends control cells
+ahead of data cells at each cell boundary, and a due link-control word
 goes ahead of both.
 
 The ready bit of destination d, ``ready_vec[d]``, is 1 when some link that is set in the mask, up, reaches d
@@ -1141,7 +1150,7 @@ Register map
    * - 0x0040
      - REORDER_TIMEOUT
      - RW
-     - [15:0] ``reorder_timeout``, cycles (1,280)
+     - [15:0] ``reorder_timeout``, cycles (2,048)
    * - 0x0044
      - KEEPALIVE_INTERVAL
      - RW
@@ -1675,5 +1684,7 @@ Targets
           - Only packets with a cell on the cut link are lost, and every VOQ resumes within REORDER_TIMEOUT plus
        1,000 cycles. The time is measured from the cut to the first delivery after the last gap of every
        source and destination pair that was sending, so link-down detection (up to three keepalive
-       intervals) is part of the budget. The reset values (a 1,280-cycle reorder timeout and a 64-cycle
-       keepalive interval) are chosen to fit it.
+       intervals) is part of the budget. The reset value of the keepalive interval (64 cycles) keeps detection
+       short. A 1,280-cycle reorder timeout would fit the budget better, but the fabric's own queueing
+       pushes some cells past 1,280 cycles at 95% load and they were lost, so the reset value stays at
+       2,048.
