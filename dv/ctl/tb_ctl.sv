@@ -138,7 +138,8 @@ module tb_ctl;
         grant_msg.node  <= NODE_W'($urandom_range(7));
         grant_msg.msg   <= random_grant();
       end
-      ctl_cell_ready <= $urandom_range(3) != 0;
+      // Long stalls now and then, so that the next cell is built while one waits
+      ctl_cell_ready <= cycle % 300 < 240 ? $urandom_range(3) != 0 : 1'b0;
       foreach (last_ready[node]) if (ready_vec[node]) last_ready[node] = cycle;
       if (cycle % 2000 == 0) begin
         ready_vec <= phase_unready ? {{(NODES - 8) {1'b1}}, 8'($urandom)} : '1;
@@ -345,6 +346,8 @@ module tb_ctl;
     end
   end
 
+  logic table_error;
+
   task automatic read_counter(input int unsigned index, output logic [63:0] value);
     tbl_req_valid <= 1'b1;
     tbl_req.table_id <= TABLE_CTL_COUNTERS;
@@ -358,6 +361,7 @@ module tb_ctl;
       #0.5;
     end
     value = tbl_rsp.rdata;
+    table_error = tbl_rsp.error;
   endtask
 
   logic [63:0] counter_value;
@@ -402,6 +406,11 @@ module tb_ctl;
       if (dut.u_tx.count[node] != 0) fail($sformatf("node %0d kept messages", node));
       dropped += sent_queue[node].size();
     end
+    // Gauge of a peer heard from, and an index past every entry
+    read_counter('h100 + 2, counter_value);
+    if (counter_value[2:0] != {1'(model_known[2]), model_inc[2]}) fail("peer gauge disagrees");
+    read_counter('h20, counter_value);
+    if (!table_error) fail("index past the counters answered without error");
     read_counter(1, counter_value);
     if (counter_value != delivered)
       fail($sformatf("sent counter %0d, delivered %0d", counter_value, delivered));

@@ -12,3 +12,4 @@ $(CTL_BUILD)/Vtb_ctl: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/
 
 test-ctl: $(CTL_BUILD)/Vtb_ctl
 	$(CTL_BUILD)/Vtb_ctl $(RUN_FLAGS) +verilator+seed+7
+MUTANT_UNITS += ctl

@@ -13,3 +13,4 @@ $(EGR_REORD_BUILD)/Vtb_egr_reord: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) rtl
 
 test-egr_reord: $(EGR_REORD_BUILD)/Vtb_egr_reord
 	$(EGR_REORD_BUILD)/Vtb_egr_reord $(RUN_FLAGS) +verilator+seed+11 +seed=11
+MUTANT_UNITS += egr_reord

@@ -24,3 +24,4 @@ test-ing_buf: $(ING_BUF_BUILD)/pnr/Vtb_ing_buf $(ING_BUF_BUILD)/full/Vtb_ing_buf
 	  | grep -v 'Verilog \$$finish$$'
 	set -o pipefail; $(ING_BUF_BUILD)/pnr/Vtb_ing_buf $(RUN_FLAGS) +verilator+seed+7 +verilator+quiet \
 	  | grep -v 'Verilog \$$finish$$'
+MUTANT_UNITS += ing_buf ing_seg

@@ -15,3 +15,4 @@ $(ING_SCHED_BUILD)/Vtb_ing_sched: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(I
 
 test-ing_sched: $(ING_SCHED_BUILD)/Vtb_ing_sched
 	$(ING_SCHED_BUILD)/Vtb_ing_sched $(RUN_FLAGS) +verilator+seed+7 +verilator+quiet
+MUTANT_UNITS += ing_sched

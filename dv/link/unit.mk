@@ -13,3 +13,4 @@ $(LINK_BUILD)/Vtb_link: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rt
 
 test-link: $(LINK_BUILD)/Vtb_link
 	$(LINK_BUILD)/Vtb_link $(RUN_FLAGS) +verilator+seed+5
+MUTANT_UNITS += link

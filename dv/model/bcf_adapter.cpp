@@ -229,4 +229,11 @@ int Adapter::flow_outstanding(int src, int port, int tc) const {
   return impl_->flows.at(static_cast<size_t>(src * kLocalVoqs + port * kClasses + tc)).outstanding;
 }
 
+const PortCredit& Adapter::port_credit(int port) const { return impl_->ports.at(static_cast<size_t>(port)).credit; }
+
+int Adapter::reorder_head(int src) const {
+  const auto& window = impl_->windows.at(static_cast<size_t>(src));
+  return window ? window->head : 0;
+}
+
 }  // namespace bcf

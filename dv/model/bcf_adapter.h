@@ -83,6 +83,8 @@ enum LinkCounter : int {
   LINK_COUNTER_COUNT = 0x10
 };
 
+enum class SprayResult { queued, waiting, dropped };
+
 // Source side
 struct QueuedPacket {
   uint64_t id = 0;
@@ -205,6 +207,7 @@ struct Flow {
   Status status = Status::off;
   bool backlog_known = false;
   int backlog = 0;
+  int reported_received = 0;
   int outstanding = 0;
   int grant_count = 0;
   uint64_t epoch = 0;
@@ -219,8 +222,10 @@ struct Flow {
   bool set_aside = false;
   int deficit = 0;
   bool fresh = false;
+  bool listed = false;
   uint32_t generation = 0;
-  int list = -1;
+  bool open_listed = false;
+  uint32_t open_generation = 0;
 };
 
 struct CreditPort {
@@ -228,8 +233,8 @@ struct CreditPort {
   int owner = -1;
   int64_t bucket = 16LL * kRateOne;
   uint64_t bucket_time = 0;
+  std::array<std::deque<std::pair<int, uint32_t>>, kClasses> drr_list;
   std::array<std::deque<std::pair<int, uint32_t>>, kClasses> open_list;
-  std::array<std::deque<std::pair<int, uint32_t>>, kClasses> other_list;
   std::array<int, kClasses> listed{};
   int listed_total = 0;
   std::array<int64_t, kClasses> class_deficit{};
@@ -342,8 +347,7 @@ struct Adapter::Impl {
   void spray();
   void link_tick();
   void update_ready();
-  bool spray_data(Cell& cell);
-  bool ctl_candidate(int dst) const;
+  SprayResult spray_data(Cell& cell);
   void set_link_state(int link, bool up, bool xoff_data, bool xoff_ctl, uint64_t reach);
   void rx_cell(int link, const Cell& cell);
   void rx_control(const CellHeader& header, const Cell& cell);
@@ -370,7 +374,8 @@ struct Adapter::Impl {
   void credit_message(int src, const Message& message);
   void received_report(int flow_index, int received);
   void write_off(int flow_index, int cells, Counter reason);
-  void consume(int flow_index, int len);
+  void release_set_aside(int flow_index);
+  void consume(int flow_index);
   void store_changed(int port, int delta);
   void packet_opened(int flow_index, int need);
   void packet_need(int flow_index, int need);
@@ -379,6 +384,7 @@ struct Adapter::Impl {
   bool pick_grant();
   bool try_port(int port);
   bool try_class(int port, int tc, int64_t budget, int* granted);
+  bool try_open_alone(int port, int tc, int64_t budget, int* granted);
   bool gate_open(int flow_index, int cells, int* draw);
   bool gate_other(int flow_index, int cells);
   void issue(int flow_index, int cells, int draw);

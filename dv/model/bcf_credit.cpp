@@ -13,14 +13,20 @@ int class_of(int flow) { return flow % kClasses; }
 
 }  // namespace
 
-// Grant size a flow asks for now, 0 when it may not be granted
+// Grant size a flow asks for now, 0 when it may not be granted. A normal flow stops once the cells granted
+// since its latest report cover the backlog of that report. When a vector made the flow normal we know only
+// that the backlog was at least SLOW_THRESHOLD.
 int Adapter::Impl::grant_size(const Flow& flow) const {
   int credit = cfg.credit_cells();
   switch (flow.status) {
     case Status::off:
       return 0;
-    case Status::normal:
-      return flow.outstanding + credit <= static_cast<int>(cfg.flow_limit) ? credit : 0;
+    case Status::normal: {
+      if (flow.outstanding + credit > static_cast<int>(cfg.flow_limit)) return 0;
+      int in_flight = (flow.grant_count - flow.reported_received) & 1023;
+      int backlog = flow.backlog_known ? flow.backlog : static_cast<int>(cfg.slow_threshold);
+      return in_flight < backlog ? credit : 0;
+    }
     case Status::slow:
       if (flow.outstanding > 0 && now < flow.last_grant + cfg.reorder_timeout) return 0;
       return flow.backlog_known ? std::min(std::max(flow.backlog, 1), credit) : 1;
@@ -30,35 +36,39 @@ int Adapter::Impl::grant_size(const Flow& flow) const {
 
 void Adapter::Impl::unlist(int index) {
   Flow& flow = flows[index];
-  if (flow.list < 0) return;
+  if (!flow.listed) return;
   CreditPort& port = ports[port_of(index)];
   port.listed[class_of(index)]--;
   port.listed_total--;
   listed_total--;
-  flow.list = -1;
+  flow.listed = false;
   flow.generation++;
   flow.deficit = 0;
   flow.fresh = false;
 }
 
-// Keeps the flow in the open or the other list of its port and class while it may be granted
+// A flow that may be granted sits in the round-robin list of its port and class, and also in the open list
+// while it has an open packet. Entries left behind by a flow that leaves are skipped by their generation.
 void Adapter::Impl::refresh_flow(int index) {
   Flow& flow = flows[index];
+  CreditPort& port = ports[port_of(index)];
+  int tc = class_of(index);
   int cells = grant_size(flow);
-  int want = cells > 0 ? (flow.open ? 0 : 1) : -1;
-  if (want != flow.list) {
+  if (cells > 0 && !flow.listed) {
+    flow.listed = true;
+    flow.generation++;
+    port.drr_list[tc].push_back({index, flow.generation});
+    port.listed[tc]++;
+    port.listed_total++;
+    listed_total++;
+  } else if (cells == 0) {
     unlist(index);
-    if (want >= 0) {
-      CreditPort& port = ports[port_of(index)];
-      int tc = class_of(index);
-      flow.list = want;
-      flow.generation++;
-      auto& list = want == 0 ? port.open_list[tc] : port.other_list[tc];
-      list.push_back({index, flow.generation});
-      port.listed[tc]++;
-      port.listed_total++;
-      listed_total++;
-    }
+  }
+  bool want_open = cells > 0 && flow.open;
+  if (want_open != flow.open_listed) {
+    flow.open_listed = want_open;
+    flow.open_generation++;
+    if (want_open) port.open_list[tc].push_back({index, flow.open_generation});
   }
   if (cells == 0 && flow.status == Status::slow && flow.outstanding > 0)
     slow_timers.push({flow.last_grant + cfg.reorder_timeout, index});
@@ -92,6 +102,7 @@ void Adapter::Impl::advance_copy(Flow& flow) {
 void Adapter::Impl::received_report(int index, int received) {
   Flow& flow = flows[index];
   advance_copy(flow);
+  flow.reported_received = received;
   int lost = (flow.old_copy - received) & 1023;
   if (lost >= 1 && lost <= 511 && lost <= flow.outstanding && flow.since_old < 512) {
     write_off(index, lost, EGR_LOST_GRANTS);
@@ -111,6 +122,16 @@ void Adapter::Impl::write_off(int index, int cells, Counter reason) {
   port.credit.written_off += static_cast<uint64_t>(cells);
   reserved_total -= cells;
   count(reason);
+  release_set_aside(index);
+}
+
+// The room set aside for a flow without an open packet also ends when its credit comes back or is written
+// off before any cell arrived. Without this the room of a returned grant would stay claimed for good.
+void Adapter::Impl::release_set_aside(int index) {
+  Flow& flow = flows[index];
+  if (!flow.set_aside || flow.outstanding > 0) return;
+  flow.set_aside = false;
+  if (!flow.open) ports[port_of(index)].claimants.erase(index);
 }
 
 // Status, vector and return messages from source src
@@ -147,12 +168,13 @@ void Adapter::Impl::credit_message(int src, const Message& msg) {
     reserved_total -= taken;
     count(EGR_EXCESS_RETURN, static_cast<uint64_t>(msg.cells - taken));
     flow.last_activity = now;
+    release_set_aside(index);
   }
   refresh_flow(index);
 }
 
 // A data cell that passed the incarnation and destination checks
-void Adapter::Impl::consume(int index, int len) {
+void Adapter::Impl::consume(int index) {
   Flow& flow = flows[index];
   CreditPort& port = ports[port_of(index)];
   if (flow.outstanding <= 0) {
@@ -164,13 +186,6 @@ void Adapter::Impl::consume(int index, int len) {
   port.credit.consumed++;
   reserved_total--;
   flow.last_activity = now;
-
-  int p = port_of(index);
-  int64_t cap = 16LL * kRateOne;
-  port.bucket = std::min<int64_t>(
-      cap, port.bucket + static_cast<int64_t>(cfg.port_rate[p]) * static_cast<int64_t>(now - port.bucket_time));
-  port.bucket_time = now;
-  port.bucket -= static_cast<int64_t>(len) * (kRateOne / kBeatBytes);
 
   if (flow.set_aside) {
     flow.set_aside = false;
@@ -271,6 +286,14 @@ void Adapter::Impl::issue(int index, int cells, int draw) {
   flow.since_old += cells;
   flow.last_grant = now;
   flow.last_activity = now;
+
+  // The grant bucket pays 240 bytes per cell at issue
+  int64_t cap = 16LL * kRateOne;
+  port.bucket = std::min<int64_t>(
+      cap, port.bucket + static_cast<int64_t>(cfg.port_rate[p]) * static_cast<int64_t>(now - port.bucket_time));
+  port.bucket_time = now;
+  port.bucket -= static_cast<int64_t>(cells) * kPayloadMax * (kRateOne / kBeatBytes);
+
   if (!flow.open) {
     flow.set_aside = true;
     port.claimants.insert(index);
@@ -282,20 +305,62 @@ void Adapter::Impl::issue(int index, int cells, int draw) {
   refresh_flow(index);
 }
 
-// Within a class, open flows go in turn before the others, which share by deficit round robin
+// Within a class, flows share by deficit round robin with a quantum of the credit size. When the store gate
+// refuses the flow at the head, only the flows with an open packet are served, in turn, and the head keeps
+// its place and deficit.
 bool Adapter::Impl::try_class(int p, int tc, int64_t budget, int* granted) {
   CreditPort& port = ports[p];
+  auto& list = port.drr_list[tc];
   *granted = 0;
+  size_t entries = list.size();
+  for (size_t i = 0; i < 2 * entries + 1 && !list.empty(); ++i) {
+    auto [index, generation] = list.front();
+    Flow& flow = flows[index];
+    if (generation != flow.generation || !flow.listed) {
+      list.pop_front();
+      continue;
+    }
+    int cells = grant_size(flow);
+    if (!flow.fresh) {
+      flow.deficit += cfg.credit_cells();
+      flow.fresh = true;
+    }
+    if (cells == 0 || flow.deficit < cells) {
+      list.pop_front();
+      list.push_back({index, generation});
+      flow.fresh = false;
+      continue;
+    }
+    if (cells > budget) {
+      *granted = -1;
+      return false;
+    }
+    int draw = 0;
+    bool allowed = flow.open ? gate_open(index, cells, &draw) : gate_other(index, cells);
+    if (!allowed) return try_open_alone(p, tc, budget, granted);
+    flow.deficit -= cells;
+    if (flow.deficit < cells) {
+      list.pop_front();
+      list.push_back({index, generation});
+      flow.fresh = false;
+    }
+    issue(index, cells, draw);
+    *granted = cells;
+    return true;
+  }
+  return false;
+}
 
-  auto& open = port.open_list[tc];
+bool Adapter::Impl::try_open_alone(int p, int tc, int64_t budget, int* granted) {
+  auto& open = ports[p].open_list[tc];
   size_t entries = open.size();
   for (size_t i = 0; i < entries && !open.empty(); ++i) {
     auto [index, generation] = open.front();
     open.pop_front();
     Flow& flow = flows[index];
-    if (generation != flow.generation || flow.list != 0) continue;
-    int cells = grant_size(flow);
+    if (generation != flow.open_generation || !flow.open_listed) continue;
     open.push_back({index, generation});
+    int cells = grant_size(flow);
     if (cells == 0) continue;
     if (cells > budget) {
       *granted = -1;
@@ -307,42 +372,6 @@ bool Adapter::Impl::try_class(int p, int tc, int64_t budget, int* granted) {
       *granted = cells;
       return true;
     }
-  }
-
-  auto& other = port.other_list[tc];
-  entries = other.size();
-  for (size_t i = 0; i < 2 * entries + 1 && !other.empty(); ++i) {
-    auto [index, generation] = other.front();
-    Flow& flow = flows[index];
-    if (generation != flow.generation || flow.list != 1) {
-      other.pop_front();
-      continue;
-    }
-    int cells = grant_size(flow);
-    if (!flow.fresh) {
-      flow.deficit += cfg.credit_cells();
-      flow.fresh = true;
-    }
-    if (cells == 0 || flow.deficit < cells) {
-      other.pop_front();
-      other.push_back({index, generation});
-      flow.fresh = false;
-      continue;
-    }
-    if (cells > budget) {
-      *granted = -1;
-      return false;
-    }
-    if (!gate_other(index, cells)) return false;
-    flow.deficit -= cells;
-    if (flow.deficit < cells) {
-      other.pop_front();
-      other.push_back({index, generation});
-      flow.fresh = false;
-    }
-    issue(index, cells, 0);
-    *granted = cells;
-    return true;
   }
   return false;
 }
@@ -426,6 +455,7 @@ void Adapter::Impl::peer_restart_credit(int node) {
     Flow& flow = flows[index];
     write_off(index, flow.outstanding, EGR_RESTART_WRITEOFFS);
     flow.grant_count = 0;
+    flow.reported_received = 0;
     flow.snapshot = 0;
     flow.old_copy = 0;
     flow.since_snapshot = 0;

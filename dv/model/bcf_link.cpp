@@ -17,16 +17,6 @@ void Adapter::Impl::message(int node, uint32_t word) {
   gather_mask |= uint64_t{1} << node;
 }
 
-bool Adapter::Impl::ctl_candidate(int dst) const {
-  for (int l = 0; l < kLinks; ++l) {
-    const Link& link = links[l];
-    if (((cfg.link_mask >> l) & 1) && link.up && ((link.reach >> dst) & 1) &&
-        static_cast<int>(link.ctl_queue.size()) < cfg.tx_ctl_cells)
-      return true;
-  }
-  return false;
-}
-
 // At most one control cell per cycle, for a node whose buffer is full or whose oldest message is due
 void Adapter::Impl::gather_scan() {
   if (!gather_mask || !cfg.enable) return;
@@ -35,7 +25,7 @@ void Adapter::Impl::gather_scan() {
     if (!((gather_mask >> node) & 1)) continue;
     GatherBuffer& buffer = gather[node];
     bool due = buffer.messages.size() >= kMessagesPerCell || now >= buffer.messages.front().first + cfg.gather_wait;
-    if (!due || !((ready >> node) & 1) || !ctl_candidate(node)) continue;
+    if (!due || !((ready >> node) & 1)) continue;
 
     Cell cell;
     int messages = std::min<int>(kMessagesPerCell, static_cast<int>(buffer.messages.size()));
@@ -96,24 +86,27 @@ void Adapter::Impl::update_ready() {
   ready = vector;
 }
 
-// Data cells go to the preferred candidate with the smallest byte deficit
-bool Adapter::Impl::spray_data(Cell& cell) {
+// Data cells go to the preferred candidate with the smallest byte deficit. A cell whose reaching links all
+// have full queues stays at spray's input, and only a cell that no link reaches is dropped.
+SprayResult Adapter::Impl::spray_data(Cell& cell) {
   int dst = static_cast<int>(get_bits(cell.bytes.data(), 10, 6));
   int candidates[kLinks];
   int count_candidates = 0;
+  bool reached = false;
   bool any_clear = false;
   for (int l = 0; l < kLinks; ++l) {
     Link& link = links[l];
-    if (!((cfg.link_mask >> l) & 1) || !link.up || !((link.reach >> dst) & 1) ||
-        static_cast<int>(link.data_queue.size()) >= cfg.tx_data_cells)
-      continue;
+    if (!((cfg.link_mask >> l) & 1) || !link.up || !((link.reach >> dst) & 1)) continue;
+    reached = true;
+    if (static_cast<int>(link.data_queue.size()) >= cfg.tx_data_cells) continue;
     candidates[count_candidates++] = l;
     if (!link.xoff_data) any_clear = true;
   }
-  if (count_candidates == 0) {
+  if (!reached) {
     count(SPRAY_DATA_NO_CANDIDATE);
-    return false;
+    return SprayResult::dropped;
   }
+  if (count_candidates == 0) return SprayResult::waiting;
 
   // A link back from down or out of the mask starts at the smallest deficit of the others
   int64_t smallest = std::numeric_limits<int64_t>::max();
@@ -137,14 +130,12 @@ bool Adapter::Impl::spray_data(Cell& cell) {
   }
   links[chosen].deficit += static_cast<int64_t>(kWordBytes) * cell.words;
   links[chosen].data_queue.push_back(cell);
-  return true;
+  return SprayResult::queued;
 }
 
 void Adapter::Impl::spray() {
-  if (!to_spray.empty() && to_spray.front().ready <= now) {
-    spray_data(to_spray.front().cell);
-    to_spray.pop_front();
-  }
+  if (to_spray.empty() || to_spray.front().ready > now) return;
+  if (spray_data(to_spray.front().cell) != SprayResult::waiting) to_spray.pop_front();
 }
 
 // At a cell boundary a due link-control word goes first, then control cells, then data cells

@@ -163,7 +163,8 @@ struct Settings {
   int credit = 1;  // bcf_credit_e: 0 is 1 KB, 1 is 2 KB, 2 is 4 KB, 3 acts as 2 KB
   uint32_t link_mask = 0xFFF;
   uint32_t reorder_timeout = 2048;
-  uint32_t keepalive_interval = 256;
+  uint32_t keepalive_interval = 64;
+  uint32_t link_up_words = 3;
   uint32_t gather_wait = 64;
   uint32_t refresh_period = 16384;
   uint32_t slow_threshold = 16;
@@ -185,10 +186,10 @@ struct Settings {
   // Build size: 8,192 for the full build, 512 for the layout build
   int voqs = kVoqs;
 
-  // Model-only sizes of the link queues and the ready margin
-  int tx_data_cells = 8;
+  // Link queue sizes and the ready margin. The control queue size is the model's own.
+  int tx_data_cells = 6;
   int tx_ctl_cells = 4;
-  int ready_room = 2;
+  int ready_room = 4;
 
   Settings();
   int credit_cells() const;
@@ -256,6 +257,11 @@ class Adapter {
   // Credit state of one egress flow, for directed tests
   int flow_outstanding(int src, int port, int tc) const;
 
+  // Cheap reads for sampling during a run: the credit values of one port, and the next sequence number the
+  // reorder window of a source waits for
+  const PortCredit& port_credit(int port) const;
+  int reorder_head(int src) const;
+
  private:
   struct Impl;
   std::unique_ptr<Impl> impl_;
@@ -276,7 +282,9 @@ struct Fault {
 
 // Call sent() for every cell any adapter puts on a link and fault() for every cell the fabric loses, so a
 // lost packet can be tied to the cell that carried it. drop() gives an ingress verdict per packet, and
-// drop_count() the ingress drop counters of a node when only those are known.
+// drop_count() the ingress drop counters of a node when only those are known. cell_drop_count() gives the
+// data cells a node counted as dropped before they reached a link (LINK:0C00 and LINK:0C0C), which explain
+// the packets lost in the gaps they leave in a VOQ's stream.
 class Scoreboard {
  public:
   Scoreboard();
@@ -285,6 +293,7 @@ class Scoreboard {
   void expect(const Packet& packet);
   void drop(uint64_t id, DropReason reason);
   void drop_count(int node, uint64_t count);
+  void cell_drop_count(int node, uint64_t cells);
   void sent(const Cell& cell, int link, uint64_t cycle);
   void fault(const Fault& fault);
   void observe(const Packet& packet, uint64_t cycle);

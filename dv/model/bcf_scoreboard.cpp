@@ -56,6 +56,7 @@ struct Scoreboard::Impl {
     uint64_t delivered_cycle = 0;
     bool parsed = false;
     bool source_gap = false;
+    bool in_gap = false;
     std::vector<SentCell> cells;
     std::string verdict;
     bool mismatch = false;
@@ -65,7 +66,17 @@ struct Scoreboard::Impl {
     std::vector<size_t> records;
     size_t deliver_cursor = 0;
     size_t parse_cursor = 0;
+    bool gap_pending = false;
+    size_t gap_from = 0;
     std::unordered_multimap<uint64_t, size_t> by_hash;
+
+    // Packets the source never sent whole because cells of its stream are missing
+    void mark_gap(std::vector<Record>& all, size_t to) {
+      for (size_t i = gap_from; i < to && i < records.size(); ++i) {
+        if (all[records[i]].cells.empty()) all[records[i]].in_gap = true;
+      }
+      gap_pending = false;
+    }
   };
 
   // Source-side view of one VOQ byte stream, rebuilt from the cells that left the source
@@ -99,6 +110,7 @@ struct Scoreboard::Impl {
   std::vector<Fault> faults;
   std::map<std::pair<int, int>, uint64_t> resumed;
   std::array<uint64_t, kNodes> counted_drops{};
+  std::array<uint64_t, kNodes> counted_cell_drops{};
   std::vector<std::string> errors;
   std::vector<std::string> unexpected;
   uint64_t gap_wait = 20000;
@@ -147,6 +159,7 @@ struct Scoreboard::Impl {
       }
     }
     if (position < 0) return;
+    if (flow.gap_pending) flow.mark_gap(records, static_cast<size_t>(position));
     Record& record = records[flow.records[static_cast<size_t>(position)]];
     record.parsed = true;
     record.source_gap = broken;
@@ -165,6 +178,11 @@ struct Scoreboard::Impl {
       if (parser.open) parsed_packet(key, parser, true);
       parser.open = false;
       parser.synced = false;
+      auto it = flows.find(key);
+      if (it != flows.end() && !it->second.gap_pending) {
+        it->second.gap_pending = true;
+        it->second.gap_from = it->second.parse_cursor;
+      }
     }
     int position = 0;
     if (!parser.synced) {
@@ -260,7 +278,8 @@ struct Scoreboard::Impl {
   }
 
   // Why a packet that was not delivered is missing, or an empty string when nothing explains it
-  std::string explain(Record& record, std::array<uint64_t, kNodes>& drops_left) {
+  std::string explain(Record& record, std::array<uint64_t, kNodes>& drops_left,
+                      std::array<uint64_t, kNodes>& cell_drops_left) {
     const Packet& p = record.packet;
     if (record.drop != DropReason::none) return std::string("dropped at ingress: ") + to_string(record.drop);
     for (const SentCell& sent : record.cells) {
@@ -288,6 +307,11 @@ struct Scoreboard::Impl {
         if (f.kind == FaultKind::link_cut && f.node == p.src && p.offered_cycle <= f.cycle + 10000)
           return "lost at the source: link " + std::to_string(f.link) + " cut at cycle " + std::to_string(f.cycle);
       }
+    }
+    // A dropped cell holds parts of at most five packets: a tail, three whole 64-byte packets and a head
+    if ((record.source_gap || record.in_gap) && cell_drops_left[p.src] > 0) {
+      cell_drops_left[p.src]--;
+      return "lost at the source: " + std::to_string(counted_cell_drops[p.src]) + " data cells counted as dropped";
     }
     if (record.cells.empty() && !record.source_gap && drops_left[p.src] > 0) {
       drops_left[p.src]--;
@@ -323,6 +347,10 @@ void Scoreboard::drop(uint64_t id, DropReason reason) {
 }
 
 void Scoreboard::drop_count(int node, uint64_t count) { impl_->counted_drops.at(static_cast<size_t>(node)) = count; }
+
+void Scoreboard::cell_drop_count(int node, uint64_t cells) {
+  impl_->counted_cell_drops.at(static_cast<size_t>(node)) = cells;
+}
 
 void Scoreboard::sent(const Cell& cell, int link, uint64_t cycle) { impl_->sent(cell, link, cycle); }
 
@@ -404,8 +432,13 @@ uint64_t Scoreboard::pending() const {
 int Scoreboard::report(std::ostream& log, std::ostream& console) {
   Impl& m = *impl_;
   for (auto& entry : m.partitions) m.drain(entry.second, m.last_cycle, true);
+  for (auto& entry : m.flows) {
+    if (entry.second.gap_pending) entry.second.mark_gap(m.records, entry.second.records.size());
+  }
 
   std::array<uint64_t, kNodes> drops_left = m.counted_drops;
+  std::array<uint64_t, kNodes> cell_drops_left{};
+  for (int n = 0; n < kNodes; ++n) cell_drops_left[n] = 5 * m.counted_cell_drops[n];
   std::map<std::string, uint64_t> tally;
   uint64_t mismatches = 0;
   for (Impl::Record& record : m.records) {
@@ -415,7 +448,7 @@ int Scoreboard::report(std::ostream& log, std::ostream& console) {
         record.verdict = "delivered at cycle " + std::to_string(record.delivered_cycle);
         tally["delivered"]++;
       } else {
-        std::string why = m.explain(record, drops_left);
+        std::string why = m.explain(record, drops_left, cell_drops_left);
         if (why.empty()) {
           record.mismatch = true;
           record.verdict = record.state == Impl::State::skipped ? "MISMATCH lost, later packets of the flow arrived"

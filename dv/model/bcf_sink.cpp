@@ -37,7 +37,7 @@ void Adapter::Impl::rx_data(const CellHeader& header, const Cell& cell) {
   }
 
   int flow = header.src * kLocalVoqs + header.port * kClasses + header.tc;
-  consume(flow, header.len);
+  consume(flow);
 
   if (!windows[header.src]) windows[header.src] = std::make_unique<Window>();
   Window& window = *windows[header.src];

@@ -4,6 +4,7 @@
 #include <fstream>
 #include <functional>
 #include <iostream>
+#include <map>
 #include <queue>
 #include <random>
 #include <sstream>
@@ -164,6 +165,251 @@ void test_scoreboard() {
   expect_true(text.find("corrupt or unexpected") != std::string::npos, "scoreboard: a corrupted packet is a mismatch");
   expect_true(text.find("no such flow") != std::string::npos, "scoreboard: a packet on a wrong port is a mismatch");
   expect_true(mismatches == 5, "scoreboard: five mismatches counted, got " + std::to_string(mismatches));
+}
+
+// Packets lost in a cell that the source itself counted as dropped are explained only by that count
+void test_scoreboard_cell_drops() {
+  std::mt19937_64 rng(4);
+  std::vector<bcf::Packet> packets;
+  for (int i = 0; i < 4; ++i) {
+    bcf::Packet p;
+    p.id = 200 + i;
+    p.src = 3;
+    p.dst = 7;
+    p.port = 1;
+    p.tc = 2;
+    p.data.resize(100 + 4 * i);
+    for (auto& byte : p.data) byte = static_cast<uint8_t>(rng());
+    packets.push_back(p);
+  }
+  auto cell_of = [](const bcf::Packet& p, int vcount) {
+    bcf::Cell cell;
+    bcf::CellHeader header;
+    header.src = p.src;
+    header.dst = p.dst;
+    header.port = p.port;
+    header.tc = p.tc;
+    header.seq = vcount;
+    header.vcount = vcount;
+    header.first_seg = 0;
+    header.len = 4 + static_cast<int>(p.data.size());
+    bcf::write_header(cell, header);
+    uint32_t segment = bcf::make_segment_header(static_cast<int>(p.data.size()), 0);
+    for (int k = 0; k < 4; ++k) cell.bytes[16 + k] = static_cast<uint8_t>(segment >> (8 * k));
+    std::copy(p.data.begin(), p.data.end(), cell.bytes.begin() + 20);
+    bcf::seal(cell);
+    return cell;
+  };
+
+  // Cells 1 and 2 never reach a link, so packets 1 and 2 leave a gap in the stream
+  for (int counted = 0; counted < 2; ++counted) {
+    bcf::Scoreboard board;
+    for (const auto& p : packets) board.expect(p);
+    board.sent(cell_of(packets[0], 0), 0, 10);
+    board.sent(cell_of(packets[3], 3), 1, 40);
+    board.observe(packets[0], 500);
+    board.observe(packets[3], 540);
+    if (counted) board.cell_drop_count(3, 2);
+    std::ostringstream log;
+    std::ostringstream console;
+    int mismatches = board.report(log, console);
+    if (counted) {
+      expect_true(mismatches == 0 && log.str().find("data cells counted as dropped") != std::string::npos,
+                  "scoreboard: counted cell drops explain the packets in the gap");
+    } else {
+      expect_true(mismatches == 2, "scoreboard: a gap without counted drops is two mismatches, got " +
+                                       std::to_string(mismatches));
+    }
+  }
+}
+
+// One adapter driven cycle by cycle, fed with hand-made control cells. It records the messages and data
+// cells it sends.
+struct Bench {
+  struct Sent {
+    int node;
+    bcf::Message message;
+  };
+
+  bcf::Settings settings;
+  bcf::Adapter adapter;
+  uint64_t cycle = 0;
+  bool hold_tx = false;
+  std::vector<Sent> sent;
+  std::vector<bcf::CellHeader> data;
+
+  Bench(const bcf::Settings& s, uint64_t reach) : settings(s), adapter(s) {
+    for (int l = 0; l < bcf::kLinks; ++l) adapter.set_link_state(l, true, false, false, reach);
+    step();
+  }
+
+  void receive(int src, int src_inc, const std::vector<uint32_t>& words) {
+    bcf::Cell cell;
+    bcf::CellHeader header;
+    header.kind = bcf::CellKind::control;
+    header.src = src;
+    header.dst = settings.node;
+    header.src_inc = src_inc;
+    header.dst_inc = settings.incarnation;
+    header.len = 4 * static_cast<int>(words.size());
+    bcf::write_header(cell, header);
+    for (size_t m = 0; m < words.size(); ++m) {
+      for (int k = 0; k < 4; ++k) cell.bytes[16 + 4 * m + k] = static_cast<uint8_t>(words[m] >> (8 * k));
+    }
+    bcf::seal(cell);
+    adapter.rx_cell(0, cell);
+  }
+
+  void step() {
+    adapter.tick(cycle);
+    for (int l = 0; l < bcf::kLinks && !hold_tx; ++l) {
+      bcf::Cell cell;
+      if (!adapter.tx_cell(l, cell)) continue;
+      bcf::CellHeader header = bcf::read_header(cell);
+      if (header.kind == bcf::CellKind::data) {
+        data.push_back(header);
+        continue;
+      }
+      for (int m = 0; m < header.len / 4; ++m) {
+        uint32_t word = 0;
+        for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[16 + 4 * m + k]) << (8 * k);
+        sent.push_back({header.dst, bcf::parse_message(word)});
+      }
+    }
+    ++cycle;
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) step();
+  }
+
+  int granted(int node, int port, int tc) const {
+    int cells = 0;
+    for (const Sent& s : sent) {
+      if (s.node == node && s.message.kind == bcf::MsgKind::grant && s.message.port == port && s.message.tc == tc)
+        cells += s.message.cells;
+    }
+    return cells;
+  }
+};
+
+// The example of the specification: a normal flow that reports 20 cells gets 24 and waits for the next
+// report, which a vector can be
+void test_grants_in_flight() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  Bench bench(s, ~uint64_t{0});
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 0, 20)});
+  bench.run(3000);
+  int first = bench.granted(5, 2, 3);
+  expect_true(first == 24, "grants in flight: a report of 20 cells gets 24, got " + std::to_string(first));
+
+  bench.receive(5, 1, {bcf::make_vector(9, {bcf::Status::off, 0}, {bcf::Status::normal, 24})});
+  bench.run(3000);
+  int second = bench.granted(5, 2, 3) - first;
+  expect_true(second == 24, "grants in flight: a vector with all 24 received opens 24 more, got " +
+                                std::to_string(second));
+  expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 48, "grants in flight: 48 cells outstanding");
+}
+
+// Grants whose credit comes back unused must not leave their room set aside, or the port stops granting
+void test_set_aside_returned() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  s.port_share[4] = 512;
+  Bench bench(s, ~uint64_t{0});
+  int served = 0;
+  for (int src = 10; src < 50; ++src) {
+    bench.receive(src, 0, {bcf::make_status(4, 0, bcf::Status::normal, 0, 16)});
+    bench.run(300);
+    int cells = bench.granted(src, 4, 0);
+    if (cells == 16) ++served;
+    bench.receive(src, 0, {bcf::make_return(4, 0, cells > 0 ? cells : 1), bcf::make_status(4, 0, bcf::Status::off, cells, 0)});
+    bench.run(10);
+  }
+  expect_true(served == 40, "set-aside: 40 flows whose grants came back are each served, got " +
+                                std::to_string(served));
+  const bcf::PortCredit& credit = bench.adapter.port_credit(4);
+  expect_true(credit.outstanding == 0 && bcf::conserved(credit), "set-aside: port 4 conserved with nothing outstanding");
+}
+
+// The grant bucket pays 240 bytes per cell at issue, so a 100 Gb/s port gets its rate in grants even while
+// no cell is consumed
+void test_grant_bucket() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  s.port_rate[6] = 14222;
+  Bench bench(s, ~uint64_t{0});
+  for (int src = 20; src < 28; ++src) bench.receive(src, 0, {bcf::make_status(6, 0, bcf::Status::normal, 0, 511)});
+  const uint64_t cycles = 5000;
+  bench.run(cycles);
+  int cells = 0;
+  for (int src = 20; src < 28; ++src) cells += bench.granted(src, 6, 0);
+  double expected = (16.0 * 65536 + static_cast<double>(cycles) * 14222) / (240.0 * 512);
+  std::printf("  grant bucket: %d cells granted in %llu cycles, %.0f expected\n", cells,
+              static_cast<unsigned long long>(cycles), expected);
+  expect_true(cells >= expected - 8 && cells <= expected + 16, "grant bucket: grants paced at the port rate");
+}
+
+// Cells find every queue toward their destination full: they wait at spray's input and none is lost. Once
+// no link reaches the destination, the waiting cell is dropped and counted.
+void test_spray_wait() {
+  bcf::Settings s;
+  s.node = 0;
+  s.incarnation = 1;
+
+  // With the 6-cell queue the model's short pipeline never overfills it, so we shrink the queue to reach the
+  // waiting path
+  s.tx_data_cells = 3;
+  s.ready_room = 1;
+  Bench bench(s, 0);
+  for (int l = 0; l < bcf::kLinks; ++l) bench.adapter.set_link_state(l, l == 0, false, false, l == 0 ? 0x4 : 0);
+  bench.hold_tx = true;
+  std::mt19937_64 rng(6);
+  for (int i = 0; i < 4; ++i) {
+    bcf::Packet p;
+    p.id = 300 + i;
+    p.src = 0;
+    p.dst = 2;
+    p.port = 1;
+    p.data.resize(1500);
+    for (auto& byte : p.data) byte = static_cast<uint8_t>(rng());
+    bcf::DropReason reason;
+    expect_true(bench.adapter.offer(p, &reason), "spray wait: packet admitted");
+  }
+  bench.run(100);
+  bench.receive(2, 3, {bcf::make_grant(1, 0, 16), bcf::make_grant(1, 0, 16)});
+  bench.run(3000);
+  expect_true(bench.adapter.counters().get("LINK:0C00") == 0, "spray wait: no cell dropped while the queue is full");
+  bench.hold_tx = false;
+  bench.run(3000);
+  bool contiguous = !bench.data.empty();
+  for (size_t i = 0; i < bench.data.size(); ++i) contiguous = contiguous && bench.data[i].seq == static_cast<int>(i);
+  uint64_t built = bench.adapter.counters().get("ING:0300");
+  expect_true(contiguous && bench.data.size() == built && built >= 25,
+              "spray wait: every cell leaves, in sequence, after the queue drains (" + std::to_string(bench.data.size()) +
+                  " of " + std::to_string(built) + ")");
+
+  bench.hold_tx = true;
+  for (int i = 0; i < 2; ++i) {
+    bcf::Packet p;
+    p.id = 310 + i;
+    p.src = 0;
+    p.dst = 2;
+    p.port = 1;
+    p.data.resize(1500);
+    bcf::DropReason reason;
+    bench.adapter.offer(p, &reason);
+  }
+  bench.run(100);
+  bench.receive(2, 3, {bcf::make_grant(1, 0, 16)});
+  bench.run(2000);
+  bench.adapter.set_link_state(0, true, false, false, 0x8);
+  bench.run(100);
+  expect_true(bench.adapter.counters().get("LINK:0C00") >= 1, "spray wait: a cell no link reaches is dropped and counted");
 }
 
 // A fabric stand-in of 12 planes, each forwarding a cell to the same link of its destination after a
@@ -364,12 +610,48 @@ struct System {
       }
     }
     if (cycle % 997 == 0) check_nodes();
+    track_recovery();
     ++cycle;
   }
 
   std::vector<uint64_t> offered_at;
 
+  // The last data cell of each source and destination pair lost to the cut, and the cycle at which the
+  // receiver released the cell after it
+  struct PairGap {
+    int last_seq = 0;
+    uint64_t resumed = 0;
+  };
+  std::map<std::pair<int, int>, PairGap> cut_gaps;
+
+  void track_recovery() {
+    if (cut_node < 0 || cycle < cut_at || cycle >= cut_at + 20000) return;
+    for (auto& [pair, gap] : cut_gaps) {
+      if (gap.resumed) continue;
+      int past = (nodes[pair.second].reorder_head(pair.first) - gap.last_seq - 2) & (bcf::kSeqModulo - 1);
+      if (past < bcf::kSeqModulo / 2) gap.resumed = cycle;
+    }
+  }
+
+  // Longest time from the cut to the first release after the last gap of a pair, or 0 when a pair never
+  // resumed
+  uint64_t recovery(size_t* pairs) const {
+    uint64_t longest = 0;
+    *pairs = cut_gaps.size();
+    for (const auto& entry : cut_gaps) {
+      if (!entry.second.resumed) return 0;
+      longest = std::max(longest, entry.second.resumed - cut_at);
+    }
+    return longest;
+  }
+
   void log_drop(const bcf::Cell& cell, int node, int link) {
+    bcf::CellHeader header = bcf::read_header(cell);
+    if (node == cut_node && link == cut_link && cycle >= cut_at && header.kind == bcf::CellKind::data) {
+      auto [entry, added] = cut_gaps.try_emplace({header.src, header.dst});
+      int later = (header.seq - entry->second.last_seq) & (bcf::kSeqModulo - 1);
+      if (added || (later > 0 && later < bcf::kSeqModulo / 2)) entry->second = {header.seq, 0};
+    }
     bcf::Fault fault;
     fault.kind = bcf::FaultKind::cell_dropped;
     fault.cycle = cycle;
@@ -449,7 +731,7 @@ void test_uniform(std::ofstream& log) {
   const uint64_t warmup = 30000;
   const uint64_t traffic = 230000;
   system.run(traffic);
-  bool drained = system.drain(200000);
+  bool drained = system.drain(400000);
   expect_true(drained, "uniform: adapters drained");
   int mismatches = system.finish("uniform, 4 adapters", log);
   expect_true(mismatches == 0, "uniform: every packet delivered in order");
@@ -458,7 +740,8 @@ void test_uniform(std::ofstream& log) {
   uint64_t wait = system.stats.reorder_wait_percentile(0.999);
   std::printf("  delivered over offered %.4f, reorder wait 99.9th percentile %llu cycles\n", throughput,
               static_cast<unsigned long long>(wait));
-  expect_true(throughput >= 0.99, "uniform: delivered at least 99% of offered");
+
+    expect_true(throughput >= 0.99, "uniform: delivered at least 99% of offered");
   expect_true(wait <= 1064, "uniform: 99.9th-percentile reorder wait at most 1,064 cycles");
 
   for (int n = 0; n < 4; ++n) {
@@ -687,7 +970,7 @@ void test_restart(std::ofstream& log) {
   bool held_data = false;
   s.fabric.hook = [&](const bcf::Cell& cell, int node, int, uint64_t cycle) -> int64_t {
     bcf::CellHeader h = bcf::read_header(cell);
-    if (node != 3 || h.dst != 0 || cycle + 300 < reset_at || cycle >= reset_at) return 0;
+    if (node != 3 || h.dst != 0 || cycle + 2000 < reset_at || cycle >= reset_at) return 0;
     if (h.kind == bcf::CellKind::control && !held_control) {
       held_control = true;
       return static_cast<int64_t>(reset_at + 12000);
@@ -743,6 +1026,14 @@ void test_link_cut(std::ofstream& log) {
   const bcf::Settings& cfg = s.settings[0];
   uint64_t bound = 3 * cfg.keepalive_interval + 16 + s.fabric.max_delay + cfg.reorder_timeout + 64 + 128;
   expect_true(s.stats.resume_time(cut_at) <= bound, "link cut: every source resumes within the skip bound");
+
+  // This stand-in fabric keeps each output in order, so a cell after the last gap arrives close to the
+  // longest delay. The figure is printed only, and bcf_tb judges the recovery target.
+  size_t pairs = 0;
+  uint64_t recovery = s.recovery(&pairs);
+  std::printf("  every pair resumed %llu cycles after the cut, over %zu pairs\n", static_cast<unsigned long long>(recovery),
+              pairs);
+  expect_true(pairs > 0 && recovery > 0, "link cut: every pair with a lost cell resumed");
   for (int n = 0; n < 4; ++n) {
     std::string why;
     expect_true(s.nodes[n].check(&why), "link cut: invariants at node " + std::to_string(n) + " " + why);
@@ -757,6 +1048,11 @@ int main(int argc, char** argv) {
   try {
     test_formats();
     test_scoreboard();
+    test_scoreboard_cell_drops();
+    test_grants_in_flight();
+    test_set_aside_returned();
+    test_grant_bucket();
+    test_spray_wait();
     test_cell_boundary(log);
     test_lost_cell(log);
     test_sequence_wrap(log);

@@ -13,3 +13,4 @@ $(SPRAY_BUILD)/Vtb_spray: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard 
 
 test-spray: $(SPRAY_BUILD)/Vtb_spray
 	$(SPRAY_BUILD)/Vtb_spray $(RUN_FLAGS) +verilator+seed+3
+MUTANT_UNITS += spray

@@ -744,6 +744,26 @@ module tb_voq_ctl;
     if (cycle > longint'(MAX_CYCLES)) fail("watchdog: cycle limit");
   end
 
+  // Every table answer belongs to a request; an answer from nowhere would be taken for the next read
+  int table_requests = 0;
+  int table_answers = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_requests = 0;
+      table_answers  = 0;
+    end else begin
+      if (tbl_req_valid && tbl_req.table_id == TABLE_ING_COUNTERS || tbl_req_valid
+          && tbl_req.table_id == TABLE_VOQ_STATE) begin
+        table_requests++;
+      end
+      if (tbl_rsp_valid) begin
+        table_answers++;
+        if (table_answers > table_requests) fail("table answer without a request");
+      end
+    end
+  end
+
   // Table access
   task automatic table_read(bcf_table_e table_id, int index, output logic error,
                             output logic [63:0] data);

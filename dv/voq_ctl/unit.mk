@@ -14,3 +14,4 @@ $(VOQ_CTL_BUILD)/Vtb_voq_ctl: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(VOQ_C
 
 test-voq_ctl: $(VOQ_CTL_BUILD)/Vtb_voq_ctl
 	$(VOQ_CTL_BUILD)/Vtb_voq_ctl $(RUN_FLAGS) +verilator+seed+11 +seed=11
+MUTANT_UNITS += voq_ctl
