@@ -23,7 +23,7 @@ MUTANT_UNITS :=
 -include dv/tb/tb.mk
 -include model/model.mk
 
-.PHONY: all lint elab test checks mutants clean
+.PHONY: all lint elab test checks mutants clean prebuild
 
 all: lint test elab
 
@@ -46,6 +46,9 @@ elab-%:
 	TMPDIR=/tmp $(YOSYS) -q -l build/elab/$*.log -p 'read_slang -D SYNTHESIS $(UNIT_LISTS) --top $*; hierarchy -top $*; proc; flatten; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr'
 
 test: $(TESTS)
+
+# Shared objects that several checks link, built once before they run side by side
+prebuild: $(MODEL_LIB)
 
 # List of CI checks, one make target a line
 checks:

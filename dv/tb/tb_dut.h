@@ -15,7 +15,6 @@ namespace tb {
 
 struct DutSetup {
   bcf::Settings settings;
-  uint32_t link_up_words = 3;
   uint16_t expected_links = 0xFFF;
   uint64_t all_nodes = ~uint64_t{0};
   double backpressure = 0;

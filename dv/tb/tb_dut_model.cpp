@@ -1,6 +1,7 @@
 // Model stand-in for the DUT: a bcf::Adapter behind the word-level link layer of the specification
 #include <algorithm>
 #include <array>
+#include <iomanip>
 
 #include "tb_dut.h"
 #include "tb_random.h"
@@ -54,9 +55,11 @@ class ModelDut : public Dut {
       if (!adapter_.check(&why) && problems_.size() < 8) problems_.push_back("at cycle " + std::to_string(cycle) + ": " + why);
     }
     if (cycle % 1000 == 0) {
-      const bcf::Counters& counters = adapter_.counters();
       int64_t reserved = 0;
-      for (const bcf::PortCredit& port : counters.port) reserved += port.store_used + port.outstanding + port.reserve;
+      for (int p = 0; p < bcf::kPorts; ++p) {
+        const bcf::PortCredit& port = adapter_.port_credit(p);
+        reserved += port.store_used + port.outstanding + port.reserve;
+      }
       peak_ = std::max<uint64_t>(peak_, static_cast<uint64_t>(std::max<int64_t>(reserved, 0)));
     }
   }
@@ -71,6 +74,7 @@ class ModelDut : public Dut {
     std::string why;
     if (!adapter_.check(&why)) scoreboard->error("DUT model invariant at the end: " + why);
     const bcf::Counters& counters = adapter_.counters();
+    scoreboard->cell_drop_count(setup_.settings.node, counters.get("LINK:0C00") + counters.get("LINK:0C0C"));
     for (int p = 0; p < bcf::kPorts; ++p) {
       if (!bcf::conserved(counters.port[p])) scoreboard->error("DUT credit not conserved on port " + std::to_string(p));
     }
@@ -78,6 +82,19 @@ class ModelDut : public Dut {
       scoreboard->error("DUT buffers free plus used is not the total");
     if (counters.store_free + counters.store_used != bcf::kStoreCells)
       scoreboard->error("DUT store cells free plus used is not the total");
+    bcf::PortCredit total;
+    for (const bcf::PortCredit& port : counters.port) {
+      total.issued += port.issued;
+      total.consumed += port.consumed;
+      total.returned += port.returned;
+      total.written_off += port.written_off;
+    }
+    double issued = std::max<double>(1.0, static_cast<double>(total.issued));
+    console << "  DUT credit: " << total.issued << " cells granted, " << std::fixed << std::setprecision(1)
+            << 100.0 * static_cast<double>(total.consumed) / issued << "% consumed, "
+            << 100.0 * static_cast<double>(total.returned) / issued << "% returned, "
+            << 100.0 * static_cast<double>(total.written_off) / issued << "% written off\n"
+            << std::defaultfloat;
     console << "  DUT link layer: " << cut_short_ << " cut-short cells, " << framing_ << " framing errors, "
             << bad_link_words_ << " bad link-control words received\n";
     uint64_t drops = 0;
@@ -153,7 +170,7 @@ class ModelDut : public Dut {
           link.reach = control.reach;
           changed = true;
         }
-        if (!link.up && link.good_words >= setup_.link_up_words) {
+        if (!link.up && link.good_words >= cfg.link_up_words) {
           link.up = true;
           changed = true;
         }

@@ -61,7 +61,10 @@ class RtlDut : public Dut {
   explicit RtlDut(const DutSetup& setup) : setup_(setup), rng_(setup.seed * 131 + 5) {
     context_.randReset(2);
     context_.randSeed(static_cast<int>(setup.seed % 0x7FFFFFFE) + 1);
-    context_.fatalOnError(false);
+        context_.fatalOnError(false);
+    // Assertions start once the resets have been applied: the first evaluation can see a clock edge
+    // on flops that hold random values and have not been reset yet
+    context_.assertOn(false);
     if (setup.argc) context_.commandArgs(setup.argc, setup.argv);
     top_ = std::make_unique<Vbcf_top>(&context_, "bcf_top");
     top_->clk = 0;
@@ -80,6 +83,18 @@ class RtlDut : public Dut {
     top_->rx_pcs_ok = 0;
     top_->eval();
 
+        // Clock both synchronizers out of their random initial state before the resets fall. A
+    // synchronizer that starts low gives the flops behind it no falling edge, and they would keep
+    // random values until the first clock edge, although the outputs must be low at once.
+    for (int edge = 0; edge < 3; ++edge) {
+      top_->clk = 1;
+      top_->pclk = 1;
+      top_->eval();
+      top_->clk = 0;
+      top_->pclk = 0;
+      top_->eval();
+    }
+
     // Both resets fall after time zero so that the asynchronous resets see an edge
     top_->rst_n = 0;
     top_->presetn = 0;
@@ -93,7 +108,8 @@ class RtlDut : public Dut {
   const char* name() const override { return "rtl"; }
 
   void step(uint64_t cycle, const LinkBus& rx, LinkBus* tx) override {
-    Vbcf_top& top = *top_;
+        Vbcf_top& top = *top_;
+    if (cycle == 2) context_.assertOn(true);
     if (cycle == kResetCycles) {
       top.rst_n = 1;
       top.presetn = 1;
@@ -356,22 +372,22 @@ class RtlDut : public Dut {
       ApbOp& op = ops_.front();
       uint32_t data = top.prdata;
       bool error = top.pslverr;
-      top.psel = 0;
-      top.penable = 0;
+      apb_next_.psel = 0;
+      apb_next_.penable = 0;
       in_transfer_ = false;
       finish(op, data, error);
     } else if (in_transfer_ && !top.penable) {
-      top.penable = 1;
+      apb_next_.penable = 1;
       return;
     }
     if (in_transfer_ || ops_.empty()) return;
     const ApbOp& op = ops_.front();
-    top.psel = 1;
-    top.penable = 0;
-    top.paddr = op.addr;
-    top.pwrite = op.kind == ApbOp::Kind::write;
-    top.pwdata = op.data;
-    top.pstrb = 0xF;
+    apb_next_.psel = 1;
+    apb_next_.penable = 0;
+    apb_next_.paddr = op.addr;
+    apb_next_.pwrite = op.kind == ApbOp::Kind::write;
+    apb_next_.pwdata = op.data;
+    apb_next_.pstrb = 0xF;
     in_transfer_ = true;
   }
 
@@ -403,13 +419,35 @@ class RtlDut : public Dut {
     }
   }
 
+  // The master decides from the outputs before the rising edge and drives its new values after it, so
+  // the DUT never sees them change at the edge itself
+  struct ApbDrive {
+    uint8_t psel, penable, pwrite, pstrb;
+    uint16_t paddr;
+    uint32_t pwdata;
+  };
+  ApbDrive apb_next_{};
+
   void pclk_until(uint64_t time) {
     Vbcf_top& top = *top_;
     while (next_pclk_ < time) {
       bool rising = !top.pclk;
-      if (rising && top.presetn) apb_edge();
+      bool drive = rising && top.presetn;
+      if (drive) {
+        apb_next_ = {top.psel, top.penable, top.pwrite, top.pstrb, top.paddr, top.pwdata};
+        apb_edge();
+      }
       top.pclk = rising;
       top.eval();
+      if (drive) {
+        top.psel = apb_next_.psel;
+        top.penable = apb_next_.penable;
+        top.pwrite = apb_next_.pwrite;
+        top.pstrb = apb_next_.pstrb;
+        top.paddr = apb_next_.paddr;
+        top.pwdata = apb_next_.pwdata;
+        top.eval();
+      }
       next_pclk_ += kPclkHalf;
     }
   }

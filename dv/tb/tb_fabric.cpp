@@ -87,6 +87,12 @@ void Fabric::lose(const bcf::Cell& cell, int node, int link, uint64_t cycle, bcf
   scoreboard_->fault(fault);
 }
 
+void Fabric::lose_at_cut(const bcf::Cell& cell, int node, int link, uint64_t cycle) {
+  lose(cell, node, link, cycle, bcf::FaultKind::cell_dropped);
+  ++counters_.lost_at_cut;
+  if (cut_loss_) cut_loss_(cell, link, cycle);
+}
+
 void Fabric::update_reach(Plane& plane) {
   uint64_t reach = 0;
   for (int n = 0; n < config_.nodes; ++n) {
@@ -129,16 +135,12 @@ void Fabric::release(uint64_t cycle) {
 
       // Cells caught on the wire in either direction are gone
       Port& port = planes_[l].ports[config_.dut];
-      if (port.out_word > 0 && port.out_word < port.out.words) {
-        lose(port.out, config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
-        ++counters_.lost_at_cut;
-      }
+      if (port.out_word > 0 && port.out_word < port.out.words) lose_at_cut(port.out, config_.dut, l, cycle);
       port.out_word = 0;
       port.busy_until = 0;
       if (port.framer.in_cell()) {
-        lose(port.framer.cell(), config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
+        lose_at_cut(port.framer.cell(), config_.dut, l, cycle);
         port.framer.abandon();
-        ++counters_.lost_at_cut;
       }
     }
   }
@@ -151,6 +153,7 @@ void Fabric::release(uint64_t cycle) {
       lose(flight.cell, flight.dst < config_.nodes ? flight.dst : config_.dut, flight.plane, cycle,
            bcf::FaultKind::cell_dropped);
       ++counters_.unreachable;
+      if (cut_[flight.plane] && flight.dst == config_.dut && cut_loss_) cut_loss_(flight.cell, flight.plane, cycle);
       plane.ports[flight.src].held_words -= flight.cell.words;
       free_flight(index);
       continue;
@@ -183,8 +186,7 @@ bool Fabric::start_dut_cell(int l, uint64_t cycle) {
     free_flight(index);
 
     if (cut_[l]) {
-      lose(port.out, config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
-      ++counters_.lost_at_cut;
+      lose_at_cut(port.out, config_.dut, l, cycle);
       continue;
     }
     if (rng_.chance(drop_rate_[l])) {
@@ -258,9 +260,15 @@ void Fabric::to_dut(uint64_t cycle, LinkBus* bus) {
 
 void Fabric::from_dut(uint64_t cycle, const LinkBus& bus) {
   for (int l = 0; l < bcf::kLinks; ++l) {
-    if (cut_[l]) continue;
     Plane& plane = planes_[l];
     Port& port = plane.ports[config_.dut];
+
+    // What the DUT still sends on a cut link is gone, but the recovery measure needs its data cells
+    if (cut_[l]) {
+      WordFramer::Result result = port.framer.feed(bus.has(l), true, bus.word[l]);
+      if (result.cell_done && cut_loss_) cut_loss_(port.framer.cell(), l, cycle);
+      continue;
+    }
     bool valid = bus.has(l);
     const bcf::LinkWord& word = bus.word[l];
 

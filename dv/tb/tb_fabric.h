@@ -4,6 +4,7 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 #include "bcf_model.h"
@@ -19,7 +20,7 @@ struct FabricConfig {
   int dut = 0;
   uint64_t delay_min = 200;
   uint64_t delay_max = 1200;
-  uint32_t keepalive_interval = 256;
+  uint32_t keepalive_interval = 64;
   int xoff_words = 0;
   uint64_t seed = 1;
 };
@@ -48,6 +49,11 @@ class Fabric {
   void cut(int link, uint64_t cycle);
   void set_error_rates(int link, double corrupt, double drop);
   void set_bring_up(bool fast) { fast_link_words_ = fast; }
+
+  // Called for every cell lost to a cut, in either direction, including the DUT's cells sent on a cut link
+  void on_cut_loss(std::function<void(const bcf::Cell&, int link, uint64_t cycle)> callback) {
+    cut_loss_ = std::move(callback);
+  }
 
   // One cycle, in this order, after every remote adapter ticked
   void release(uint64_t cycle);
@@ -126,6 +132,7 @@ class Fabric {
   void free_flight(int index);
   void accept(int plane, int src, const bcf::Cell& cell, uint64_t cycle);
   void lose(const bcf::Cell& cell, int node, int link, uint64_t cycle, bcf::FaultKind kind);
+  void lose_at_cut(const bcf::Cell& cell, int node, int link, uint64_t cycle);
   bool start_dut_cell(int link, uint64_t cycle);
   void update_reach(Plane& plane);
 
@@ -147,6 +154,7 @@ class Fabric {
   std::array<double, bcf::kLinks> corrupt_rate_{};
   std::array<double, bcf::kLinks> drop_rate_{};
   bool fast_link_words_ = true;
+  std::function<void(const bcf::Cell&, int, uint64_t)> cut_loss_;
   int64_t xoff_on_ = 0;
   int64_t xoff_off_ = 0;
   int64_t xoff_ctl_on_ = 0;

@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <fstream>
 #include <iostream>
+#include <map>
 #include <memory>
 #include <sstream>
 #include <string>
@@ -70,6 +71,8 @@ class Run {
   void offer(int node);
   void deliver(bcf::Packet& packet);
   void watch_remotes();
+  void cut_loss(const bcf::Cell& cell, int link, uint64_t cycle);
+  int reorder_head(int dst, int src) const;
   void add(const std::string& name, const std::string& measured, Verdict verdict, const std::string& requirement);
   void report_targets();
   std::string describe() const;
@@ -105,11 +108,19 @@ class Run {
   std::vector<uint32_t> latency_out_;
   std::vector<uint8_t> group_of_;
 
+  // The last cell of a source and destination pair lost to a cut, and when the receiver first released a
+  // cell after it
+  struct PairGap {
+    int last_seq = 0;
+    uint64_t resumed = 0;
+  };
+
   struct CutWatch {
     uint64_t cycle = 0;
     int link = 0;
     std::vector<std::vector<uint64_t>> before;
     uint64_t longest_remote = 0;
+    std::map<std::pair<int, int>, PairGap> gaps;
     bool taken = false;
     bool done = false;
   };
@@ -166,6 +177,7 @@ Run::Run(const Options& options, int argc, char** argv)
   fabric.xoff_words = options_.fe_xoff_words;
   fabric.seed = options_.seed * 7 + 1;
   fabric_ = std::make_unique<Fabric>(fabric, adapters, &scoreboard_, &meter_);
+  fabric_->on_cut_loss([this](const bcf::Cell& cell, int link, uint64_t cycle) { cut_loss(cell, link, cycle); });
   for (int l = 0; l < bcf::kLinks; ++l) {
     if ((cut_at_start_ >> l) & 1) fabric_->cut(l, 0);
   }
@@ -239,8 +251,38 @@ void Run::deliver(bcf::Packet& packet) {
   last_delivery_ = cycle_;
 }
 
-// Reorder waits at the remote adapters over the span after each link cut
+int Run::reorder_head(int dst, int src) const {
+  if (dst == dut_node_) return meter_.head(src);
+  return remotes_[static_cast<size_t>(remote_index_[dst])].reorder_head(src);
+}
+
+void Run::cut_loss(const bcf::Cell& cell, int link, uint64_t cycle) {
+  bcf::CellHeader header = bcf::read_header(cell);
+  if (header.kind != bcf::CellKind::data || header.mcast || header.dst >= options_.nodes) return;
+  for (CutWatch& watch : watches_) {
+    if (watch.link != link || cycle < watch.cycle || cycle >= watch.cycle + ReorderMeter::kWatchSpan) continue;
+    auto [entry, added] = watch.gaps.try_emplace({header.src, header.dst});
+    PairGap& gap = entry->second;
+    int later = (header.seq - gap.last_seq) & (bcf::kSeqModulo - 1);
+    if (added || (later > 0 && later < bcf::kSeqModulo / 2)) {
+      gap.last_seq = header.seq;
+      gap.resumed = 0;
+    }
+  }
+}
+
+// Reorder waits at the remote adapters over the span after each link cut, and the first release after the
+// last gap of every pair. The window head passes last_seq + 1 when the cell after the gap is released.
 void Run::watch_remotes() {
+  for (CutWatch& watch : watches_) {
+    if (!watch.taken || watch.done) continue;
+    for (auto& [pair, gap] : watch.gaps) {
+      if (gap.resumed) continue;
+      int head = reorder_head(pair.second, pair.first);
+      int past = (head - gap.last_seq - 2) & (bcf::kSeqModulo - 1);
+      if (past < bcf::kSeqModulo / 2) gap.resumed = cycle_;
+    }
+  }
   for (CutWatch& watch : watches_) {
     if (!watch.taken && cycle_ >= watch.cycle) {
       for (const bcf::Adapter& adapter : remotes_) watch.before.push_back(adapter.counters().reorder_wait);
@@ -390,16 +432,27 @@ void Run::report_targets() {
     add("isolation", "not run", Verdict::none, "hotspot traffic only");
   }
 
-  // Recovery after each link cut
+  // Recovery after each link cut, from the cut to the first release after the last gap of every pair
   bool any_cut = false;
   for (const CutWatch& watch : watches_) {
     any_cut = true;
     uint64_t stall = std::max(meter_.longest_after(watch.cycle), watch.longest_remote);
-    uint64_t gap = stats_in_.resume_time(watch.cycle);
-    add("recovery, link " + std::to_string(watch.link) + " cut",
-        "longest stall " + grouped(stall) + " cycles (delivery gap " + grouped(gap) + ")",
-        stall <= timeout + kRecoveryMargin ? Verdict::met : Verdict::missed,
-        "every VOQ resumes within REORDER_TIMEOUT plus 1,000 cycles (" + grouped(timeout + kRecoveryMargin) + ")");
+    uint64_t longest = 0;
+    int waiting = 0;
+    for (const auto& entry : watch.gaps) {
+      if (!entry.second.resumed) {
+        ++waiting;
+        longest = ReorderMeter::kWatchSpan;
+      } else {
+        longest = std::max(longest, entry.second.resumed - watch.cycle);
+      }
+    }
+    std::string measured = grouped(longest) + " cycles over " + std::to_string(watch.gaps.size()) + " pairs";
+    if (waiting) measured += ", " + std::to_string(waiting) + " not resumed";
+    measured += " (reorder stall " + grouped(stall) + ")";
+    add("recovery, link " + std::to_string(watch.link) + " cut", measured,
+        longest <= timeout + kRecoveryMargin ? Verdict::met : Verdict::missed,
+        "every pair resumes within REORDER_TIMEOUT plus 1,000 cycles (" + grouped(timeout + kRecoveryMargin) + ")");
   }
   if (!any_cut) add("recovery", "not run", Verdict::none, "a link cut during traffic only");
 
@@ -479,6 +532,8 @@ int Run::execute() {
     std::string problem;
     if (!remotes_[i].check(&problem))
       scoreboard_.error("remote node " + std::to_string(remotes_[i].settings().node) + " invariant at the end: " + problem);
+    const bcf::Counters& counters = remotes_[i].counters();
+    scoreboard_.cell_drop_count(remotes_[i].settings().node, counters.get("LINK:0C00") + counters.get("LINK:0C0C"));
   }
 
   // Report

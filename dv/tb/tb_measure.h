@@ -30,6 +30,9 @@ class ReorderMeter {
   uint64_t longest_after(uint64_t cycle) const;
   uint64_t skipped() const { return skipped_; }
 
+  // Next sequence number the replayed window of a source waits for
+  int head(int src) const { return sources_[src].head; }
+
   static constexpr uint64_t kWatchSpan = 20000;
 
  private:
