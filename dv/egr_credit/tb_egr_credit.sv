@@ -1,0 +1,1538 @@
+// Unit testbench of bcf_egr_credit: source VOQs, lossy control and data paths, reassembly and port
+// transmitters around the DUT, checked against the credit rules of the specification
+module tb_egr_credit;
+
+  // Model arithmetic mixes int and longint freely
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+
+  import bcf_pkg::*;
+
+  localparam bcf_cfg_t CFG = BCF_CFG_FULL;
+  localparam int FLOWS = CFG.flows;
+  localparam int SOURCES = FLOWS / (PORTS * CLASSES);
+  localparam int RING = 4096;
+  localparam int RELEASE_DELAY = 8;
+  localparam int WINDOW = 200;
+  localparam int RESERVE = PKT_MAX_CELLS;
+  localparam longint MAX_CYCLES = 3_000_000;
+  localparam int EGR_GRANTS = 'h200;
+  localparam int EGR_LOST = 'h201;
+  localparam int EGR_BACKSTOP = 'h202;
+  localparam int EGR_EXTRA = 'h203;
+  localparam int EGR_EXCESS = 'h204;
+  localparam int EGR_RESTART = 'h205;
+  localparam int SNAPSHOT = 'h8000;
+  localparam int CELL_CHARGE_UNITS = (PAYLOAD_MAX << 16) / BEAT_BYTES;
+
+  typedef enum int {
+    UP_STATUS,
+    UP_VECTOR,
+    UP_RETURN
+  } up_kind_e;
+
+  typedef struct {
+    int flow;
+    int cells;
+    int gen;
+  } grant_flight_t;
+
+  typedef struct {
+    int          node;
+    logic [31:0] msg;
+    up_kind_e    kind;
+    int          flow;
+    int          cells;
+    int          gen;
+    longint      sent;
+  } up_t;
+
+  typedef struct {
+    int flow;
+    int seq;
+    int gen;
+  } cell_t;
+
+  typedef struct {
+    int flow;
+    bit open;
+  } packet_t;
+
+  typedef struct {
+    longint t;
+    int     status;
+    int     backlog;
+    bit     known;
+  } seen_t;
+
+  typedef struct {
+    bcf_table_e table_id;
+    int         index;
+    bit         write;
+  } table_t;
+
+  // A source VOQ toward the DUT, what the DUT should know of it, and its reassembly
+  class flow_c;
+    int id;
+    int src;
+    int port;
+    int tc;
+
+    int pkts[$];
+    int head_sent;
+    int balance;
+    int received;
+    int reported;
+    int reported_u;
+    int to_make;
+    int queue_limit;
+    int sizes[$];
+    int size_at;
+    int size_lo;
+    int size_hi;
+    int lose[$];
+
+    longint issued;
+    longint consumed;
+    longint returned;
+    longint lost;
+    longint dlost;
+    longint ep_issued;
+    longint ep_consumed;
+    longint ep_returned;
+    longint ep_lost;
+    bit restarted;
+    int dut_status;
+    int dut_backlog;
+    bit dut_known;
+    seen_t seen[$];
+    longint last_grant;
+    longint grant_flight;
+    longint data_flight;
+
+    int seq_sent;
+    int seq_release;
+    int cell_size[int];
+    int cell_idx[int];
+    longint cell_arrival[int];
+    bit cell_lost[int];
+    bit open;
+    int open_cells;
+    longint open_since;
+    int made;
+    int delivered;
+    longint req_since;
+
+    function new(int flow);
+      id = flow;
+      src = flow / (PORTS * CLASSES);
+      port = (flow / CLASSES) % PORTS;
+      tc = flow % CLASSES;
+      req_since = -1;
+      last_grant = -1;
+    endfunction
+  endclass
+
+  // Clock, reset and DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  bcf_csr_t             csr;
+  logic                 tbl_req_valid;
+  bcf_tbl_req_t         tbl_req;
+  logic                 tbl_rsp_valid;
+  bcf_tbl_rsp_t         tbl_rsp;
+  logic [IRQ_COUNT-1:0] irq_event;
+  logic                 credit_msg_valid;
+  logic                 credit_msg_ready;
+  bcf_msg_t             credit_msg;
+  logic                 consume_valid;
+  bcf_consume_t         consume;
+  logic                 free_valid;
+  bcf_cell_free_t       free;
+  logic                 pkt_event_valid;
+  bcf_pkt_event_t       pkt_event;
+  logic                 restart_valid;
+  bcf_restart_t         restart;
+  logic                 grant_msg_valid;
+  logic                 grant_msg_ready;
+  bcf_msg_t             grant_msg;
+  logic [FLOWS-1:0]     flow_waiting;
+  logic                 init_done;
+
+  bcf_egr_credit #(
+      .CFG(CFG)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr             (csr),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .irq_event       (irq_event),
+      .credit_msg_valid(credit_msg_valid),
+      .credit_msg_ready(credit_msg_ready),
+      .credit_msg      (credit_msg),
+      .consume_valid   (consume_valid),
+      .consume         (consume),
+      .free_valid      (free_valid),
+      .free            (free),
+      .pkt_event_valid (pkt_event_valid),
+      .pkt_event       (pkt_event),
+      .restart_valid   (restart_valid),
+      .restart         (restart),
+      .grant_msg_valid (grant_msg_valid),
+      .grant_msg_ready (grant_msg_ready),
+      .grant_msg       (grant_msg),
+      .flow_waiting    (flow_waiting),
+      .init_done       (init_done)
+  );
+
+  longint cycle = 0;
+  string  test_name = "start";
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  function automatic void fail(string why);
+    $display("FAIL %s, cycle %0d: %s", test_name, cycle, why);
+    $fatal(1, "FAIL %s", why);
+  endfunction
+
+  // Test knobs
+  int credit_cells;
+  int slow_threshold;
+  int ctl_min;
+  int ctl_max;
+  int data_min;
+  int data_max;
+  int grant_loss_pm;
+  int status_loss_pm;
+  int ready_pm;
+  int refresh;
+  int tx_gap[PORTS];
+  int max_open_allowed;
+
+  // Model state
+  flow_c         flows        [int];
+  int            active       [$];
+  int            node_gen     [NODES];
+  longint        node_restart [NODES];
+  grant_flight_t grant_ring   [RING][$];
+  up_t           up_ring      [RING][$];
+  cell_t         data_ring    [RING][$];
+  up_t           up_fifo      [$];
+  cell_t         arrive_fifo  [$];
+  packet_t       packet_fifo  [$];
+  int            free_fifo    [$];
+  int            used         [PORTS];
+  longint        live         [PORTS];
+  longint        returning    [PORTS];
+  longint        applied_at   [$];
+  int            applied_port [$];
+  int            applied_cells[$];
+  int            to_free      [PORTS];
+  longint        tx_next      [PORTS];
+  table_t        table_queue  [$];
+  bcf_tbl_rsp_t  table_answers[$];
+  bit            table_busy;
+  int            send_at;
+  int            make_at;
+  int            restart_request;
+  bit            traffic_on;
+
+  // Statistics of one test
+  longint last_grant_any;
+  longint msg_stalls;
+  longint msg_offered;
+  longint max_up;
+  longint grants_seen;
+  longint grant_cells;
+  longint lost_cells;
+  longint lost_events_irq;
+  longint peak_live;
+  longint max_open;
+  longint max_wait;
+  longint waits;
+  longint extra_seen;
+  longint cut_seen;
+  int     size_counts[int];
+
+  function automatic int backlog_of(flow_c fl);
+    int b;
+    b = -fl.head_sent;
+    foreach (fl.pkts[i]) b += fl.pkts[i];
+    return b;
+  endfunction
+
+  function automatic bit delayed_loss(int per_mille);
+    return $urandom_range(999) < per_mille;
+  endfunction
+
+  function automatic void send_up(up_t m, bit may_lose);
+    int delay;
+    if (may_lose && delayed_loss(status_loss_pm)) begin
+      return;
+    end
+    delay = $urandom_range(ctl_max, ctl_min);
+    up_ring[(cycle+delay)%RING].push_back(m);
+  endfunction
+
+  function automatic logic [31:0] status_word(flow_c fl, int status, int u);
+    bcf_msg_status_t m;
+    m          = '0;
+    m.kind     = MSG_STATUS;
+    m.port     = PORT_W'(fl.port);
+    m.tc       = CLASS_W'(fl.tc);
+    m.status   = bcf_status_e'(status);
+    m.received = GCOUNT_W'(fl.received);
+    m.backlog  = BACKLOG_W'(u > 511 ? 511 : u);
+    return m;
+  endfunction
+
+  // Source rules: status on a change, and on every change of u while slow. An empty VOQ gives
+  // its balance back.
+  function automatic void source_update(flow_c fl);
+    int  b;
+    int  u;
+    int  status;
+    int  cells;
+    up_t m;
+    b = backlog_of(fl);
+    if (b == 0 && fl.balance > 0) begin
+      live[fl.port] -= fl.balance;
+      cells = fl.balance;
+      fl.balance = 0;
+      while (cells > 0) begin
+        bcf_msg_return_t r;
+        r       = '0;
+        r.kind  = MSG_RETURN;
+        r.port  = PORT_W'(fl.port);
+        r.tc    = CLASS_W'(fl.tc);
+        r.cells = RETURN_W'(cells > 511 ? 511 : cells);
+        m       = '{fl.src, r, UP_RETURN, fl.id, int'(r.cells), node_gen[fl.src], cycle};
+        returning[fl.port] += int'(r.cells);
+        send_up(m, 1'b0);
+        cells -= int'(r.cells);
+      end
+    end
+    u = b > fl.balance ? b - fl.balance : 0;
+    status = u == 0 ? 0 : u < slow_threshold ? 1 : 2;
+    if (status != fl.reported || status == 1 && u != fl.reported_u) begin
+      fl.reported = status;
+      fl.reported_u = u;
+      m = '{fl.src, status_word(fl, status, u), UP_STATUS, fl.id, 0, node_gen[fl.src], cycle};
+      send_up(m, 1'b1);
+    end
+  endfunction
+
+  function automatic flow_c add_flow(int src, int port, int tc, int packets, int queue_limit);
+    flow_c fl;
+    int    f;
+    f = src * PORTS * CLASSES + port * CLASSES + tc;
+    if (flows.exists(f)) begin
+      fl = flows[f];
+    end else begin
+      fl = new(f);
+      flows[f] = fl;
+      active.push_back(f);
+    end
+    fl.to_make = packets;
+    fl.queue_limit = queue_limit;
+    fl.size_lo = 1;
+    fl.size_hi = 1;
+    return fl;
+  endfunction
+
+  function automatic void vectors_for(int node);
+    for (int index = 0; index < 64; index++) begin
+      bcf_msg_vector_t v;
+      int              even;
+      v = '0;
+      v.vector = 1'b1;
+      v.index = 6'(index);
+      even = node * PORTS * CLASSES + 2 * index;
+      if (flows.exists(even)) begin
+        v.even.status   = bcf_status_e'(flows[even].reported);
+        v.even.received = GCOUNT_W'(flows[even].received);
+      end
+      if (flows.exists(even + 1)) begin
+        v.odd.status   = bcf_status_e'(flows[even+1].reported);
+        v.odd.received = GCOUNT_W'(flows[even+1].received);
+      end
+      send_up('{node, v, UP_VECTOR, even, 0, node_gen[node], cycle}, 1'b1);
+    end
+  endfunction
+
+  // What the DUT holds for a flow, by the status rules, and when requests start for the bound
+  function automatic longint out_upper(flow_c fl);
+    return fl.ep_issued - fl.ep_consumed - fl.ep_returned;
+  endfunction
+
+  function automatic longint out_lower(flow_c fl);
+    return fl.ep_issued - fl.ep_consumed - fl.ep_returned - fl.ep_lost - fl.dlost;
+  endfunction
+
+  function automatic void note_request(flow_c fl);
+    if (fl.req_since < 0 && fl.dut_status == 1 && out_upper(fl) == 0) begin
+      fl.req_since = cycle;
+    end
+  endfunction
+
+  function automatic void seen_status(flow_c fl, int status, int backlog, bit vector);
+    if (vector) begin
+      if (status != fl.dut_status) begin
+        fl.dut_known = 1'b0;
+      end
+      fl.dut_status = status;
+    end else begin
+      fl.dut_status  = status;
+      fl.dut_backlog = status == 0 ? 0 : backlog;
+      fl.dut_known   = 1'b1;
+    end
+    fl.seen.push_back('{cycle, fl.dut_status, fl.dut_backlog, fl.dut_known});
+    while (fl.seen.size() > 2 && fl.seen[1].t < cycle - 4 * WINDOW) begin
+      void'(fl.seen.pop_front());
+    end
+    if (fl.dut_status != 1) begin
+      fl.req_since = -1;
+    end
+    note_request(fl);
+  endfunction
+
+  // A grant that draws on the port reserve is cut to what the open packet still needs. The DUT
+  // also counts picks on their way and returns not yet applied, hence the slack.
+  function automatic bit in_reserve(int port);
+    longint lost;
+    lost = 0;
+    foreach (active[i]) begin
+      if (flows[active[i]].port == port) lost += flows[active[i]].lost + flows[active[i]].dlost;
+    end
+    return longint'(used[port]) + live[port] + returning[port] + lost + RESERVE + 48 + 12 * credit_cells
+        > longint'(csr.port_share[port]);
+  endfunction
+
+  function automatic int expected_size(seen_t s);
+    if (s.status == 2) return credit_cells;
+    if (!s.known || s.backlog == 0) return 1;
+    return s.backlog < credit_cells ? s.backlog : credit_cells;
+  endfunction
+
+  // A message taken by the DUT
+  function automatic void on_accept();
+    up_t m;
+    m = up_fifo.pop_front();
+    // Lost-grant detection relies on reports being no later than this
+    if (cycle - m.sent + ctl_max + 64 > longint'(csr.control_bound)) begin
+      fail($sformatf("a report took %0d cycles, the test overloads the control path (%0d queued, %0d of %0d stalled)",
+                     cycle - m.sent, up_fifo.size(), msg_stalls, msg_offered));
+    end
+    if (m.kind == UP_RETURN) begin
+      flows[m.flow].returned += m.cells;
+      applied_at.push_back(cycle);
+      applied_port.push_back(flows[m.flow].port);
+      applied_cells.push_back(m.cells);
+      flows[m.flow].ep_returned += m.cells;
+      note_request(flows[m.flow]);
+    end else if (m.kind == UP_STATUS) begin
+      bcf_msg_status_t s;
+      s = m.msg;
+      seen_status(flows[m.flow], int'(s.status), int'(s.backlog), 1'b0);
+    end else begin
+      bcf_msg_vector_t v;
+      v = m.msg;
+      if (flows.exists(m.flow)) begin
+        seen_status(flows[m.flow], int'(v.even.status), 0, 1'b1);
+      end
+      if (flows.exists(m.flow + 1)) begin
+        seen_status(flows[m.flow+1], int'(v.odd.status), 0, 1'b1);
+      end
+    end
+  endfunction
+
+  // A grant message from the DUT: format, size by status, limits, and the slow-flow timeout
+  function automatic void on_grant(bcf_msg_t m);
+    bcf_msg_grant_t g;
+    flow_c          fl;
+    int             f;
+    int             n;
+    bit             size_ok;
+    bit             could_be_normal;
+    longint         lower;
+    g = m.msg;
+    f = int'(m.node) * PORTS * CLASSES + int'(g.port) * CLASSES + int'(g.tc);
+    n = int'(g.cells_m1) + 1;
+    grants_seen++;
+    last_grant_any = cycle;
+    grant_cells += n;
+    size_counts[n] = size_counts.exists(n) ? size_counts[n] + 1 : 1;
+    if (g.vector || g.kind != MSG_GRANT || g.rsvd != '0) fail("malformed grant");
+    if (!flows.exists(f)) fail($sformatf("grant to flow %0d that never reported", f));
+    fl = flows[f];
+    fl.issued += n;
+
+    // Grants still on their way out when the source restarted went to the old incarnation
+    if (cycle < node_restart[fl.src] + ctl_min) begin
+      return;
+    end
+    fl.ep_issued += n;
+
+    size_ok = 1'b0;
+    could_be_normal = 1'b0;
+    for (int i = fl.seen.size() - 1; i >= 0; i--) begin
+      if (fl.seen[i].status != 0 && expected_size(fl.seen[i]) == n) size_ok = 1'b1;
+      if (fl.seen[i].status != 0 && n < expected_size(fl.seen[i]) && in_reserve(fl.port)) begin
+        size_ok = 1'b1;
+        cut_seen++;
+      end
+      if (fl.seen[i].status == 2) could_be_normal = 1'b1;
+      if (fl.seen[i].t < cycle - WINDOW) break;
+    end
+    if (!size_ok) begin
+      foreach (fl.seen[i]) begin
+        $display("  seen at %0d: status %0d backlog %0d known %0d", fl.seen[i].t, fl.seen[i].status,
+                 fl.seen[i].backlog, fl.seen[i].known);
+      end
+      fail($sformatf("flow %0d granted %0d cells, status %0d backlog %0d known %0d", f, n,
+                     fl.dut_status, fl.dut_backlog, fl.dut_known));
+    end
+
+    lower = out_lower(fl) - n;
+    if (could_be_normal && n == credit_cells && lower + n > longint'(csr.flow_limit)) begin
+      fail($sformatf("flow %0d over FLOW_LIMIT: at least %0d outstanding", f, lower + n));
+    end
+    if (!could_be_normal && lower > 0) begin
+      extra_seen++;
+      if (fl.last_grant >= 0 && cycle - fl.last_grant < longint'(csr.reorder_timeout) - WINDOW) begin
+        fail($sformatf("slow flow %0d granted again after %0d cycles with %0d outstanding", f,
+                       cycle - fl.last_grant, lower));
+      end
+    end
+    fl.last_grant = cycle;
+
+    if (fl.req_since >= 0) begin
+      longint wait_cycles;
+      wait_cycles = cycle - fl.req_since;
+      waits++;
+      if (wait_cycles > max_wait) max_wait = wait_cycles;
+      fl.req_since = -1;
+    end
+
+    if (delayed_loss(grant_loss_pm)) begin
+      fl.lost += n;
+      fl.ep_lost += n;
+      lost_cells += n;
+    end else begin
+      fl.grant_flight += n;
+      live[fl.port] += n;
+      grant_ring[(cycle+$urandom_range(ctl_max, ctl_min))%RING].push_back(
+          '{f, n, node_gen[fl.src]});
+    end
+  endfunction
+
+  // Reassembly: in-order release, open and close events, complete packets to the transmitter
+  function automatic void complete(flow_c fl, int cells);
+    to_free[fl.port] += cells;
+    fl.delivered++;
+  endfunction
+
+  function automatic void release_cells(flow_c fl);
+    int s;
+    int size;
+    int idx;
+    forever begin
+      s = fl.seq_release;
+      if (s >= fl.seq_sent) break;
+      if (fl.cell_lost.exists(s)) begin
+        if (!fl.cell_arrival.exists(s + 1)) break;
+        if (cycle < fl.cell_arrival[s+1] + longint'(csr.reorder_timeout)) break;
+        fl.cell_lost.delete(s);
+        fl.cell_size.delete(s);
+        fl.cell_idx.delete(s);
+        fl.seq_release++;
+        continue;
+      end
+      if (!fl.cell_arrival.exists(s) || cycle < fl.cell_arrival[s] + RELEASE_DELAY) break;
+      size = fl.cell_size[s];
+      idx  = fl.cell_idx[s];
+      if (size == 1) begin
+        complete(fl, 1);
+      end else if (idx == 0) begin
+        packet_fifo.push_back('{fl.id, 1'b1});
+        fl.open = 1'b1;
+        fl.open_cells = 1;
+        fl.open_since = cycle;
+      end else if (idx < size - 1) begin
+        fl.open_cells++;
+      end else begin
+        packet_fifo.push_back('{fl.id, 1'b0});
+        fl.open = 1'b0;
+        fl.open_cells = 0;
+        if (cycle - fl.open_since > max_open) max_open = cycle - fl.open_since;
+        complete(fl, size);
+      end
+      fl.cell_size.delete(s);
+      fl.cell_idx.delete(s);
+      fl.cell_arrival.delete(s);
+      fl.seq_release++;
+    end
+    if (fl.open && cycle - fl.open_since > max_open_allowed) begin
+      fail($sformatf("flow %0d holds an open packet for %0d cycles", fl.id, cycle - fl.open_since));
+    end
+  endfunction
+
+  // One cycle of the world around the DUT
+  function automatic void step();
+    int slot;
+    slot = int'(cycle % RING);
+
+    foreach (grant_ring[slot][i]) begin
+      grant_flight_t g;
+      flow_c         fl;
+      g  = grant_ring[slot][i];
+      fl = flows[g.flow];
+      if (g.gen == node_gen[fl.src]) begin
+        fl.grant_flight -= g.cells;
+        fl.balance += g.cells;
+        fl.received = (fl.received + g.cells) % 1024;
+        source_update(fl);
+      end
+    end
+    grant_ring[slot].delete();
+
+    foreach (up_ring[slot][i]) begin
+      if (up_ring[slot][i].gen == node_gen[up_ring[slot][i].node]) begin
+        up_fifo.push_back(up_ring[slot][i]);
+      end else if (up_ring[slot][i].kind == UP_RETURN) begin
+        returning[flows[up_ring[slot][i].flow].port] -= up_ring[slot][i].cells;
+      end
+    end
+    up_ring[slot].delete();
+
+    foreach (data_ring[slot][i]) begin
+      cell_t c;
+      c = data_ring[slot][i];
+      if (c.gen == node_gen[flows[c.flow].src]) begin
+        arrive_fifo.push_back(c);
+      end
+    end
+    data_ring[slot].delete();
+
+    if (traffic_on) begin
+      // One packet a cycle reaches the sources, flows in turn
+      for (int k = 0; k < active.size(); k++) begin
+        flow_c fl;
+        fl = flows[active[(make_at+k)%active.size()]];
+        if (fl.to_make > 0 && fl.pkts.size() < fl.queue_limit) begin
+          int size;
+          if (fl.sizes.size() > 0) begin
+            size = fl.sizes[fl.size_at%fl.sizes.size()];
+            fl.size_at++;
+          end else begin
+            size = $urandom_range(fl.size_hi, fl.size_lo);
+          end
+          fl.pkts.push_back(size);
+          fl.to_make--;
+          fl.made++;
+          source_update(fl);
+          make_at = (make_at + k + 1) % active.size();
+          break;
+        end
+      end
+
+      // One data cell a cycle leaves the sources, flows in turn
+      for (int k = 0; k < active.size(); k++) begin
+        flow_c fl;
+        int    seq;
+        fl = flows[active[(send_at+k)%active.size()]];
+        if (fl.balance > 0 && fl.pkts.size() > 0) begin
+          seq = fl.seq_sent++;
+          fl.cell_size[seq] = fl.pkts[0];
+          fl.cell_idx[seq] = fl.head_sent;
+          fl.head_sent++;
+          if (fl.head_sent == fl.pkts[0]) begin
+            void'(fl.pkts.pop_front());
+            fl.head_sent = 0;
+          end
+          fl.balance--;
+          if (fl.lose.size() > 0 && fl.lose[0] == seq) begin
+            void'(fl.lose.pop_front());
+            fl.cell_lost[seq] = 1'b1;
+            fl.dlost++;
+            live[fl.port]--;
+          end else begin
+            fl.data_flight++;
+            data_ring[(cycle+$urandom_range(data_max, data_min))%RING].push_back(
+                '{fl.id, seq, node_gen[fl.src]});
+          end
+          source_update(fl);
+          send_at = (send_at + k + 1) % active.size();
+          break;
+        end
+      end
+    end
+
+    // Each source sends its vectors at its own point of the refresh period
+    if (refresh > 0) begin
+      bit sent[NODES];
+      foreach (active[i]) begin
+        int node;
+        node = flows[active[i]].src;
+        if (!sent[node] && cycle % refresh == node * (refresh / NODES)) begin
+          sent[node] = 1'b1;
+          vectors_for(node);
+        end
+      end
+    end
+
+    // A return counts as on its way until the DUT has surely applied it
+    while (applied_at.size() > 0 && applied_at[0] < cycle - 40) begin
+      void'(applied_at.pop_front());
+      returning[applied_port.pop_front()] -= applied_cells.pop_front();
+    end
+
+    foreach (active[i]) begin
+      release_cells(flows[active[i]]);
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (to_free[p] > 0 && cycle >= tx_next[p]) begin
+        free_fifo.push_back(p);
+        to_free[p]--;
+        tx_next[p] = cycle + tx_gap[p];
+      end
+    end
+
+    // Inputs for the coming edge
+    credit_msg_valid = rst_n && up_fifo.size() > 0;
+    credit_msg = '0;
+    if (up_fifo.size() > 0) begin
+      credit_msg.node = NODE_W'(up_fifo[0].node);
+      credit_msg.msg  = up_fifo[0].msg;
+    end
+
+    consume_valid = 1'b0;
+    consume = '0;
+    if (rst_n && init_done && arrive_fifo.size() > 0) begin
+      cell_t c;
+      flow_c fl;
+      c = arrive_fifo.pop_front();
+      fl = flows[c.flow];
+      consume_valid = 1'b1;
+      consume.flow.src = NODE_W'(fl.src);
+      consume.flow.port = PORT_W'(fl.port);
+      consume.flow.tc = CLASS_W'(fl.tc);
+      consume.stored = 1'b1;
+      fl.consumed++;
+      fl.ep_consumed++;
+      fl.data_flight--;
+      used[fl.port]++;
+      live[fl.port]--;
+      fl.cell_arrival[c.seq] = cycle;
+      note_request(fl);
+    end
+
+    pkt_event_valid = 1'b0;
+    pkt_event = '0;
+    if (rst_n && init_done && packet_fifo.size() > 0) begin
+      packet_t e;
+      flow_c   fl;
+      e = packet_fifo.pop_front();
+      fl = flows[e.flow];
+      pkt_event_valid = 1'b1;
+      pkt_event.flow.src = NODE_W'(fl.src);
+      pkt_event.flow.port = PORT_W'(fl.port);
+      pkt_event.flow.tc = CLASS_W'(fl.tc);
+      pkt_event.open = e.open;
+    end
+
+    free_valid = 1'b0;
+    free = '0;
+    if (rst_n && init_done && free_fifo.size() > 0) begin
+      int p;
+      p = free_fifo.pop_front();
+      free_valid = 1'b1;
+      free.port = PORT_W'(p);
+      free.slot = STORE_W'($urandom);
+      used[p]--;
+      if (used[p] < 0) fail("freed more cells than were stored");
+    end
+
+    restart_valid = 1'b0;
+    restart = '0;
+    if (restart_request >= 0) begin
+      restart_valid = 1'b1;
+      restart.node = NODE_W'(restart_request);
+      restart_request = -1;
+    end
+
+    grant_msg_ready = rst_n && $urandom_range(999) < ready_pm;
+
+    tbl_req_valid = 1'b0;
+    tbl_req = '0;
+    if (rst_n && !table_busy && table_queue.size() > 0) begin
+      table_t t;
+      t = table_queue.pop_front();
+      tbl_req_valid = 1'b1;
+      tbl_req.table_id = t.table_id;
+      tbl_req.index = 16'(t.index);
+      tbl_req.write = t.write;
+      table_busy = 1'b1;
+    end
+
+    // The store never holds more than a port's share, nor the store more than its unicast part
+    begin
+      longint total;
+      longint port_live;
+      total = 0;
+      port_live = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (longint'(used[p]) + live[p] > longint'(csr.port_share[p])) begin
+          fail($sformatf("port %0d: %0d used and %0d live credit over a share of %0d", p, used[p],
+                         live[p], csr.port_share[p]));
+        end
+        total += longint'(used[p]) + live[p];
+        port_live += live[p];
+      end
+      if (total > longint'(CFG.store_cells) - longint'(csr.mcast_share)) begin
+        fail($sformatf("store committed %0d cells", total));
+      end
+      if (port_live > peak_live) peak_live = port_live;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    step();
+    if (cycle > MAX_CYCLES) fail("watchdog");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (grant_msg_valid && grant_msg_ready) on_grant(grant_msg);
+      if (credit_msg_valid && credit_msg_ready) on_accept();
+      if (credit_msg_valid && !credit_msg_ready) msg_stalls++;
+      if (credit_msg_valid) msg_offered++;
+      if (up_fifo.size() > max_up) max_up = up_fifo.size();
+      if (tbl_rsp_valid) begin
+        table_answers.push_back(tbl_rsp);
+        table_busy = 1'b0;
+      end
+      if (irq_event[IRQ_CREDIT_LOST]) lost_events_irq++;
+      if (irq_event != '0 && irq_event != (IRQ_COUNT'(1) << IRQ_CREDIT_LOST)) begin
+        fail("interrupt cause other than IRQ_CREDIT_LOST");
+      end
+    end else if (cycle > 1) begin
+      if (grant_msg_valid || credit_msg_ready || tbl_rsp_valid || irq_event != '0) begin
+        fail("output active in reset");
+      end
+    end
+  end
+
+  // Table access
+  task automatic table_access(bcf_table_e id, int index, bit write, output logic error,
+                              output logic [63:0] data);
+    int waited;
+    table_queue.push_back('{id, index, write});
+    waited = 0;
+    while (table_answers.size() == 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 40) fail($sformatf("no answer from table %0d index %0h", id, index));
+    end
+    {error, data} = table_answers.pop_front();
+  endtask
+
+  task automatic table_read(bcf_table_e id, int index, output logic [63:0] data);
+    logic error;
+    table_access(id, index, 1'b0, error, data);
+    if (error) fail($sformatf("table %0d index %0h answered an error", id, index));
+  endtask
+
+  task automatic expect_error(bcf_table_e id, int index, bit write);
+    logic        error;
+    logic [63:0] data;
+    table_access(id, index, write, error, data);
+    if (!error || data != '0) fail($sformatf("table %0d index %0h write %0d took", id, index, write));
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Knobs, settings and a clean model
+  function automatic void default_settings();
+    csr = '0;
+    csr.mode = MODE_FABRIC;
+    csr.enable = 1'b1;
+    csr.link_mask = '1;
+    csr.classes8 = 1'b1;
+    csr.credit = CREDIT_2K;
+    csr.reorder_timeout = 16'd2048;
+    csr.refresh_period = 16'd16384;
+    csr.slow_threshold = 9'd16;
+    csr.age_limit = 20'd65536;
+    csr.writeoff_limit = 20'd524288;
+    csr.control_bound = 16'd2048;
+    csr.flow_limit = 10'd1023;
+    csr.idle_limit = 20'd131072;
+    for (int p = 0; p < PORTS; p++) begin
+      csr.port_rate[p] = 16'hffff;
+      csr.port_share[p] = 13'd2048;
+      tx_gap[p] = 2;
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      csr.class_weight[c] = 8'd1;
+    end
+    csr.mcast_share = 13'd1024;
+    slow_threshold = 16;
+    ctl_min = 120;
+    ctl_max = 400;
+    data_min = 30;
+    data_max = 200;
+    grant_loss_pm = 0;
+    status_loss_pm = 0;
+    ready_pm = 1000;
+    refresh = 4096;
+    max_open_allowed = 60000;
+  endfunction
+
+  function automatic void clear_model();
+    foreach (flows[f]) flows[f] = null;
+    flows.delete();
+    active.delete();
+    for (int i = 0; i < RING; i++) begin
+      grant_ring[i].delete();
+      up_ring[i].delete();
+      data_ring[i].delete();
+    end
+    up_fifo.delete();
+    applied_at.delete();
+    applied_port.delete();
+    applied_cells.delete();
+    arrive_fifo.delete();
+    packet_fifo.delete();
+    free_fifo.delete();
+    for (int p = 0; p < PORTS; p++) begin
+      used[p] = 0;
+      live[p] = 0;
+      returning[p] = 0;
+      to_free[p] = 0;
+      tx_next[p] = 0;
+    end
+    for (int n = 0; n < NODES; n++) begin
+      node_gen[n]++;
+      node_restart[n] = -100000;
+    end
+    send_at = 0;
+    make_at = 0;
+    restart_request = -1;
+    grants_seen = 0;
+    grant_cells = 0;
+    lost_cells = 0;
+    lost_events_irq = 0;
+    peak_live = 0;
+    max_open = 0;
+    max_wait = 0;
+    waits = 0;
+    extra_seen = 0;
+    cut_seen = 0;
+    msg_stalls = 0;
+    msg_offered = 0;
+    max_up = 0;
+    size_counts.delete();
+  endfunction
+
+  function automatic void sync_credit();
+    case (csr.credit)
+      CREDIT_1K: credit_cells = 4;
+      CREDIT_4K: credit_cells = 16;
+      default:   credit_cells = 8;
+    endcase
+  endfunction
+
+  // A reset of the DUT: everything it held is gone, and the sources see a new incarnation
+  task automatic pulse_reset(int low_cycles, bit check_first_access);
+    logic        error;
+    logic [63:0] data;
+    @(negedge clk);
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    table_busy = 1'b0;
+    table_queue.delete();
+    table_answers.delete();
+    wait_cycles(low_cycles);
+    clear_model();
+    rst_n = 1'b1;
+    if (check_first_access) begin
+      table_access(TABLE_PORT_CREDIT, 0, 1'b0, error, data);
+      if (error || data != '0) fail("first table access after reset");
+    end
+    while (!init_done) begin
+      if (credit_msg_ready) fail("message taken before init");
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    sync_credit();
+    pulse_reset(4, 1'b1);
+    traffic_on = 1'b1;
+  endtask
+
+  function automatic bit traffic_done();
+    foreach (active[i]) begin
+      flow_c fl;
+      fl = flows[active[i]];
+      if (fl.to_make > 0 || fl.pkts.size() > 0 || fl.balance > 0 || fl.grant_flight > 0
+          || fl.data_flight > 0 || fl.seq_release < fl.seq_sent || fl.open) begin
+        return 1'b0;
+      end
+    end
+    if (up_fifo.size() > 0 || arrive_fifo.size() > 0 || packet_fifo.size() > 0
+        || free_fifo.size() > 0 || grant_msg_valid) begin
+      return 1'b0;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (to_free[p] > 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic run_until_done(longint limit);
+    longint start;
+    start = cycle;
+    while (!traffic_done()) begin
+      wait_cycles(64);
+      if (cycle - start > limit) begin
+        foreach (active[i]) begin
+          flow_c fl;
+          fl = flows[active[i]];
+          if (fl.pkts.size() > 0 || fl.balance > 0 || fl.seq_release < fl.seq_sent || fl.open) begin
+            $display("  flow %0d: %0d packets queued, balance %0d, status %0d, out %0d..%0d, open %0d",
+                     fl.id, fl.pkts.size(), fl.balance, fl.dut_status, out_lower(fl),
+                     out_upper(fl), fl.open);
+          end
+        end
+        fail("traffic did not finish");
+      end
+    end
+  endtask
+
+  // Quiet: traffic done, statuses repaired by a vector, and no grant for a while
+  task automatic settle(longint limit, int extra);
+    longint start;
+    start = cycle;
+    run_until_done(limit);
+    wait_cycles(extra + refresh + 2 * ctl_max);
+    forever begin
+      run_until_done(limit);
+      if (cycle - last_grant_any > 1000) break;
+      wait_cycles(256);
+      if (cycle - start > limit + extra + 20 * refresh) fail("grants never stop");
+    end
+  endtask
+
+  // End state: per-port counters from one snapshot, and every flow's row
+  task automatic check_end(bit losses_written);
+    logic [63:0] data;
+    logic        error;
+    longint      value  [PORTS][8];
+    longint      expect_issued   [PORTS];
+    longint      expect_consumed [PORTS];
+    longint      expect_returned [PORTS];
+    longint      expect_lost     [PORTS];
+    bit          port_restarted  [PORTS];
+    longint      egr            [6];
+
+    table_access(TABLE_PORT_CREDIT, 'hffff, 1'b1, error, data);
+    if (error) fail("snapshot write refused");
+    for (int p = 0; p < PORTS; p++) begin
+      for (int k = 0; k < 8; k++) begin
+        table_read(TABLE_PORT_CREDIT, SNAPSHOT + p * 8 + k, data);
+        value[p][k] = longint'(data[31:0]);
+      end
+      expect_issued[p] = 0;
+      expect_consumed[p] = 0;
+      expect_returned[p] = 0;
+      expect_lost[p] = 0;
+      port_restarted[p] = 1'b0;
+    end
+    for (int i = 0; i < 6; i++) begin
+      table_read(TABLE_EGR_COUNTERS, EGR_GRANTS + i, data);
+      egr[i] = longint'(data[31:0]);
+    end
+
+    foreach (active[i]) begin
+      flow_c  fl;
+      longint written;
+      longint outstanding;
+      fl = flows[active[i]];
+      expect_issued[fl.port] += fl.issued;
+      expect_consumed[fl.port] += fl.consumed;
+      expect_returned[fl.port] += fl.returned;
+      expect_lost[fl.port] += fl.lost + fl.dlost;
+      port_restarted[fl.port] |= fl.restarted;
+      table_read(TABLE_FLOW_STATE, fl.id, data);
+      outstanding = longint'(data[31:22]);
+      written = fl.ep_issued - fl.ep_consumed - fl.ep_returned - outstanding;
+      if (written < 0 || written > fl.ep_lost + fl.dlost) begin
+        fail($sformatf("flow %0d wrote off %0d cells with %0d lost", fl.id, written,
+                       fl.ep_lost + fl.dlost));
+      end
+      if (losses_written && outstanding != 0) begin
+        fail($sformatf("flow %0d still has %0d cells outstanding", fl.id, outstanding));
+      end
+      if (int'(data[21:12]) != int'((fl.ep_issued - (written - fl.dlost)) % 1024)
+          && int'(data[21:12]) != int'((fl.ep_issued - written) % 1024)) begin
+        fail($sformatf("flow %0d grant count %0d, issued %0d, written off %0d", fl.id,
+                       data[21:12], fl.ep_issued, written));
+      end
+      if (int'(data[1:0]) != fl.dut_status) begin
+        fail($sformatf("flow %0d status %0d, last reported %0d", fl.id, data[1:0], fl.dut_status));
+      end
+      if (data[32]) fail($sformatf("flow %0d left open", fl.id));
+      if (flow_waiting[fl.id] != (outstanding != 0 || data[1:0] == 2'd0)) begin
+        fail($sformatf("flow %0d waiting flag %0d", fl.id, flow_waiting[fl.id]));
+      end
+      if (fl.delivered != fl.made && !fl.restarted && fl.dlost == 0) begin
+        fail($sformatf("flow %0d delivered %0d of %0d packets", fl.id, fl.delivered, fl.made));
+      end
+    end
+
+    for (int p = 0; p < PORTS; p++) begin
+      if (value[p][0] != (value[p][1] + value[p][2] + value[p][3] + value[p][4]) % (64'd1 << 32)) begin
+        fail($sformatf("port %0d snapshot breaks conservation", p));
+      end
+      if (value[p][0] != expect_issued[p]) begin
+        fail($sformatf("port %0d issued %0d, grants carried %0d", p, value[p][0], expect_issued[p]));
+      end
+      if (value[p][1] + value[p][5] != expect_consumed[p]) begin
+        fail($sformatf("port %0d consumed %0d and late %0d, cells %0d", p, value[p][1],
+                       value[p][5], expect_consumed[p]));
+      end
+      if (value[p][5] != 0) fail($sformatf("port %0d counted %0d late cells", p, value[p][5]));
+      if (value[p][2] != expect_returned[p]) begin
+        fail($sformatf("port %0d returned %0d of %0d", p, value[p][2], expect_returned[p]));
+      end
+      if (losses_written && !port_restarted[p] && value[p][3] != expect_lost[p]) begin
+        fail($sformatf("port %0d wrote off %0d, lost %0d", p, value[p][3], expect_lost[p]));
+      end
+      if (value[p][3] > expect_lost[p] && !port_restarted[p]) begin
+        fail($sformatf("port %0d wrote off %0d, only %0d lost", p, value[p][3], expect_lost[p]));
+      end
+      if (value[p][6] != longint'(used[p])) begin
+        fail($sformatf("port %0d used %0d, model %0d", p, value[p][6], used[p]));
+      end
+      if (losses_written && value[p][4] != 0) begin
+        fail($sformatf("port %0d outstanding %0d", p, value[p][4]));
+      end
+      if (losses_written && value[p][7] != RESERVE) begin
+        fail($sformatf("port %0d reserve %0d", p, value[p][7]));
+      end
+    end
+    if (egr[0] != grants_seen) fail($sformatf("EGR grants %0d, seen %0d", egr[0], grants_seen));
+    if (egr[4] != 0) fail($sformatf("EGR excess returns %0d", egr[4]));
+    if (lost_cells > 0 && losses_written && egr[1] == 0) fail("lost grants not counted");
+    if (egr[1] + egr[2] > 0 && lost_events_irq == 0) fail("no IRQ_CREDIT_LOST");
+    $display("  %-8s messages offered %0d cycles, stalled %0d, deepest queue %0d", test_name,
+             msg_offered, msg_stalls, max_up);
+    $display("  %-8s %7d cycles, %6d grants, %7d cells, lost %0d/%0d events, backstop %0d, extra %0d",
+             test_name, cycle, grants_seen, grant_cells, lost_cells, egr[1], egr[2], egr[3]);
+  endtask
+
+  // Directed: sizes by status, vector rules, table errors
+  task automatic test_basic();
+    flow_c fl[4];
+    default_settings();
+    csr.credit = CREDIT_4K;
+    begin_test("basic");
+    fl[0] = add_flow(1, 0, 0, 3, 3);
+    fl[0].sizes = '{20};
+    fl[1] = add_flow(1, 0, 1, 4, 1);
+    fl[1].sizes = '{3};
+    fl[2] = add_flow(2, 5, 7, 4, 1);
+    fl[2].sizes = '{1};
+    fl[3] = add_flow(SOURCES - 1, 15, 3, 6, 6);
+    fl[3].size_lo = 1;
+    fl[3].size_hi = 12;
+    settle(200000, 2000);
+    check_end(1'b1);
+
+    expect_error(TABLE_EGR_COUNTERS, 'h206, 1'b0);
+    expect_error(TABLE_EGR_COUNTERS, 'h200, 1'b1);
+    expect_error(TABLE_PORT_CREDIT, 'h80, 1'b0);
+    expect_error(TABLE_PORT_CREDIT, 'h10, 1'b1);
+    expect_error(TABLE_FLOW_STATE, 3, 1'b1);
+    if (FLOWS < 65536) expect_error(TABLE_FLOW_STATE, FLOWS, 1'b0);
+    foreach (size_counts[n]) $display("  basic: %0d grants of %0d cells", size_counts[n], n);
+    if (!size_counts.exists(16) || !size_counts.exists(3) || !size_counts.exists(1)) begin
+      fail("expected 16, 3 and 1-cell grants");
+    end
+  endtask
+
+  // DR-10: one-packet VOQs get grants of their backlog, and reservations stay small
+  task automatic test_dr10();
+    default_settings();
+    begin_test("DR-10");
+    for (int s = 0; s < 16; s++) begin
+      for (int p = 0; p < 8; p++) begin
+        flow_c fl;
+        fl = add_flow(s, p, s % CLASSES, 12, 1);
+        fl.sizes = '{1};
+      end
+    end
+    settle(400000, 1000);
+    check_end(1'b1);
+    foreach (size_counts[n]) begin
+      if (n != 1) fail($sformatf("one-packet VOQs got %0d-cell grants", n));
+    end
+    if (peak_live > 2 * 128) fail($sformatf("peak reservation %0d cells for 128 flows", peak_live));
+    $display("  DR-10: 128 one-packet VOQs, every grant 1 cell, peak live credit %0d cells",
+             peak_live);
+  endtask
+
+  // DR-1: 16 flows of 9,216-byte packets on one slow port with a 512-cell share and 1 KB credit
+  task automatic test_dr1();
+    default_settings();
+    csr.credit = CREDIT_1K;
+    csr.port_share[3] = 13'd512;
+    csr.port_rate[3] = 16'd14222;
+    tx_gap[3] = 9;
+    max_open_allowed = 40000;
+    begin_test("DR-1");
+    for (int s = 0; s < 16; s++) begin
+      flow_c fl;
+      fl = add_flow(s, 3, 0, 5, 5);
+      fl.sizes = '{39};
+    end
+    settle(600000, 1000);
+    check_end(1'b1);
+    $display("  DR-1: 80 packets of 39 cells delivered, longest open packet %0d cycles, %0d cut grants",
+             max_open, cut_seen);
+  endtask
+
+  // SR-2: a 236-byte packet ahead of a 9,216-byte one, 4 KB credit, 512-cell share
+  task automatic test_sr2();
+    default_settings();
+    csr.credit = CREDIT_4K;
+    csr.port_share[6] = 13'd512;
+    tx_gap[6] = 6;
+    max_open_allowed = 40000;
+    begin_test("SR-2");
+    for (int s = 0; s < 24; s++) begin
+      flow_c fl;
+      fl = add_flow(s, 6, s % 2, 6, 6);
+      fl.sizes = '{1, 39};
+    end
+    settle(600000, 1000);
+    check_end(1'b1);
+    $display("  SR-2: 144 packets on a 512-cell share, longest open packet %0d cycles", max_open);
+  endtask
+
+  // SR-3: a lost data cell of a slow flow, recovered by the extra grant and later the backstop
+  task automatic test_sr3();
+    flow_c       fl;
+    longint      lost_at;
+    logic [63:0] data;
+    default_settings();
+    csr.reorder_timeout = 16'd1500;
+    csr.writeoff_limit = 20'd20000;
+    // An in-order control path, so that only the lost cell holds the flow back
+    ctl_min = 200;
+    ctl_max = 200;
+    begin_test("SR-3");
+    fl = add_flow(2, 9, 2, 12, 1);
+    fl.sizes = '{1};
+    fl.lose = '{5};
+    for (int s = 0; s < 3; s++) begin
+      flow_c other;
+      other = add_flow(s == 2 ? 3 : s, 9, 2, 12, 1);
+      other.sizes = '{1};
+    end
+    while (fl.seq_sent <= 5) wait_cycles(1);
+    lost_at = fl.last_grant;
+    while (fl.last_grant == lost_at) begin
+      wait_cycles(1);
+      if (cycle - lost_at > longint'(csr.reorder_timeout) + 1000) begin
+        fail("slow flow not granted again within REORDER_TIMEOUT plus 1,000 cycles");
+      end
+    end
+    $display("  SR-3: grant after the lost cell came %0d cycles after the one it replaced",
+             fl.last_grant - lost_at);
+    settle(400000, int'(csr.writeoff_limit) + 12000);
+    check_end(1'b1);
+    table_read(TABLE_EGR_COUNTERS, EGR_BACKSTOP, data);
+    if (data[31:0] == '0) fail("the stuck cell was not written off by the backstop");
+  endtask
+
+  // SR-4: grants delayed and reordered within the control bound are never written off, lost
+  // ones are
+  task automatic test_sr4();
+    default_settings();
+    csr.control_bound = 16'd1536;
+    ctl_min = 20;
+    ctl_max = 450;
+    refresh = 1500;
+    ready_pm = 600;
+    begin_test("SR-4");
+    for (int s = 0; s < 8; s++) begin
+      for (int c = 0; c < 4; c++) begin
+        flow_c fl;
+        fl = add_flow(s, 2 + s % 3, c, 40, 4);
+        fl.size_lo = 1;
+        fl.size_hi = 30;
+      end
+    end
+    settle(600000, 4000);
+    check_end(1'b1);
+    if (lost_cells != 0) fail("no loss expected");
+    grant_loss_pm = 30;
+    test_name = "SR-4 lost";
+    for (int s = 0; s < 8; s++) begin
+      for (int c = 0; c < 4; c++) begin
+        flow_c fl;
+        fl = add_flow(s, 2 + s % 3, c, 40, 4);
+      end
+    end
+    settle(900000, 3 * 1024 + 2 * 1500 + 2000);
+    check_end(1'b1);
+  endtask
+
+  // A requesting flow gets a credit within a bound. First 32 slow flows on two ports that ask again
+  // as soon as their cell has arrived, as many as the control path carries, then 16 slow flows of
+  // one port and class whose grant bucket binds, so that they take turns.
+  task automatic test_bound();
+    int     latency_bound;
+    int     turn_bound;
+    int     sources;
+    longint latency_wait;
+    default_settings();
+    ctl_min = 40;
+    ctl_max = 40;
+    data_min = 40;
+    data_max = 40;
+    begin_test("bound");
+    sources = SOURCES < 8 ? SOURCES : 8;
+    for (int s = 0; s < sources; s++) begin
+      for (int p = 0; p < 16 / sources; p++) begin
+        for (int c = 0; c < 2; c++) begin
+          flow_c fl;
+          fl = add_flow(s, p, c, 40, 1);
+          fl.sizes = '{1};
+        end
+      end
+    end
+    settle(400000, 1000);
+    check_end(1'b1);
+    latency_wait = max_wait;
+    // Pipeline latency, then every other flow of the group once, with the port and class turns
+    latency_bound = 24 + 2 * (16 / sources) * 2 * sources;
+
+    // One grant of one cell per 16 cycles on port 12
+    test_name = "bound turns";
+    max_wait = 0;
+    waits = 0;
+    csr.port_rate[12] = 16'(CELL_CHARGE_UNITS / 16);
+    for (int s = 0; s < 16; s++) begin
+      flow_c fl;
+      fl = add_flow(s % SOURCES, 12, s / SOURCES, 40, 1);
+      fl.sizes = '{1};
+    end
+    settle(600000, 1000);
+    check_end(1'b1);
+    turn_bound = latency_bound + 16 * 16 + 16 * 8;
+    $display("  bound: longest wait %0d cycles unpaced (bound %0d), %0d cycles for 16 flows taking turns (bound %0d)",
+             latency_wait, latency_bound, max_wait, turn_bound);
+    if (latency_wait > latency_bound || max_wait > turn_bound) begin
+      fail("a requesting flow waited past the bound");
+    end
+  endtask
+
+  // Class weights 1 and 3 share one port; a strict class takes everything while it asks
+  task automatic test_classes();
+    longint cells_by_class[CLASSES];
+    logic [63:0] data;
+    default_settings();
+    // The bucket is charged as cells arrive, so grants run ahead by a round trip. A share that
+    // such a burst does not fill leaves the choice to the class weights.
+    csr.class_weight[1] = 8'd1;
+    csr.class_weight[2] = 8'd3;
+    csr.port_share[7] = 13'd6000;
+    csr.port_rate[7] = 16'd20000;
+    tx_gap[7] = 1;
+    begin_test("classes");
+    for (int s = 0; s < 4; s++) begin
+      flow_c fl;
+      fl = add_flow(s, 7, 1, 1000, 4);
+      fl.sizes = '{30};
+      fl = add_flow(s, 7, 2, 1000, 4);
+      fl.sizes = '{30};
+    end
+    wait_cycles(10000);
+    foreach (active[i]) cells_by_class[flows[active[i]].tc] -= flows[active[i]].issued;
+    wait_cycles(30000);
+    foreach (active[i]) cells_by_class[flows[active[i]].tc] += flows[active[i]].issued;
+    $display("  classes: weight 1 got %0d cells, weight 3 got %0d", cells_by_class[1],
+             cells_by_class[2]);
+    if (cells_by_class[2] * 10 < 27 * cells_by_class[1] || cells_by_class[2] * 10 > 33 * cells_by_class[1]) begin
+      fail("class weights not kept");
+    end
+    foreach (active[i]) flows[active[i]].to_make = 0;
+    settle(400000, 1000);
+    check_end(1'b1);
+    table_read(TABLE_EGR_COUNTERS, EGR_GRANTS, data);
+  endtask
+
+  // Random traffic with losses, backpressure, a peer restart and a reset under traffic
+  task automatic random_traffic(int flows_wanted, int packets);
+    for (int i = 0; i < flows_wanted; i++) begin
+      flow_c fl;
+      // Every source sends 64 vector messages a refresh period, so the sources are kept few
+      fl = add_flow($urandom_range((SOURCES < 16 ? SOURCES : 16) - 1), $urandom_range(PORTS - 1),
+                    $urandom_range(CLASSES - 1), packets, $urandom_range(6, 1));
+      fl.size_lo = 1;
+      fl.size_hi = $urandom_range(1) ? 4 : 39;
+    end
+  endtask
+
+  task automatic restart_node(int node);
+    // The message on the port goes first, so nothing of the old incarnation follows the restart
+    while (credit_msg_valid && up_fifo.size() > 0 && up_fifo[0].node == node) wait_cycles(1);
+    node_gen[node]++;
+    node_restart[node] = cycle;
+    restart_request = node;
+    for (int i = up_fifo.size() - 1; i >= 1; i--) begin
+      if (up_fifo[i].node == node) begin
+        if (up_fifo[i].kind == UP_RETURN) returning[flows[up_fifo[i].flow].port] -= up_fifo[i].cells;
+        up_fifo.delete(i);
+      end
+    end
+    for (int i = arrive_fifo.size() - 1; i >= 0; i--) begin
+      if (flows[arrive_fifo[i].flow].src == node) begin
+        arrive_fifo.delete(i);
+      end
+    end
+    foreach (active[i]) begin
+      flow_c fl;
+      fl = flows[active[i]];
+      if (fl.src == node) begin
+        live[fl.port] -= fl.balance + fl.grant_flight + fl.data_flight;
+        fl.balance = 0;
+        fl.grant_flight = 0;
+        fl.data_flight = 0;
+        fl.received = 0;
+        fl.reported = 0;
+        fl.reported_u = 0;
+        fl.pkts.delete();
+        fl.head_sent = 0;
+        fl.restarted = 1'b1;
+        fl.ep_issued = 0;
+        fl.ep_consumed = 0;
+        fl.ep_returned = 0;
+        fl.ep_lost = 0;
+        fl.dut_status = 0;
+        fl.dut_known = 1'b0;
+        fl.seen.delete();
+        fl.req_since = -1;
+        fl.last_grant = -1;
+        // The egress frees what it held of the old incarnation and discards the open packet
+        for (int s = fl.seq_release; s < fl.seq_sent; s++) begin
+          if (fl.cell_arrival.exists(s)) to_free[fl.port]++;
+        end
+        if (fl.open) begin
+          packet_fifo.push_back('{fl.id, 1'b0});
+          to_free[fl.port] += fl.open_cells;
+          fl.open = 1'b0;
+          fl.open_cells = 0;
+        end
+        fl.cell_arrival.delete();
+        fl.cell_size.delete();
+        fl.cell_idx.delete();
+        fl.cell_lost.delete();
+        fl.seq_sent = 0;
+        fl.seq_release = 0;
+        fl.made = fl.delivered;
+      end
+    end
+  endtask
+
+  task automatic test_random(int seed_round);
+    logic [63:0] data;
+    default_settings();
+    csr.credit = bcf_credit_e'($urandom_range(2));
+    csr.control_bound = 16'd2048;
+    csr.reorder_timeout = 16'd1200;
+    grant_loss_pm = 15;
+    status_loss_pm = 15;
+    ready_pm = 700;
+    refresh = 4096;
+    ctl_min = 100;
+    ctl_max = 450;
+    for (int p = 0; p < PORTS; p++) begin
+      csr.port_share[p] = 13'($urandom_range(1200, 300));
+      tx_gap[p] = $urandom_range(6, 1);
+    end
+    csr.class_strict = 8'($urandom_range(255)) & 8'h81;
+    begin_test($sformatf("random%0d", seed_round));
+    random_traffic(96, 25);
+    wait_cycles(20000);
+
+    // A peer restarts under traffic
+    restart_node(flows[active[0]].src);
+    wait_cycles(60);
+    foreach (active[i]) begin
+      flow_c fl;
+      fl = flows[active[i]];
+      if (fl.src == flows[active[0]].src) begin
+        table_read(TABLE_FLOW_STATE, fl.id, data);
+        if (data[31:22] != '0 || data[21:12] != '0 || data[1:0] != '0) begin
+          fail($sformatf("flow %0d kept state across its source's restart", fl.id));
+        end
+        fl.to_make += 5;
+      end
+    end
+    settle(1500000, 3 * 2048 + 2 * 4096);
+    check_end(1'b1);
+
+    // Reset under traffic, then traffic again from the new state
+    test_name = $sformatf("random%0d reset", seed_round);
+    random_traffic(64, 1000);
+    wait_cycles(15000);
+    pulse_reset(3, 1'b1);
+    traffic_on = 1'b1;
+    random_traffic(64, 20);
+    settle(1500000, 3 * 2048 + 2 * 4096);
+    check_end(1'b1);
+  endtask
+
+  initial begin
+    credit_msg_valid = 1'b0;
+    consume_valid = 1'b0;
+    free_valid = 1'b0;
+    pkt_event_valid = 1'b0;
+    restart_valid = 1'b0;
+    grant_msg_ready = 1'b0;
+    tbl_req_valid = 1'b0;
+    traffic_on = 1'b0;
+    restart_request = -1;
+    default_settings();
+    clear_model();
+    wait_cycles(3);
+    test_basic();
+    test_dr10();
+    test_dr1();
+    test_sr2();
+    test_sr3();
+    test_sr4();
+    test_bound();
+    test_classes();
+    test_random(0);
+    $display("PASS tb_egr_credit, %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

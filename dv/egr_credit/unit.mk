@@ -1,0 +1,17 @@
+# bcf_egr_credit unit test
+EGR_CREDIT_BUILD := build/egr_credit
+EGR_CREDIT_RTL := rtl/egr/bcf_egr_credit_pkg.sv rtl/egr/bcf_egr_credit_bank.sv \
+  rtl/egr/bcf_egr_credit_sched.sv rtl/egr/bcf_egr_credit_ledger.sv rtl/egr/bcf_egr_credit.sv
+
+.PHONY: test-egr_credit
+TESTS += test-egr_credit
+UNIT_TOPS += bcf_egr_credit
+
+$(EGR_CREDIT_BUILD)/Vtb_egr_credit: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(EGR_CREDIT_RTL) \
+  dv/egr_credit/tb_egr_credit.sv
+	@mkdir -p $(EGR_CREDIT_BUILD)
+	$(VERILATOR) $(VSIM_FLAGS) $(COMMON_F) $(EGR_CREDIT_RTL) dv/egr_credit/tb_egr_credit.sv \
+	  --top-module tb_egr_credit --Mdir $(EGR_CREDIT_BUILD) -o Vtb_egr_credit
+
+test-egr_credit: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
+	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13

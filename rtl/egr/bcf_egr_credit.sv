@@ -1,0 +1,765 @@
+// Egress credit scheduler: grants store cells to source flows and accounts for them per port.
+// Statuses, vectors, returns, consumed cells, packet events and peer restarts become events on
+// the flow's row in one of eight bcf_egr_credit_bank pipelines, chosen by a hash of the flow
+// number. bcf_egr_credit_sched picks one flow per cycle from a flop mirror of the rows and the
+// picked flow's bank sizes the grant. bcf_egr_credit_ledger keeps the store gate and PORT_CREDIT.
+module bcf_egr_credit
+  import bcf_pkg::*;
+  import bcf_egr_credit_pkg::*;
+#(
+    parameter bcf_cfg_t CFG = BCF_CFG_FULL,
+    parameter int unsigned QUEUE_DEPTH = 16,
+    parameter int unsigned WAKE_DEPTH = 1024,
+    parameter int unsigned OUT_DEPTH = 8,
+    parameter type msg_t = bcf_msg_t,
+    parameter type consume_t = bcf_consume_t,
+    parameter type cell_free_t = bcf_cell_free_t,
+    parameter type pkt_event_t = bcf_pkt_event_t,
+    parameter type restart_t = bcf_restart_t,
+    parameter type tbl_req_t = bcf_tbl_req_t,
+    parameter type tbl_rsp_t = bcf_tbl_rsp_t
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input bcf_csr_t csr,
+
+    input  logic     tbl_req_valid,
+    input  tbl_req_t tbl_req,
+    output logic     tbl_rsp_valid,
+    output tbl_rsp_t tbl_rsp,
+
+    output logic [IRQ_COUNT-1:0] irq_event,
+
+    input  logic credit_msg_valid,
+    output logic credit_msg_ready,
+    input  msg_t credit_msg,
+
+    input logic     consume_valid,
+    input consume_t consume,
+
+    input logic       free_valid,
+    // The slot is for bcf_egr_reord
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cell_free_t free,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic       pkt_event_valid,
+    input pkt_event_t pkt_event,
+
+    input logic     restart_valid,
+    // Any new incarnation clears the same state
+    /* verilator lint_off UNUSEDSIGNAL */
+    input restart_t restart,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic grant_msg_valid,
+    input  logic grant_msg_ready,
+    output msg_t grant_msg,
+
+    output logic [CFG.flows-1:0] flow_waiting,
+    output logic                 init_done
+);
+
+  localparam int unsigned ROWS = CFG.flows / BANKS;
+  localparam int unsigned ADDR_W = $clog2(ROWS);
+  localparam int unsigned SOURCES = CFG.flows / SOURCE_FLOWS;
+  localparam int unsigned DRAIN_CYCLES = 2 * QUEUE_DEPTH + 8;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned INFLIGHT_W = 4;
+  localparam int unsigned EXCESS_SUM_W = RETURNED_W + 3;
+
+  typedef enum int unsigned {
+    COUNT_GRANTS    = 0,
+    COUNT_LOST      = 1,
+    COUNT_BACKSTOP  = 2,
+    COUNT_EXTRA     = 3,
+    COUNT_EXCESS    = 4,
+    COUNT_RESTARTED = 5,
+    COUNTERS        = 6
+  } counter_e;
+
+  typedef enum logic [1:0] {
+    RESTART_IDLE  = 2'd0,
+    RESTART_SWEEP = 2'd1,
+    RESTART_DRAIN = 2'd2
+  } restart_state_e;
+
+  typedef struct packed {
+    logic [FLOW_W-1:0] flow;
+    logic [GRANT_STAMP_W-1:0] stamp;
+  } wake_t;
+
+  function automatic logic in_table(logic [FLOW_W-1:0] flow);
+    return 32'(flow) < CFG.flows;
+  endfunction
+
+  // Time, copy epochs and settings in the units the banks use
+  logic [        TIME_W-1:0] now;
+  logic [              15:0] bound_count;
+  logic [       EPOCH_W-1:0] epoch;
+  logic [ GRANT_STAMP_W-1:0] timeout_units;
+  logic [ACTIVE_STAMP_W-1:0] writeoff_units;
+  logic [       GRANT_W-1:0] credit_cells;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now            <= '0;
+      bound_count    <= '0;
+      epoch          <= '0;
+      timeout_units  <= '0;
+      writeoff_units <= '0;
+      credit_cells   <= GRANT_W'(8);
+    end else begin
+      logic [ GRANT_STAMP_W:0] timeout;
+      logic [ACTIVE_STAMP_W:0] writeoff;
+      now <= now + 1'b1;
+      if (bound_count + 1'b1 >= csr.control_bound) begin
+        bound_count <= '0;
+        epoch       <= epoch + 1'b1;
+      end else begin
+        bound_count <= bound_count + 1'b1;
+      end
+      // Stamps are coarse, so one unit more makes sure the full time has passed
+      timeout = (GRANT_STAMP_W + 1)'((20'(csr.reorder_timeout) + 20'd15) >> GRANT_SHIFT) + 1'b1;
+      writeoff = (ACTIVE_STAMP_W + 1)'((21'(csr.writeoff_limit) + 21'd4095) >> ACTIVE_SHIFT) + 1'b1;
+      timeout_units  <= timeout[GRANT_STAMP_W] ? '1 : timeout[GRANT_STAMP_W-1:0];
+      writeoff_units <= writeoff[ACTIVE_STAMP_W] ? '1 : writeoff[ACTIVE_STAMP_W-1:0];
+      case (csr.credit)
+        CREDIT_1K: credit_cells <= GRANT_W'(4);
+        CREDIT_4K: credit_cells <= GRANT_W'(16);
+        default:   credit_cells <= GRANT_W'(8);
+      endcase
+    end
+  end
+
+  // Bank status
+  logic [BANKS-1:0] bank_ready;
+  logic [BANKS-1:0] bank_room;
+  logic [BANKS-1:0] bank_overflow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= &bank_ready;
+    end
+  end
+
+  // Peer restarts: one control item per bank and cycle, for rows {node, port}
+  restart_state_e               restart_state;
+  logic           [  NODES-1:0] restart_pending;
+  logic           [ NODE_W-1:0] restart_node;
+  logic           [ PORT_W-1:0] restart_port;
+  logic           [DRAIN_W-1:0] restart_wait;
+  logic                         restart_busy;
+  logic                         sweep_step;
+  logic           [ NODE_W-1:0] restart_first;
+  logic                         restart_any;
+
+  assign restart_busy = restart_state != RESTART_IDLE || |restart_pending;
+  assign sweep_step   = restart_state == RESTART_SWEEP && &bank_room;
+
+  always_comb begin
+    restart_first = '0;
+    restart_any   = 1'b0;
+    for (int n = NODES - 1; n >= 0; n--) begin
+      if (restart_pending[n]) begin
+        restart_first = NODE_W'(n);
+        restart_any   = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_state   <= RESTART_IDLE;
+      restart_pending <= '0;
+      restart_node    <= '0;
+      restart_port    <= '0;
+      restart_wait    <= '0;
+    end else begin
+      case (restart_state)
+        RESTART_IDLE: begin
+          if (restart_any && init_done) begin
+            restart_state                  <= RESTART_SWEEP;
+            restart_node                   <= restart_first;
+            restart_port                   <= '0;
+            restart_pending[restart_first] <= 1'b0;
+          end
+        end
+        RESTART_SWEEP: begin
+          if (sweep_step) begin
+            restart_port <= restart_port + 1'b1;
+            if (restart_port == PORT_W'(PORTS - 1)) begin
+              restart_state <= RESTART_DRAIN;
+              restart_wait  <= DRAIN_W'(DRAIN_CYCLES);
+            end
+          end
+        end
+        RESTART_DRAIN: begin
+          restart_wait <= restart_wait - 1'b1;
+          if (restart_wait == '0) begin
+            restart_state <= RESTART_IDLE;
+          end
+        end
+        default: restart_state <= RESTART_IDLE;
+      endcase
+      if (restart_valid && 32'(restart.node) < SOURCES) begin
+        restart_pending[restart.node] <= 1'b1;
+      end
+    end
+  end
+
+  // Timeout wakes for slow flows, oldest grant first
+  logic wake_in_valid;
+  // A wake that finds the queue full is dropped, and the bank scan reaches the flow later
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic wake_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wake_t wake_in;
+  logic wake_valid;
+  logic wake_take;
+  wake_t wake_head;
+  logic wake_due;
+  logic [BANK_W-1:0] wake_bank;
+
+  bcf_fifo #(
+      .data_t (wake_t),
+      .DEPTH  (WAKE_DEPTH),
+      .USE_RAM(1'b1)
+  ) u_wake (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (wake_in_valid),
+      .in_ready   (wake_in_ready),
+      .in         (wake_in),
+      .out_valid  (wake_valid),
+      .out_ready  (wake_take),
+      .out        (wake_head),
+      .count      (),
+      .almost_full()
+  );
+
+  assign wake_bank = bank_of(wake_head.flow);
+  assign wake_due  = now[GRANT_SHIFT+:GRANT_STAMP_W] - wake_head.stamp >= timeout_units;
+  assign wake_take = wake_valid && wake_due && !restart_busy && bank_room[wake_bank];
+
+  // Intake of messages
+  logic                               msg_take;
+  logic                               msg_vector;
+  bcf_msg_status_t                    as_status;
+  bcf_msg_return_t                    as_return;
+  bcf_msg_vector_t                    as_vector;
+  logic             [1:0]             entry_valid;
+  logic             [1:0][FLOW_W-1:0] entry_flow;
+  bcf_credit_item_t [1:0]             entry_item;
+
+  assign credit_msg_ready = init_done && !restart_busy && !restart_valid && &bank_room;
+  assign msg_take = credit_msg_valid && credit_msg_ready;
+  assign msg_vector = credit_msg.msg[MSG_W-1];
+  assign as_status = bcf_msg_status_t'(credit_msg.msg);
+  assign as_return = bcf_msg_return_t'(credit_msg.msg);
+  assign as_vector = bcf_msg_vector_t'(credit_msg.msg);
+
+  always_comb begin
+    entry_valid = '0;
+    entry_item = '0;
+    entry_flow[0] = {credit_msg.node, as_status.port, as_status.tc};
+    entry_flow[1] = {credit_msg.node, as_vector.index, 1'b1};
+    if (msg_vector) begin
+      entry_flow[0] = {credit_msg.node, as_vector.index, 1'b0};
+      entry_valid[0] = as_vector.even.status != bcf_status_e'(2'd3);
+      entry_valid[1] = as_vector.odd.status != bcf_status_e'(2'd3);
+      entry_item[0].vec_valid = 1'b1;
+      entry_item[0].vec_status = as_vector.even.status;
+      entry_item[0].report = 1'b1;
+      entry_item[0].received = as_vector.even.received;
+      entry_item[1].vec_valid = 1'b1;
+      entry_item[1].vec_status = as_vector.odd.status;
+      entry_item[1].report = 1'b1;
+      entry_item[1].received = as_vector.odd.received;
+    end else if (as_status.kind == MSG_STATUS) begin
+      entry_valid[0] = as_status.status != bcf_status_e'(2'd3);
+      entry_item[0].msg_valid = 1'b1;
+      entry_item[0].msg_status = as_status.status;
+      entry_item[0].msg_backlog = as_status.status == STATUS_OFF ? '0 : as_status.backlog;
+      entry_item[0].report = 1'b1;
+      entry_item[0].received = as_status.received;
+    end else if (as_return.kind == MSG_RETURN) begin
+      entry_valid[0] = as_return.cells != '0;
+      entry_item[0].returned = RETURNED_W'(as_return.cells);
+    end
+    for (int e = 0; e < 2; e++) begin
+      entry_valid[e] = entry_valid[e] && msg_take && in_table(entry_flow[e]);
+      entry_item[e].row = entry_flow[e][FLOW_W-1:BANK_W];
+    end
+  end
+
+  // Consumed cells and packet events
+  logic             [FLOW_W-1:0] consume_flow;
+  logic             [FLOW_W-1:0] packet_flow;
+  logic                          consume_take;
+  logic                          packet_take;
+  bcf_credit_item_t              consume_item;
+  bcf_credit_item_t              packet_item;
+
+  assign consume_flow = {consume.flow.src, consume.flow.port, consume.flow.tc};
+  assign packet_flow  = {pkt_event.flow.src, pkt_event.flow.port, pkt_event.flow.tc};
+  assign consume_take = consume_valid && !consume.mcast && in_table(consume_flow);
+  assign packet_take  = pkt_event_valid && in_table(packet_flow);
+
+  always_comb begin
+    consume_item          = '0;
+    consume_item.row      = consume_flow[FLOW_W-1:BANK_W];
+    consume_item.consumed = MERGE_W'(1);
+    packet_item           = '0;
+    packet_item.row       = packet_flow[FLOW_W-1:BANK_W];
+    packet_item.packet    = 1'b1;
+    packet_item.closed    = !pkt_event.open || pkt_event.discard;
+    packet_item.opened    = pkt_event.open;
+  end
+
+  // Item slots toward the banks, one register stage
+  logic             [SLOTS-1:0]             slot_valid_q;
+  logic             [SLOTS-1:0][BANK_W-1:0] slot_bank_q;
+  bcf_credit_item_t [SLOTS-1:0]             slot_item_q;
+  logic             [BANKS-1:0]             control_valid_q;
+  bcf_credit_item_t                         control_item_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q    <= '0;
+      control_valid_q <= '0;
+    end else begin
+      slot_valid_q[SLOT_CONTROL] <= 1'b0;
+      slot_valid_q[SLOT_MSG_EVEN] <= entry_valid[0];
+      slot_valid_q[SLOT_MSG_ODD] <= entry_valid[1];
+      slot_valid_q[SLOT_CONSUME] <= consume_take;
+      slot_valid_q[SLOT_PACKET] <= packet_take;
+      control_valid_q <= '0;
+      if (sweep_step) begin
+        control_valid_q <= '1;
+      end else if (wake_take) begin
+        control_valid_q[wake_bank] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_bank_q[SLOT_CONTROL] <= '0;
+    slot_item_q[SLOT_CONTROL] <= '0;
+    slot_bank_q[SLOT_MSG_EVEN] <= bank_of(entry_flow[0]);
+    slot_item_q[SLOT_MSG_EVEN] <= entry_item[0];
+    slot_bank_q[SLOT_MSG_ODD] <= bank_of(entry_flow[1]);
+    slot_item_q[SLOT_MSG_ODD] <= entry_item[1];
+    slot_bank_q[SLOT_CONSUME] <= bank_of(consume_flow);
+    slot_item_q[SLOT_CONSUME] <= consume_item;
+    slot_bank_q[SLOT_PACKET] <= bank_of(packet_flow);
+    slot_item_q[SLOT_PACKET] <= packet_item;
+    control_item_q <= '0;
+    control_item_q.row         <= sweep_step ? {restart_node, restart_port} :
+        wake_head.flow[FLOW_W-1:BANK_W];
+    control_item_q.restart <= sweep_step;
+  end
+
+  // Scheduler picks toward the banks
+  logic                                                     sched_enable;
+  logic                                                     pick_fire;
+  logic               [   PORT_W-1:0]                       pick_port;
+  logic               [   FLOW_W-1:0]                       pick_flow;
+  logic               [PENDING_W-1:0]                       pick_held;
+  logic               [  GRANT_W-1:0]                       pick_drawn;
+  logic                                                     pick_valid;
+  bcf_credit_pick_t                                         pick;
+
+  // Bank outputs
+  logic               [    BANKS-1:0]                       bank_mirror_valid;
+  logic               [    BANKS-1:0][ROW_W-1:0]            bank_mirror_row;
+  bcf_credit_mirror_t [    BANKS-1:0]                       bank_mirror;
+  logic               [    BANKS-1:0]                       bank_result_valid;
+  bcf_credit_result_t [    BANKS-1:0]                       bank_result;
+  logic               [    BANKS-1:0][      1:0]            bank_busy_valid;
+  logic               [    BANKS-1:0][      1:0][ROW_W-1:0] bank_busy_row;
+
+  // Table peeks
+  logic                                                     peek_pending;
+  logic                                                     peek_issued;
+  logic               [   BANK_W-1:0]                       peek_bank;
+  logic               [   ADDR_W-1:0]                       peek_row;
+  logic               [    BANKS-1:0]                       bank_peek_taken;
+  logic               [    BANKS-1:0]                       bank_peek_done;
+  bcf_flow_row_t                                            bank_peek_data    [BANKS];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic             [SLOTS-1:0] item_valid;
+    bcf_credit_item_t [SLOTS-1:0] item;
+    logic                         peek_valid;
+
+    always_comb begin
+      item = slot_item_q;
+      item[SLOT_CONTROL] = control_item_q;
+      item_valid[SLOT_CONTROL] = control_valid_q[b];
+      for (int s = 1; s < SLOTS; s++) begin
+        item_valid[s] = slot_valid_q[s] && slot_bank_q[s] == BANK_W'(b);
+      end
+    end
+
+    assign peek_valid = peek_pending && !peek_issued && peek_bank == BANK_W'(b);
+
+    bcf_egr_credit_bank #(
+        .CFG        (CFG),
+        .BANK       (b),
+        .QUEUE_DEPTH(QUEUE_DEPTH)
+    ) u_bank (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .csr           (csr),
+        .grant_time    (now[GRANT_SHIFT+:GRANT_STAMP_W]),
+        .active_time   (now[ACTIVE_SHIFT+:ACTIVE_STAMP_W]),
+        .epoch         (epoch),
+        .timeout_units (timeout_units),
+        .writeoff_units(writeoff_units),
+        .credit_cells  (credit_cells),
+        .item_valid    (item_valid),
+        .item          (item),
+        .room          (bank_room[b]),
+        .overflow      (bank_overflow[b]),
+        .pick_valid    (pick_valid && bank_of(pick.flow) == BANK_W'(b)),
+        .pick          (pick),
+        .peek_valid    (peek_valid),
+        .peek_row      (peek_row),
+        .peek_taken    (bank_peek_taken[b]),
+        .peek_done     (bank_peek_done[b]),
+        .peek_data     (bank_peek_data[b]),
+        .busy_valid    (bank_busy_valid[b]),
+        .busy_row      (bank_busy_row[b]),
+        .mirror_valid  (bank_mirror_valid[b]),
+        .mirror_row    (bank_mirror_row[b]),
+        .mirror        (bank_mirror[b]),
+        .result_valid  (bank_result_valid[b]),
+        .result        (bank_result[b]),
+        .ready         (bank_ready[b])
+    );
+  end
+
+  // Port accounting
+  logic [ PORTS-1:0][  HEAD_W-1:0] headroom;
+  logic [ PORTS-1:0][CLAIMS_W-1:0] claims;
+  logic [ PORTS-1:0][  NEED_W-1:0] reserve;
+  logic [ PORTS-1:0]               holder_valid;
+  logic [ PORTS-1:0][  FLOW_W-1:0] holder_flow;
+  logic [ PORTS-1:0]               bucket_ok;
+  logic [HEAD_W-1:0]               global_headroom;
+  logic                            snapshot;
+  logic                            read_snapshot;
+  logic [PORT_W-1:0]               read_port;
+  logic [       2:0]               read_index;
+  logic [      31:0]               read_value;
+
+  bcf_egr_credit_ledger #(
+      .CFG(CFG)
+  ) u_ledger (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr            (csr),
+      .use_valid      (consume_valid && !consume.mcast && consume.stored),
+      .use_port       (consume.flow.port),
+      .charge_valid   (consume_valid && !consume.mcast),
+      .charge_port    (consume.flow.port),
+      .free_valid     (free_valid && !free.mcast),
+      .free_port      (free.port),
+      .pick_fire      (pick_fire),
+      .pick_port      (pick_port),
+      .pick_flow      (pick_flow),
+      .pick_held      (pick_held),
+      .pick_drawn     (pick_drawn),
+      .result_valid   (bank_result_valid),
+      .result         (bank_result),
+      .headroom       (headroom),
+      .claims         (claims),
+      .reserve        (reserve),
+      .holder_valid   (holder_valid),
+      .holder_flow    (holder_flow),
+      .bucket_ok      (bucket_ok),
+      .global_headroom(global_headroom),
+      .snapshot       (snapshot),
+      .read_snapshot  (read_snapshot),
+      .read_port      (read_port),
+      .read_index     (read_index),
+      .read_value     (read_value)
+  );
+
+  // Grant messages
+  logic                   grant_in_valid;
+  logic                   grant_in_ready;
+  msg_t                   grant_in;
+  logic [OUT_COUNT_W-1:0] grant_count;
+  logic [ INFLIGHT_W-1:0] inflight;
+  logic                   grant_back;
+
+  always_comb begin
+    bcf_msg_grant_t body;
+    grant_in_valid = 1'b0;
+    grant_back     = 1'b0;
+    grant_in       = '0;
+    body           = '0;
+    body.kind      = MSG_GRANT;
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_result_valid[b] && bank_result[b].grant) begin
+        grant_back = 1'b1;
+        if (bank_result[b].issued != '0) begin
+          grant_in_valid = 1'b1;
+          grant_in.node  = bank_result[b].flow[FLOW_W-1-:NODE_W];
+          body.port      = bank_result[b].flow[CLASS_W+:PORT_W];
+          body.tc        = bank_result[b].flow[CLASS_W-1:0];
+          body.cells_m1  = 4'(bank_result[b].issued - 1'b1);
+        end
+      end
+    end
+    grant_in.msg = body;
+  end
+
+  bcf_fifo #(
+      .data_t(msg_t),
+      .DEPTH (OUT_DEPTH)
+  ) u_grants (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (grant_in_valid),
+      .in_ready   (grant_in_ready),
+      .in         (grant_in),
+      .out_valid  (grant_msg_valid),
+      .out_ready  (grant_msg_ready),
+      .out        (grant_msg),
+      .count      (grant_count),
+      .almost_full()
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight     <= '0;
+      sched_enable <= 1'b0;
+    end else begin
+      inflight <= inflight + INFLIGHT_W'(pick_fire) - INFLIGHT_W'(grant_back);
+      // One pick a cycle can still be on its way when this is seen
+      sched_enable <= init_done && !restart_busy && !restart_valid
+          && 32'(grant_count) + 32'(inflight) + 32'(pick_fire) + 2 <= OUT_DEPTH;
+    end
+  end
+
+  bcf_egr_credit_sched #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr            (csr),
+      .enable         (sched_enable && !restart_busy),
+      .credit_cells   (credit_cells),
+      .mirror_valid   (bank_mirror_valid),
+      .mirror_row     (bank_mirror_row),
+      .mirror         (bank_mirror),
+      .busy_valid     (bank_busy_valid),
+      .busy_row       (bank_busy_row),
+      .headroom       (headroom),
+      .claims         (claims),
+      .reserve        (reserve),
+      .holder_valid   (holder_valid),
+      .holder_flow    (holder_flow),
+      .bucket_ok      (bucket_ok),
+      .global_headroom(global_headroom),
+      .pick_fire      (pick_fire),
+      .pick_port      (pick_port),
+      .pick_flow      (pick_flow),
+      .pick_held      (pick_held),
+      .pick_drawn     (pick_drawn),
+      .pick_valid     (pick_valid),
+      .pick           (pick),
+      .flow_waiting   (flow_waiting)
+  );
+
+  // Every slow grant comes back through the wake queue once it is older than the reorder timeout
+  always_comb begin
+    wake_in_valid = 1'b0;
+    wake_in       = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_result_valid[b] && bank_result[b].grant && bank_result[b].issued != '0
+          && bank_result[b].slow) begin
+        wake_in_valid = 1'b1;
+        wake_in.flow  = bank_result[b].flow;
+        wake_in.stamp = now[GRANT_SHIFT+:GRANT_STAMP_W];
+      end
+    end
+  end
+
+  // Counters
+  logic [COUNTERS-1:0][31:0] counter;
+  logic [COUNTERS-1:0][31:0] counter_add;
+  logic                      credit_lost;
+
+  always_comb begin
+    logic [EXCESS_SUM_W-1:0] excess;
+    counter_add = '0;
+    excess      = '0;
+    credit_lost = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_result_valid[b]) begin
+        counter_add[COUNT_GRANTS] = counter_add[COUNT_GRANTS]
+            + 32'(bank_result[b].grant && bank_result[b].issued != '0);
+        counter_add[COUNT_LOST] = counter_add[COUNT_LOST] + 32'(bank_result[b].lost);
+        counter_add[COUNT_BACKSTOP] = counter_add[COUNT_BACKSTOP] + 32'(bank_result[b].backstop);
+        counter_add[COUNT_EXTRA] = counter_add[COUNT_EXTRA] + 32'(bank_result[b].extra);
+        counter_add[COUNT_RESTARTED] = counter_add[COUNT_RESTARTED] + 32'(bank_result[b].restarted);
+        excess = excess + EXCESS_SUM_W'(bank_result[b].excess);
+        credit_lost = credit_lost || bank_result[b].lost || bank_result[b].backstop
+            || bank_result[b].late != '0 || bank_result[b].excess != '0;
+      end
+    end
+    counter_add[COUNT_EXCESS] = 32'(excess);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter <= '0;
+    end else begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        counter[c] <= counter[c] + counter_add[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_event <= '0;
+    end else begin
+      irq_event                  <= '0;
+      irq_event[IRQ_CREDIT_LOST] <= credit_lost;
+    end
+  end
+
+  // Table port: EGR from 0x0200, PORT_CREDIT and FLOW_STATE
+  logic                       egr_hit;
+  logic                       port_hit;
+  logic                       flow_hit;
+  logic          [FLOW_W-1:0] table_flow;
+  bcf_flow_row_t              as_row;
+  logic          [      63:0] peek_word;
+
+  assign egr_hit = tbl_req_valid && tbl_req.table_id == TABLE_EGR_COUNTERS
+      && tbl_req.index[15:8] == 8'h02;
+  assign port_hit = tbl_req_valid && tbl_req.table_id == TABLE_PORT_CREDIT;
+  assign flow_hit = tbl_req_valid && tbl_req.table_id == TABLE_FLOW_STATE;
+  assign table_flow = FLOW_W'(tbl_req.index);
+  assign snapshot = port_hit && tbl_req.write && tbl_req.index == 16'hffff;
+  assign read_snapshot = tbl_req.index[15];
+  assign read_port = tbl_req.index[3+:PORT_W];
+  assign read_index = tbl_req.index[2:0];
+
+  always_comb begin
+    as_row = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (peek_bank == BANK_W'(b)) begin
+        as_row = bank_peek_data[b];
+      end
+    end
+    peek_word        = '0;
+    peek_word[1:0]   = as_row.status;
+    peek_word[2]     = as_row.known;
+    peek_word[11:3]  = as_row.backlog;
+    peek_word[21:12] = as_row.issued;
+    peek_word[31:22] = as_row.outstanding;
+    peek_word[32]    = as_row.open;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp_valid <= 1'b0;
+      tbl_rsp       <= '0;
+      peek_pending  <= 1'b0;
+      peek_issued   <= 1'b0;
+      peek_bank     <= '0;
+      peek_row      <= '0;
+    end else begin
+      tbl_rsp_valid <= 1'b0;
+      if (egr_hit) begin
+        tbl_rsp_valid <= 1'b1;
+        tbl_rsp.error <= tbl_req.write || 32'(tbl_req.index[7:0]) >= COUNTERS;
+        tbl_rsp.rdata <= !tbl_req.write && 32'(tbl_req.index[7:0]) < COUNTERS ?
+            64'(counter[tbl_req.index[2:0]]) : '0;
+      end
+      if (port_hit) begin
+        tbl_rsp_valid <= 1'b1;
+        if (tbl_req.write) begin
+          tbl_rsp.error <= tbl_req.index != 16'hffff;
+          tbl_rsp.rdata <= '0;
+        end else begin
+          tbl_rsp.error <= tbl_req.index[14:7] != '0;
+          tbl_rsp.rdata <= tbl_req.index[14:7] == '0 ? 64'(read_value) : '0;
+        end
+      end
+      if (flow_hit) begin
+        if (!tbl_req.write && in_table(
+                table_flow
+            ) && tbl_req.index[15:FLOW_W] == '0 && init_done) begin
+          peek_pending <= 1'b1;
+          peek_issued  <= 1'b0;
+          peek_bank    <= bank_of(table_flow);
+          peek_row     <= table_flow[BANK_W+:ADDR_W];
+        end else begin
+          tbl_rsp_valid <= 1'b1;
+          tbl_rsp.error <= tbl_req.write || !in_table(table_flow) || tbl_req.index[15:FLOW_W] != '0;
+          tbl_rsp.rdata <= '0;
+        end
+      end
+      if (peek_pending && |bank_peek_taken) begin
+        peek_issued <= 1'b1;
+      end
+      if (peek_pending && peek_issued && |bank_peek_done) begin
+        peek_pending  <= 1'b0;
+        tbl_rsp_valid <= 1'b1;
+        tbl_rsp.error <= 1'b0;
+        tbl_rsp.rdata <= peek_word;
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  credit_msg_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+    credit_msg_valid && !credit_msg_ready |=> credit_msg_valid && $stable(
+      credit_msg
+  ));
+  grant_msg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_msg_valid && !grant_msg_ready |=> grant_msg_valid && $stable(
+      grant_msg
+  ));
+  grant_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_in_valid |-> grant_in_ready);
+  logic [BANKS-1:0] grant_results;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      grant_results[b] = bank_result_valid[b] && bank_result[b].grant;
+    end
+  end
+  one_grant_back :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_results));
+  inflight_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight) <= OUT_DEPTH);
+  no_event_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
+  no_message_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !credit_msg_ready);
+  no_pick_during_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart_state != RESTART_IDLE |-> !pick_fire);
+  peek_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_hit |-> ##[1:16] tbl_rsp_valid);
+  table_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_hit || port_hit |=> tbl_rsp_valid);
+  one_request_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid |-> !peek_pending);
+`endif
+
+endmodule

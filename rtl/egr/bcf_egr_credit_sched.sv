@@ -1,0 +1,463 @@
+// Credit scheduler of bcf_egr_credit: ports in turn, classes by strict priority and DRR, flows
+// round-robin with open packets first.
+// We keep four mirror bits per flow in flops, written by the bank pipelines. A pick takes four
+// cycles: per {port, class} summaries of the mirror, per port eligibility against the store gate,
+// the port and class choice, and the flow choice from the live mirror with the gate checked again.
+// The pick clears the flow's request bit at once, and the bank that applies it sets it again.
+module bcf_egr_credit_sched
+  import bcf_pkg::*;
+  import bcf_egr_credit_pkg::*;
+#(
+    parameter bcf_cfg_t CFG = BCF_CFG_FULL,
+    localparam int unsigned FLOWS = CFG.flows,
+    localparam int unsigned SOURCES = CFG.flows / SOURCE_FLOWS,
+    localparam int unsigned SOURCE_W = SOURCES > 1 ? $clog2(SOURCES) : 1,
+    localparam int unsigned INDEX_W = $clog2(FLOWS)
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input bcf_csr_t csr,
+
+    input logic               enable,
+    input logic [GRANT_W-1:0] credit_cells,
+
+    input logic               [BANKS-1:0]            mirror_valid,
+    input logic               [BANKS-1:0][ROW_W-1:0] mirror_row,
+    input bcf_credit_mirror_t [BANKS-1:0]            mirror,
+
+    input logic [BANKS-1:0][1:0]            busy_valid,
+    input logic [BANKS-1:0][1:0][ROW_W-1:0] busy_row,
+
+    input logic [ PORTS-1:0][  HEAD_W-1:0] headroom,
+    input logic [ PORTS-1:0][CLAIMS_W-1:0] claims,
+    input logic [ PORTS-1:0][  NEED_W-1:0] reserve,
+    input logic [ PORTS-1:0]               holder_valid,
+    input logic [ PORTS-1:0][  FLOW_W-1:0] holder_flow,
+    input logic [ PORTS-1:0]               bucket_ok,
+    input logic [HEAD_W-1:0]               global_headroom,
+
+    output logic                 pick_fire,
+    output logic [   PORT_W-1:0] pick_port,
+    output logic [   FLOW_W-1:0] pick_flow,
+    output logic [PENDING_W-1:0] pick_held,
+    output logic [  GRANT_W-1:0] pick_drawn,
+
+    output logic             pick_valid,
+    output bcf_credit_pick_t pick,
+
+    output logic [FLOWS-1:0] flow_waiting
+);
+
+  localparam int unsigned GROUPS = PORTS * CLASSES;
+  localparam int unsigned DEFICIT_W = 14;
+  localparam int unsigned RECENT = 3;
+  localparam logic signed [HEAD_W+1:0] ROOM_CELLS = (HEAD_W + 2)'(RESERVE_CELLS);
+
+  function automatic logic [INDEX_W-1:0] index(logic [FLOW_W-1:0] flow);
+    return INDEX_W'(flow);
+  endfunction
+
+  // Gate arithmetic is signed, since headroom goes below zero
+  function automatic logic signed [HEAD_W+1:0] wide(logic [CLAIMS_W-1:0] value);
+    return $signed({{(HEAD_W + 2 - CLAIMS_W) {1'b0}}, value});
+  endfunction
+
+  // Mirror, one word per {port, class} with a bit per source
+  logic [GROUPS-1:0][SOURCES-1:0] request;
+  logic [GROUPS-1:0][SOURCES-1:0] open;
+  logic [GROUPS-1:0][SOURCES-1:0] room;
+  logic [   FLOWS-1:0]            waiting;
+  logic [  LOCAL_VOQ_W-1:0]           clear_group;
+  logic [ SOURCE_W-1:0]           clear_source;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request <= '0;
+      open    <= '0;
+      room    <= '0;
+      waiting <= '1;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        logic [  FLOW_W-1:0] flow;
+        logic [ LOCAL_VOQ_W-1:0] group;
+        logic [SOURCE_W-1:0] source;
+        flow   = flow_of(BANK_W'(b), mirror_row[b]);
+        group  = flow[LOCAL_VOQ_W-1:0];
+        source = SOURCE_W'(flow[FLOW_W-1:LOCAL_VOQ_W]);
+        if (mirror_valid[b]) begin
+          request[group][source] <= mirror[b].request;
+          open[group][source]    <= mirror[b].open;
+          room[group][source]    <= mirror[b].room;
+          waiting[index(flow)]   <= mirror[b].waiting;
+        end
+      end
+      // The pick's clear comes last, so it wins over a bank write of the same cycle
+      if (pick_fire) begin
+        request[clear_group][clear_source] <= 1'b0;
+      end
+    end
+  end
+
+  assign flow_waiting = waiting;
+
+  // Stage A: summaries per {port, class}
+  logic [GROUPS-1:0] any_open;
+  logic [GROUPS-1:0] any_room;
+  logic [GROUPS-1:0] any_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_open <= '0;
+      any_room <= '0;
+      any_new  <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        any_open[g] <= |(request[g] & open[g]);
+        any_room[g] <= |(request[g] & ~open[g] & room[g]);
+        any_new[g]  <= |(request[g] & ~open[g] & ~room[g]);
+      end
+    end
+  end
+
+  // Stage B: per port, the classes that a pick could serve now
+  logic [PORTS-1:0][CLASSES-1:0] class_ok;
+  logic [PORTS-1:0][CLASSES-1:0] class_open;
+  logic [PORTS-1:0]              port_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_ok   <= '0;
+      class_open <= '0;
+      port_ok    <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        logic signed [ HEAD_W+1:0] head;
+        logic                      basic;
+        logic                      draw;
+        logic                      fresh_ok;
+        logic        [CLASSES-1:0] opens;
+        logic        [CLASSES-1:0] others;
+        head     = (HEAD_W + 2)'($signed(headroom[p]));
+        basic    = head >= wide(CLAIMS_W'(credit_cells));
+        draw     = head >= 0 && head + wide(CLAIMS_W'(reserve[p])) >= wide(CLAIMS_W'(credit_cells));
+        fresh_ok = head - wide(claims[p]) >= ROOM_CELLS;
+        for (int c = 0; c < CLASSES; c++) begin
+          logic [PORT_W+CLASS_W-1:0] g;
+          g = (PORT_W + CLASS_W)'(p * CLASSES + c);
+          opens[c] = any_open[g] && (basic || draw && (!holder_valid[p]
+              || holder_flow[p][CLASS_W-1:0] == CLASS_W'(c)));
+          others[c] = basic && (any_room[g] || any_new[g] && fresh_ok);
+        end
+        class_open[p] <= opens;
+        class_ok[p] <= opens | others;
+        port_ok[p] <= |(opens | others) && bucket_ok[p] && $signed(
+            global_headroom
+        ) >= $signed(
+            HEAD_W'(credit_cells) + HEAD_W'(RESERVE_CELLS)
+        );
+      end
+    end
+  end
+
+  // Stage C: port in turn, then class
+  logic [  PORTS-1:0]                             port_grant;
+  logic                                           c_take;
+  logic [ PORT_W-1:0]                             c_port_next;
+  logic [CLASS_W-1:0]                             c_class_next;
+  logic                                           c_strict;
+  logic                                           c_continue;
+  logic [CLASSES-1:0]                             c_eligible;
+
+  logic [  PORTS-1:0][CLASS_W-1:0]                drr_class;
+  logic [  PORTS-1:0][CLASSES-1:0][DEFICIT_W-1:0] deficit;
+
+  assign c_take = enable && |port_ok;
+
+  bcf_rr_arb #(
+      .N(PORTS)
+  ) u_ports (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (port_ok & {PORTS{enable}}),
+      .advance(c_take),
+      .grant  (port_grant)
+  );
+
+  always_comb begin
+    c_port_next = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_grant[p]) begin
+        c_port_next = PORT_W'(p);
+      end
+    end
+  end
+
+  // A flow drops out of the mirror while its pick is on the way to its bank. A class whose flows
+  // are all in flight keeps its DRR turn, and loses what is left of it only when it has
+  // neither requests nor picks in flight.
+  localparam int unsigned FLIGHT = 6;
+  localparam logic [DEFICIT_W-1:0] DEFICIT_CAP = DEFICIT_W'(2 * 255 * 16);
+
+  logic [FLIGHT-1:0]                  flight_valid;
+  logic [FLIGHT-1:0][LOCAL_VOQ_W-1:0] flight_group;
+  logic [CLASSES-1:0]                 c_flying;
+  logic                               c_idle;
+
+  always_comb begin
+    c_flying = '0;
+    for (int i = 0; i < FLIGHT; i++) begin
+      if (flight_valid[i] && flight_group[i][LOCAL_VOQ_W-1:CLASS_W] == c_port_next) begin
+        c_flying[flight_group[i][CLASS_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [CLASSES-1:0] strict;
+    logic [CLASSES-1:0] shared;
+    logic [CLASS_W-1:0] current;
+    logic               found;
+    c_eligible = class_ok[c_port_next];
+    strict = c_eligible & csr.class_strict;
+    shared = (c_eligible | c_flying) & ~csr.class_strict;
+    current = drr_class[c_port_next];
+    c_class_next = current;
+    c_strict = |strict;
+    c_continue = shared[current] && !deficit[c_port_next][current][DEFICIT_W-1] && deficit[c_port_next][current] != '0;
+    c_idle = !c_eligible[current] && !c_flying[current];
+    found = 1'b0;
+    if (|strict) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        if (strict[c]) begin
+          c_class_next = CLASS_W'(c);
+        end
+      end
+    end else if (c_continue) begin
+      c_class_next = current;
+    end else begin
+      for (int step = 1; step <= CLASSES; step++) begin
+        if (!found && shared[CLASS_W'(32'(current)+step)]) begin
+          c_class_next = CLASS_W'(32'(current) + step);
+          found        = 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic [DEFICIT_W-1:0] quantum(logic [7:0] weight);
+    return DEFICIT_W'(weight == '0 ? 8'd1 : weight) << 4;
+  endfunction
+
+  // A class takes its quantum when its turn starts and pays for the picks actually made
+  logic c_shared;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drr_class <= '0;
+      deficit   <= '0;
+    end else begin
+      logic [PORTS-1:0][CLASSES-1:0][DEFICIT_W-1:0] next;
+      next = deficit;
+      if (c_take && !c_strict && !c_continue) begin
+        if (c_idle) begin
+          next[c_port_next][drr_class[c_port_next]] = '0;
+        end
+        next[c_port_next][c_class_next] = next[c_port_next][c_class_next]
+            + quantum(csr.class_weight[c_class_next]);
+        if (!next[c_port_next][c_class_next][DEFICIT_W-1]
+            && next[c_port_next][c_class_next] > DEFICIT_CAP) begin
+          next[c_port_next][c_class_next] = DEFICIT_CAP;
+        end
+        drr_class[c_port_next] <= c_class_next;
+      end
+      if (pick_fire && c_shared) begin
+        next[c_port][c_class] = next[c_port][c_class] - DEFICIT_W'(credit_cells);
+      end
+      deficit <= next;
+    end
+  end
+
+  logic               c_valid;
+  logic [ PORT_W-1:0] c_port;
+  logic [CLASS_W-1:0] c_class;
+  logic               c_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid  <= 1'b0;
+      c_port   <= '0;
+      c_class  <= '0;
+      c_open   <= 1'b0;
+      c_shared <= 1'b0;
+    end else begin
+      c_valid  <= c_take;
+      c_port   <= c_port_next;
+      c_class  <= c_class_next;
+      c_open   <= class_open[c_port_next][c_class_next];
+      c_shared <= !c_strict;
+    end
+  end
+
+  // Stage D: flow choice and store gate
+  logic        [  RECENT-1:0]                              recent_valid;
+  logic        [  PORT_W-1:0]                              recent_port;
+  logic        [  RECENT-1:0][PENDING_W-1:0]               recent_net;
+  logic signed [  HEAD_W+1:0]                              head_now;
+  logic signed [  HEAD_W+1:0]                              global_now;
+  logic                                                    basic_now;
+  logic                                                    draw_now;
+  logic                                                    fresh_now;
+  logic        [ SOURCES-1:0]                              candidates;
+  logic        [ SOURCES-1:0]                              upper;
+  logic        [   PORTS-1:0][  CLASSES-1:0][SOURCE_W-1:0] pointer;
+  logic                                                    d_found;
+  logic        [SOURCE_W-1:0]                              d_source;
+  logic        [  FLOW_W-1:0]                              d_flow;
+  logic                                                    d_fresh;
+  logic        [ GRANT_W-1:0]                              d_drawn;
+
+  always_comb begin
+    head_now   = (HEAD_W + 2)'($signed(headroom[c_port]));
+    global_now = (HEAD_W + 2)'($signed(global_headroom));
+    if (recent_valid[0] && recent_port == c_port) begin
+      head_now = head_now - wide(CLAIMS_W'(recent_net[0]));
+    end
+    for (int r = 0; r < RECENT; r++) begin
+      if (recent_valid[r]) begin
+        global_now = global_now - wide(CLAIMS_W'(recent_net[r]));
+      end
+    end
+    basic_now = head_now >= wide(CLAIMS_W'(credit_cells));
+    draw_now = head_now >= 0
+        && head_now + wide(CLAIMS_W'(reserve[c_port])) >= wide(CLAIMS_W'(credit_cells));
+    fresh_now = head_now - wide(claims[c_port]) >= ROOM_CELLS;
+  end
+
+  logic [LOCAL_VOQ_W-1:0] c_group;
+  logic [SOURCES-1:0] conflict;
+  logic [SOURCES-1:0] holder_mask;
+
+  assign c_group = {c_port, c_class};
+
+  always_comb begin
+    logic [FLOW_W-1:0] flow;
+    logic [BANK_W-1:0] bank;
+    for (int s = 0; s < SOURCES; s++) begin
+      flow = {NODE_W'(s), c_group};
+      bank = bank_of(flow);
+      conflict[s] = busy_valid[bank][0] && busy_row[bank][0] == flow[FLOW_W-1:BANK_W]
+          || busy_valid[bank][1] && busy_row[bank][1] == flow[FLOW_W-1:BANK_W];
+    end
+  end
+
+  // Without room for a credit, only the reserve holder, or any open flow while there is none
+  always_comb begin
+    holder_mask = '1;
+    if (holder_valid[c_port]) begin
+      holder_mask = '0;
+      if (holder_flow[c_port][LOCAL_VOQ_W-1:0] == c_group) begin
+        holder_mask[SOURCE_W'(holder_flow[c_port][FLOW_W-1:LOCAL_VOQ_W])] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (c_open) begin
+      candidates = request[c_group] & open[c_group]
+          & (basic_now ? '1 : draw_now ? holder_mask : '0);
+    end else begin
+      candidates = basic_now ? request[c_group] & ~open[c_group]
+          & (fresh_now ? '1 : room[c_group]) : '0;
+    end
+    candidates = candidates & ~conflict;
+  end
+
+  // Round-robin from the group pointer
+  always_comb begin
+    logic [SOURCE_W-1:0] at;
+    upper    = '0;
+    d_found  = 1'b0;
+    d_source = '0;
+    at       = pointer[c_port][c_class];
+    for (int s = 0; s < SOURCES; s++) begin
+      upper[s] = candidates[s] && SOURCE_W'(s) >= at;
+    end
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (candidates[s]) begin
+        d_found  = 1'b1;
+        d_source = SOURCE_W'(s);
+      end
+    end
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (upper[s]) begin
+        d_source = SOURCE_W'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    d_flow  = {NODE_W'(d_source), c_group};
+    d_fresh = !open[c_group][d_source] && !room[c_group][d_source];
+    d_drawn = '0;
+    if (c_open && !basic_now) begin
+      d_drawn = GRANT_W'(wide(CLAIMS_W'(credit_cells)) - head_now);
+    end
+  end
+
+  assign pick_fire = enable && c_valid && d_found
+      && global_now >= wide(CLAIMS_W'(credit_cells)) + ROOM_CELLS;
+  assign pick_port = c_port;
+  assign pick_flow = d_flow;
+  assign pick_held = PENDING_W'(credit_cells) + (d_fresh ? PENDING_W'(RESERVE_CELLS) : '0);
+  assign pick_drawn = d_drawn;
+
+  assign clear_group  = c_group;
+  assign clear_source = d_source;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer      <= '0;
+      recent_valid <= '0;
+      recent_port  <= '0;
+      recent_net   <= '0;
+      flight_valid <= '0;
+      flight_group <= '0;
+      pick_valid   <= 1'b0;
+    end else begin
+      pick_valid   <= pick_fire;
+      recent_valid <= {recent_valid[RECENT-2:0], pick_fire};
+      recent_port  <= c_port;
+      flight_valid <= {flight_valid[FLIGHT-2:0], pick_fire};
+      flight_group <= {flight_group[FLIGHT-2:0], c_group};
+      recent_net   <= {recent_net[RECENT-2:0], pick_held - PENDING_W'(d_drawn)};
+      if (pick_fire) begin
+        pointer[c_port][c_class] <= d_source + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick.flow  <= d_flow;
+    pick.cells <= credit_cells;
+    pick.drawn <= d_drawn;
+    pick.fresh <= d_fresh;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  pick_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> request[c_group][d_source]);
+  pick_draws_within_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_fire |-> 32'(d_drawn) <= 32'(reserve[c_port]) && d_drawn <= credit_cells);
+  draw_only_for_open :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire && d_drawn != '0 |-> c_open);
+  draw_only_by_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_fire && d_drawn != '0 && holder_valid[c_port] |-> holder_flow[c_port] == d_flow);
+  pick_within_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_fire |-> head_now + wide(CLAIMS_W'(d_drawn)) >= wide(CLAIMS_W'(credit_cells)));
+`endif
+
+endmodule
