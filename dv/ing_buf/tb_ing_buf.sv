@@ -17,21 +17,21 @@ module tb_ing_buf;
   localparam int unsigned WATCHDOG = 3_000_000;
 
   // Ingress counters, TABLE_ING_COUNTERS
-  localparam int unsigned SEG_PACKETS = 0;
-  localparam int unsigned SEG_BAD_PORT = 2;
-  localparam int unsigned SEG_BAD_CLASS = 3;
-  localparam int unsigned SEG_UNREADY = 4;
-  localparam int unsigned SEG_BAD_KEEP = 5;
-  localparam int unsigned SEG_BAD_LENGTH = 6;
-  localparam int unsigned SEG_PASSED = 7;
-  localparam int unsigned SEG_REFUSED = 8;
-  localparam int unsigned BUF_ENQUEUED = 16;
-  localparam int unsigned BUF_REFUSED = 17;
-  localparam int unsigned BUF_REFUSED_CAP = 18;
-  localparam int unsigned BUF_CUT = 19;
-  localparam int unsigned BUF_ROWS_READ = 20;
-  localparam int unsigned BUF_FREE = 23;
-  localparam int unsigned BUF_USED = 24;
+  localparam int unsigned SEG_PASSED = 'h0000;
+  localparam int unsigned SEG_BAD_PORT = 'h0002;
+  localparam int unsigned SEG_BAD_CLASS = 'h0003;
+  localparam int unsigned SEG_UNREADY = 'h0004;
+  localparam int unsigned SEG_BAD_KEEP = 'h0006;
+  localparam int unsigned SEG_BAD_LENGTH = 'h0007;
+  localparam int unsigned SEG_REFUSED = 'h0008;
+  localparam int unsigned SEG_CUT = 'h0009;
+  localparam int unsigned BUF_GAUGE = 'h0101;
+
+  // Internal counts of bcf_ing_buf, read through the hierarchy
+  localparam int unsigned BUF_ENQUEUED = 0;
+  localparam int unsigned BUF_REFUSED = 1;
+  localparam int unsigned BUF_REFUSED_CAP = 2;
+  localparam int unsigned BUF_ROWS_READ = 4;
 
   typedef enum int {
     FATE_ENQ,
@@ -67,6 +67,7 @@ module tb_ing_buf;
   bcf_adm_req_t adm_req;
   bcf_adm_rsp_t adm_rsp;
   logic beat_valid;
+  logic cut_valid;
   bcf_beat_t beat;
   logic enq_valid;
   bcf_enq_t enq;
@@ -98,6 +99,7 @@ module tb_ing_buf;
       .adm_rsp      (adm_rsp),
       .beat_valid   (beat_valid),
       .beat         (beat),
+      .cut_valid    (cut_valid),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req      (tbl_req),
       .tbl_rsp_valid(seg_rsp_valid),
@@ -126,6 +128,7 @@ module tb_ing_buf;
       .row_valid     (row_valid),
       .row_ready     (row_ready),
       .row           (row),
+      .cut_valid     (cut_valid),
       .tbl_req_valid (tbl_req_valid),
       .tbl_req       (tbl_req),
       .tbl_rsp_valid (buf_rsp_valid),
@@ -830,6 +833,45 @@ module tb_ing_buf;
     if (value != expected) fail($sformatf("counter %s is %0d, model %0d", name, value, expected));
   endtask
 
+  task automatic read_gauge(output int free, output int used);
+    tbl_req_valid = 1'b1;
+    tbl_req = '0;
+    tbl_req.table_id = TABLE_ING_COUNTERS;
+    tbl_req.index = 16'(BUF_GAUGE);
+    @(negedge clk);
+    tbl_req_valid = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 16; wait_cycles++) begin
+      if (seg_rsp_valid || buf_rsp_valid) break;
+      @(negedge clk);
+    end
+    if (seg_rsp_valid) fail("bcf_ing_seg answered the buffer gauge");
+    if (!buf_rsp_valid) fail("no answer for the buffer gauge");
+    if (buf_rsp.error) fail("buffer gauge error");
+    free = int'(buf_rsp.rdata[15:0]);
+    used = int'(buf_rsp.rdata[47:32]);
+  endtask
+
+  task automatic expect_buffers(input int free, input int used, input string name);
+    int free_read, used_read;
+    read_gauge(free_read, used_read);
+    if (free_read != free || used_read != used) begin
+      fail($sformatf(
+           "%s: %0d buffers free and %0d used, model %0d and %0d",
+           name,
+           free_read,
+           used_read,
+           free,
+           used
+           ));
+    end
+  endtask
+
+  task automatic expect_internal(input int index, input int expected, input string name);
+    int value;
+    value = int'(u_buf.counter[index]);
+    if (value != expected) fail($sformatf("count %s is %0d, model %0d", name, value, expected));
+  endtask
+
   // Waits until every packet sent has been read out or dropped
   task automatic drain(input string phase, input int limit = 400000);
     int waited;
@@ -890,7 +932,7 @@ module tb_ing_buf;
     int sent;
     sent = 0;
     foreach (fate_count[fate]) sent += fate_count[fate];
-    expect_counter(SEG_PACKETS, sent, {phase, " packets"});
+    expect_counter(SEG_PASSED, fate_count[FATE_ENQ] + fate_count[FATE_CUT], {phase, " passed"});
     expect_counter(SEG_BAD_PORT, fate_count[FATE_PORT], {phase, " bad port"});
     expect_counter(SEG_BAD_CLASS, fate_count[FATE_CLASS], {phase, " bad class"});
     expect_counter(SEG_UNREADY, fate_count[FATE_UNREADY], {phase, " unready"});
@@ -898,13 +940,11 @@ module tb_ing_buf;
                    phase, " bad keep"});
     expect_counter(SEG_BAD_LENGTH, fate_count[FATE_LENGTH] + fate_count[FATE_ABORT_LENGTH], {
                    phase, " bad length"});
-    expect_counter(SEG_PASSED, fate_count[FATE_ENQ] + fate_count[FATE_CUT], {phase, " passed"});
     expect_counter(SEG_REFUSED, fate_count[FATE_REFUSED], {phase, " refused"});
-    expect_counter(BUF_ENQUEUED, fate_count[FATE_ENQ], {phase, " enqueued"});
-    expect_counter(BUF_CUT, fate_count[FATE_CUT], {phase, " cut"});
-    expect_counter(BUF_ROWS_READ, reads - reads_at_reset, {phase, " rows read"});
-    expect_counter(BUF_FREE, BUFFERS, {phase, " free buffers"});
-    expect_counter(BUF_USED, 0, {phase, " used buffers"});
+    expect_counter(SEG_CUT, fate_count[FATE_CUT], {phase, " cut"});
+    expect_internal(BUF_ENQUEUED, fate_count[FATE_ENQ], {phase, " enqueued"});
+    expect_internal(BUF_ROWS_READ, reads - reads_at_reset, {phase, " rows read"});
+    expect_buffers(BUFFERS, 0, {phase, " buffers"});
     if ((sent != fate_count[FATE_ENQ]) != (drop_pulses != 0)) fail({phase, " drop interrupts"});
   endtask
 
@@ -1280,8 +1320,8 @@ module tb_ing_buf;
       admit_one($urandom_range(1100, 64), $urandom_range(1), $urandom_range(2), $urandom_range(7, 3
                 ), $urandom_range(3));
     end
-    expect_counter(BUF_REFUSED, adm_refused_class, "refused by class");
-    expect_counter(BUF_REFUSED_CAP, adm_refused_cap, "refused by cap");
+    expect_internal(BUF_REFUSED, adm_refused_class, "refused by class");
+    expect_internal(BUF_REFUSED_CAP, adm_refused_cap, "refused by cap");
     if (adm_refused_cap == 0 || adm_refused_class == 0) fail("admission missed a refusal reason");
     $display("admission: %0d of 200 refused, %0d by class and pool, %0d by queue cap",
              fate_count[FATE_REFUSED], adm_refused_class, adm_refused_cap);
@@ -1294,8 +1334,11 @@ module tb_ing_buf;
   // Nothing is dequeued, so the free count follows from the packet sizes alone.
   task automatic expect_free(input int expected, input string name);
     int value;
+    int used;
     repeat (300) @(negedge clk);
-    read_counter(BUF_FREE, value);
+    read_gauge(value, used);
+    if (value + used != int'(BUFFERS))
+      fail($sformatf("%s: free plus used buffers is not the total", name));
     if (value != expected)
       fail($sformatf("%s: %0d buffers free, model %0d", name, value, expected));
   endtask
@@ -1316,7 +1359,7 @@ module tb_ing_buf;
     end
     wait_sent();
     expect_free(left, "after the first cut");
-    expect_counter(BUF_CUT, 1, "cut");
+    expect_counter(SEG_CUT, 1, "cut");
 
     // A packet aborted by the intake inside the remaining buffers
     send(make_packet(PKT_MAX, random_user(), left / 2));
@@ -1367,7 +1410,7 @@ module tb_ing_buf;
       if (first_job < 0 || first_job > release_cycle + 2) begin
         fail("the first job after reset was not taken at once");
       end
-      expect_counter(BUF_CUT, 0, "cut after reset");
+      expect_counter(SEG_CUT, 0, "cut after reset");
       sched_on = 1'b1;
       send_random(100, 5);
       drain("reset");

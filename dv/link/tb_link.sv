@@ -205,7 +205,8 @@ module tb_link;
   // Results since the last reset
   int unsigned sent_data = 0, sent_ctl = 0;
   int unsigned got_data = 0, got_ctl = 0;
-  int unsigned want_crc = 0, want_framing = 0, want_lcw_received = 0;
+  int unsigned want_cell_crc = 0, want_lcw_crc = 0, want_cut = 0, want_framing = 0;
+  int unsigned want_lcw_received = 0;
   int unsigned missing = 0;
   int unsigned lcw_sent = 0;
   int unsigned misses = 0;
@@ -560,7 +561,7 @@ module tb_link;
     end
     if (word.cut_item >= 0) begin
       if (clean.exists(word.cut_item) && !broken.exists(word.cut_item)) begin
-        want_framing++;
+        want_cut++;
         good_words = 0;
         lcw_since_error = 0;
       end
@@ -581,7 +582,7 @@ module tb_link;
           good_words += 32'(item_cell[word.item].words);
         end
         EV_CRC: begin
-          want_crc++;
+          want_cell_crc++;
           good_words = 0;
           lcw_since_error = 0;
         end
@@ -613,7 +614,7 @@ module tb_link;
           port_xoff[1] = lcw.xoff_ctl;
         end
         EV_LCW_BAD: begin
-          want_crc++;
+          want_lcw_crc++;
           good_words = 0;
           lcw_since_error = 0;
         end
@@ -869,7 +870,7 @@ module tb_link;
                                input string name);
     logic [31:0] value;
     bit answered;
-    read_counter(LINK_ID * 16 + counter, value, answered);
+    read_counter(LINK_ID * 256 + counter, value, answered);
     if (!answered) fail($sformatf("no answer for counter %s", name));
     else if (value != want) fail($sformatf("counter %s is %0d, expected %0d", name, value, want));
     else $display("  %-22s %0d", name, value);
@@ -884,13 +885,13 @@ module tb_link;
     peer_lcw_on = 0;
     run(2 * WIRE);
     want = lcw_sent;
-    read_counter(LINK_ID * 16 + 10, value, answered);
+    read_counter(LINK_ID * 256 + 2, value, answered);
     if (!answered || value != want && value != want + 1) begin
       fail($sformatf("counter lcws sent is %0d, expected %0d", value, want));
     end else begin
       $display("  %-22s %0d", "lcws sent", value);
     end
-    check_counter(11, want_lcw_received, "lcws received");
+    check_counter(5, want_lcw_received, "lcws received");
     peer_lcw_on = 1;
   endtask
 
@@ -932,16 +933,19 @@ module tb_link;
     $display("Counters of link %0d:", LINK_ID);
     check_counter(0, sent_data, "tx data cells");
     check_counter(1, sent_ctl, "tx control cells");
-    check_counter(2, got_data, "rx data cells");
-    check_counter(3, got_ctl, "rx control cells");
-    check_counter(4, want_crc, "crc errors");
-    check_counter(5, want_framing, "framing errors");
-    check_counter(6, misses, "keepalive misses");
-    check_counter(7, downs, "down events");
-    check_counter(8, ups, "up events");
-    check_counter(9, missing, "rx overflows");
+    check_counter(3, got_data, "rx data cells");
+    check_counter(4, got_ctl, "rx control cells");
+    check_counter(6, want_cell_crc, "cell crc errors");
+    check_counter(7, want_lcw_crc, "lcw crc errors");
+    check_counter(8, want_cut, "cut-short cells");
+    check_counter(9, want_framing, "framing errors");
+    check_counter(10, missing, "rx overflows");
+    check_counter(11, downs, "down events");
+    check_counter(12, ups, "up events");
+    check_counter(13, misses, "keepalive misses");
     check_lcw_counters();
-    if (irq_down != downs || irq_up != ups || irq_crc != want_crc) fail("interrupt pulses differ");
+    if (irq_down != downs || irq_up != ups || irq_crc != want_cell_crc + want_lcw_crc)
+      fail("interrupt pulses differ");
   endtask
 
   task automatic restart_books();
@@ -949,7 +953,9 @@ module tb_link;
     sent_ctl = 0;
     got_data = 0;
     got_ctl = 0;
-    want_crc = 0;
+    want_cell_crc = 0;
+    want_lcw_crc = 0;
+    want_cut = 0;
     want_framing = 0;
     want_lcw_received = 0;
     missing = 0;
@@ -1014,7 +1020,7 @@ module tb_link;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     reset_dut(5);
-    read_counter(LINK_ID * 16, value, answered);
+    read_counter(LINK_ID * 256, value, answered);
     if (!answered || value != 0) fail("first access after reset");
 
     // Link comes up on the element's keepalives
@@ -1144,9 +1150,15 @@ module tb_link;
 
     // Counters so far, and indices owned by others
     check_counters();
-    check_silent(LINK_ID * 16 + 12);
-    check_silent((LINK_ID + 1) * 16);
-    check_silent(LINKS * 16);
+    read_counter(LINK_ID * 256 + 'h81, value, answered);
+    if (!answered || value[0] != 1'b1) fail("state gauge does not show the link up");
+    read_counter(LINK_ID * 256 + 'h80, value, answered);
+    if (!answered || value != state.reach[31:0]) fail("reachability gauge differs from the state");
+    check_silent(LINK_ID * 256 + 'h0E);
+    check_silent(LINK_ID * 256 + 'h82);
+    check_silent((LINK_ID + 1) * 256);
+    check_silent(LINKS * 256);
+    check_silent(LINK_ID * 16);
 
     // Reset in mid-traffic
     src_on = 1;
@@ -1155,7 +1167,7 @@ module tb_link;
     consume_pct = 70;
     run(1000 + $urandom_range(500));
     reset_dut(4);
-    read_counter(LINK_ID * 16 + 8, value, answered);
+    read_counter(LINK_ID * 256 + 12, value, answered);
     if (!answered || value != 0) fail("first access after reset in traffic");
     wait_up(3000);
     run(6000);

@@ -383,11 +383,11 @@ module tb_spray;
     ctl_pct  = 0;
     run(200);
     dropped = '{0, 0};
-    for (int link = 0; link <= LINKS; link++) begin
-      for (int cls = 0; cls < 2; cls++) begin
-        read_counter(link * 16 + (link == LINKS ? cls : 12 + cls), value);
-        dropped[cls] += value;
-      end
+    for (int cls = 0; cls < 2; cls++) begin
+      read_counter(LINKS * 256 + cls, value);
+      dropped[cls] += value;
+      read_counter(LINKS * 256 + 'h0C + cls, value);
+      dropped[cls] += value;
     end
     lost = '{0, 0};
     foreach (board[id]) begin

@@ -62,22 +62,27 @@ module bcf_link
     $error("bcf_link: XOFF_ROOM %0d leaves no room to turn XOFF off", XOFF_ROOM);
   end
 
-  // Counter indices in TABLE_LINK_COUNTERS, added to LINK_ID * 16
+  // Counter indices k in TABLE_LINK_COUNTERS, at LINK_ID * 256 + k
   typedef enum int unsigned {
-    COUNT_TX_DATA          = 0,
-    COUNT_TX_CTL           = 1,
-    COUNT_RX_DATA          = 2,
-    COUNT_RX_CTL           = 3,
-    COUNT_CRC_ERRORS       = 4,
-    COUNT_FRAMING_ERRORS   = 5,
-    COUNT_KEEPALIVE_MISSES = 6,
-    COUNT_DOWN             = 7,
-    COUNT_UP               = 8,
-    COUNT_RX_OVERFLOWS     = 9,
-    COUNT_LCW_SENT         = 10,
-    COUNT_LCW_RECEIVED     = 11,
-    COUNTERS               = 12
+    COUNT_TX_DATA          = 'h00,
+    COUNT_TX_CTL           = 'h01,
+    COUNT_LCW_SENT         = 'h02,
+    COUNT_RX_DATA          = 'h03,
+    COUNT_RX_CTL           = 'h04,
+    COUNT_LCW_RECEIVED     = 'h05,
+    COUNT_CELL_CRC_ERRORS  = 'h06,
+    COUNT_LCW_CRC_ERRORS   = 'h07,
+    COUNT_CUT_SHORT        = 'h08,
+    COUNT_FRAMING_ERRORS   = 'h09,
+    COUNT_RX_OVERFLOWS     = 'h0A,
+    COUNT_DOWN             = 'h0B,
+    COUNT_UP               = 'h0C,
+    COUNT_KEEPALIVE_MISSES = 'h0D,
+    COUNTERS               = 'h0E
   } counter_e;
+
+  localparam logic [7:0] GAUGE_REACH = 8'h80;
+  localparam logic [7:0] GAUGE_STATE = 8'h81;
 
   logic               up;
   logic               peer_xoff_data;
@@ -100,6 +105,9 @@ module bcf_link
   logic               got_data;
   logic               got_ctl;
   logic               crc_error;
+  logic               cell_crc_error;
+  logic               lcw_crc_error;
+  logic               cut_short;
   logic [        1:0] framing_errors;
   logic               overflow;
   logic [WORDS_W-1:0] good_words;
@@ -155,6 +163,9 @@ module bcf_link
       .got_data      (got_data),
       .got_ctl       (got_ctl),
       .crc_error     (crc_error),
+      .cell_crc_error(cell_crc_error),
+      .lcw_crc_error (lcw_crc_error),
+      .cut_short     (cut_short),
       .framing_errors(framing_errors),
       .overflow      (overflow),
       .good_words    (good_words)
@@ -275,8 +286,10 @@ module bcf_link
     increment[COUNT_TX_CTL]           = 5'(sent_ctl);
     increment[COUNT_RX_DATA]          = 5'(got_data);
     increment[COUNT_RX_CTL]           = 5'(got_ctl);
-    increment[COUNT_CRC_ERRORS]       = 5'(crc_error);
-    increment[COUNT_FRAMING_ERRORS]   = 5'(framing_errors);
+    increment[COUNT_CELL_CRC_ERRORS]  = 5'(cell_crc_error);
+    increment[COUNT_LCW_CRC_ERRORS]   = 5'(lcw_crc_error);
+    increment[COUNT_CUT_SHORT]        = 5'(cut_short);
+    increment[COUNT_FRAMING_ERRORS]   = 5'(framing_errors) - 5'(cut_short);
     increment[COUNT_KEEPALIVE_MISSES] = 5'(miss_counted);
     increment[COUNT_DOWN]             = 5'(go_down);
     increment[COUNT_UP]               = 5'(go_up);
@@ -296,11 +309,13 @@ module bcf_link
   end
 
   // Table port, answered the next cycle
-  // Counters 12 to 15 of each link belong to bcf_spray, which answers for them.
-  logic mine;
+  logic       mine;
+  logic [7:0] entry;
 
+  assign entry = tbl_req.index[7:0];
   assign mine = tbl_req_valid && tbl_req.table_id == TABLE_LINK_COUNTERS
-              && 32'(tbl_req.index[15:4]) == LINK_ID && 32'(tbl_req.index[3:0]) < COUNTERS;
+              && 32'(tbl_req.index[15:8]) == LINK_ID
+              && (32'(entry) < COUNTERS || entry == GAUGE_REACH || entry == GAUGE_STATE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,7 +325,15 @@ module bcf_link
       tbl_rsp_valid <= mine;
       if (mine) begin
         tbl_rsp.error <= tbl_req.write;
-        tbl_rsp.rdata <= 64'(counter[tbl_req.index[3:0]]);
+        if (tbl_req.write) begin
+          tbl_rsp.rdata <= '0;
+        end else if (entry == GAUGE_REACH) begin
+          tbl_rsp.rdata <= 64'(state.reach);
+        end else if (entry == GAUGE_STATE) begin
+          tbl_rsp.rdata <= 64'({xoff_ctl, xoff_data, peer_xoff_ctl, peer_xoff_data, up});
+        end else begin
+          tbl_rsp.rdata <= 64'(counter[entry[3:0]]);
+        end
       end
     end
   end

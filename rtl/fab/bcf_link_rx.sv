@@ -36,6 +36,9 @@ module bcf_link_rx
     output logic               got_data,
     output logic               got_ctl,
     output logic               crc_error,
+    output logic               cell_crc_error,
+    output logic               lcw_crc_error,
+    output logic               cut_short,
     output logic [        1:0] framing_errors,
     output logic               overflow,
     output logic [WORDS_W-1:0] good_words
@@ -217,7 +220,10 @@ module bcf_link_rx
   assign lcw_valid      = lcw_start && lcw_ok;
   assign got_data       = data_commit;
   assign got_ctl        = ctl_commit;
-  assign crc_error      = lcw_start && !lcw_ok || last && !crc_ok;
+  assign cell_crc_error = last && !crc_ok;
+  assign lcw_crc_error  = lcw_start && !lcw_ok;
+  assign crc_error      = lcw_crc_error || cell_crc_error;
+  assign cut_short      = cut;
   assign framing_errors = 2'(cut) + 2'(bad_header);
   assign overflow       = cell_start && !header_fits;
   assign good_words     = lcw_valid ? WORDS_W'(1) : last && crc_ok ? cell_words : '0;

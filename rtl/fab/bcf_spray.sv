@@ -64,10 +64,11 @@ module bcf_spray
 
   // Counter indices in TABLE_LINK_COUNTERS, added to link * 16 for the per-link counters and
   // to LINKS * 16 for the unit's own
-  localparam int unsigned COUNT_DOWN_DATA = 12;
-  localparam int unsigned COUNT_DOWN_CTL = 13;
-  localparam int unsigned COUNT_UNREACHED_DATA = 0;
-  localparam int unsigned COUNT_UNREACHED_CTL = 1;
+  localparam logic [7:0] COUNT_UNREACHED_DATA = 8'h00;
+  localparam logic [7:0] COUNT_UNREACHED_CTL = 8'h01;
+  localparam logic [7:0] COUNT_DOWN_DATA = 8'h0C;
+  localparam logic [7:0] COUNT_DOWN_CTL = 8'h0D;
+  localparam logic [7:0] COUNT_MODE_FLUSHED = 8'h0E;
 
   logic running;
 
@@ -410,10 +411,10 @@ module bcf_spray
   end
 
   // Counters
-  logic [LINKS-1:0][31:0] down_data_count;
-  logic [LINKS-1:0][31:0] down_ctl_count;
-  logic [     31:0]       unreached_data_count;
-  logic [     31:0]       unreached_ctl_count;
+  logic [31:0] down_data_count;
+  logic [31:0] down_ctl_count;
+  logic [31:0] unreached_data_count;
+  logic [31:0] unreached_ctl_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,44 +423,39 @@ module bcf_spray
       unreached_data_count <= '0;
       unreached_ctl_count  <= '0;
     end else begin
-      for (int link = 0; link < LINKS; link++) begin
-        down_data_count[link] <= down_data_count[link] + 32'(data_flushed[link]);
-        down_ctl_count[link]  <= down_ctl_count[link] + 32'(ctl_flushed[link]);
-      end
+      down_data_count      <= down_data_count + 32'($countones(data_flushed));
+      down_ctl_count       <= down_ctl_count + 32'($countones(ctl_flushed));
       unreached_data_count <= unreached_data_count + 32'(data_unreached);
       unreached_ctl_count  <= unreached_ctl_count + 32'(ctl_unreached);
     end
   end
 
-  // Table port, answered the next cycle
-  logic [11:0] index_link;
-  logic [ 3:0] index_counter;
-  logic        per_link;
-  logic        whole_unit;
+  // Table port at LINKS * 256 + k, answered the next cycle. Link queues are not flushed by
+  // mode changes yet, so that count reads zero.
+  logic [7:0] index_counter;
+  logic       mine;
 
-  assign index_link = tbl_req.index[15:4];
-  assign index_counter = tbl_req.index[3:0];
-  assign per_link      = 32'(index_link) < LINKS
-                       && (32'(index_counter) == COUNT_DOWN_DATA
-                           || 32'(index_counter) == COUNT_DOWN_CTL);
-  assign whole_unit    = 32'(index_link) == LINKS
-                       && (32'(index_counter) == COUNT_UNREACHED_DATA
-                           || 32'(index_counter) == COUNT_UNREACHED_CTL);
+  assign index_counter = tbl_req.index[7:0];
+  assign mine = tbl_req_valid && tbl_req.table_id == TABLE_LINK_COUNTERS
+              && 32'(tbl_req.index[15:8]) == LINKS
+              && (index_counter == COUNT_UNREACHED_DATA || index_counter == COUNT_UNREACHED_CTL
+                  || index_counter == COUNT_DOWN_DATA || index_counter == COUNT_DOWN_CTL
+                  || index_counter == COUNT_MODE_FLUSHED);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_rsp_valid <= 1'b0;
       tbl_rsp       <= '0;
     end else begin
-      tbl_rsp_valid <= tbl_req_valid && tbl_req.table_id == TABLE_LINK_COUNTERS
-                     && (per_link || whole_unit);
+      tbl_rsp_valid <= mine;
       tbl_rsp.error <= tbl_req.write;
-      if (whole_unit) begin
-        tbl_rsp.rdata <= 64'(index_counter[0] ? unreached_ctl_count : unreached_data_count);
-      end else if (per_link) begin
-        tbl_rsp.rdata <= 64'(index_counter[0] ? down_ctl_count[LINK_W'(index_link)]
-                                              : down_data_count[LINK_W'(index_link)]);
-      end
+      case (index_counter)
+        COUNT_UNREACHED_DATA: tbl_rsp.rdata <= 64'(unreached_data_count);
+        COUNT_UNREACHED_CTL: tbl_rsp.rdata <= 64'(unreached_ctl_count);
+        COUNT_DOWN_DATA: tbl_rsp.rdata <= 64'(down_data_count);
+        COUNT_DOWN_CTL: tbl_rsp.rdata <= 64'(down_ctl_count);
+        default: tbl_rsp.rdata <= '0;
+      endcase
     end
   end
 

@@ -43,6 +43,8 @@ module bcf_ing_buf
     input  logic row_ready,
     output row_t row,
 
+    output logic cut_valid,
+
     input  logic                     tbl_req_valid,
     input  tbl_req_t                 tbl_req,
     output logic                     tbl_rsp_valid,
@@ -67,9 +69,11 @@ module bcf_ing_buf
     $error("bcf_ing_buf: %0d buffers do not fit four banks of %0d-bit numbers", BUFFERS, BUF_W);
   end
 
-  // Counter indices in TABLE_ING_COUNTERS from COUNTER_BASE on, where bcf_ing_seg stops
-  localparam int unsigned COUNTER_BASE = 16;
+  // Table indices in TABLE_ING_COUNTERS
+  localparam logic [15:0] INDEX_FLUSHED = 16'h0100;
+  localparam logic [15:0] INDEX_GAUGE = 16'h0101;
 
+  // Internal event counts, not in the table
   typedef enum int unsigned {
     COUNT_ENQUEUED      = 0,
     COUNT_REFUSED       = 1,
@@ -80,11 +84,6 @@ module bcf_ing_buf
     COUNT_JOBS          = 6,
     COUNTERS            = 7
   } counter_e;
-
-  localparam int unsigned GAUGE_FREE = COUNTERS;
-  localparam int unsigned GAUGE_USED = COUNTERS + 1;
-  localparam int unsigned GAUGE_CLASS = COUNTERS + 2;
-  localparam int unsigned ENTRIES = GAUGE_CLASS + CLASSES;
 
   // Buffer accounting
   logic          [   CLASSES-1:0][COUNT_W-1:0] class_used;
@@ -554,7 +553,6 @@ module bcf_ing_buf
   // Counters and table port
   logic [COUNTERS-1:0][ 1:0] increment;
   logic [COUNTERS-1:0][31:0] counter;
-  logic [ ENTRIES-1:0][31:0] entry;
   logic                      refused;
 
   assign refused = adm_check && (cap_hit || !(guaranteed_ok || shared_ok));
@@ -581,24 +579,14 @@ module bcf_ing_buf
     end
   end
 
-  always_comb begin
-    entry = '0;
-    for (int unsigned index = 0; index < COUNTERS; index++) begin
-      entry[index] = counter[index];
-    end
-    entry[GAUGE_FREE] = 32'(free_total);
-    entry[GAUGE_USED] = 32'(used_total);
-    for (int unsigned tc = 0; tc < CLASSES; tc++) begin
-      entry[GAUGE_CLASS+tc] = 32'(class_used[tc]);
-    end
-  end
+  // Cuts are counted by bcf_ing_seg, which owns the drop counters
+  assign cut_valid = increment[COUNT_CUT] != '0;
 
-  logic        table_hit;
-  logic [15:0] table_index;
+  // Table port. No mode-change flush reaches the buffer yet, so the flushed count reads zero.
+  logic table_hit;
 
   assign table_hit = tbl_req_valid && tbl_req.table_id == TABLE_ING_COUNTERS
-                   && 32'(tbl_req.index) >= COUNTER_BASE;
-  assign table_index = tbl_req.index - 16'(COUNTER_BASE);
+                   && (tbl_req.index == INDEX_FLUSHED || tbl_req.index == INDEX_GAUGE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -606,9 +594,13 @@ module bcf_ing_buf
       tbl_rsp       <= '0;
       irq_event     <= '0;
     end else begin
-      tbl_rsp_valid       <= table_hit;
-      tbl_rsp.error       <= tbl_req.write || 32'(table_index) >= ENTRIES;
-      tbl_rsp.rdata       <= 32'(table_index) < ENTRIES ? 64'(entry[table_index[4:0]]) : '0;
+      tbl_rsp_valid <= table_hit;
+      tbl_rsp.error <= tbl_req.write;
+      tbl_rsp.rdata <= '0;
+      if (!tbl_req.write && tbl_req.index == INDEX_GAUGE) begin
+        tbl_rsp.rdata[15:0]  <= 16'(free_total);
+        tbl_rsp.rdata[47:32] <= 16'(used_total);
+      end
       irq_event           <= '0;
       irq_event[IRQ_DROP] <= refused || increment[COUNT_CUT] != '0;
     end

@@ -36,6 +36,7 @@ module bcf_ing_seg
 
     output logic  beat_valid,
     output beat_t beat,
+    input  logic  cut_valid,
 
     input  logic                     tbl_req_valid,
     input  tbl_req_t                 tbl_req,
@@ -47,21 +48,20 @@ module bcf_ing_seg
   localparam int unsigned NODE_LIMIT = CFG.voqs / (CFG.ports * CFG.classes);
   localparam int unsigned DELAY = ADM_LATENCY;
 
-  // Counter indices in TABLE_ING_COUNTERS, below the 16 where bcf_ing_buf starts
+  // Counter indices in TABLE_ING_COUNTERS
   typedef enum int unsigned {
-    COUNT_PACKETS    = 0,
-    COUNT_BEATS      = 1,
+    COUNT_PASSED     = 0,
+    COUNT_BYTES      = 1,
     COUNT_BAD_PORT   = 2,
     COUNT_BAD_CLASS  = 3,
     COUNT_UNREADY    = 4,
-    COUNT_BAD_KEEP   = 5,
-    COUNT_BAD_LENGTH = 6,
-    COUNT_PASSED     = 7,
+    COUNT_CLOSED     = 5,
+    COUNT_BAD_KEEP   = 6,
+    COUNT_BAD_LENGTH = 7,
     COUNT_REFUSED    = 8,
-    COUNTERS         = 9
+    COUNT_CUT        = 9,
+    COUNTERS         = 10
   } counter_e;
-
-  localparam int unsigned SEG_ENTRIES = 16;
 
   typedef struct packed {
     logic [DATA_W-1:0]      data;
@@ -194,7 +194,7 @@ module bcf_ing_seg
   // Stage two: admission request on the first beat
   logic [DELAY:0] line_valid;
   stage_t [DELAY:0] line;
-  logic [6:0] drop_reason;
+  logic [COUNTERS-1:0] drop_reason;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,27 +272,31 @@ module bcf_ing_seg
   end
 
   // Counters and table port. A first-beat drop and an abort of the packet ahead of it can fall in
-  // one cycle, so the TKEEP and length counters take two at a time.
-  logic [COUNTERS-1:0][ 1:0] increment;
-  logic [COUNTERS-1:0][31:0] counter;
-  logic                      leaving;
-  logic                      abort_leaving;
+  // one cycle, so the TKEEP and length counters take two at a time. Nothing closes a queue to the
+  // intake yet, so the closed counter stays at zero.
+  logic [COUNTERS-1:0][LEN_W-1:0] increment;
+  logic [COUNTERS-1:0][     31:0] counter;
+  logic                           leaving;
+  logic                           abort_leaving;
+  logic                           passed;
 
   assign leaving = line_valid[DELAY] && keep_now;
   assign abort_leaving = leaving && out.aborted;
+  assign passed = leaving && out.last && !out.aborted;
 
   always_comb begin
     increment = '0;
-    increment[COUNT_PACKETS] = 2'(in_valid && first);
-    increment[COUNT_BEATS] = 2'(in_valid);
-    increment[COUNT_BAD_PORT] = 2'(drop_reason[COUNT_BAD_PORT]);
-    increment[COUNT_BAD_CLASS] = 2'(drop_reason[COUNT_BAD_CLASS]);
-    increment[COUNT_UNREADY] = 2'(drop_reason[COUNT_UNREADY]);
-    increment[COUNT_BAD_KEEP] = 2'(drop_reason[COUNT_BAD_KEEP]) + 2'(abort_leaving && out.bad_keep);
-    increment[COUNT_BAD_LENGTH] = 2'(drop_reason[COUNT_BAD_LENGTH])
-                                + 2'(abort_leaving && !out.bad_keep);
-    increment[COUNT_PASSED] = 2'(leaving && out.last && !out.aborted);
-    increment[COUNT_REFUSED] = 2'(line_valid[DELAY] && out.first && !adm_rsp.admit);
+    increment[COUNT_PASSED] = LEN_W'(passed);
+    increment[COUNT_BYTES] = passed ? out.len : '0;
+    increment[COUNT_BAD_PORT] = LEN_W'(drop_reason[COUNT_BAD_PORT]);
+    increment[COUNT_BAD_CLASS] = LEN_W'(drop_reason[COUNT_BAD_CLASS]);
+    increment[COUNT_UNREADY] = LEN_W'(drop_reason[COUNT_UNREADY]);
+    increment[COUNT_BAD_KEEP] = LEN_W'(drop_reason[COUNT_BAD_KEEP])
+                              + LEN_W'(abort_leaving && out.bad_keep);
+    increment[COUNT_BAD_LENGTH] = LEN_W'(drop_reason[COUNT_BAD_LENGTH])
+                                + LEN_W'(abort_leaving && !out.bad_keep);
+    increment[COUNT_REFUSED] = LEN_W'(line_valid[DELAY] && out.first && !adm_rsp.admit);
+    increment[COUNT_CUT] = LEN_W'(cut_valid);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -308,7 +312,7 @@ module bcf_ing_seg
   logic table_hit;
 
   assign table_hit = tbl_req_valid && tbl_req.table_id == TABLE_ING_COUNTERS
-                   && 32'(tbl_req.index) < SEG_ENTRIES;
+                   && 32'(tbl_req.index) < COUNTERS;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,8 +321,8 @@ module bcf_ing_seg
       irq_event     <= '0;
     end else begin
       tbl_rsp_valid       <= table_hit;
-      tbl_rsp.error       <= tbl_req.write || 32'(tbl_req.index) >= COUNTERS;
-      tbl_rsp.rdata       <= 32'(tbl_req.index) < COUNTERS ? 64'(counter[tbl_req.index[3:0]]) : '0;
+      tbl_rsp.error       <= tbl_req.write;
+      tbl_rsp.rdata       <= tbl_req.write ? '0 : 64'(counter[tbl_req.index[3:0]]);
       irq_event           <= '0;
       irq_event[IRQ_DROP] <= |drop_reason || abort_leaving;
     end
