@@ -24,7 +24,7 @@ First review
      - Serious
      - Flows with an open packet are credited first. A flow without one is credited only while the share
        still holds a maximum-size packet after the open packets' needs.
-     - Not run yet (bcf_egr_credit unit test)
+          - ``make test-egr_credit`` (80 packets of 39 cells on a 512-cell share, none discarded)
    * - DR-2
      - A job report and an enqueue for one VOQ in the same cycle each read the other's stale fields, so the
        VOQ turns eligible with credit it no longer has.
@@ -79,7 +79,8 @@ First review
      - Fixed 8-cell grants to one-packet VOQs reserve 15,000 to 30,000 cells of an 8,192-cell store.
      - Serious
      - A slow flow gets one grant at a time of its uncovered backlog, capped at the credit size.
-     - ``make model``; 128-byte uniform run not run yet
+          - ``make model``, ``make test-egr_credit`` (one-cell grants to 128 one-packet VOQs, peak live credit
+       127 cells); 128-byte uniform run on the RTL not run yet
    * - DR-11
      - Packed cells are read about 2.7 times each, so store reads need 1.3 per cycle against 1.
      - Serious
@@ -158,20 +159,20 @@ Second review
      - Serious
      - Each port keeps a reserve of one maximum-size packet that one chosen open packet draws on, refilled
        first from freed cells.
-     - Not run yet (bcf_egr_credit unit test)
+          - ``make test-egr_credit`` (144 packets on a 512-cell share, no deadlock)
    * - SR-3
      - A slow flow's only grant is lost with its data cell on a cut link, and nothing but the backstop
        write-off frees the flow.
      - Serious
      - A slow flow whose grant is older than the reorder timeout may get one more grant from free cells.
-     - ``make model``
+     - ``make model``, ``make test-egr_credit`` (the replacement grant came 1,521 cycles after the lost one)
    * - SR-4
      - A 2-bit last-received grant sequence cannot tell a lost grant from a late one, and is too short for
        ten grants in flight.
      - Serious
      - Grants carry no sequence. Each VOQ reports a 10-bit running count of grant cells received, compared
        with the count issued one control latency bound earlier.
-     - ``make model``
+     - ``make model``, ``make test-egr_credit`` (reordered grants never written off, lost ones found)
    * - SR-5
      - A cell delayed across its source's restart carries the old incarnation and triggers a false restart at
        the destination.
