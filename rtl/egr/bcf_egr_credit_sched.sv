@@ -251,6 +251,11 @@ module bcf_egr_credit_sched
   // A class takes its quantum when its turn starts and pays for the picks actually made
   logic c_shared;
 
+  logic               c_valid;
+  logic [ PORT_W-1:0] c_port;
+  logic [CLASS_W-1:0] c_class;
+  logic               c_open;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drr_class <= '0;
@@ -277,10 +282,6 @@ module bcf_egr_credit_sched
     end
   end
 
-  logic               c_valid;
-  logic [ PORT_W-1:0] c_port;
-  logic [CLASS_W-1:0] c_class;
-  logic               c_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
