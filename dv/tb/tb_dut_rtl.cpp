@@ -215,6 +215,13 @@ class RtlDut : public Dut {
     store_slot_ = table_read(BCF_TABLE_EGR_COUNTERS, BCF_EGR_STORE_GAUGE);
     skip_slot_ = table_read(BCF_TABLE_EGR_COUNTERS, BCF_EGR_SKIP_TIMEOUT);
     packets_slot_ = table_read(BCF_TABLE_EGR_COUNTERS, BCF_EGR_PACKETS_SENT);
+    for (int l = 0; l < bcf::kLinks; ++l) {
+      for (int k = 0; k < kLinkErrorCounters; ++k)
+        link_slot_[l][k] = table_read(BCF_TABLE_LINK_COUNTERS, BCF_LINK_INDEX(l, BCF_LINK_CELL_CRC_ERRORS + k));
+    }
+    for (uint32_t k = 0; k < kCtlCounters; ++k) ctl_slot_[k] = table_read(BCF_TABLE_CTL_COUNTERS, k);
+    for (uint32_t k = 0; k < kEgrCounters; ++k) egr_slot_[k] = table_read(BCF_TABLE_EGR_COUNTERS, kEgrIndex[k]);
+    ready_slot_ = read(BCF_REG_READY_LO, "READY_LO");
   }
 
   bool final_done() const override { return ops_.empty() && !in_transfer_; }
@@ -245,6 +252,21 @@ class RtlDut : public Dut {
     console << "  DUT counters: " << drops << " ingress drops, " << low(skip_slot_) << " reorder skips, "
             << low(packets_slot_) << " packets sent, " << BCF_GAUGE_USED(buffers) << " buffers and "
             << BCF_GAUGE_USED(store) << " store cells still used\n";
+
+    // Receive errors and control drops, for the log only: the fabric checks what it can see itself
+    static const char* const link_names[kLinkErrorCounters] = {"cell CRC errors", "LCW CRC errors", "cut short",
+                                                               "framing errors",  "RX FIFO full",   "down",
+                                                               "up",              "keepalive misses"};
+    for (int k = 0; k < kLinkErrorCounters; ++k) {
+      console << "  DUT links, " << link_names[k] << ":";
+      for (int l = 0; l < bcf::kLinks; ++l) console << " " << low(link_slot_[l][k]);
+      console << "\n";
+    }
+    console << "  DUT control counters:";
+    for (uint32_t k = 0; k < kCtlCounters; ++k) console << " " << low(ctl_slot_[k]);
+    console << "\n  DUT egress counters:";
+    for (uint32_t k = 0; k < kEgrCounters; ++k) console << " " << std::hex << kEgrIndex[k] << std::dec << "=" << low(egr_slot_[k]);
+    console << "\n  DUT READY_LO: 0x" << std::hex << low(ready_slot_) << std::dec << "\n";
   }
 
   bool stopped(std::string* why) const override {
@@ -543,6 +565,16 @@ class RtlDut : public Dut {
   int store_slot_ = -1;
   int skip_slot_ = -1;
   int packets_slot_ = -1;
+  static constexpr int kLinkErrorCounters = BCF_LINK_KEEPALIVE_MISSES - BCF_LINK_CELL_CRC_ERRORS + 1;
+  static constexpr uint32_t kCtlCounters = BCF_CTL_DROP_DISABLED + 1;
+  int link_slot_[bcf::kLinks][kLinkErrorCounters] = {};
+  int ctl_slot_[kCtlCounters] = {};
+  static constexpr uint32_t kEgrIndex[] = {0x0000, 0x0001, 0x0002, 0x0003, 0x0004, 0x0005, 0x0006, 0x0007, 0x0008,
+                                           0x0009, 0x000A, 0x000B, 0x0100, 0x0103, 0x0104, 0x0105, 0x0106,
+                                           0x0200, 0x0201, 0x0202, 0x0203, 0x0204, 0x0205};
+  static constexpr uint32_t kEgrCounters = sizeof(kEgrIndex) / sizeof(kEgrIndex[0]);
+  int egr_slot_[kEgrCounters] = {};
+  int ready_slot_ = -1;
   bool gauge_pending_ = false;
   bool empty_ = false;
   int gauge_buffers_ = -1;

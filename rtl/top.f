@@ -1,0 +1,3 @@
+rtl/top/bcf_regs_apb.sv
+rtl/top/bcf_regs.sv
+rtl/top/bcf_top.sv
