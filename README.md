@@ -107,6 +107,8 @@ The throughput, isolation, reordering and recovery targets of the requirements a
 | bcf_voq_ctl eligibility rate | With one packet per job, the picker gets at most 0.5 jobs per cycle, below the small-packet worst case. Status messages can be deferred to the next walk lap under small-packet load. Vectors go to every node, since the unit has no ready vector. |
 | Multicast, mesh mode, mode changes, `--system=4`, `--reset-at` | Not built. A mode change request applies the shadow values at once, without drain or flush. |
 | No coverage, formal, synthesis or layout results | `make coverage`, `make formal`, `make synth` and `make pnr` do not exist yet. `syn/` holds a first configuration. |
+| The register and reset testbench of the top (`make test-top`) runs as a known issue | It landed together with the top, before its result on the integrated design was known. |
+| bcf_egr_credit's mutants are not in CI yet | Its nine rows are drawn; their run had not finished when this landed. |
 | CI takes longer than ten minutes | Lint and elaboration of every unit and the Verilator build of the full top dominate. |
 
 ## Tools
