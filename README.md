@@ -39,7 +39,6 @@ protocol models are described in `doc/models.rst`.
 | `dv/` | unit testbenches, the C++ reference model (`dv/model`), the C++ harness (`dv/tb`), the mutant scripts and table (`dv/mutants`), test inputs (`dv/tests/cases`) |
 | `model/` | rumur models of the credit protocol (`make model`) |
 | `doc/` | specification, design review, model notes |
-| `syn/` | synthesis and layout configuration |
 | `include/bcf_regs.h` | C register header |
 
 ## Use
@@ -57,7 +56,7 @@ protocol models are described in `doc/models.rst`.
 and `--reset-at` are refused with a message, because those features are not built yet.
 
 The reduced configuration `BCF_CFG_PNR` (512 VOQs, 2,048 buffers, same field widths) is selected by
-defining `BCF_PNR`. It is meant for `make pnr`.
+defining `BCF_PNR`. It is meant for `make pnr`, which does not exist yet.
 
 ## Features that work today
 
@@ -106,7 +105,7 @@ The throughput, isolation, reordering and recovery targets of the requirements a
 | Spray holds data cells when every reaching queue is full | A long XOFF on every link toward one node also delays the data cells behind them for other nodes. |
 | bcf_voq_ctl eligibility rate | With one packet per job, the picker gets at most 0.5 jobs per cycle, below the small-packet worst case. Status messages can be deferred to the next walk lap under small-packet load. Vectors go to every node, since the unit has no ready vector. |
 | Multicast, mesh mode, mode changes, `--system=4`, `--reset-at` | Not built. A mode change request applies the shadow values at once, without drain or flush. |
-| No coverage, formal, synthesis or layout results | `make coverage`, `make formal`, `make synth` and `make pnr` do not exist yet. `syn/` holds a first configuration. |
+| No coverage, formal, synthesis or layout results | `make coverage`, `make formal`, `make synth` and `make pnr` do not exist yet. |
 | The register and reset testbench of the top (`make test-top`) runs as a known issue | It landed together with the top, before its result on the integrated design was known. |
 | bcf_egr_credit's mutants are not in CI yet | Its nine rows are drawn; their run had not finished when this landed. |
 | CI takes longer than ten minutes | Lint and elaboration of every unit and the Verilator build of the full top dominate. |
