@@ -224,3 +224,26 @@ and in the model that found it.
      - An aging return and a job take the same cell of balance, which goes negative.
      - The offer is withdrawn and any job in flight reports before an aging return.
      - ``make model``, ``make test-voq_ctl`` (aging)
+
+Fabric units
+------------
+
+Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FU-1
+     - bcf_ctl sent control cells with first_seg 0xFF, while the header rules and the control cell example
+       in Cell length and CRC give 0 for every field a control cell does not use.
+     - Minor
+     - Control cells carry zero in seq, port, tc, vcount and first_seg, as the specification says. The
+       first_seg row of the header table now says that 0xFF applies to data cells.
+     - ``make test-ctl`` (every unused header field of every sent control cell is zero, and random values
+       in received cells are ignored)

@@ -256,6 +256,7 @@ Bits       Field        Width  Meaning
 [39]       rsvd1        1      Zero
 [47:40]    vcount       8      Cell count of the VOQ or multicast stream (data cells)
 [55:48]    first_seg    8      Payload offset of the first segment header that starts here, 0xFF if none
+                               (data cells)
 [63:56]    len          8      Payload length in bytes
 [95:64]    rsvd2        32     Zero
 [127:96]   crc          32     CRC-32 of the cell, bytes 12 to 15

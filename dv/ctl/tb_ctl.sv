@@ -181,7 +181,9 @@ module tb_ctl;
     tx_cells++;
     latest_cell = cycle;
     if (header.kind != KIND_CONTROL || header.src != OWN_NODE || header.src_inc != OWN_INC
-        || header.first_seg != SEG_NONE || header.len % 4 != 0 || messages == 0
+        || header.seq != '0 || header.port != '0 || header.tc != '0 || header.vcount != '0
+        || header.first_seg != '0 || header.mcast || header.rsvd0 != '0 || header.rsvd1 != '0
+        || header.rsvd2 != '0 || header.len % 4 != 0 || messages == 0
         || messages > MSGS_PER_CELL || sent.words != 1 + (header.len + 15) / 16) begin
       fail($sformatf("bad control cell header %h words %0d", header, sent.words));
       return;
@@ -244,7 +246,10 @@ module tb_ctl;
     header.dst = flaw == 1 ? OWN_NODE + 1'b1 : OWN_NODE;
     header.src_inc = inc;
     header.dst_inc = flaw == 2 ? OWN_INC + 1'b1 : OWN_INC;
-    header.first_seg = SEG_NONE;
+    // Fields a control cell does not use are ignored on receive
+    header.seq = SEQ_W'($urandom);
+    header.vcount = VCOUNT_W'($urandom);
+    header.first_seg = PAYLOAD_W'($urandom);
     header.len = PAYLOAD_W'(messages * 4);
     built = '0;
     built.words = WORDS_W'(1 + (messages * 4 + 15) / 16);

@@ -300,7 +300,6 @@ module bcf_ctl_tx
     header.dst = emit_node;
     header.src_inc = csr.incarnation;
     header.dst_inc = peer_inc[emit_node];
-    header.first_seg = SEG_NONE;
     header.len = PAYLOAD_W'({emit_count, 2'b00});
   end
 
