@@ -1,5 +1,6 @@
 rtl/bcf_pkg.sv
 rtl/common/bcf_crc_pkg.sv
+rtl/common/bcf_ram_pkg.sv
 rtl/common/bcf_ram_1r1w.sv
 rtl/common/bcf_ram_sp.sv
 rtl/common/bcf_sync2.sv

@@ -1,4 +1,5 @@
-# Common wrapper tests: bcf_fifo against a queue, bcf_crc32_cell and the CRC functions against zlib
+# Common wrapper tests: bcf_fifo against a queue, bcf_crc32_cell and the CRC functions against zlib,
+# RAM wrappers tiled from the macro models against the behavioral wrappers
 VERILATOR ?= verilator
 VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0
 RUN_FLAGS ?= +verilator+rand+reset+2
@@ -21,6 +22,14 @@ $(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb: rtl/common.f $(COMMON_RTL) dv/common/bcf
 	$(VERILATOR) $(VSIM_FLAGS) $(COMMON_F) dv/common/bcf_crc32_cell_tb.sv \
 	  --top-module bcf_crc32_cell_tb --Mdir $(@D) -o Vbcf_crc32_cell_tb
 
-test-common: $(COMMON_BUILD)/fifo/Vbcf_fifo_tb $(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb dv/tests/cases/crc_vectors.hex
+RAM_MACRO_MODELS := $(wildcard syn/models/*.sv)
+
+$(COMMON_BUILD)/ram/Vbcf_ram_tb: rtl/common.f $(COMMON_RTL) $(RAM_MACRO_MODELS) dv/common/bcf_ram_bench.sv dv/common/bcf_ram_tb.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VSIM_FLAGS) $(COMMON_F) $(RAM_MACRO_MODELS) dv/common/bcf_ram_bench.sv dv/common/bcf_ram_tb.sv \
+	  --top-module bcf_ram_tb --Mdir $(@D) -o Vbcf_ram_tb
+
+test-common: $(COMMON_BUILD)/fifo/Vbcf_fifo_tb $(COMMON_BUILD)/ram/Vbcf_ram_tb $(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb dv/tests/cases/crc_vectors.hex
 	$(COMMON_BUILD)/fifo/Vbcf_fifo_tb $(RUN_FLAGS) +verilator+seed+3
 	$(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb $(RUN_FLAGS) +verilator+seed+5
+	$(COMMON_BUILD)/ram/Vbcf_ram_tb $(RUN_FLAGS) +verilator+seed+9

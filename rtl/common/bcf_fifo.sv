@@ -75,12 +75,13 @@ module bcf_fifo #(
     localparam int unsigned RING_DEPTH = DEPTH > 1 ? DEPTH - 1 : 1;
     localparam int unsigned PTR_WIDTH = RING_DEPTH > 1 ? $clog2(RING_DEPTH) : 1;
 
-    data_t                 ring       [RING_DEPTH];
-    logic  [PTR_WIDTH-1:0] write_ptr;
-    logic  [PTR_WIDTH-1:0] read_ptr;
-    logic                  ring_empty;
-    logic                  ring_write;
-    logic                  ring_read;
+    // Packed, so that synthesis maps the ring to flops at any size
+    logic [RING_DEPTH-1:0][$bits(data_t)-1:0] ring;
+    logic [ PTR_WIDTH-1:0]                    write_ptr;
+    logic [ PTR_WIDTH-1:0]                    read_ptr;
+    logic                                     ring_empty;
+    logic                                     ring_write;
+    logic                                     ring_read;
 
     // Every entry but the head is in the ring
     assign ring_empty = count == COUNT_WIDTH'(out_valid);
@@ -118,7 +119,7 @@ module bcf_fifo #(
 
     always_ff @(posedge clk) begin
       if (ring_read) begin
-        out <= ring[read_ptr];
+        out <= data_t'(ring[read_ptr]);
       end else if (out_free && push) begin
         out <= in;
       end
