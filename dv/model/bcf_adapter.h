@@ -104,6 +104,7 @@ struct Voq {
   int vcount = 0;
   Status reported = Status::off;
   int reported_uncovered = 0;
+  int granted_since_status = 0;
   uint64_t last_use = 0;
   int buffers = 0;
   bool listed = false;

@@ -14,8 +14,9 @@ int class_of(int flow) { return flow % kClasses; }
 }  // namespace
 
 // Grant size a flow asks for now, 0 when it may not be granted. A normal flow stops once the cells granted
-// since its latest report cover the backlog of that report. When a vector made the flow normal we know only
-// that the backlog was at least SLOW_THRESHOLD.
+// since its latest report cover the backlog of that report, unless that backlog was the saturated 511, which
+// stands for 511 cells or more. When a vector made the flow normal we know only that the backlog was at
+// least SLOW_THRESHOLD.
 int Adapter::Impl::grant_size(const Flow& flow) const {
   int credit = cfg.credit_cells();
   switch (flow.status) {
@@ -23,6 +24,7 @@ int Adapter::Impl::grant_size(const Flow& flow) const {
       return 0;
     case Status::normal: {
       if (flow.outstanding + credit > static_cast<int>(cfg.flow_limit)) return 0;
+      if (flow.backlog_known && flow.backlog >= 511) return credit;
       int in_flight = (flow.grant_count - flow.reported_received) & 1023;
       int backlog = flow.backlog_known ? flow.backlog : static_cast<int>(cfg.slow_threshold);
       return in_flight < backlog ? credit : 0;

@@ -125,11 +125,16 @@ void Adapter::Impl::voq_changed(int index) {
 
   if (voq.empty() && voq.balance > 0 && !voq.in_job) return_balance(index, voq.balance);
 
+  // A normal VOQ reports again once the grants it accepted cover the backlog of its last report, so that
+  // the egress, which grants only up to that backlog, does not wait for the next vector
   int uncovered = 0;
   Status status = voq_status(voq, &uncovered);
-  if (status != voq.reported || (status == Status::slow && uncovered != voq.reported_uncovered)) {
+  bool covered = status == Status::normal && voq.reported == Status::normal && voq.granted_since_status > 0 &&
+                 voq.granted_since_status >= voq.reported_uncovered;
+  if (status != voq.reported || (status == Status::slow && uncovered != voq.reported_uncovered) || covered) {
     voq.reported = status;
-    voq.reported_uncovered = uncovered;
+    voq.reported_uncovered = std::min(uncovered, 511);
+    voq.granted_since_status = 0;
     message(node, make_status(local / kClasses, local % kClasses, status, voq.received, uncovered));
     count(ING_STATUS_SENT);
   }
@@ -164,6 +169,7 @@ void Adapter::Impl::grant_received(int src, int port, int tc, int cells) {
   Voq& voq = voqs[index];
   voq.balance += cells;
   voq.received = (voq.received + cells) & 1023;
+  voq.granted_since_status += cells;
   voq.last_use = now;
   count(ING_GRANT_CELLS, cells);
   voq_changed(index);
@@ -368,6 +374,7 @@ void Adapter::Impl::peer_restart_source(int node) {
     voq.received = 0;
     voq.reported = Status::off;
     voq.reported_uncovered = 0;
+    voq.granted_since_status = 0;
   }
   send_vector(node);
   for (int local = 0; local < kLocalVoqs; ++local) voq_changed(node * kLocalVoqs + local);
