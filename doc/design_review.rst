@@ -187,6 +187,29 @@ Second review
      - Idle time counts only while the flow has credit outstanding or its VOQ reports off.
      - Not run yet (bcf_egr_reasm test)
 
+Harness runs
+------------
+
+The top-level runs of the reference model in the harness found these faults in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HR-1
+     - Eight sources oversubscribe a 100 Gb/s port. The port sits at its share, so only flows with an open
+       packet are granted, and each opens its next packet in the cell that ends the last one. A source whose
+       grant ended on a packet boundary got nothing for 150,000 cycles.
+     - Serious
+     - A flow refused at the head of its class becomes the port's waiting flow and claims a maximum-size
+       packet against the other grants until it is granted.
+     - ``make tb-isolation`` (every source delivers in every window)
+
 Model counterexamples
 ---------------------
 

@@ -615,6 +615,13 @@ already counted. Beyond this:
   first cell arrives, or until its outstanding credit falls to 0 through a return or a write-off. Without
   the second condition, room set aside for flows whose grants came back unused is never released and the
   port stops granting.
+* A flow without an open packet that the gate refuses at the head of its class becomes the port's waiting
+  flow, if the port has none. It keeps its place and claims a maximum-size packet (73 cells, less its own
+  outstanding) against every other grant of the port until it is granted, or until it opens a packet or
+  stops requesting. Meanwhile the flows with an open packet are served only from the room beyond that claim
+  or from the reserve. Without the claim, a port held at its share by a slow egress serves its open packets
+  from every freed cell, and each of them opens the next packet in the cell that ends the last one, so a
+  flow whose grant happened to end on a packet boundary never gets room again.
 
 Received counts and lost grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

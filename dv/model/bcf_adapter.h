@@ -232,6 +232,7 @@ struct Flow {
 struct CreditPort {
   PortCredit credit;
   int owner = -1;
+  int waiting = -1;
   int64_t bucket = 16LL * kRateOne;
   uint64_t bucket_time = 0;
   std::array<std::deque<std::pair<int, uint32_t>>, kClasses> drr_list;
@@ -388,6 +389,7 @@ struct Adapter::Impl {
   bool try_open_alone(int port, int tc, int64_t budget, int* granted);
   bool gate_open(int flow_index, int cells, int* draw);
   bool gate_other(int flow_index, int cells);
+  int64_t waiting_claim(int port, int flow_index);
   void issue(int flow_index, int cells, int draw);
   void credit_timers();
   void backstop_scan();

@@ -239,11 +239,25 @@ int Adapter::Impl::claim(int index) const {
   return std::max(0, need - flow.outstanding);
 }
 
+// Room that a flow without an open packet, refused at the head of its class, holds against the others
+// until it is granted. A waiting flow that left its list or opened a packet gives it up.
+int64_t Adapter::Impl::waiting_claim(int p, int index) {
+  CreditPort& port = ports[p];
+  if (port.waiting < 0 || port.waiting == index) return 0;
+  const Flow& flow = flows[port.waiting];
+  if (!flow.listed || flow.open || grant_size(flow) == 0) {
+    port.waiting = -1;
+    return 0;
+  }
+  if (flow.set_aside) return 0;
+  return std::max(0, kPacketMaxCells - flow.outstanding);
+}
+
 // Store gate for a flow with an open packet, which can also draw on the reserve once it owns it
 bool Adapter::Impl::gate_open(int index, int cells, int* draw) {
   CreditPort& port = ports[port_of(index)];
   int64_t room = static_cast<int64_t>(cfg.port_share[port_of(index)]) - port.credit.store_used -
-                 port.credit.outstanding - port.credit.reserve;
+                 port.credit.outstanding - port.credit.reserve - waiting_claim(port_of(index), index);
   int64_t global = static_cast<int64_t>(kStoreCells) - cfg.mcast_share - reserved_total;
   *draw = 0;
   if (room >= cells && global >= cells) return true;
@@ -260,7 +274,7 @@ bool Adapter::Impl::gate_other(int index, int cells) {
   int p = port_of(index);
   CreditPort& port = ports[p];
   int64_t room = static_cast<int64_t>(cfg.port_share[p]) - port.credit.store_used - port.credit.outstanding -
-                 port.credit.reserve;
+                 port.credit.reserve - waiting_claim(p, index);
   int64_t global = static_cast<int64_t>(kStoreCells) - cfg.mcast_share - reserved_total;
   if (room < cells || global < cells) return false;
   int64_t claims = 0;
@@ -339,7 +353,12 @@ bool Adapter::Impl::try_class(int p, int tc, int64_t budget, int* granted) {
     }
     int draw = 0;
     bool allowed = flow.open ? gate_open(index, cells, &draw) : gate_other(index, cells);
-    if (!allowed) return try_open_alone(p, tc, budget, granted);
+    if (!allowed) {
+      if (!flow.open) waiting_claim(p, index);
+      if (!flow.open && port.waiting < 0) port.waiting = index;
+      return try_open_alone(p, tc, budget, granted);
+    }
+    if (port.waiting == index) port.waiting = -1;
     flow.deficit -= cells;
     if (flow.deficit < cells) {
       list.pop_front();
