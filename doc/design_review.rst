@@ -121,7 +121,8 @@ First review
      - A rejoining link had the lowest deficit and took every cell.
      - Minor
      - A rejoining link starts at the current minimum.
-          - ``make test-spray`` (a rejoining link starts at the deficit of the link chosen last, a known issue)
+     - ``make test-spray`` (a link that rejoins after another ran 200 cells ahead takes 2 of the next 24
+       cells over 12 links)
    * - DR-19
      - The egress stream cannot carry 400 Gb/s of 64 or 129-byte packets at one beat per cycle.
      - Minor
@@ -247,3 +248,26 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        first_seg row of the header table now says that 0xFF applies to data cells.
      - ``make test-ctl`` (every unused header field of every sent control cell is zero, and random values
        in received cells are ignored)
+   * - FU-2
+     - A 17-cell job reaches a node whose only link is under XOFF. The 6-cell data queue fills and spray
+       holds the next cell at its input, so every other node's cells wait behind it until the XOFF ends.
+     - Serious
+     - Data queues of 31 cells, sized from the scheduler's bounds (6 cells ahead of a checked cell, 17 late
+       cells after a fall, 3 not yet counted). Ready needs a link with at most 2 cells, cells of ready
+       destinations stop at a fill line of 11, and a queue under XOFF takes cells only when no other link
+       has room. Spray never holds a cell, and an assertion checks that every data cell finds room.
+     - ``make test-spray`` (XOFF for 20,000 cycles on node 9's only link: no cell lost, 13,750 cells to the
+       other nodes with and without the XOFF)
+   * - FU-3
+     - After a run of cells to a node reached by link 0 alone, link 5 rejoins at the deficit of the last
+       choice, two cells above the other links, and gets none of the next 24 cells.
+     - Minor
+     - A link that is down or out of the mask follows the smallest deficit among the active links.
+     - ``make test-spray`` (rejoin case, link 5 takes 2 of 24 cells)
+   * - FU-4
+     - The specification said control cells do not touch the deficits, while bcf_spray adds their bytes, so
+       the byte balance of the specification and of the unit test disagreed.
+     - Minor
+     - The specification now counts control bytes in the deficits, so the links are level in bytes of both
+       kinds.
+     - ``make test-spray`` (balance of data and control bytes within two cells)

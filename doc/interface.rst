@@ -792,29 +792,50 @@ most 230 Gb/s and one sending 129-byte packets at most 232 Gb/s. Configured rate
 Spray
 -----
 
-bcf_spray takes up to one data cell and one control cell per cycle. The candidates for a cell are the links
-that are set in LINK_MASK, are up, reach the cell's destination and have room in their TX queue for the
-cell's class. Links that are not XOFF for the cell's class are preferred, because XOFF stops a link's
-transmitter but not its queue. A data cell goes to the preferred candidate with the smallest byte deficit
-(ties go to the lowest link number) and adds its length in bytes (16 x words) to that link's deficit. A link
-that becomes a candidate again after being down or out of the mask starts at the smallest deficit among the
-current candidates. Control cells take their candidates in turn and do not touch the deficits. A cell
-whose destination no link in the mask and up reaches is dropped and counted. A data cell whose destination
-is reached but whose reaching links all have full queues waits at spray's input, and the data cells behind
-it wait too. A control cell in that position is dropped and counted.
+bcf_spray takes one data cell and one control cell per cycle and never holds either back. The candidates for
+a cell are the links that are set in LINK_MASK, are up, reach the cell's destination and have room in their
+TX queue for the cell's class. A data cell goes to the candidate with the smallest byte deficit (ties go to
+the lowest link number), taken from the first of three groups that is not empty:
 
-Each link has a data queue of 6 cells and a control queue of 4 cells. Each link queue sends control cells
-ahead of data cells at each cell boundary, and a due link-control word
-goes ahead of both.
+1. candidates without XOFF for data whose data queue holds fewer than 11 cells (the fill line),
+2. candidates without XOFF for data,
+3. candidates under XOFF.
+
+XOFF stops a link's transmitter but not its queue, so a queue under XOFF takes cells only when no other link
+has room for them. The cell adds its length in bytes (16 x words) to its link's deficit. Control cells take
+their candidates in turn, those without XOFF for control first, and add their bytes to the deficits too, so
+the links are level in bytes of both kinds. While a link is down or out of the mask its deficit follows the
+smallest deficit among the links that are set in the mask and up. A link that becomes a candidate again
+therefore starts level with the least loaded link, and it neither takes a run of cells nor waits for the
+others to catch up. A cell with no candidate is dropped and counted. For data cells that happens only when
+no link in the mask and up reaches the destination, or when the links changed while the cell was on its way,
+because the queues are sized so that they never run full.
+
+Each link has a data queue of 31 cells and a control queue of 4 cells. Each link queue sends control cells
+ahead of data cells at each cell boundary, and a due link-control word goes ahead of both.
 
 The ready bit of destination d, ``ready_vec[d]``, is 1 when some link that is set in the mask, up, reaches d
-and is not XOFF for data has room for four more cells beyond those already queued. bcf_ing_sched checks the
-bit before every cell of a job and ends the job at the next row boundary once it has fallen. Up to 17 cells
-can still be on their way at that point, more than a 6-cell link queue holds, so the cells that find no
-room wait at spray's input rather than being dropped. Cells dequeued before a destination's links went XOFF
-are therefore never lost. The cost is that a long XOFF on every link toward one destination also holds up
-the data cells behind them for other destinations. The ready vector also gates unicast admission, multicast copies and the
-sending of gathered control messages. It can be read in READY_LO and READY_HI.
+and is not XOFF for data holds at most 2 data cells. It counts the cells that spray accepted up to two
+cycles before. It also gates unicast admission, multicast copies and the sending of gathered control
+messages, and it can be read in READY_LO and READY_HI.
+
+bcf_ing_sched checks the bit before every cell of a job and ends the job at the next row boundary once it
+has fallen. The data queues are sized from two bounds on the cells between that check and spray's input:
+
+* A cell that passed the check in cycle t is accepted by spray no later than as the 6th data cell accepted
+  after cycle t, because the packer holds at most 6 cells.
+* From the first cycle in which ``ready_vec[d]`` is 0, spray accepts at most 17 more data cells for d: the
+  6 the packer may hold, one for the open cell of the job being packed, and the 10 that the issue stage
+  lets bcf_ing_buf read ahead for one destination.
+
+On top of these come at most three cells that the bit the scheduler read had not yet counted. A cell that
+passed the check therefore finds a link without XOFF that holds at most 2 + 3 + 5 = 10 cells, below the fill
+line. The other destinations' cells stop at the fill line, so the late cells of a destination whose bit fell
+fill its link to at most 11 + 3 + 17 = 31 cells. A data cell thus always finds room, and a long XOFF on the
+only link toward one node keeps that node's cells in its queue while the other nodes' cells go on at their
+own rate. The bounds hold for one destination's late cells per link. When several destinations whose bits
+fell share a link and every other link they reach is past the fill line, their late cells can together
+overflow it, and the cell is dropped and counted.
 
 Links
 -----
@@ -1596,6 +1617,8 @@ Protocol and recovery
        99% or more.
    * - Cells dequeued when a destination's links go XOFF
      - None of them is dropped.
+   * - XOFF for 20,000 cycles on the only link toward one node, other nodes at full rate
+     - No cell is lost, and the other nodes' cells leave at the rate they have without the XOFF.
    * - Packets opened late in a grant
      - A packet whose first cell is the last cell of a grant counts as open and the port share does not
        deadlock.
@@ -1657,7 +1680,7 @@ The Design Review keeps these cases with their fixes. Each has a test.
    * - DR-17
      - A receiver after its own reset accepts the first cells of every source from sequence 0.
    * - DR-18
-     - A link that rejoins takes no more than its share of cells.
+     - A link that rejoins takes neither more nor fewer cells than its share.
    * - DR-19
      - The egress limit for 64-byte and 129-byte packets is measured and matches Reassembly and transmit.
    * - DR-20

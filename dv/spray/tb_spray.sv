@@ -7,11 +7,14 @@ module tb_spray;
     input int unsigned bytes
   );
 
-  // Cycles from a ready_vec sample to the cell at the spray input, as the DUT assumes
-  localparam int unsigned AHEAD = 2;
+  // Scheduler bounds of the specification: a checked cell is accepted as the AHEAD-th cell after
+  // its check at the latest, and LATE cells of a node can still come once its ready bit has fallen
+  localparam int unsigned AHEAD = 6;
+  localparam int unsigned LATE = 17;
   localparam int unsigned CELL_BYTES = CELL_WORDS * WORD_BYTES;
   localparam int unsigned BALANCE_LIMIT = 2 * CELL_BYTES;
-  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned HOLD_CYCLES = 20000;
+  localparam int unsigned WATCHDOG = 400000;
 
   typedef struct {
     bit                valid;
@@ -40,9 +43,7 @@ module tb_spray;
   bcf_tbl_rsp_t tbl_rsp;
   logic [IRQ_COUNT-1:0] irq_event;
 
-  bcf_spray #(
-      .READY_AHEAD(AHEAD)
-  ) dut (
+  bcf_spray dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .csr            (csr),
@@ -89,6 +90,11 @@ module tb_spray;
   int unsigned unchecked_pct = 0;
   int unsigned stall_pct = 0;
   logic [NODES-1:0] dst_mask = '1;
+  logic [NODES-1:0] late_mask = '0;
+  int unsigned fixed_words = 0;
+  int cells_left = -1;
+  logic [NODE_W-1:0] hold_node = 6'd9;
+  longint unsigned other_delivered = 0;
 
   // Scoreboard, by cell id
   entry_t board[int];
@@ -104,7 +110,7 @@ module tb_spray;
     bcf_cell_t frame;
     bcf_cell_hdr_t header;
     int unsigned words;
-    words = $urandom_range(CELL_WORDS, 2);
+    words = fixed_words != 0 ? fixed_words : $urandom_range(CELL_WORDS, 2);
     for (int word = 0; word < CELL_WORDS; word++) begin
       frame.data[word*WORD_W+:WORD_W] = {$urandom, $urandom, $urandom, $urandom};
     end
@@ -137,35 +143,57 @@ module tb_spray;
     foreach (board[id]) begin
       if (!board[id].delivered) board[id].may_drop = 1;
     end
-    change_until = cycle + longint'(AHEAD) + 4;
+    change_until = cycle + longint'(AHEAD) + longint'(LATE) + 8;
   endfunction
 
-  // Scheduler model: checks ready_vec, and the cell reaches the spray AHEAD cycles later
+  // Scheduler model
+  // A cell checked against ready_vec is accepted AHEAD edges later, behind one cell per edge. When
+  // a node in late_mask falls unready, LATE of its cells are still to come, counting those already
+  // in the line, and they go ahead of new cells.
   entry_t data_line[$];
-  int data_accept_id = -1;
-  int ctl_accept_id = -1;
   int pick_ids[2] = '{-1, -1};
+  int unsigned late_left[NODES];
+  logic [NODES-1:0] ready_before;
+
+  function automatic logic [NODE_W-1:0] ready_dst();
+    logic [NODE_W-1:0] dst;
+    logic [NODES-1:0] usable;
+    int unsigned count;
+    int unsigned choice;
+    usable = dst_mask & ready_vec;
+    count = $countones(usable);
+    dst = '0;
+    if (count == 0) return dst;
+    choice = $urandom_range(count - 1);
+    for (int node = 0; node < NODES; node++) begin
+      if (usable[node]) begin
+        if (choice == 0) return NODE_W'(node);
+        choice--;
+      end
+    end
+    return dst;
+  endfunction
 
   always @(posedge clk) begin
     entry_t entry;
     logic [NODE_W-1:0] dst;
-    logic stalled;
+    bit late;
+    bit make;
     if (!rst_n) begin
       data_cell_valid <= 1'b0;
       ctl_cell_valid  <= 1'b0;
       data_line.delete();
       pick_ids = '{-1, -1};
+      late_left = '{default: 0};
+      ready_before = '0;
     end else begin
       // Choice of the cells accepted one edge ago, with the links of that cycle
-      // A data cell held at the pick stage is picked later, with the links of that cycle
-      stalled = dut.data_stall;
       for (int cls = 0; cls < 2; cls++) begin
         if (pick_ids[cls] >= 0) begin
           board[pick_ids[cls]].allowed = board[pick_ids[cls]].reach & active_links();
         end
       end
-      pick_ids = '{stalled ? pick_ids[0] : -1, -1};
-      if (pick_ids[0] >= 0) board[pick_ids[0]].reach = reach_of(board[pick_ids[0]].dst);
+      pick_ids = '{-1, -1};
 
       // Acceptance at this edge
       if (data_cell_valid && data_cell_ready) begin
@@ -174,6 +202,8 @@ module tb_spray;
         board[id].reach = reach_of(board[id].dst);
         accepted[0]++;
         pick_ids[0] = id;
+      end else if (data_cell_valid) begin
+        fail("spray held a data cell back");
       end
       if (ctl_cell_valid && ctl_cell_ready) begin
         int id;
@@ -183,35 +213,60 @@ module tb_spray;
         pick_ids[1] = id;
       end
 
-      // New data cell, only to a ready destination unless told otherwise; the scheduler model waits
-      // while spray holds a cell back
+      // Late cells of nodes that fell unready, counting those the line already holds
+      for (int node = 0; node < NODES; node++) begin
+        if (late_mask[node] && ready_before[node] && !ready_vec[node]) begin
+          int unsigned queued;
+          queued = 0;
+          foreach (data_line[index]) begin
+            if (data_line[index].valid && data_line[index].dst == NODE_W'(node)) queued++;
+          end
+          late_left[node] = queued < LATE ? LATE - queued : 0;
+        end
+      end
+      ready_before = ready_vec;
+
+      // New data cell: a late one first, else one to a ready node unless told otherwise
       entry.valid = 0;
-      if (!(data_cell_valid && !data_cell_ready) && $urandom_range(99) < data_pct) begin
+      late = 0;
+      for (int node = 0; node < NODES; node++) begin
+        if (!late && late_left[node] != 0) begin
+          late = 1;
+          late_left[node]--;
+          dst = NODE_W'(node);
+        end
+      end
+      make = late;
+      if (!late && cells_left != 0 && $urandom_range(99) < data_pct) begin
         dst = NODE_W'($urandom);
         while (!dst_mask[dst]) dst = NODE_W'($urandom);
+        if (ready_vec[dst] || $urandom_range(99) < unchecked_pct) begin
+          make = 1;
+        end else if ((dst_mask & ready_vec) != '0) begin
+          dst  = ready_dst();
+          make = 1;
+        end
+      end
+      if (make) begin
         entry.dst = dst;
         entry.ctl = 0;
         entry.delivered = 0;
-        entry.checked = ready_vec[dst];
+        entry.checked = ready_vec[dst] || late;
         entry.may_drop = !entry.checked || cycle <= change_until;
-        if (entry.checked || $urandom_range(99) < unchecked_pct) begin
-          if (entry.checked) checked_ready_seen = 1;
-          entry.valid = 1;
-          entry.frame = make_cell(0, dst, next_id);
-          board[int'(next_id)] = entry;
-          next_id++;
-        end
+        if (entry.checked) checked_ready_seen = 1;
+        entry.valid = 1;
+        entry.frame = make_cell(0, dst, next_id);
+        board[int'(next_id)] = entry;
+        next_id++;
+        if (cells_left > 0 && !late) cells_left--;
       end
-      // A cell that spray holds back stays on offer
-      if (!(data_cell_valid && !data_cell_ready)) begin
-        data_line.push_back(entry);
-        if (data_line.size() > AHEAD - 1) begin
-          entry = data_line.pop_front();
-          data_cell_valid <= entry.valid;
-          data_cell <= entry.frame;
-        end else begin
-          data_cell_valid <= 1'b0;
-        end
+      data_line.push_back(entry);
+      if (data_line.size() > AHEAD - 1) begin
+        entry = data_line.pop_front();
+        data_cell_valid <= entry.valid;
+        data_cell <= entry.frame;
+      end else begin
+        data_cell_valid <= 1'b0;
       end
 
       // Control cells, to any destination
@@ -282,6 +337,7 @@ module tb_spray;
     end
     board[id].delivered = 1;
     delivered[int'(ctl)]++;
+    if (!ctl && board[id].dst != hold_node) other_delivered++;
     link_bytes[link] += 16 * longint'(frame.words);
     if (ctl) link_ctl_cells[link]++;
   endfunction
@@ -382,6 +438,10 @@ module tb_spray;
     data_pct = 0;
     ctl_pct  = 0;
     run(200);
+    for (int wait_cycles = 0; wait_cycles < 8000; wait_cycles++) begin
+      if (tx_data_valid == '0 && tx_ctl_valid == '0) break;
+      run(1);
+    end
     dropped = '{0, 0};
     for (int cls = 0; cls < 2; cls++) begin
       read_counter(LINKS * 256 + cls, value);
@@ -432,6 +492,59 @@ module tb_spray;
   task automatic clear_bytes();
     link_bytes = '{default: 0};
     link_ctl_cells = '{default: 0};
+  endtask
+
+  // One hold window: warm up, then count the other nodes' cells over HOLD_CYCLES
+  longint unsigned hold_base;
+  longint unsigned hold_xoff;
+  bit hold_watch = 0;
+  int unsigned shared_on_xoff = 0;
+  int unsigned hold_peak = 0;
+
+  always @(posedge clk) begin
+    bcf_cell_hdr_t header;
+    header = dut.data_write_cell.data[WORD_W-1:0];
+    if (rst_n && hold_watch && dut.data_write_valid && dut.data_write_target[5]
+        && header.dst != hold_node) begin
+      shared_on_xoff++;
+    end
+    if (hold_watch && 32'(dut.data_count[5]) > hold_peak) hold_peak = 32'(dut.data_count[5]);
+  end
+
+  task automatic hold_window(input bit xoff, input bit shared, output longint unsigned sent);
+    longint unsigned start_count;
+    string phase;
+    set_links('1, '0);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) begin
+      link_state[link].reach = ~(NODES'(1) << hold_node);
+      if (link == 5) link_state[link].reach = shared ? '1 : NODES'(1) << hold_node;
+    end
+    topology_change();
+    late_mask = NODES'(1) << hold_node;
+    fixed_words = CELL_WORDS;
+    dst_mask = '1;
+    data_pct = 100;
+    // Long enough for the spray's placement check to be armed when the XOFF comes
+    run(5000);
+    // The XOFF comes while node 9 is ready, so its late cells pile up behind it
+    for (int step = 0; step < 2000 && !ready_vec[hold_node]; step++) run(1);
+    @(negedge clk);
+    link_state[5].xoff_data = xoff;
+    run(50);
+    hold_watch = xoff;
+    hold_peak = 0;
+    start_count = other_delivered;
+    run(HOLD_CYCLES);
+    sent = other_delivered - start_count;
+    hold_watch = 0;
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b0;
+    late_mask = '0;
+    fixed_words = 0;
+    phase = {shared ? "shared " : "", xoff ? "hold xoff" : "hold"};
+    settle(phase);
+    if (last_lost_data != 0) fail({phase, ": data cells lost"});
   endtask
 
   // Watchdog
@@ -518,7 +631,7 @@ module tb_spray;
     dst_mask = '1;
     settle("xoff");
 
-    // A whole job on its way to a node whose only link is XOFF, more cells than the queue holds
+    // The late cells of a node whose only link is XOFF all find room in its queue
     set_links('1, '0);
     @(negedge clk);
     link_state[5].reach = NODES'(1) << 9;
@@ -529,23 +642,72 @@ module tb_spray;
     dst_mask = NODES'(1) << 9;
     unchecked_pct = 100;
     data_pct = 100;
-    burst_start = next_id;
-    // The cells beyond the queue's room wait at spray's input until the XOFF ends
-    for (int step = 0; step < 1000 && next_id - burst_start < 17; step++) begin
-      if (step == 300) begin
-        @(negedge clk);
-        link_state[5].xoff_data = 1'b0;
-      end
-      run(1);
-    end
-    data_pct = 0;
+    cells_left = LATE;
+    burst_start = longint'(next_id);
+    for (int step = 0; step < 1000 && cells_left != 0; step++) run(1);
+    run(300);
     @(negedge clk);
     link_state[5].xoff_data = 1'b0;
+    cells_left = -1;
     unchecked_pct = 0;
     dst_mask = '1;
     settle("burst");
     if (last_lost_data != 0) fail("burst: cells on their way were dropped under XOFF");
-    if (next_id - burst_start != 17) fail("burst: 17 cells were not offered");
+    if (longint'(next_id) - burst_start != longint'(LATE)) fail("burst: the late cells were not offered");
+
+    // A link that rejoins starts at the smallest count. Node 20 is reached by link 0 alone, whose
+    // count runs ahead while link 5 is down, and then 24 cells go to the other nodes.
+    set_links('1, '1);
+    @(negedge clk);
+    for (int link = 1; link < LINKS; link++) link_state[link].reach = ~(NODES'(1) << 20);
+    link_state[5].up = 1'b0;
+    link_state[5].reach = '0;
+    topology_change();
+    fixed_words = CELL_WORDS;
+    dst_mask = NODES'(1) << 20;
+    cells_left = 200;
+    data_pct = 100;
+    for (int step = 0; step < 20000 && cells_left != 0; step++) run(1);
+    settle("rejoin lead");
+    @(negedge clk);
+    link_state[5].up = 1'b1;
+    link_state[5].reach = ~(NODES'(1) << 20);
+    topology_change();
+    run(10);
+    clear_bytes();
+    dst_mask = ~(NODES'(1) << 20);
+    cells_left = 24;
+    data_pct = 100;
+    for (int step = 0; step < 2000 && cells_left != 0; step++) run(1);
+    settle("rejoin");
+    $display("Rejoin: link 5 took %0d of 24 cells", link_bytes[5] / longint'(CELL_BYTES));
+    if (link_bytes[5] < longint'(CELL_BYTES) || link_bytes[5] > 4 * longint'(CELL_BYTES)) begin
+      fail("rejoin: link 5 did not start level with the others");
+    end
+    cells_left = -1;
+    fixed_words = 0;
+    dst_mask = '1;
+
+    // Head of line: XOFF for HOLD_CYCLES on the only link toward node 9, while every other node is
+    // sent full cells at full rate over the other links, against the same run without XOFF
+    hold_window(0, 0, hold_base);
+    hold_window(1, 0, hold_xoff);
+    $display("Hold: other nodes got %0d cells in %0d cycles without XOFF and %0d with it", hold_base,
+             HOLD_CYCLES, hold_xoff);
+    $display("Hold: node 9's link queue held up to %0d cells", hold_peak);
+    if (hold_peak < LATE) fail("hold: the late cells of node 9 did not all come");
+    if (hold_xoff * 100 < hold_base * 99 || hold_xoff * 100 > hold_base * 101) begin
+      fail("hold: the XOFF on node 9's link changed the other nodes' rate");
+    end
+
+    // The same with link 5 also reaching every other node: they move to the other 11 links
+    hold_window(0, 1, hold_base);
+    hold_window(1, 1, hold_xoff);
+    $display("Shared hold: %0d cells without XOFF, %0d with it, %0d others put on the link under XOFF",
+             hold_base, hold_xoff, shared_on_xoff);
+    $display("Shared hold: the link under XOFF held up to %0d cells", hold_peak);
+    if (hold_xoff * 12 * 100 < hold_base * 11 * 99) fail("shared hold: other nodes slowed down");
+    if (shared_on_xoff != 0) fail("shared hold: other nodes' cells queued behind the XOFF");
 
     // Everything at once: reachability, XOFF, links and mask coming and going
     set_links('1, '1);

@@ -3,10 +3,9 @@
 // Each path takes one cell per cycle, starts its CRC at once, picks a link in the next cycle
 // and writes the cell with its CRC into that link's queue in the cycle after. Data cells go to
 // the candidate with the smallest byte count and control cells rotate over theirs. A cell with
-// no candidate is dropped, and so is every cell left in the queues of a link that is down. A data
-// cell whose candidates are all full waits at the pick stage, because it may already be on its way
-// when ready_vec falls and XOFF must stay lossless.
-// ready_vec tells the scheduler which destinations can still take READY_AHEAD cells in flight.
+// no candidate is dropped, and so is every cell left in the queues of a link that is down.
+// Data queues are sized so that the cells still on their way when ready_vec falls always find
+// room, and the input never waits.
 module bcf_spray
   import bcf_pkg::*;
   import bcf_crc_pkg::*;
@@ -16,9 +15,12 @@ module bcf_spray
     parameter type state_t = bcf_link_state_t,
     parameter type tbl_req_t = bcf_tbl_req_t,
     parameter type tbl_rsp_t = bcf_tbl_rsp_t,
-    parameter int unsigned DATA_CELLS = 6,
+    parameter int unsigned DATA_CELLS = 31,
     parameter int unsigned CTL_CELLS = 4,
-    parameter int unsigned READY_AHEAD = 2
+    parameter int unsigned READY_CELLS = 2,
+    parameter int unsigned FILL_CELLS = 11,
+    parameter int unsigned AHEAD_CELLS = 6,
+    parameter int unsigned LATE_CELLS = 17
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -49,17 +51,21 @@ module bcf_spray
     output logic     [IRQ_COUNT-1:0] irq_event
 );
 
-  // ready_vec shows the queues after the previous cycle's pick. A cell checked against it is
-  // picked READY_AHEAD + 1 cycles later, behind as many picks that may all take the same link,
-  // and then needs a place of its own.
-  localparam int unsigned READY_ROOM = READY_AHEAD + 2;
+  // Queue sizing
+  // The scheduler reads ready_vec as the queues stood up to three accepted cells back. Those come
+  // on top of the AHEAD_CELLS that a checked cell can find ahead of it, and of the LATE_CELLS of
+  // one destination that can still arrive once its bit has fallen.
+  localparam int unsigned LAG_CELLS = 3;
   localparam int unsigned DATA_COUNT_W = $clog2(DATA_CELLS + 1);
   localparam int unsigned CTL_COUNT_W = $clog2(CTL_CELLS + 1);
   localparam int unsigned BYTES_W = $clog2(CELL_WORDS * WORD_BYTES + 1);
   localparam int unsigned CRC_LSB = 96;
 
-  if (READY_ROOM > DATA_CELLS) begin : g_bad_room
-    $error("bcf_spray: DATA_CELLS %0d cannot cover READY_AHEAD %0d", DATA_CELLS, READY_AHEAD);
+  if (FILL_CELLS < READY_CELLS + AHEAD_CELLS + LAG_CELLS) begin : g_bad_fill
+    $error("bcf_spray: FILL_CELLS %0d leaves checked cells without room", FILL_CELLS);
+  end
+  if (DATA_CELLS < FILL_CELLS + LATE_CELLS + LAG_CELLS) begin : g_bad_depth
+    $error("bcf_spray: DATA_CELLS %0d leaves late cells without room", DATA_CELLS);
   end
 
   // Counter indices in TABLE_LINK_COUNTERS, added to link * 16 for the per-link counters and
@@ -80,10 +86,7 @@ module bcf_spray
     end
   end
 
-  // A data cell whose destination has links but no queue room waits here instead of being dropped
-  logic data_stall;
-
-  assign data_cell_ready = running && !data_stall;
+  assign data_cell_ready = running;
   assign ctl_cell_ready  = running;
 
   // Link view
@@ -148,8 +151,6 @@ module bcf_spray
   logic                      data_pick_valid;
   cell_t                     data_pick_cell;
   logic          [LINKS-1:0] data_pick_reach;
-  logic          [LINKS-1:0] data_stall_reach;
-  bcf_cell_hdr_t             data_pick_header;
   logic                      ctl_pick_valid;
   cell_t                     ctl_pick_cell;
   logic          [LINKS-1:0] ctl_pick_reach;
@@ -161,8 +162,8 @@ module bcf_spray
       ctl_pick_valid  <= 1'b0;
       ctl_pick_reach  <= '0;
     end else begin
-      data_pick_valid <= data_accept || data_stall;
-      data_pick_reach <= data_stall ? data_stall_reach : data_reach;
+      data_pick_valid <= data_accept;
+      data_pick_reach <= data_reach;
       ctl_pick_valid  <= ctl_accept;
       ctl_pick_reach  <= ctl_reach;
     end
@@ -180,8 +181,10 @@ module bcf_spray
   logic [LINKS-1:0][DATA_COUNT_W-1:0] data_count;
   logic [LINKS-1:0][ CTL_COUNT_W-1:0] ctl_count;
   logic [LINKS-1:0]                   data_room;
+  logic [LINKS-1:0]                   data_below_fill;
   logic [LINKS-1:0]                   ctl_room;
   logic [LINKS-1:0]                   data_allowed;
+  logic [LINKS-1:0]                   data_open;
   logic [LINKS-1:0]                   data_preferred;
   logic [LINKS-1:0]                   ctl_allowed;
   logic [LINKS-1:0]                   ctl_preferred;
@@ -194,26 +197,22 @@ module bcf_spray
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
       data_room[link] = 32'(data_count[link]) < DATA_CELLS;
+      data_below_fill[link] = 32'(data_count[link]) < FILL_CELLS;
       ctl_room[link]  = 32'(ctl_count[link]) < CTL_CELLS;
     end
   end
 
-  // While stalled, reachability follows the links as they change
-  assign data_pick_header = bcf_cell_hdr_t'(data_pick_cell.data[WORD_W-1:0]);
-
-  always_comb begin
-    for (int link = 0; link < LINKS; link++) begin
-      data_stall_reach[link] = link_state[link].reach[data_pick_header.dst];
-    end
-  end
-
+  // Data candidates in three tiers: links without XOFF below the fill line, links without XOFF
+  // with any room, then any link with room. Room past the fill line is kept for the cells of
+  // destinations whose ready bit has fallen, and a queue under XOFF takes other destinations'
+  // cells only when they have nowhere else to go.
   assign data_allowed   = data_pick_reach & active & data_room;
-  assign data_stall     = data_pick_valid && data_allowed == '0 && (data_pick_reach & active) != '0;
-  assign data_preferred = data_allowed & ~xoff_data;
+  assign data_open      = data_allowed & ~xoff_data & data_below_fill;
+  assign data_preferred = |data_open ? data_open : data_allowed & ~xoff_data;
   assign ctl_allowed    = ctl_pick_reach & active & ctl_room;
   assign ctl_preferred  = ctl_allowed & ~xoff_ctl;
   assign ctl_request    = ctl_pick_valid ? (|ctl_preferred ? ctl_preferred : ctl_allowed) : '0;
-  assign data_unreached = data_pick_valid && (data_pick_reach & active) == '0;
+  assign data_unreached = data_pick_valid && data_allowed == '0;
   assign ctl_unreached  = ctl_pick_valid && ctl_allowed == '0;
 
   bcf_spray_pick #(
@@ -275,30 +274,9 @@ module bcf_spray
     end
   end
 
-  // The CRC of a cell that waited at the pick stage is held until its write
-  crc32_t data_crc_hold;
-  logic   data_pick_waited;
-  logic   data_write_waited;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_pick_waited  <= 1'b0;
-      data_write_waited <= 1'b0;
-    end else begin
-      data_pick_waited  <= data_stall;
-      data_write_waited <= data_pick_waited;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_crc_valid) begin
-      data_crc_hold <= data_crc;
-    end
-  end
-
   always_comb begin
     data_queued = data_write_cell;
-    data_queued.data[CRC_LSB+:32] = data_crc_valid ? data_crc : data_crc_hold;
+    data_queued.data[CRC_LSB+:32] = data_crc;
     ctl_queued = ctl_write_cell;
     ctl_queued.data[CRC_LSB+:32] = ctl_crc;
   end
@@ -389,7 +367,7 @@ module bcf_spray
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
       ready_link[link] = active[link] && !xoff_data[link]
-                       && 32'(data_count_next[link]) <= DATA_CELLS - READY_ROOM;
+                       && 32'(data_count_next[link]) <= READY_CELLS;
     end
   end
 
@@ -469,8 +447,7 @@ module bcf_spray
   // Lint takes disable iff for a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   data_crc_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    data_write_valid |-> data_crc_valid != data_write_waited);
+  assert property (@(posedge clk) disable iff (!rst_n) data_write_valid |-> data_crc_valid);
   ctl_crc_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_write_valid |-> ctl_crc_valid);
   data_write_fits :
@@ -485,6 +462,41 @@ module bcf_spray
   assert property (@(posedge clk) disable iff (!rst_n) ctl_pick_valid && |ctl_allowed |-> $onehot(
       ctl_target
   ));
+  // A data cell always finds room on a link that reaches it. Cells already on their way when a
+  // link or its reachability changes are exempt, so the check waits SETTLE_CYCLES after a change.
+  localparam int unsigned SETTLE_CYCLES = 4096;
+
+  logic [LINKS-1:0]            active_before;
+  logic [LINKS-1:0][NODES-1:0] reach_before;
+  logic [LINKS-1:0][NODES-1:0] reach_now;
+  int unsigned                 settled;
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      reach_now[link] = link_state[link].reach;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_before <= '0;
+      reach_before  <= '0;
+      settled       <= 0;
+    end else begin
+      active_before <= active;
+      reach_before  <= reach_now;
+      if (active != active_before || reach_now != reach_before) begin
+        settled <= 0;
+      end else if (settled < SETTLE_CYCLES) begin
+        settled <= settled + 1;
+      end
+    end
+  end
+
+  data_cell_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_pick_valid && (data_pick_reach & active) != '0 && settled == SETTLE_CYCLES
+    |-> data_allowed != '0);
   for (genvar link = 0; link < LINKS; link++) begin : g_check
     data_count_matches :
     assert property (@(posedge clk) disable iff (!rst_n)

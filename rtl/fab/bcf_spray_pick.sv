@@ -4,9 +4,10 @@
 // the cell goes to the candidate with the smallest count (lowest index on a tie). We compare
 // all pairs at once so that the count update and the next choice meet in one cycle. A link
 // that falls more than LAG bytes behind the last choice, because it could not take the recent
-// cells, is pulled up to that floor, and an inactive link waits at the last choice. A link that
-// rejoins therefore takes at most two cells more than its share. A link more than LEAD ahead is
-// held at that ceiling, which keeps all counts within half the modulus of each other.
+// cells, is pulled up to that floor. An inactive link follows the smallest count among the active
+// links, so a link that rejoins neither takes a run of cells nor waits for the others to catch up.
+// A link more than LEAD ahead is held at that ceiling, which keeps all counts within half the
+// modulus of each other.
 module bcf_spray_pick
   import bcf_pkg::*;
 #(
@@ -69,6 +70,21 @@ module bcf_spray_pick
     end
   end
 
+  // Smallest count among the active links, for the links that wait to rejoin
+  logic     [N-1:0] lowest;
+  deficit_t         lowest_deficit;
+  deficit_t         rejoin;
+
+  always_comb begin
+    lowest_deficit = '0;
+    for (int link = 0; link < N; link++) begin
+      lowest[link] = active[link] && &(beats[link] | ~active);
+      lowest_deficit |= lowest[link] ? deficit[link] : '0;
+    end
+  end
+
+  assign rejoin = |active ? lowest_deficit : last;
+
   // Deficit update
   deficit_t chosen;
 
@@ -89,7 +105,7 @@ module bcf_spray_pick
       below = deficit[link] - floor;
       above = ceiling - deficit[link];
       if (!active[link]) begin
-        base = last;
+        base = rejoin;
       end else if (below[DEFICIT_W-1]) begin
         base = floor;
       end else if (above[DEFICIT_W-1]) begin
@@ -136,6 +152,8 @@ module bcf_spray_pick
   assert property (@(posedge clk) disable iff (!rst_n) |preferred |-> (winner & ~preferred) == '0);
   ctl_target_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctl_target));
+  lowest_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lowest) && (|active == |lowest));
   // The floor and ceiling act a cycle late, so a link can sit up to LAG + LEAD plus two cells
   // away from the last choice, and never further.
   for (genvar link = 0; link < N; link++) begin : g_spread
