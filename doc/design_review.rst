@@ -271,3 +271,10 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - The specification now counts control bytes in the deficits, so the links are level in bytes of both
        kinds.
      - ``make test-spray`` (balance of data and control bytes within two cells)
+   * - FU-5
+     - With XOFF holding cells in spray's queues, software clears CTRL.ENABLE and then XOFF ends. bcf_link
+       starts the waiting cells although a paused node must start no cell.
+     - Minor
+     - bcf_link starts a cell only while ENABLE is 1 and the link is up. Link-control words go on, and a
+       cell in progress finishes.
+     - ``make test-link`` (ENABLE cleared under traffic for three keepalive intervals)

@@ -383,6 +383,7 @@ module tb_link;
   // DUT port state
   bit port_xoff[2] = '{0, 0};
   longint unsigned port_xoff_time[2] = '{0, 0};
+  longint unsigned enable_off_time = 0;
   longint unsigned last_tx_lcw = 0;
   bit tx_lcw_known = 0;
   longint unsigned last_rx_lcw = 0;
@@ -718,6 +719,9 @@ module tb_link;
       end else begin
         int cls;
         cls = header.kind == KIND_CONTROL ? 1 : 0;
+        if (!csr.enable && cycle - enable_off_time > 2) begin
+          fail($sformatf("DUT started a cell %0d cycles after ENABLE fell", cycle - enable_off_time));
+        end
         if (port_xoff[cls] && cycle - port_xoff_time[cls] >= OBEY) begin
           fail($sformatf(
                "DUT started a %s cell %0d cycles into XOFF",
@@ -1013,6 +1017,7 @@ module tb_link;
     csr.link_mask = '1;
     csr.keepalive_interval = 16'(KEEPALIVE);
     csr.link_up_words = 8'(UP_WORDS);
+    csr.enable = 1'b1;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
 
@@ -1100,6 +1105,22 @@ module tb_link;
     run(1500);
     peer_xoff_data = 0;
     peer_xoff_ctl  = 0;
+    run(1000);
+
+    // Clearing ENABLE stops new cells of both classes while link-control words go on
+    @(negedge clk);
+    csr.enable = 1'b0;
+    enable_off_time = cycle;
+    begin
+      int unsigned sent_before;
+      sent_before = lcw_sent;
+      run(3 * KEEPALIVE);
+      if (lcw_sent < sent_before + 2) fail("no link-control words while ENABLE is 0");
+      if (src_q[0].size() == 0 || src_q[1].size() == 0) fail("no cells waited while ENABLE was 0");
+      if (!state.up) fail("link went down while ENABLE was 0");
+    end
+    @(negedge clk);
+    csr.enable = 1'b1;
     run(1000);
 
     // A peer that ignores XOFF overflows the FIFOs, which drop whole cells

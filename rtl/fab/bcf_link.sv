@@ -121,7 +121,7 @@ module bcf_link
       .rst_n             (rst_n),
       .node              (csr.node),
       .keepalive_interval(csr.keepalive_interval),
-      .up                (up),
+      .up                (up && csr.enable),
       .peer_xoff_data    (peer_xoff_data),
       .peer_xoff_ctl     (peer_xoff_ctl),
       .xoff_data         (xoff_data),
