@@ -278,3 +278,11 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - bcf_link starts a cell only while ENABLE is 1 and the link is up. Link-control words go on, and a
        cell in progress finishes.
      - ``make test-link`` (ENABLE cleared under traffic for three keepalive intervals)
+   * - FU-6
+     - A grant waits in bcf_ctl for a node whose only link is down, and is sent 6,000 cycles later. The
+       egress has written it off as lost meanwhile, and the source's cells arrive as late cells.
+     - Serious
+     - bcf_ctl drops and counts a node's waiting messages once the oldest has waited 512 cycles unsent, so
+       a message is sent within its share of the control delivery bound or not at all.
+     - ``make test-ctl`` (nodes unready for 2,000 cycles at a time, every message sent within 712 cycles of
+       being taken or counted as dropped, the oldest after 523)

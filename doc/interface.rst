@@ -503,6 +503,14 @@ ready, since that node is about to be served. If the node is not ready, the mess
 counted. Vectors and lost-grant detection
 repair what such a loss leaves behind, and a lost return is left to the backstop write-off.
 
+A message is never sent late. When the oldest waiting message of a node has waited 512 cycles without
+being sent, typically because the node has not been ready, all of that node's waiting messages are dropped
+and counted in CTL:0010, within 2 x 64 cycles more when many nodes age at once. A message that is sent
+leaves bcf_ctl within about 530 cycles of being handed over (the age limit and one cell's emission), and
+GATHER_WAIT must stay well below 512 for messages to be sent at all. Spray and a link then add at most about
+85 cycles (one data cell in progress and three control cells ahead in the link's control queue), unless
+the peer holds the control class under XOFF.
+
 Status at the source
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -996,9 +1004,9 @@ the tables are listed under Tables and counters.
      - the cell
      - CTL:0009, CTL:000A
      - IRQ_DROP
-   * - Malformed message, gather buffer full
+   * - Malformed message, gather buffer full, message unsent after 512 cycles
      - the message
-     - CTL:000B, CTL:000C
+     - CTL:000B, CTL:000C, CTL:0010
      - IRQ_DROP
    * - Peer restart
      - see Incarnations and restart
@@ -1468,6 +1476,7 @@ Index              Content
 0x000D             Peer restarts
 0x000E             Messages discarded at peer restarts
 0x000F             Control cells dropped while ENABLE is 0
+0x0010             Messages dropped: unsent after 512 cycles
 0x0100 + node      Gauge: [1:0] incarnation held for the node, [2] known
 =================  ===========================================================================
 

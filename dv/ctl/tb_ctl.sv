@@ -5,6 +5,9 @@ module tb_ctl;
   localparam int unsigned CYCLES = 60000;
   localparam logic [NODE_W-1:0] OWN_NODE = 6'd9;
   localparam logic [INC_W-1:0] OWN_INC = 2'd2;
+  // A message leaves within the age limit, its cell's emission and the stalls of the spray model
+  localparam int unsigned AGE_LIMIT = 512;
+  localparam int unsigned SEND_BOUND = AGE_LIMIT + 200;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -81,8 +84,14 @@ module tb_ctl;
     end
   endtask
 
-  // Transmit model: messages in order per node, some dropped while unready
-  logic [MSG_W-1:0] sent_queue[NODES][$];
+  // Transmit model: messages in order per node, some dropped while unready or aged
+  typedef struct {
+    logic [MSG_W-1:0] msg;
+    int unsigned      taken;
+  } queued_t;
+
+  queued_t sent_queue[NODES][$];
+  int unsigned oldest_sent = 0;
   int unsigned first_wait[NODES];
   int unsigned offered = 0;
   int unsigned delivered = 0;
@@ -160,12 +169,12 @@ module tb_ctl;
       if (status_msg_valid && status_msg_ready) begin
         offered++;
         if (dut.u_tx.count[status_msg.node] == 0) first_wait[status_msg.node] = cycle;
-        sent_queue[status_msg.node].push_back(status_msg.msg);
+        sent_queue[status_msg.node].push_back('{status_msg.msg, cycle});
       end
       if (grant_msg_valid && grant_msg_ready) begin
         offered++;
         if (dut.u_tx.count[grant_msg.node] == 0) first_wait[grant_msg.node] = cycle;
-        sent_queue[grant_msg.node].push_back(grant_msg.msg);
+        sent_queue[grant_msg.node].push_back('{grant_msg.msg, cycle});
       end
       if (ctl_cell_valid && ctl_cell_ready) begin
         check_tx_cell(ctl_cell);
@@ -195,13 +204,20 @@ module tb_ctl;
       logic [MSG_W-1:0] seen;
       seen = sent.data[WORD_W+MSG_W*index+:MSG_W];
       // Messages lost to an unready full node are skipped in the expected order
-      while (sent_queue[header.dst].size() != 0 && sent_queue[header.dst][0] != seen) begin
+      while (sent_queue[header.dst].size() != 0 && sent_queue[header.dst][0].msg != seen) begin
         void'(sent_queue[header.dst].pop_front());
         dropped++;
       end
       if (sent_queue[header.dst].size() == 0) begin
         fail($sformatf("node %0d message %h not expected", header.dst, seen));
         return;
+      end
+      if (cycle - sent_queue[header.dst][0].taken > oldest_sent) begin
+        oldest_sent = cycle - sent_queue[header.dst][0].taken;
+      end
+      if (cycle - sent_queue[header.dst][0].taken > SEND_BOUND) begin
+        fail($sformatf("node %0d message sent %0d cycles after it was taken", header.dst,
+                       cycle - sent_queue[header.dst][0].taken));
       end
       void'(sent_queue[header.dst].pop_front());
       delivered++;
@@ -371,6 +387,7 @@ module tb_ctl;
 
   logic [63:0] counter_value;
   logic [63:0] discarded;
+  logic [63:0] aged;
 
   // Run
   initial begin
@@ -423,6 +440,9 @@ module tb_ctl;
     discarded = counter_value;
     read_counter('hE, counter_value);
     discarded += counter_value;
+    read_counter('h10, counter_value);
+    discarded += counter_value;
+    aged = counter_value;
     if (discarded != dropped)
       fail($sformatf("drop and discard counters %0d, model %0d", discarded, dropped));
     if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
@@ -436,8 +456,11 @@ module tb_ctl;
       fail($sformatf("%0d restarts, expected %0d", restarts_seen, restarts_expected));
     end
     if (dropped == 0 || delivered < offered / 2) fail("unready phase did not exercise drops");
-    $display("tx: %0d messages offered, %0d delivered, %0d dropped while unready, %0d cells",
-             offered, delivered, dropped, tx_cells);
+    if (aged == 0) fail("no message aged out while its node was unready");
+    $display("tx: %0d messages offered, %0d delivered, %0d dropped while unready (%0d aged), %0d cells",
+             offered, delivered, dropped, aged, tx_cells);
+    $display("tx: oldest message sent %0d cycles after it was taken, bound %0d", oldest_sent,
+             SEND_BOUND);
     $display("rx: %0d cells, %0d restarts", rx_cells, restarts_seen);
     if (errors == 0) $display("PASS");
     else begin

@@ -73,7 +73,8 @@ module bcf_ctl
     COUNT_RESTARTS        = 'hD,
     COUNT_MSGS_DISCARDED  = 'hE,
     COUNT_CELLS_DISABLED  = 'hF,
-    COUNTERS              = 16
+    COUNT_MSGS_AGED       = 'h10,
+    COUNTERS              = 17
   } counter_e;
 
   localparam int unsigned GAUGE_BASE = 'h100;
@@ -83,6 +84,7 @@ module bcf_ctl
   logic [STEP_W-2:0] msg_sent;
   logic              msg_dropped;
   logic [STEP_W-2:0] msg_discarded;
+  logic [STEP_W-2:0] msg_aged;
   logic              cell_received;
   logic              cell_disabled;
   logic              cell_stale;
@@ -117,6 +119,7 @@ module bcf_ctl
       .msg_sent        (msg_sent),
       .msg_dropped     (msg_dropped),
       .msg_discarded   (msg_discarded),
+      .msg_aged        (msg_aged),
       .restart_valid   (restart_valid),
       .restart_node    (restart.node)
   );
@@ -177,6 +180,7 @@ module bcf_ctl
     increment[COUNT_RESTARTS] = STEP_W'(restart_valid);
     increment[COUNT_MSGS_DISCARDED] = STEP_W'(msg_discarded);
     increment[COUNT_CELLS_DISABLED] = STEP_W'(cell_disabled);
+    increment[COUNT_MSGS_AGED] = STEP_W'(msg_aged);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,7 +208,7 @@ module bcf_ctl
       tbl_rsp_valid <= tbl_req_valid && tbl_req.table_id == TABLE_CTL_COUNTERS;
       tbl_rsp.error <= tbl_req.write || !(counter_hit || gauge_hit);
       if (counter_hit) begin
-        tbl_rsp.rdata <= 64'(counter[tbl_req.index[3:0]]);
+        tbl_rsp.rdata <= 64'(counter[tbl_req.index[4:0]]);
       end else if (gauge_hit) begin
         tbl_rsp.rdata <= 64'({
           peer_known[tbl_req.index[NODE_W-1:0]], peer_inc[tbl_req.index[NODE_W-1:0]]
@@ -218,7 +222,7 @@ module bcf_ctl
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_PEER_RESTART] = restart_valid;
-    irq_event[IRQ_DROP] = msg_dropped || cell_stale || cell_wrong_inc || cell_misrouted || cell_malformed
+    irq_event[IRQ_DROP] = msg_dropped || msg_aged != '0 || cell_stale || cell_wrong_inc || cell_misrouted || cell_malformed
         || |msg_malformed;
   end
 

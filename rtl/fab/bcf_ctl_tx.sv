@@ -3,11 +3,13 @@
 // Outgoing messages are written into a ring of 32 rows of four messages per node, spread over four lane
 // RAMs so that one row (one cell word) is read per cycle. A node is due when it holds a cell's worth of
 // messages or its oldest message has waited csr.gather_wait cycles, and only ready nodes are served. One
-// emitter reads the due node's rows into a cell as long as its messages, then hands it to spray.
+// emitter reads the due node's rows into a cell as long as its messages, then hands it to spray. A node
+// whose oldest message has waited AGE_LIMIT cycles unsent loses its waiting messages, which are counted.
 module bcf_ctl_tx
   import bcf_pkg::*;
 #(
     parameter int unsigned COUNT_W = 6,
+    parameter int unsigned AGE_LIMIT = 512,
     parameter type msg_t = bcf_msg_t,
     parameter type cell_t = bcf_cell_t
 ) (
@@ -39,7 +41,8 @@ module bcf_ctl_tx
     output logic               cell_sent,
     output logic [COUNT_W-1:0] msg_sent,
     output logic               msg_dropped,
-    output logic [COUNT_W-1:0] msg_discarded
+    output logic [COUNT_W-1:0] msg_discarded,
+    output logic [COUNT_W-1:0] msg_aged
 );
 
   localparam int unsigned LANES = 4;
@@ -48,6 +51,10 @@ module bcf_ctl_tx
   localparam int unsigned SLOT_W = ROW_W + 2;
 
   localparam int unsigned AGE_W = 12;
+
+  if (AGE_LIMIT >= 2 ** (AGE_W - 1)) begin : g_bad_age
+    $error("bcf_ctl_tx: AGE_LIMIT %0d does not fit the stamps", AGE_LIMIT);
+  end
   localparam int unsigned RAM_DEPTH = NODES * ROWS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(MSGS_PER_CELL);
@@ -112,14 +119,61 @@ module bcf_ctl_tx
   assign start_head  = head[start_node];
   assign start_rows  = ROW_W'((start_count + COUNT_W'(LANES - 1)) >> 2);
 
-  // Write slot, moved past the rows leaving when the node starts in the same cycle
+  // Aged node, one a cycle, taken when the emitter does not start in that cycle
+  logic [  NODES-1:0] aged;
+  logic [  NODES-1:0] aged_q;
+  logic               drop_valid;
+  logic [ NODE_W-1:0] drop_node;
+  logic               drop;
+
+  for (genvar node = 0; node < NODES; node++) begin : g_aged
+    assign aged[node] = count[node] != 0 && now - stamp[node] >= AGE_W'(AGE_LIMIT);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aged_q <= '0;
+    end else begin
+      aged_q <= aged;
+    end
+  end
+
+  always_comb begin
+    drop_valid = 1'b0;
+    drop_node  = '0;
+    for (int node = NODES - 1; node >= 0; node--) begin
+      if (aged_q[node]) begin
+        drop_valid = 1'b1;
+        drop_node  = NODE_W'(node);
+      end
+    end
+  end
+
+  // The registered pick is checked again, since the node may have been served or restarted since
+  assign drop = drop_valid && !start && aged[drop_node]
+             && !(restart_valid && restart_node == drop_node);
+
+  // A start or a drop clears a node's waiting messages
+  logic               clear;
+  logic [ NODE_W-1:0] clear_node;
+  logic [COUNT_W-1:0] clear_count;
+  logic [  ROW_W-1:0] clear_head;
+  logic [  ROW_W-1:0] clear_rows;
+
+  assign clear       = start || drop;
+  assign clear_node  = start ? start_node : drop_node;
+  assign clear_count = count[clear_node];
+  assign clear_head  = head[clear_node];
+  assign clear_rows  = ROW_W'((clear_count + COUNT_W'(LANES - 1)) >> 2);
+
+  // Write slot, moved past the rows leaving when the node is cleared in the same cycle
   logic              write_restart;
   logic [SLOT_W-1:0] write_slot;
   logic [ ROW_W-1:0] write_row;
   logic [       1:0] write_lane;
 
-  assign write_restart = start && start_node == in_node;
-  assign write_slot = write_restart ? {start_head + start_rows, 2'b00}
+  assign write_restart = clear && clear_node == in_node;
+  assign write_slot = write_restart ? {clear_head + clear_rows, 2'b00}
                                     : {head[in_node], 2'b00} + SLOT_W'(count[in_node]);
   assign write_row = write_slot[SLOT_W-1:2];
   assign write_lane = write_slot[1:0];
@@ -139,10 +193,10 @@ module bcf_ctl_tx
           expired[node] <= 1'b1;
         end
       end
-      if (start) begin
-        head[start_node] <= start_head + start_rows;
-        count[start_node] <= '0;
-        expired[start_node] <= 1'b0;
+      if (clear) begin
+        head[clear_node] <= clear_head + clear_rows;
+        count[clear_node] <= '0;
+        expired[clear_node] <= 1'b0;
       end
       if (restart_valid) begin
         count[restart_node]   <= '0;
@@ -328,10 +382,17 @@ module bcf_ctl_tx
   assign sent_header = ctl_cell.data[WORD_W-1:0];
   assign msg_sent = cell_sent ? COUNT_W'(sent_header.len >> 2) : '0;
   assign msg_dropped = in_drop && !discard;
+  assign msg_aged = drop ? clear_count : '0;
   assign msg_discarded = restart_valid ? count[restart_node] + COUNT_W'(discard && in_valid) : '0;
 
   // Assertions
 `ifndef SYNTHESIS
+  // Aged nodes are dropped one a cycle, each as soon as the emitter is not starting
+  for (genvar node = 0; node < NODES; node++) begin : g_age_check
+    age_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      count[node] != 0 |-> now - stamp[node] < AGE_W'(AGE_LIMIT + 2 * NODES));
+  end
   count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) count[in_node] <= FULL_COUNT);
   start_has_messages :
