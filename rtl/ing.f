@@ -9,6 +9,9 @@ rtl/ing/bcf_ing_issue.sv
 rtl/ing/bcf_ing_pack.sv
 rtl/ing/bcf_ing_sched.sv
 rtl/ing/bcf_voq_pkg.sv
+rtl/ing/bcf_voq_queue.sv
 rtl/ing/bcf_voq_bank.sv
 rtl/ing/bcf_voq_merge.sv
+rtl/ing/bcf_voq_walk.sv
+rtl/ing/bcf_voq_restart.sv
 rtl/ing/bcf_voq_ctl.sv

@@ -7,6 +7,10 @@ module tb_voq_ctl;
   localparam int RING = 32;
   localparam int LAP = VOQS / 8 * 4;
   localparam int MAX_CYCLES = 3_000_000;
+  localparam int SMALL_WARMUP = 4000;
+  localparam int SMALL_CYCLES = 100_000;
+  localparam int SMALL_GRANT_DELAY = 600;
+  localparam longint STATUS_BOUND = 16_640;
   localparam int COUNTER_GRANT_CELLS = 0;
   localparam int COUNTER_GRANT_DROPPED = 1;
   localparam int COUNTER_RETURN_CELLS = 2;
@@ -17,7 +21,9 @@ module tb_voq_ctl;
   localparam int COUNTER_UNDERFLOW = 9;
   localparam int COUNTER_STATUS_DEFERRED = 10;
   localparam int COUNTER_ELIG_DEFERRED = 11;
-  localparam int COUNTERS = 13;
+  localparam int COUNTER_UNREADY_DROPPED = 13;
+  localparam int COUNTER_UNREADY_RETURN = 14;
+  localparam int COUNTERS = 15;
   localparam int COUNTER_BASE = 'h200;
 
   typedef enum int {
@@ -57,6 +63,7 @@ module tb_voq_ctl;
   logic                            restart_done_valid;
   bcf_restart_t                    restart_done;
   logic                            link_down_event;
+  logic            [    NODES-1:0] ready_vec;
   logic                            flush_valid;
   logic                            flush_ready;
   bcf_voq_flush_t                  flush;
@@ -91,6 +98,7 @@ module tb_voq_ctl;
       .restart_done_valid(restart_done_valid),
       .restart_done      (restart_done),
       .link_down_event   (link_down_event),
+      .ready_vec         (ready_vec),
       .flush_valid       (flush_valid),
       .flush_ready       (flush_ready),
       .flush             (flush),
@@ -243,6 +251,18 @@ module tb_voq_ctl;
   int      bad_grant_rate;
   direct_t direct_queue      [      $];
 
+  // Small-packet mode: one-packet jobs on idle VOQs, each granted one cell a fixed time later
+  bit      small_mode;
+  int      small_grant_delay;
+  longint  grant_due_cycle   [      $];
+  int      grant_due_voq     [      $];
+  longint  turn_on_cycle     [   VOQS];
+  longint  status_delay_max;
+  longint  status_delay_sum;
+  longint  status_delay_count;
+  longint  status_cancelled;
+  longint  offers;
+
   // Vector collection
   bit      collect_vectors;
   int      vectors_seen;
@@ -308,7 +328,10 @@ module tb_voq_ctl;
       view_vector[v]    = 1'b0;
       requesting_pos[v] = -1;
       block_pick_voq[v] = 1'b0;
+      turn_on_cycle[v]  = -1;
     end
+    grant_due_cycle.delete();
+    grant_due_voq.delete();
     touched_list.delete();
     active_jobs.delete();
     report_queue.delete();
@@ -333,6 +356,11 @@ module tb_voq_ctl;
     ring_push(v, received[v]);
     touch(v);
     grant_events++;
+    // A VOQ covered before its status left has nothing left to report
+    if (turn_on_cycle[v] >= 0 && estimate(backlog[v]) <= ledger(v)) begin
+      status_cancelled++;
+      turn_on_cycle[v] = -1;
+    end
   endfunction
 
   function automatic void elig_accept(int v, int a, bit settle);
@@ -370,6 +398,10 @@ module tb_voq_ctl;
     end
   endfunction
 
+  // Nodes that never turn ready, and messages that reached an unready node
+  bit     absent           [NODES];
+  longint unready_messages;
+
   function automatic void msg_accept(bcf_msg_t m);
     bcf_msg_status_t status_msg;
     bcf_msg_return_t return_msg;
@@ -381,6 +413,8 @@ module tb_voq_ctl;
     return_msg = bcf_msg_return_t'(m.msg);
     vector_msg = bcf_msg_vector_t'(m.msg);
     msg_events++;
+    if (absent[m.node]) fail($sformatf("message %08x sent to absent node %0d", m.msg, m.node));
+    if (!ready_vec[m.node]) unready_messages++;
     if (vector_msg.vector) begin
       v_even = (int'(m.node) << (PORT_W + CLASS_W)) | (int'(vector_msg.index) << 1);
       v_odd  = v_even + 1;
@@ -435,6 +469,14 @@ module tb_voq_ctl;
           default: fail("bad status code");
         endcase
         check_received(v, int'(status_msg.received), "status");
+        if (status_msg.status != STATUS_OFF && turn_on_cycle[v] >= 0) begin
+          longint delay;
+          delay = cycle - turn_on_cycle[v];
+          status_delay_sum += delay;
+          status_delay_count++;
+          if (delay > status_delay_max) status_delay_max = delay;
+          turn_on_cycle[v] = -1;
+        end
         view_set(v, status_msg.status);
         view_backlog[v] = int'(status_msg.backlog);
         view_vector[v]  = 1'b0;
@@ -551,6 +593,7 @@ module tb_voq_ctl;
       if (elig_valid && elig_ready) begin
         elig_accept(int'(elig.voq), int'(elig.allowance), elig.settle);
         elig_events++;
+        if (elig.allowance != 0) offers++;
         activity_cycle = cycle;
       end
       if (msg_out_valid && msg_out_ready) begin
@@ -592,8 +635,23 @@ module tb_voq_ctl;
         end
       end
 
+      // One-packet enqueue on an idle VOQ anywhere in the table
+      if (!enq_now && small_mode && chance(enq_rate)) begin
+        for (int attempt = 0; attempt < 16 && !enq_now; attempt++) begin
+          enq_voq = $urandom_range(VOQS - 1);
+          enq_now = backlog[enq_voq] == 0 && ledger(enq_voq) == 0 && !job_active[enq_voq]
+              && turn_on_cycle[enq_voq] < 0 && allow[enq_voq] == 0;
+        end
+        if (enq_now) begin
+          enq_bytes = $urandom_range(128, 64) + SEG_HDR_BYTES;
+          turn_on_cycle[enq_voq] = cycle;
+          grant_due_cycle.push_back(cycle + longint'(small_grant_delay));
+          grant_due_voq.push_back(enq_voq);
+        end
+      end
+
       // Random enqueue
-      if (!enq_now && voq_set.size() != 0 && chance(enq_rate)) begin
+      if (!enq_now && !small_mode && voq_set.size() != 0 && chance(enq_rate)) begin
         enq_voq   = voq_set[$urandom_range(voq_set.size()-1)];
         enq_bytes = $urandom_range(enq_max, enq_min) + SEG_HDR_BYTES;
         enq_now   = !enq_blocked(enq_voq) && backlog[enq_voq] + enq_bytes <= backlog_cap;
@@ -643,7 +701,25 @@ module tb_voq_ctl;
       end
 
       // Grant, held until taken
-      if (!(grant_valid && !grant_ready)) begin
+      if (!(grant_valid && !grant_ready) && small_mode) begin
+        if (!grant_now && grant_due_cycle.size() != 0 && grant_due_cycle[0] <= cycle) begin
+          grant_now   = 1'b1;
+          grant_voq   = grant_due_voq.pop_front();
+          grant_cells = 1;
+          void'(grant_due_cycle.pop_front());
+        end
+        grant_valid <= grant_now;
+        if (grant_now) begin
+          bcf_msg_grant_t g;
+          g          = '0;
+          g.kind     = MSG_GRANT;
+          g.port     = PORT_W'(grant_voq >> CLASS_W);
+          g.tc       = CLASS_W'(grant_voq);
+          g.cells_m1 = '0;
+          grant.node <= NODE_W'(grant_voq >> (PORT_W + CLASS_W));
+          grant.msg  <= g;
+        end
+      end else if (!(grant_valid && !grant_ready)) begin
         if (!grant_now && chance(grant_rate)) begin
           grant_voq = -1;
           if (requesting_count != 0 && chance(85)) begin
@@ -708,6 +784,23 @@ module tb_voq_ctl;
     end
   end
 
+  // Returns discarded because their node fell unready are credit the egress writes off
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < 8; b++) begin
+        if (u_dut.return_discard[b]) begin
+          bcf_msg_return_t r;
+          int v;
+          r = bcf_msg_return_t'(u_dut.bank_return[b].msg);
+          v = (int'(u_dut.bank_return[b].node) << (PORT_W + CLASS_W)) | (int'(r.port) << CLASS_W)
+              | int'(r.tc);
+          returned[v] += int'(r.cells);
+          touch(v);
+        end
+      end
+    end
+  end
+
   // Queue occupancy, a measurement only
   always @(posedge clk) begin
     if (rst_n) begin
@@ -734,8 +827,9 @@ module tb_voq_ctl;
     if (debug && (link_down_event || u_dut.bank_vector_valid[0])) begin
       $display(
           "%0d link_down %0d request %0d active %0d steps %0d inflight %0d queued %0d vvalid %0d",
-          cycle, link_down_event, u_dut.vector_request, u_dut.vector_active, u_dut.vector_steps,
-          u_dut.vector_inflight, u_dut.vector_queued, u_dut.bank_vector_valid);
+          cycle, link_down_event, u_dut.u_walk.vector_request, u_dut.u_walk.vector_active,
+          u_dut.u_walk.vector_steps, u_dut.u_walk.vector_inflight, u_dut.vector_queued,
+          u_dut.bank_vector_valid);
     end
   end
 
@@ -1092,6 +1186,62 @@ module tb_voq_ctl;
     backlog_cap = 100000;
   endtask
 
+  // Small packets: every job holds one packet and the picker must get one offer per cycle
+  task automatic test_small_packets();
+    longint start;
+    longint offers0;
+    longint elig0;
+    longint enq0;
+    longint window;
+    longint enqueued;
+    real    rate;
+    real    elig_rate;
+    voq_set.delete();
+    set_rates(0, 0, 0, 100, 100);
+    settle(200);
+    small_mode         = 1'b1;
+    small_grant_delay  = SMALL_GRANT_DELAY;
+    job_min            = 2;
+    job_max            = 6;
+    job_cells_max      = 1;
+    status_delay_max   = 0;
+    status_delay_sum   = 0;
+    status_delay_count = 0;
+    status_cancelled   = 0;
+    set_rates(100, 0, 100, 100, 100);
+    wait_cycles(SMALL_WARMUP);
+    start   = cycle;
+    offers0 = offers;
+    elig0   = elig_events;
+    enq0    = enq_events;
+    wait_cycles(SMALL_CYCLES);
+    window    = cycle - start;
+    enqueued  = enq_events - enq0;
+    rate      = real'(offers - offers0) / real'(window);
+    elig_rate = real'(elig_events - elig0) / real'(window);
+    set_rates(0, 0, 100, 100, 100);
+    while (grant_due_cycle.size() != 0) @(posedge clk);
+    small_mode = 1'b0;
+    $display(
+        "small packets: %0.3f eligibilities per cycle (%0.3f elig events, %0d enqueues in %0d cycles), status delay max %0d mean %0.1f over %0d turn-ons, %0d covered before their status left",
+        rate, elig_rate, enqueued, window, status_delay_max,
+        status_delay_count == 0 ? 0.0 : real'(status_delay_sum) / real'(status_delay_count),
+        status_delay_count, status_cancelled);
+    if (rate < 0.98) fail($sformatf("small packets reached only %0.3f eligibilities per cycle", rate));
+    for (int v = 0; v < VOQS; v++) begin
+      if (turn_on_cycle[v] >= 0 && cycle - turn_on_cycle[v] > STATUS_BOUND) begin
+        fail($sformatf("VOQ %0d turned on at cycle %0d and sent no status", v, turn_on_cycle[v]));
+      end
+    end
+    if (status_delay_max > STATUS_BOUND) begin
+      fail($sformatf("a status left %0d cycles after its VOQ turned on, bound %0d", status_delay_max,
+                     STATUS_BOUND));
+    end
+    job_cells_max = 255;
+    job_max       = 40;
+    checkpoint("small packets", 1'b1, 1'b0);
+  endtask
+
   // Peer restart: node P is quiet for a moment, then restarts while the rest keeps going
   task automatic test_restart(int node);
     int v0;
@@ -1108,7 +1258,7 @@ module tb_voq_ctl;
     while (1) begin
       bit busy_node;
       busy_node = 1'b0;
-      for (int i = 0; i < 128; i++) busy_node |= busy[v0+i];
+      for (int i = 0; i < 128; i++) busy_node |= job_active[v0+i];
       if (!busy_node) break;
       @(posedge clk);
     end
@@ -1139,10 +1289,10 @@ module tb_voq_ctl;
     if (restarting[node]) begin
       fail($sformatf(
            "restart never completed, state %0d port %0d stale %x out %0d",
-           u_dut.restart_state,
-           u_dut.restart_port,
-           u_dut.stale_bank,
-           u_dut.stale_out
+           u_dut.u_restart.restart_state,
+           u_dut.u_restart.step_port,
+           u_dut.u_restart.stale_bank,
+           u_dut.u_restart.stale_out
            ));
     end
     if (counter_value(COUNTER_CLEARED_CELLS) - cleared_count0 != cleared_total) begin
@@ -1174,7 +1324,7 @@ module tb_voq_ctl;
     while (1) begin
       bit busy_class;
       busy_class = 1'b0;
-      foreach (voq_set[i]) if (classes[class_of_voq(voq_set[i])]) busy_class |= busy[voq_set[i]];
+      foreach (voq_set[i]) if (classes[class_of_voq(voq_set[i])]) busy_class |= job_active[voq_set[i]];
       if (!busy_class) break;
       @(posedge clk);
     end
@@ -1252,6 +1402,61 @@ module tb_voq_ctl;
     if (vectors_total - vectors0 < 4096) fail("periodic vectors did not cover the table");
     csr.refresh_period = '0;
     checkpoint("refresh", 1'b0, 1'b1);
+  endtask
+
+  // Absent nodes never turn ready and get nothing. A node that falls unready for a while gets
+  // a vector when it comes back, which corrects the statuses it missed.
+  task automatic test_unready_nodes();
+    longint vectors0;
+    longint back;
+    int     node;
+    int     dropped0;
+    for (int n = 40; n < NODES; n++) begin
+      absent[n]           = 1'b1;
+      ready_vec[n]        = 1'b0;
+      block_enq_node[n]   = 1'b1;
+      block_grant_node[n] = 1'b1;
+      block_pick_node[n]  = 1'b1;
+    end
+    csr.refresh_period = 16'd2000;
+    vectors0 = vectors_total;
+    unready_messages = 0;
+    dropped0 = counter_value(COUNTER_UNREADY_DROPPED);
+    run_random("absent nodes", 1024, 12000, 60, 60, 60, 80, 80);
+    $display("absent nodes: %0d vector messages to the 40 ready nodes", vectors_total - vectors0);
+    if (vectors_total - vectors0 < 40 * 64) fail("refresh vectors did not reach the ready nodes");
+    // Node 7 falls unready while its grants still arrive, then comes back
+    node = 7;
+    for (int i = 0; i < 128; i++) voq_set.push_back(node * 128 + i);
+    wait_cycles(2000);
+    ready_vec[node]      = 1'b0;
+    block_enq_node[node]  = 1'b1;
+    block_pick_node[node] = 1'b1;
+    wait_cycles(4000);
+    set_rates(0, 0, 100, 100, 100);
+    wait_cycles(2000);
+    vectors0 = vectors_total;
+    back = cycle;
+    ready_vec[node] = 1'b1;
+    block_enq_node[node]  = 1'b0;
+    block_pick_node[node] = 1'b0;
+    while (vectors_total - vectors0 < 64) begin
+      @(posedge clk);
+      if (cycle > back + 4000) fail("no vector for a node that turned ready");
+    end
+    $display("unready nodes: vector to the returning node after %0d cycles, %0d messages after a ready bit fell, %0d discarded",
+             cycle - back, unready_messages, counter_value(COUNTER_UNREADY_DROPPED) - dropped0);
+    if (unready_messages > 2) fail($sformatf("%0d messages reached an unready node", unready_messages));
+    csr.refresh_period = '0;
+    checkpoint("unready nodes", 1'b1, 1'b0);
+    for (int n = 40; n < NODES; n++) begin
+      absent[n]           = 1'b0;
+      ready_vec[n]        = 1'b1;
+      block_enq_node[n]   = 1'b0;
+      block_grant_node[n] = 1'b0;
+      block_pick_node[n]  = 1'b0;
+    end
+    settle(2 * LAP);
   endtask
 
   // Every VOQ turns on at once
@@ -1371,11 +1576,16 @@ module tb_voq_ctl;
     job_report      = '0;
     grant           = '0;
     collect_vectors = 1'b0;
+    small_mode      = 1'b0;
+    offers          = 0;
     link_down_event = 1'b0;
+    ready_vec       = '1;
     restart_valid   = 1'b0;
     base_csr();
     clear_blocks();
     model_reset();
+    for (int n = 0; n < NODES; n++) absent[n] = 1'b0;
+    unready_messages = 0;
     enq_min       = 60;
     enq_max       = 2000;
     job_min       = 2;
@@ -1397,10 +1607,12 @@ module tb_voq_ctl;
     run_random("heavy backpressure", 512, 20000, 50, 60, 60, 25, 25);
     checkpoint("heavy backpressure", 1'b1, 1'b0);
     test_full_rate();
+    test_small_packets();
     test_restart(5);
     test_flush(8'b1010_0010);
     test_aging();
     test_refresh();
+    test_unready_nodes();
     test_all_on();
     test_reset();
     test_four_classes();

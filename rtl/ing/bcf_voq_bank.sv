@@ -1,9 +1,10 @@
 // One bank of the VOQ state pipeline in bcf_voq_ctl.
 // Events wait in a short queue where a new event for a VOQ that is already queued is
 // added into its entry. Each cycle one op (a scan step, a table peek, the queue head or a
-// return follow-up) reads its row and writes it back five cycles later. Every stage that
-// needs a field takes it from the youngest op of the same row still in flight, so ops on
-// one row may issue back to back.
+// retry) reads its row and writes it back five cycles later. Every stage that needs a field
+// takes it from the youngest op of the same row still in flight, so ops on one row may issue
+// back to back. A message or offer that finds its FIFO full leaves the row number in one of
+// two retry queues, which hold each row at most once and are served between events.
 module bcf_voq_bank
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -11,7 +12,7 @@ module bcf_voq_bank
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     parameter int unsigned BANK = 0,
     parameter int unsigned QUEUE_DEPTH = 12,
-    parameter int unsigned FIFO_DEPTH = 4,
+    parameter int unsigned FIFO_DEPTH = 8,
     parameter type elig_t = bcf_elig_t,
     parameter type msg_t = bcf_msg_t
 ) (
@@ -19,6 +20,7 @@ module bcf_voq_bank
     input logic                   rst_n,
     input bcf_csr_t               csr,
     input logic     [STAMP_W-1:0] tick,
+    input logic     [  NODES-1:0] ready_vec,
 
     input  logic          [ITEM_SLOTS-1:0] item_valid,
     input  bcf_voq_item_t [ITEM_SLOTS-1:0] item,
@@ -126,164 +128,24 @@ module bcf_voq_bank
   assign ready       = !init_active;
 
   // Event queue
-  bcf_voq_item_t entry[QUEUE_DEPTH];
-  logic [QCOUNT_W-1:0] count;
-  logic pop;
-  logic [ITEM_SLOTS-1:0] matched;
-  logic [ITEM_SLOTS-1:0] push;
-  logic [ITEM_SLOTS-1:0][QCOUNT_W:0] push_slot;
-  logic [QCOUNT_W:0] count_after;
-  bcf_voq_item_t merged[QUEUE_DEPTH];
-  bcf_voq_item_t entry_next[QUEUE_DEPTH];
-  logic double_report;
+  bcf_voq_item_t                head;
+  logic          [QCOUNT_W-1:0] count;
+  logic                         pop;
 
-  always_comb begin
-    matched       = '0;
-    double_report = 1'b0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      merged[i] = entry[i];
-      for (int s = 0; s < ITEM_SLOTS; s++) begin
-        if (item_valid[s] && i < 32'(count) && !(pop && i == 0) && entry[i].row == item[s].row)
-        begin
-          merged[i]     = merge_items(merged[i], item[s]);
-          matched[s]    = 1'b1;
-          double_report = double_report || entry[i].report && item[s].report;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    count_after = (QCOUNT_W + 1)'(count) - (QCOUNT_W + 1)'(pop);
-    for (int s = 0; s < ITEM_SLOTS; s++) begin
-      push[s]      = item_valid[s] && !matched[s] && 32'(count_after) < QUEUE_DEPTH;
-      push_slot[s] = count_after;
-      if (push[s]) begin
-        count_after = count_after + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (pop) begin
-        entry_next[i] = i + 1 < QUEUE_DEPTH ? merged[(i+1)%QUEUE_DEPTH] : merged[i];
-      end else begin
-        entry_next[i] = merged[i];
-      end
-      for (int s = 0; s < ITEM_SLOTS; s++) begin
-        if (push[s] && 32'(push_slot[s]) == i) begin
-          entry_next[i] = item[s];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      entry[i] <= entry_next[i];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count        <= '0;
-      accept_grant <= 1'b0;
-    end else begin
-      count        <= QCOUNT_W'(count_after);
-      accept_grant <= 32'(count_after) + GRANT_ROOM <= QUEUE_DEPTH;
-    end
-  end
-
-  assign overflow = |(item_valid & ~matched & ~push);
-
-  always_comb begin
-    grant_queued = 1'b0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (i < 32'(count) && entry[i].grant) begin
-        grant_queued = 1'b1;
-      end
-    end
-  end
-
-  // Return follow-ups
-  logic             follow_in_valid;
-  // A follow-up that finds the FIFO full is dropped, and the walk returns that balance
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic             follow_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ROW_W-1:0] follow_in;
-  logic             follow_valid;
-  logic             follow_take;
-  logic [ROW_W-1:0] follow_row;
-
-  bcf_fifo #(
-      .data_t(logic [ROW_W-1:0]),
-      .DEPTH (FIFO_DEPTH)
-  ) u_follow (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (follow_in_valid),
-      .in_ready   (follow_in_ready),
-      .in         (follow_in),
-      .out_valid  (follow_valid),
-      .out_ready  (follow_take),
-      .out        (follow_row),
-      .count      (),
-      .almost_full()
-  );
-
-  // Issue
-  op_t  issue_op;
-  logic issue;
-
-  always_comb begin
-    issue_op    = '0;
-    issue       = 1'b0;
-    pop         = 1'b0;
-    peek_taken  = 1'b0;
-    follow_take = 1'b0;
-    if (scan_valid) begin
-      issue             = 1'b1;
-      issue_op.kind     = scan.kind;
-      issue_op.vector   = scan.vector;
-      issue_op.flush    = scan.flush[row_class(scan.row)];
-      issue_op.item.row = scan.row;
-    end else if (ready && peek_valid) begin
-      issue             = 1'b1;
-      peek_taken        = 1'b1;
-      issue_op.kind     = OP_PEEK;
-      issue_op.item.row = peek_row;
-    end else if (ready && count != '0) begin
-      issue         = 1'b1;
-      pop           = 1'b1;
-      issue_op.kind = OP_EVENT;
-      issue_op.item = entry[0];
-    end else if (ready && follow_valid) begin
-      issue             = 1'b1;
-      follow_take       = 1'b1;
-      issue_op.kind     = OP_RETURN;
-      issue_op.item.row = follow_row;
-    end
-  end
-
-  // State RAM
-  logic                      ram_we;
-  logic         [ADDR_W-1:0] ram_waddr;
-  bcf_voq_row_t              ram_wdata;
-  bcf_voq_row_t              ram_rdata;
-
-  bcf_ram_1r1w #(
-      .WIDTH($bits(bcf_voq_row_t)),
-      .DEPTH(ROWS)
-  ) u_ram (
-      .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
-      .re   (issue),
-      .raddr(issue_op.item.row[ADDR_W-1:0]),
-      .rdata(ram_rdata)
+  bcf_voq_queue #(
+      .DEPTH     (QUEUE_DEPTH),
+      .GRANT_ROOM(GRANT_ROOM)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .item_valid  (item_valid),
+      .item        (item),
+      .pop         (pop),
+      .head        (head),
+      .count       (count),
+      .accept_grant(accept_grant),
+      .grant_queued(grant_queued),
+      .overflow    (overflow)
   );
 
   // Pipeline registers
@@ -312,6 +174,136 @@ module bcf_voq_bank
   logic                             w2_valid;
   written_t                         w2;
   bcf_voq_row_t                     w3_state;
+
+  // Retry queues. A status turned away by a full FIFO waits in the resend queue, and an offer
+  // or a return in the retry queue. A row enters each queue only while its flag for that queue
+  // is clear, so neither holds more than ROWS entries.
+  localparam int unsigned RETRY_COUNT_W = $clog2(ROWS + 1);
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned RETRY_FIRST_BELOW = 4;
+
+  logic                     resend_in_valid;
+  logic                     resend_in_ready;
+  logic                     resend_valid;
+  logic                     resend_take;
+  logic [        ROW_W-1:0] resend_row;
+  logic [RETRY_COUNT_W-1:0] resend_count;
+  logic                     retry_in_valid;
+  logic                     retry_in_ready;
+  logic                     retry_valid;
+  logic                     retry_take;
+  logic [        ROW_W-1:0] retry_row;
+  logic [RETRY_COUNT_W-1:0] retry_count;
+  logic [        ROW_W-1:0] requeue_row;
+
+  bcf_fifo #(
+      .data_t (logic [ROW_W-1:0]),
+      .DEPTH  (ROWS),
+      .USE_RAM(1'b1)
+  ) u_resend (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (resend_in_valid),
+      .in_ready   (resend_in_ready),
+      .in         (requeue_row),
+      .out_valid  (resend_valid),
+      .out_ready  (resend_take),
+      .out        (resend_row),
+      .count      (resend_count),
+      .almost_full()
+  );
+
+  bcf_fifo #(
+      .data_t (logic [ROW_W-1:0]),
+      .DEPTH  (ROWS),
+      .USE_RAM(1'b1)
+  ) u_retry (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (retry_in_valid),
+      .in_ready   (retry_in_ready),
+      .in         (requeue_row),
+      .out_valid  (retry_valid),
+      .out_ready  (retry_take),
+      .out        (retry_row),
+      .count      (retry_count),
+      .almost_full()
+  );
+
+  // A resend goes out only with room in the status FIFO for itself and every op ahead of it, so
+  // a status is turned away at most once. A retry likewise waits for room for its offer and its
+  // return.
+  logic [             2:0] inflight;
+  logic [FIFO_COUNT_W-1:0] status_count;
+  logic [FIFO_COUNT_W-1:0] return_count;
+  logic                    resend_ok;
+  logic                    retry_ok;
+  logic                    retry_first;
+
+  assign inflight = 3'(s1_valid) + 3'(s2_valid) + 3'(s3_valid) + 3'(s4_valid) + 3'(s5_valid);
+  assign resend_ok = ready && resend_valid && 32'(status_count) + 32'(inflight) < FIFO_DEPTH;
+  assign retry_ok = ready && retry_valid && 32'(elig_count) + 32'(inflight) < FIFO_DEPTH
+      && 32'(return_count) + 32'(inflight) < FIFO_DEPTH;
+  assign retry_first = 32'(count) < RETRY_FIRST_BELOW;
+
+  // Issue
+  op_t  issue_op;
+  logic issue;
+
+  always_comb begin
+    issue_op    = '0;
+    issue       = 1'b0;
+    pop         = 1'b0;
+    peek_taken  = 1'b0;
+    resend_take = 1'b0;
+    retry_take  = 1'b0;
+    if (scan_valid) begin
+      issue             = 1'b1;
+      issue_op.kind     = scan.kind;
+      issue_op.vector   = scan.vector;
+      issue_op.flush    = scan.flush[row_class(scan.row)];
+      issue_op.item.row = scan.row;
+    end else if (ready && peek_valid) begin
+      issue             = 1'b1;
+      peek_taken        = 1'b1;
+      issue_op.kind     = OP_PEEK;
+      issue_op.item.row = peek_row;
+    end else if (resend_ok && (retry_first || count == '0)) begin
+      issue             = 1'b1;
+      resend_take       = 1'b1;
+      issue_op.kind     = OP_RESEND;
+      issue_op.item.row = resend_row;
+    end else if (retry_ok && (retry_first || count == '0)) begin
+      issue             = 1'b1;
+      retry_take        = 1'b1;
+      issue_op.kind     = OP_RETRY;
+      issue_op.item.row = retry_row;
+    end else if (ready && count != '0) begin
+      issue         = 1'b1;
+      pop           = 1'b1;
+      issue_op.kind = OP_EVENT;
+      issue_op.item = head;
+    end
+  end
+
+  // State RAM
+  logic                      ram_we;
+  logic         [ADDR_W-1:0] ram_waddr;
+  bcf_voq_row_t              ram_wdata;
+  bcf_voq_row_t              ram_rdata;
+
+  bcf_ram_1r1w #(
+      .WIDTH($bits(bcf_voq_row_t)),
+      .DEPTH(ROWS)
+  ) u_ram (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (issue),
+      .raddr(issue_op.item.row[ADDR_W-1:0]),
+      .rdata(ram_rdata)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,6 +371,9 @@ module bcf_voq_bank
   logic            [ESTIMATE_IN_W-1:0] rounded;
   msg_t                                return_in;
   bcf_msg_return_t                     return_body;
+  logic            [       NODE_W-1:0] s2_node;
+
+  assign s2_node   = s2_op.item.row[ROW_W-1-:NODE_W];
 
   assign age_limit = csr.age_limit[TICK_SHIFT+:STAMP_W];
 
@@ -394,7 +389,8 @@ module bcf_voq_bank
     quiet = !(s2_ahead[AHEAD_S3] || s2_ahead[AHEAD_S4] || s2_ahead[AHEAD_S5]);
 
     is_event = s2_op.kind == OP_EVENT;
-    returnable = s2_op.kind == OP_WALK || s2_op.kind == OP_RETURN;
+    returnable = (s2_op.kind == OP_WALK || s2_op.kind == OP_RETRY || s2_op.kind == OP_RESEND)
+        && ready_vec[s2_node];
     backlog_sum = $signed({2'b00, current.backlog}) + (is_event ? s2_backlog_delta : '0);
     rounded_sum = backlog_sum + (BYTES_W + 2)'(CELL_ROUNDING);
     balance_sum = $signed({2'b00, current.balance}) + (is_event ? s2_balance_delta : '0);
@@ -407,6 +403,8 @@ module bcf_voq_bank
     updated.offer = final_row.offer;
     updated.fence = final_row.fence;
     updated.settle = final_row.settle;
+    updated.resend_queued = final_row.resend_queued;
+    updated.retry_queued = final_row.retry_queued;
     underflow = 1'b0;
     overdraw = 1'b0;
     rounded = '0;
@@ -490,7 +488,7 @@ module bcf_voq_bank
       .out_valid  (return_valid),
       .out_ready  (return_ready),
       .out        (return_msg),
-      .count      (),
+      .count      (return_count),
       .almost_full()
   );
 
@@ -569,6 +567,10 @@ module bcf_voq_bank
   logic            [  CELLS_W-1:0] allowance_final;
   logic                            want_elig;
   logic                            elig_fire;
+  logic                            return_owed;
+  logic                            resend_want;
+  logic                            retry_want;
+  logic            [   NODE_W-1:0] s5_node;
   logic                            elig_in_ready;
   msg_t                            status_in;
   bcf_msg_status_t                 status_body;
@@ -581,6 +583,8 @@ module bcf_voq_bank
       resolved.offer    = w3_state.offer;
       resolved.fence    = w3_state.fence;
       resolved.settle   = w3_state.settle;
+      resolved.resend_queued = w3_state.resend_queued;
+      resolved.retry_queued = w3_state.retry_queued;
       resolved.reported_backlog = w3_state.reported_backlog;
     end
     if (s5_late[LATE_W2]) begin
@@ -588,6 +592,8 @@ module bcf_voq_bank
       resolved.offer    = w2.state.offer;
       resolved.fence    = w2.state.fence;
       resolved.settle   = w2.state.settle;
+      resolved.resend_queued = w2.state.resend_queued;
+      resolved.retry_queued = w2.state.retry_queued;
       resolved.reported_backlog = w2.state.reported_backlog;
     end
     if (s5_late[LATE_W]) begin
@@ -595,19 +601,27 @@ module bcf_voq_bank
       resolved.offer    = w.state.offer;
       resolved.fence    = w.state.fence;
       resolved.settle   = w.state.settle;
+      resolved.resend_queued = w.state.resend_queued;
+      resolved.retry_queued = w.state.retry_queued;
       resolved.reported_backlog = w.state.reported_backlog;
     end
 
     is_peek = s5.kind == OP_PEEK;
+    s5_node = s5.row[ROW_W-1-:NODE_W];
     // A restarted peer knows nothing of us, and a slow VOQ also reports each new backlog
     status_base = s5.kind == OP_RESTART ? STATUS_OFF : resolved.reported;
     backlog_base = s5.kind == OP_RESTART ? '0 : resolved.reported_backlog;
-    want_status = s5_valid && !is_peek && !s5.vector && (s5_status != status_base
-        || s5_status == STATUS_SLOW && s5_uncovered != backlog_base);
-    status_fire = want_status && status_in_ready;
+    // Nothing is sent toward a node that is not ready. The vector sent when its ready bit rises
+    // brings it up to date.
+    want_status = s5_valid && !is_peek && !s5.vector && ready_vec[s5_node]
+        && (s5_status != status_base || s5_status == STATUS_SLOW && s5_uncovered != backlog_base);
+    // While statuses wait for a resend, new ones queue behind them, so every status of the bank
+    // leaves in order and a resend cannot be starved of FIFO room
+    status_fire = want_status && status_in_ready && (resend_count == '0 || s5.kind == OP_RESEND);
 
     // Every job report owes the picker exactly one settle event, which stays owed in the
-    // row until the elig FIFO takes it. Until then the picker holds nothing it could use.
+    // row until the elig FIFO takes it. Until then the picker holds nothing it could use,
+    // so the settle waits for the next offer and a one-packet job costs a single event.
     // The picker forgets its allowances toward a restarted peer by itself, so a restart
     // takes the offer back without an event, and fences the row in case a job still runs
     settle_base = s5.report || resolved.settle;
@@ -618,8 +632,8 @@ module bcf_voq_bank
         : fence_base;
     allowance_final = fence_next != '0 ? '0 : s5_allowance;
     // A larger allowance waits for the next settle, to keep the single elig port free
-    want_elig = s5_valid && !is_peek
-        && (settle_base || (offer_base == '0) != (allowance_final == '0));
+    want_elig = s5_valid && !is_peek && (settle_base ? allowance_final != '0
+        : (offer_base == '0) != (allowance_final == '0));
     elig_fire = want_elig && elig_in_ready;
 
     // Taking an offer back fences the row, because a job may already run on it
@@ -630,6 +644,17 @@ module bcf_voq_bank
     written.settle = settle_base && !elig_fire;
     written.fence    = restart_fence || elig_fire && allowance_final == '0 && offer_base != '0
         ? FENCE_VISITS : fence_next;
+
+    // A balance left with no backlog, or expired and no longer offered, goes back through a
+    // retry. An op taken from a queue owns that entry, so it may queue its row again.
+    return_owed = (s5.state.backlog == '0 || s5.state.expired) && s5.state.balance != '0
+        && written.offer == '0 && written.fence == '0 && ready_vec[s5_node];
+    resend_want = want_status && !status_fire;
+    retry_want = s5_valid && !is_peek && (want_elig && !elig_in_ready || return_owed);
+    resend_in_valid = resend_want && (!resolved.resend_queued || s5.kind == OP_RESEND);
+    retry_in_valid = retry_want && (!resolved.retry_queued || s5.kind == OP_RETRY);
+    written.resend_queued = resend_in_valid || resolved.resend_queued && s5.kind != OP_RESEND;
+    written.retry_queued = retry_in_valid || resolved.retry_queued && s5.kind != OP_RETRY;
   end
 
   always_comb begin
@@ -661,7 +686,7 @@ module bcf_voq_bank
       .out_valid  (status_valid),
       .out_ready  (status_ready),
       .out        (status_msg),
-      .count      (),
+      .count      (status_count),
       .almost_full()
   );
 
@@ -681,15 +706,10 @@ module bcf_voq_bank
       .almost_full()
   );
 
-  assign status_deferred = want_status && !status_in_ready;
+  assign status_deferred = resend_want;
   assign elig_deferred = want_elig && !elig_in_ready;
 
-  // A balance left with no backlog, or expired and no longer offered, goes back through a
-  // follow-up op
-  assign follow_in_valid = s5_valid && !is_peek && s5.kind != OP_RETURN
-      && (s5.state.backlog == '0 || s5.state.expired) && s5.state.balance != '0
-      && written.offer == '0 && written.fence == '0;
-  assign follow_in = s5.row;
+  assign requeue_row = s5.row;
 
   assign vector_valid = s5_valid && s5.vector;
   // With four classes, the upper four report off
@@ -739,11 +759,19 @@ module bcf_voq_bank
   assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !issue);
   row_in_table :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> 32'(issue_op.item.row) < ROWS);
-  // One job per VOQ at a time, so two reports never wait in one entry
-  one_report_per_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) !double_report);
-  queue_not_overflowed :
-  assert property (@(posedge clk) disable iff (!rst_n) !overflow);
+  retry_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_in_valid |-> retry_in_ready);
+  resend_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) resend_in_valid |-> resend_in_ready);
+  retry_within_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(retry_count) <= ROWS && 32'(resend_count) <= ROWS);
+  // A resend was issued with room reserved, so its status is never turned away
+  resend_status_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s5_valid && s5.kind == OP_RESEND && want_status |-> status_in_ready);
+  no_message_to_unready_node :
+  assert property (@(posedge clk) disable iff (!rst_n) status_fire |-> ready_vec[s5_node]);
   backlog_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> backlog_sum < $signed(
       (BYTES_W + 2)'(1) <<< BYTES_W
@@ -763,13 +791,6 @@ module bcf_voq_bank
   no_return_with_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
     return_fire |-> final_row.offer == '0 && quiet);
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_distinct
-    for (genvar j = i + 1; j < QUEUE_DEPTH; j++) begin : g_pair
-      entries_distinct :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        j < 32'(count) |-> entry[i].row != entry[j].row);
-    end
-  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

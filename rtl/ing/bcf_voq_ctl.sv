@@ -1,9 +1,9 @@
 // Per-VOQ occupancy, credit balance and status for the unicast VOQs.
 // Enqueues, job reports and grants are combined per VOQ and sent to one of eight
-// bcf_voq_bank pipelines, chosen by a hash of the VOQ number. A walk steps all banks
-// through their rows in lockstep every fourth cycle, for aging, repair of unsent
-// messages, status vectors and flushes, and peer restarts borrow the same scan slots.
-// Eligibility and control messages from the banks are merged round-robin.
+// bcf_voq_bank pipelines, chosen by a hash of the VOQ number. bcf_voq_walk steps all banks
+// through their rows in lockstep for aging, status vectors and flushes, and bcf_voq_restart
+// borrows the same scan slots for peer restarts and for vectors to nodes that turn ready.
+// bcf_voq_merge hands the banks' offers and messages on, sending nothing to unready nodes.
 module bcf_voq_ctl
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -44,15 +44,13 @@ module bcf_voq_ctl
     input  msg_t grant,
 
     input logic     restart_valid,
-    // Any new incarnation clears the same state
-    /* verilator lint_off UNUSEDSIGNAL */
     input restart_t restart,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic     restart_done_valid,
     output restart_t restart_done,
 
-    input logic link_down_event,
+    input logic             link_down_event,
+    input logic [NODES-1:0] ready_vec,
 
     input  logic   flush_valid,
     output logic   flush_ready,
@@ -70,12 +68,9 @@ module bcf_voq_ctl
 
   localparam int unsigned ROWS = CFG.voqs / BANKS;
   localparam int unsigned ADDR_W = $clog2(ROWS);
-  localparam int unsigned PORT_ROWS = 1 << PORT_W;
   localparam int unsigned VECTOR_GROUPS = 2;
   localparam int unsigned PIPE_DEPTH = 8;
-  localparam int unsigned WALK_GAP = ROWS * 4 >= LAP_MIN ? 4 : LAP_MIN / ROWS;
-  localparam int unsigned WALK_GAP_W = $clog2(WALK_GAP);
-  localparam int unsigned BANK_FIFO_DEPTH = 4;
+  localparam int unsigned BANK_FIFO_DEPTH = 8;
   localparam int unsigned ELIG_COUNT_W = $clog2(BANK_FIFO_DEPTH + 1);
 
   // Counters in the ING table, from index 0x0200
@@ -95,17 +90,10 @@ module bcf_voq_ctl
     COUNT_STATUS_DEFERRED = 10,
     COUNT_ELIG_DEFERRED   = 11,
     COUNT_ELIG_SENT       = 12,
-    COUNTERS              = 13
+    COUNT_UNREADY_DROPPED = 13,
+    COUNT_UNREADY_RETURN  = 14,
+    COUNTERS              = 15
   } counter_e;
-
-  typedef enum logic [2:0] {
-    RESTART_IDLE  = 3'd0,
-    RESTART_DRAIN = 3'd1,
-    RESTART_STEP  = 3'd2,
-    RESTART_LAND  = 3'd3,
-    RESTART_BANKS = 3'd4,
-    RESTART_OUT   = 3'd5
-  } restart_state_e;
 
   function automatic logic in_table(logic [VOQ_W-1:0] voq);
     return 32'(voq) < CFG.voqs;
@@ -144,46 +132,40 @@ module bcf_voq_ctl
   logic           [BANKS-1:0][ELIG_COUNT_W-1:0] bank_elig_count;
   logic           [BANKS-1:0]                   bank_elig_valid;
   logic           [BANKS-1:0]                   bank_elig_ready;
-  elig_t                                        bank_elig            [BANKS];
+  elig_t                                        bank_elig             [BANKS];
   logic           [BANKS-1:0]                   bank_status_valid;
   logic           [BANKS-1:0]                   bank_status_ready;
-  msg_t                                         bank_status          [BANKS];
+  msg_t                                         bank_status           [BANKS];
   logic           [BANKS-1:0]                   bank_return_valid;
   logic           [BANKS-1:0]                   bank_return_ready;
-  msg_t                                         bank_return          [BANKS];
+  msg_t                                         bank_return           [BANKS];
   logic           [BANKS-1:0]                   bank_vector_valid;
-  bcf_vec_entry_t                               bank_vector          [BANKS];
+  bcf_vec_entry_t                               bank_vector           [BANKS];
   logic           [BANKS-1:0]                   bank_status_deferred;
   logic           [BANKS-1:0]                   bank_elig_deferred;
   logic           [BANKS-1:0]                   bank_underflow;
   logic           [BANKS-1:0]                   bank_overdraw;
   logic           [BANKS-1:0][   BALANCE_W-1:0] bank_cleared;
-
-  // Restart control
-  restart_state_e                               restart_state;
-  logic           [NODES-1:0]                   restart_pending;
   logic                                         grant_block;
 
-  assign grant_block = restart_state != RESTART_IDLE || |restart_pending;
-
   // Intake decode
-  logic                       enq_unicast;
-  logic           [VOQ_W-1:0] enq_voq;
-  logic                       enq_take;
-  logic                       enq_dropped;
-  logic                       report_take;
-  logic                       report_dropped;
-  logic                       grant_take;
+  logic                                         enq_unicast;
+  logic           [VOQ_W-1:0]                   enq_voq;
+  logic                                         enq_take;
+  logic                                         enq_dropped;
+  logic                                         report_take;
+  logic                                         report_dropped;
+  logic                                         grant_take;
   // Reserved bits of the grant are not checked
   /* verilator lint_off UNUSEDSIGNAL */
-  bcf_msg_grant_t             grant_body;
+  bcf_msg_grant_t                               grant_body;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [VOQ_W-1:0] grant_voq;
-  logic                       grant_known;
-  logic                       grant_flushed;
-  logic                       grant_apply;
-  logic                       grant_unknown;
-  logic                       grant_dropped_flushed;
+  logic           [VOQ_W-1:0]                   grant_voq;
+  logic                                         grant_known;
+  logic                                         grant_flushed;
+  logic                                         grant_apply;
+  logic                                         grant_unknown;
+  logic                                         grant_dropped_flushed;
 
   assign enq_unicast = !enq.queue[QUEUE_W-1];
   assign enq_voq = enq.queue[VOQ_W-1:0];
@@ -276,148 +258,77 @@ module bcf_voq_ctl
     end
   end
 
-  // Scan slots
-  logic          [WALK_GAP_W-1:0] slot_phase;
-  logic          [    ADDR_W-1:0] walk_row;
-  logic                           walk_step;
-  logic                           restart_step;
-  logic                           scan_issue;
-  bcf_voq_scan_t                  scan_next;
-  logic                           scan_valid_q;
-  bcf_voq_scan_t                  scan_q;
+  // Scan slots and the peer sequencer
+  logic                        scan_valid;
+  bcf_voq_scan_t               scan;
+  logic                        step_request;
+  bcf_voq_op_e                 step_kind;
+  logic          [  ROW_W-1:0] step_row;
+  logic                        step_taken;
+  logic                        flush_mark;
+  logic          [CLASSES-1:0] flush_classes;
+  logic          [ ADDR_W-1:0] walk_row;
+  logic          [  ROW_W-1:0] vector_row;
+  logic                        vector_out;
+  logic          [        1:0] vector_queued;
+  logic          [        1:0] elig_out_count;
 
-  logic                           vector_request;
-  logic                           vector_active;
-  logic          [    ADDR_W-1:0] vector_steps;
-  logic          [           1:0] vector_inflight;
-  logic          [           1:0] vector_queued;
-  logic                           vector_room;
-  logic          [          15:0] refresh_count;
-  logic                           refresh_due;
+  bcf_voq_walk #(
+      .CFG          (CFG),
+      .VECTOR_GROUPS(VECTOR_GROUPS),
+      .PIPE_DEPTH   (PIPE_DEPTH)
+  ) u_walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr             (csr),
+      .init_done       (init_done),
+      .link_down_event (link_down_event),
+      .ready_vec       (ready_vec),
+      .step_request    (step_request),
+      .step_kind       (step_kind),
+      .step_row        (step_row),
+      .step_taken      (step_taken),
+      .flush_valid     (flush_valid),
+      .flush_ready     (flush_ready),
+      .flush_classes_in(flush.classes),
+      .flush_done      (flush_done),
+      .flush_mark      (flush_mark),
+      .flush_classes   (flush_classes),
+      .walk_row        (walk_row),
+      .vector_queued   (vector_queued),
+      .vector_out      (vector_out),
+      .vector_row      (vector_row),
+      .scan_valid      (scan_valid),
+      .scan            (scan)
+  );
 
-  logic                           flush_active;
-  logic                           flush_closing;
-  logic          [   CLASSES-1:0] flush_classes;
-  logic          [    ADDR_W-1:0] flush_steps;
-  logic          [           3:0] flush_close_count;
-  logic                           flush_take;
-
-  logic          [    NODE_W-1:0] restart_node;
-  logic          [    PORT_W-1:0] restart_port;
-  logic                           restart_held;
-  logic                           restart_drained;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_phase <= '0;
-    end else if (init_done) begin
-      slot_phase <= slot_phase + 1'b1;
-    end
-  end
-
-  assign vector_room = 32'(vector_queued) + 32'(vector_inflight) < VECTOR_GROUPS;
-  assign walk_step = init_done && restart_state != RESTART_STEP && slot_phase == '0
-      && (!vector_active || vector_room);
-  assign restart_step = restart_state == RESTART_STEP && !slot_phase[0] && vector_room;
-  assign scan_issue = walk_step || restart_step;
-
-  always_comb begin
-    scan_next = '0;
-    if (restart_step) begin
-      scan_next.kind   = OP_RESTART;
-      scan_next.row    = {restart_node, restart_port};
-      scan_next.vector = 1'b1;
-    end else begin
-      scan_next.kind   = OP_WALK;
-      scan_next.row    = ROW_W'(walk_row);
-      scan_next.vector = vector_active;
-      scan_next.flush  = flush_active ? flush_classes : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_valid_q <= 1'b0;
-    end else begin
-      scan_valid_q <= scan_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    scan_q <= scan_next;
-  end
-
-  // Walk position
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_row <= '0;
-    end else if (walk_step) begin
-      walk_row <= walk_row == ADDR_W'(ROWS - 1) ? '0 : walk_row + 1'b1;
-    end
-  end
-
-  // Status vector passes
-  assign refresh_due = csr.refresh_period != '0 && refresh_count >= csr.refresh_period - 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refresh_count  <= '0;
-      vector_request <= 1'b0;
-      vector_active  <= 1'b0;
-      vector_steps   <= '0;
-    end else begin
-      refresh_count <= refresh_due || csr.refresh_period == '0 ? '0 : refresh_count + 1'b1;
-      if (refresh_due || link_down_event) begin
-        vector_request <= 1'b1;
-      end
-      if (!vector_active && vector_request && init_done) begin
-        vector_request <= refresh_due || link_down_event;
-        vector_active  <= 1'b1;
-        vector_steps   <= '0;
-      end else if (vector_active && walk_step) begin
-        vector_steps <= vector_steps + 1'b1;
-        if (vector_steps == ADDR_W'(ROWS - 1)) begin
-          vector_active <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Flush passes
-  assign flush_ready = init_done && !flush_active && !flush_closing;
-  assign flush_take  = flush_valid && flush_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_active      <= 1'b0;
-      flush_closing     <= 1'b0;
-      flush_classes     <= '0;
-      flush_steps       <= '0;
-      flush_close_count <= '0;
-      flush_done        <= 1'b0;
-    end else begin
-      flush_done <= 1'b0;
-      if (flush_take) begin
-        flush_active  <= 1'b1;
-        flush_classes <= flush.classes;
-        flush_steps   <= '0;
-      end else if (flush_active && walk_step) begin
-        flush_steps <= flush_steps + 1'b1;
-        if (flush_steps == ADDR_W'(ROWS - 1)) begin
-          flush_active      <= 1'b0;
-          flush_closing     <= 1'b1;
-          flush_close_count <= 4'(PIPE_DEPTH);
-        end
-      end
-      if (flush_closing) begin
-        flush_close_count <= flush_close_count - 1'b1;
-        if (flush_close_count == '0) begin
-          flush_closing <= 1'b0;
-          flush_done    <= 1'b1;
-        end
-      end
-    end
-  end
+  bcf_voq_restart #(
+      .CFG       (CFG),
+      .PIPE_DEPTH(PIPE_DEPTH),
+      .FIFO_DEPTH(BANK_FIFO_DEPTH),
+      .restart_t (restart_t)
+  ) u_restart (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .restart_valid     (restart_valid),
+      .restart           (restart),
+      .ready_vec         (ready_vec),
+      .grants_drained    (!slot_grant_pending && !(|bank_grant_queued)),
+      .step_request      (step_request),
+      .step_kind         (step_kind),
+      .step_row          (step_row),
+      .step_taken        (step_taken),
+      .bank_elig_count   (bank_elig_count),
+      .bank_elig_valid   (bank_elig_valid),
+      .bank_elig_ready   (bank_elig_ready),
+      .elig_out_count    (elig_out_count),
+      .elig_valid        (elig_valid),
+      .elig_ready        (elig_ready),
+      .grant_block       (grant_block),
+      .restart_done_valid(restart_done_valid),
+      .restart_done      (restart_done)
+  );
 
   // Flushed flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,116 +338,8 @@ module bcf_voq_ctl
       if (enq_take) begin
         flushed[enq_voq[VOQ_W-1:BANK_W]][enq_voq[CLASS_W-1:0]] <= 1'b0;
       end
-      if (flush_active && walk_step) begin
+      if (flush_mark) begin
         flushed[walk_row] <= flushed[walk_row] | flush_classes;
-      end
-    end
-  end
-
-  // Peer restarts
-  logic [NODE_W-1:0] restart_first;
-  logic              restart_any;
-
-  always_comb begin
-    restart_first = '0;
-    restart_any   = 1'b0;
-    for (int n = NODES - 1; n >= 0; n--) begin
-      if (restart_pending[n]) begin
-        restart_first = NODE_W'(n);
-        restart_any   = 1'b1;
-      end
-    end
-  end
-
-  assign restart_held    = 32'({restart_node, {PORT_W{1'b0}}}) < ROWS;
-  assign restart_drained = !slot_grant_pending && !(|bank_grant_queued);
-
-  // After the last restart op, every elig that was queued before it must leave before the
-  // picker may trust eligs toward that peer again
-  logic [      3:0]                   restart_land_count;
-  logic [BANKS-1:0][ELIG_COUNT_W-1:0] stale_bank;
-  logic [BANKS-1:0]                   stale_bank_busy;
-  logic [      1:0]                   stale_out;
-  logic [      1:0]                   elig_out_count;
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      stale_bank_busy[b] = stale_bank[b] != '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      restart_state      <= RESTART_IDLE;
-      restart_pending    <= '0;
-      restart_node       <= '0;
-      restart_port       <= '0;
-      restart_land_count <= '0;
-      stale_bank         <= '0;
-      stale_out          <= '0;
-      restart_done_valid <= 1'b0;
-      restart_done       <= '0;
-    end else begin
-      restart_done_valid <= 1'b0;
-      for (int b = 0; b < BANKS; b++) begin
-        if (stale_bank[b] != '0 && bank_elig_valid[b] && bank_elig_ready[b]) begin
-          stale_bank[b] <= stale_bank[b] - 1'b1;
-        end
-      end
-      if (stale_out != '0 && elig_valid && elig_ready) begin
-        stale_out <= stale_out - 1'b1;
-      end
-      case (restart_state)
-        RESTART_IDLE: begin
-          if (restart_any && init_done) begin
-            restart_state                  <= RESTART_DRAIN;
-            restart_node                   <= restart_first;
-            restart_port                   <= '0;
-            restart_pending[restart_first] <= 1'b0;
-          end
-        end
-        RESTART_DRAIN: begin
-          if (restart_drained) begin
-            restart_state <= restart_held ? RESTART_STEP : RESTART_LAND;
-          end
-          restart_land_count <= 4'(PIPE_DEPTH);
-        end
-        RESTART_STEP: begin
-          if (restart_step) begin
-            restart_port <= restart_port + 1'b1;
-            if (restart_port == PORT_W'(PORT_ROWS - 1)) begin
-              restart_state <= RESTART_LAND;
-            end
-          end
-        end
-        RESTART_LAND: begin
-          restart_land_count <= restart_land_count - 1'b1;
-          if (restart_land_count == '0) begin
-            restart_state <= RESTART_BANKS;
-            for (int b = 0; b < BANKS; b++) begin
-              stale_bank[b] <= bank_elig_count[b] - ELIG_COUNT_W'(bank_elig_valid[b]
-                  && bank_elig_ready[b]);
-            end
-          end
-        end
-        RESTART_BANKS: begin
-          if (stale_bank_busy == '0) begin
-            restart_state <= RESTART_OUT;
-            stale_out     <= elig_out_count - 2'(elig_valid && elig_ready);
-          end
-        end
-        RESTART_OUT: begin
-          if (stale_out == '0) begin
-            restart_state            <= RESTART_IDLE;
-            restart_done_valid       <= 1'b1;
-            restart_done.node        <= restart_node;
-            restart_done.incarnation <= '0;
-          end
-        end
-        default: restart_state <= RESTART_IDLE;
-      endcase
-      if (restart_valid) begin
-        restart_pending[restart.node] <= 1'b1;
       end
     end
   end
@@ -575,13 +378,14 @@ module bcf_voq_ctl
         .rst_n          (rst_n),
         .csr            (csr),
         .tick           (now[TICK_SHIFT+:STAMP_W]),
+        .ready_vec      (ready_vec),
         .item_valid     (item_valid),
         .item           (slot_item_q),
         .accept_grant   (bank_accept[b]),
         .grant_queued   (bank_grant_queued[b]),
         .overflow       (bank_overflow[b]),
-        .scan_valid     (scan_valid_q),
-        .scan           (scan_q),
+        .scan_valid     (scan_valid),
+        .scan           (scan),
         .peek_valid     (peek_valid),
         .peek_row       (peek_row),
         .peek_taken     (bank_peek_taken[b]),
@@ -609,28 +413,10 @@ module bcf_voq_ctl
     );
   end
 
-  // Vector rows, and vector steps on their way through the banks
-  logic [ROW_W-1:0] vector_row_delay[PIPE_DEPTH];
-  logic [ROW_W-1:0] vector_row;
-
-  // The walk row reaches S5 five cycles after the scan register
-  always_ff @(posedge clk) begin
-    vector_row_delay[0] <= scan_q.row;
-    for (int i = 1; i < PIPE_DEPTH; i++) begin
-      vector_row_delay[i] <= vector_row_delay[i-1];
-    end
-  end
-
-  assign vector_row = vector_row_delay[4];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vector_inflight <= '0;
-    end else begin
-      vector_inflight <= vector_inflight + 2'(walk_step && vector_active || restart_step)
-          - 2'(bank_vector_valid[0]);
-    end
-  end
+  // Messages toward nodes that went unready while queued
+  logic [BANKS-1:0] status_discard;
+  logic [BANKS-1:0] return_discard;
+  logic             vector_discard;
 
   bcf_voq_merge #(
       .VECTOR_GROUPS(VECTOR_GROUPS),
@@ -639,6 +425,7 @@ module bcf_voq_ctl
   ) u_merge (
       .clk              (clk),
       .rst_n            (rst_n),
+      .ready_vec        (ready_vec),
       .bank_elig_valid  (bank_elig_valid),
       .bank_elig_ready  (bank_elig_ready),
       .bank_elig        (bank_elig),
@@ -653,6 +440,10 @@ module bcf_voq_ctl
       .bank_vector      (bank_vector),
       .vector_queued    (vector_queued),
       .elig_out_count   (elig_out_count),
+      .vector_out       (vector_out),
+      .status_discard   (status_discard),
+      .return_discard   (return_discard),
+      .vector_discard   (vector_discard),
       .elig_valid       (elig_valid),
       .elig_ready       (elig_ready),
       .elig             (elig),
@@ -673,6 +464,23 @@ module bcf_voq_ctl
 
   assign sent        = msg_out_valid && msg_out_ready;
   assign sent_return = bcf_msg_return_t'(msg_out.msg);
+
+  // Return cells discarded toward unready nodes are left to the egress write-off
+  logic [31:0] discarded_cells;
+  // Only the cells of a discarded return are counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  bcf_msg_return_t discarded[BANKS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    discarded_cells = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      discarded[b] = bcf_msg_return_t'(bank_return[b].msg);
+      if (return_discard[b]) begin
+        discarded_cells = discarded_cells + 32'(discarded[b].cells);
+      end
+    end
+  end
 
   always_comb begin
     cleared_sum = '0;
@@ -699,6 +507,9 @@ module bcf_voq_ctl
     counter_add[COUNT_STATUS_DEFERRED] = 32'($countones(bank_status_deferred));
     counter_add[COUNT_ELIG_DEFERRED] = 32'($countones(bank_elig_deferred));
     counter_add[COUNT_ELIG_SENT] = 32'(elig_valid && elig_ready);
+    counter_add[COUNT_UNREADY_DROPPED] = 32'($countones(status_discard)) +
+        32'($countones(return_discard)) + 32'(vector_discard);
+    counter_add[COUNT_UNREADY_RETURN] = discarded_cells;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -823,12 +634,6 @@ module bcf_voq_ctl
   vectors_in_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n)
     bank_vector_valid == '0 || bank_vector_valid == '1);
-  vector_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(vector_queued) + 32'(vector_inflight) <= VECTOR_GROUPS);
-  no_grant_during_restart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    restart_state == RESTART_STEP |-> !slot_grant_pending && bank_grant_queued == '0);
   no_event_lost :
   assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
   one_peek_at_a_time :

@@ -1,4 +1,7 @@
-// Merge of the bank outputs into the elig and msg_out handshakes, and the vector builder
+// Merge of the bank outputs into the elig and msg_out handshakes, and the vector builder.
+// Statuses take every other message, and the other turn goes to a waiting vector first and
+// then to a waiting return. A message whose node is no longer ready is discarded here rather
+// than handed to bcf_ctl.
 module bcf_voq_merge
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -10,6 +13,8 @@ module bcf_voq_merge
 ) (
     input logic clk,
     input logic rst_n,
+
+    input logic [NODES-1:0] ready_vec,
 
     input  logic  [BANKS-1:0] bank_elig_valid,
     output logic  [BANKS-1:0] bank_elig_ready,
@@ -26,6 +31,11 @@ module bcf_voq_merge
     input  bcf_vec_entry_t                bank_vector   [BANKS],
     output logic           [QUEUED_W-1:0] vector_queued,
     output logic           [         1:0] elig_out_count,
+    output logic                          vector_out,
+
+    output logic [BANKS-1:0] status_discard,
+    output logic [BANKS-1:0] return_discard,
+    output logic             vector_discard,
 
     output logic  elig_valid,
     input  logic  elig_ready,
@@ -90,64 +100,112 @@ module bcf_voq_merge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vector_word <= '0;
+    end else if (vector_discard) begin
+      vector_word <= '0;
     end else if (vector_msg_take) begin
       vector_word <= vector_word + 1'b1;
     end
   end
 
-  assign vector_msg.node   = vector_group.node;
-  assign vector_msg.msg    = vector_group.msgs[vector_word];
-  assign vector_group_take = vector_msg_take && vector_word == 2'(VECTOR_GROUP - 1);
+  assign vector_out = vector_valid;
+  assign vector_msg.node = vector_group.node;
+  assign vector_msg.msg = vector_group.msgs[vector_word];
+  assign vector_discard = vector_group_valid && !ready_vec[vector_group.node];
+  assign vector_group_take = vector_discard
+      || vector_msg_take && vector_word == 2'(VECTOR_GROUP - 1);
 
-  // Message merge: vectors take every other message when banks also wait, so a vector pass
-  // keeps moving under a steady stream of status changes
-  logic [2*BANKS-1:0] msg_req;
-  logic [2*BANKS-1:0] msg_grant;
-  logic               msg_in_ready;
-  logic               msg_in_valid;
-  logic               vector_turn;
-  logic               vector_pick;
-  msg_t               msg_in;
+  // Heads toward nodes that are not ready
+  logic [BANKS-1:0] status_live;
+  logic [BANKS-1:0] return_live;
 
-  assign msg_req      = {bank_return_valid, bank_status_valid};
-  assign vector_pick  = vector_group_valid && (vector_turn || !(|msg_req));
-  assign msg_in_valid = vector_group_valid || |msg_req;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      status_live[b]    = bank_status_valid[b] && ready_vec[bank_status[b].node];
+      return_live[b]    = bank_return_valid[b] && ready_vec[bank_return[b].node];
+      status_discard[b] = bank_status_valid[b] && !ready_vec[bank_status[b].node];
+      return_discard[b] = bank_return_valid[b] && !ready_vec[bank_return[b].node];
+    end
+  end
+
+  // Message merge: a steady stream of status changes still leaves every other message to a
+  // vector pass or to the returns, and the statuses keep half of the messages
+  logic [BANKS-1:0] status_grant;
+  logic [BANKS-1:0] return_grant;
+  logic             msg_in_ready;
+  logic             msg_in_valid;
+  logic             vector_live;
+  logic             other_turn;
+  logic             vector_pick;
+  logic             status_pick;
+  logic             return_pick;
+  msg_t             msg_in;
+
+  assign vector_live = vector_group_valid && !vector_discard;
+
+  always_comb begin
+    vector_pick = 1'b0;
+    status_pick = 1'b0;
+    return_pick = 1'b0;
+    if (other_turn || !(|status_live)) begin
+      if (vector_live) begin
+        vector_pick = 1'b1;
+      end else if (|return_live) begin
+        return_pick = 1'b1;
+      end else begin
+        status_pick = |status_live;
+      end
+    end else begin
+      status_pick = 1'b1;
+    end
+  end
+
+  assign msg_in_valid = vector_pick || status_pick || return_pick;
 
   always_comb begin
     msg_in = vector_msg;
     if (!vector_pick) begin
       msg_in = '0;
       for (int b = 0; b < BANKS; b++) begin
-        if (msg_grant[b]) begin
+        if (status_pick && status_grant[b]) begin
           msg_in = bank_status[b];
         end
-        if (msg_grant[BANKS+b]) begin
+        if (return_pick && return_grant[b]) begin
           msg_in = bank_return[b];
         end
       end
     end
   end
 
-  assign bank_status_ready = msg_grant[BANKS-1:0] & {BANKS{msg_in_ready && !vector_pick}};
-  assign bank_return_ready = msg_grant[2*BANKS-1:BANKS] & {BANKS{msg_in_ready && !vector_pick}};
+  assign bank_status_ready = status_grant & {BANKS{msg_in_ready && status_pick}} | status_discard;
+  assign bank_return_ready = return_grant & {BANKS{msg_in_ready && return_pick}} | return_discard;
   assign vector_msg_take   = vector_pick && msg_in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vector_turn <= 1'b0;
+      other_turn <= 1'b0;
     end else if (msg_in_valid && msg_in_ready) begin
-      vector_turn <= !vector_pick;
+      other_turn <= status_pick;
     end
   end
 
   bcf_rr_arb #(
-      .N(2 * BANKS)
-  ) u_msg_arb (
+      .N(BANKS)
+  ) u_status_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (msg_req),
-      .advance(msg_in_ready && !vector_pick),
-      .grant  (msg_grant)
+      .req    (status_live),
+      .advance(msg_in_ready && status_pick),
+      .grant  (status_grant)
+  );
+
+  bcf_rr_arb #(
+      .N(BANKS)
+  ) u_return_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (return_live),
+      .advance(msg_in_ready && return_pick),
+      .grant  (return_grant)
   );
 
   bcf_fifo #(
@@ -228,8 +286,14 @@ module bcf_voq_merge
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {bank_elig_ready}
   ) && $onehot0(
-      {bank_status_ready, bank_return_ready}
+      {bank_status_ready & ~status_discard, bank_return_ready & ~return_discard}
   ));
+  only_ready_nodes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    msg_in_valid && msg_in_ready |-> ready_vec[msg_in.node]);
+  // While the picker takes eligs, one bank elig moves on every cycle, whichever bank holds it
+  elig_every_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) elig_ready |=> elig_in_ready);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

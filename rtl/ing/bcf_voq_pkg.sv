@@ -37,10 +37,12 @@ package bcf_voq_pkg;
 
   typedef enum logic [2:0] {
     OP_EVENT   = 3'd0,
-    OP_RETURN  = 3'd1,
+    OP_RETRY   = 3'd1,
     OP_WALK    = 3'd2,
     OP_RESTART = 3'd3,
-    OP_PEEK    = 3'd4
+    OP_PEEK    = 3'd4,
+    OP_VECTOR  = 3'd5,
+    OP_RESEND  = 3'd6
   } bcf_voq_op_e;
 
   // Sum of the events for one VOQ that wait in a bank queue
@@ -66,6 +68,8 @@ package bcf_voq_pkg;
     logic [CELLS_W-1:0]   offer;
     logic [FENCE_W-1:0]   fence;
     logic                 settle;
+    logic                 resend_queued;
+    logic                 retry_queued;
   } bcf_voq_row_t;
 
   // A scan step, issued to every bank in the same cycle

@@ -326,6 +326,7 @@ module bcf_top
       .restart_done_valid(),
       .restart_done      (),
       .link_down_event   (link_down_event),
+      .ready_vec         (ready_vec),
       .flush_valid       (1'b0),
       .flush_ready       (),
       .flush             ('0),
