@@ -224,3 +224,57 @@ and in the model that found it.
      - An aging return and a job take the same cell of balance, which goes negative.
      - The offer is withdrawn and any job in flight reports before an aging return.
      - ``make model``, ``make test-voq_ctl`` (aging)
+
+Review of bcf_voq_ctl
+---------------------
+
+A later review of bcf_voq_ctl worked small-packet load and absent nodes through the unit. The failing cases
+are reproduced by ``make test-voq_ctl`` on the design as it was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VR-1
+     - Uniform one-packet jobs over all 8,192 VOQs need one offer to the picker per cycle. Every job cost
+       an offer and a separate settle event on the single elig port, and an offer that found its bank's
+       FIFO full waited for the next walk lap, so the picker got 0.769 offers per cycle.
+     - Serious
+     - The settle owed after a job report rides on the VOQ's next offer, since the picker holds nothing for
+       that VOQ meanwhile. An offer or return that finds its FIFO full puts the row in a retry queue of its
+       bank, and a status a resend queue. Each holds a row at most once and is served between events.
+     - ``make test-voq_ctl`` (small packets, 0.993 offers per cycle over 100,000 cycles, at least 0.98
+       required)
+   * - VR-2
+     - Under the same load, status messages that found the bank's status FIFO full waited for the next walk
+       lap, and the walk's own repairs could be turned away again, so no delay bound held.
+     - Serious
+     - The resend queue above. A resend is issued only when the status FIFO has room for it and for every
+       op ahead of it, and while statuses wait for a resend, new ones queue behind them. Statuses take every
+       other message. The specification states a bound of 16,640 cycles.
+     - ``make test-voq_ctl`` (small packets: at 45% load the longest status delay is 51 cycles, at full
+       load 1,285 cycles, both checked against the bound)
+   * - VR-3
+     - The unit had no ready vector. Refresh vectors and statuses went to absent nodes, whose gather
+       buffers in bcf_ctl filled and dropped messages.
+     - Serious
+     - bcf_voq_ctl takes the ready vector. Vectors, statuses and returns are built only for ready nodes,
+       messages that were waiting when a node fell unready are discarded and counted, and a node whose
+       ready bit rises gets a status vector.
+     - ``make test-voq_ctl`` (unready nodes: 24 absent nodes get nothing, a node back from an unready spell
+       gets its vector and the egress view matches the model)
+   * - VR-4
+     - A one-packet job makes its VOQ send two status messages (on at the enqueue, off at the grant), and
+       bcf_ctl takes one message per cycle, shared with the egress grants. One such job per cycle therefore
+       needs more control messages than the path carries. In the small-packet test at full load, where
+       the test's stand-in egress grants each packet 600 cycles after its enqueue, 97% of the turn-on
+       messages have not reached the egress when the grant arrives.
+     - Serious
+     - None in bcf_voq_ctl. Granting slow flows only while the grants since their report do not cover the
+       reported backlog, as for normal flows, would make the off message unnecessary.
+     - Not run at the top level (found by reasoning and by the small-packet unit test)

@@ -518,11 +518,27 @@ reported backlog of 511 means 511 cells or more, and the egress then grants a no
 in flight, so a single VOQ can reach 400 Gb/s. A
 VOQ is eligible to send while it holds data and a positive balance. Its cells each use one cell of balance.
 
+A status message is handed to bcf_ctl within 16,640 cycles of the event that changed the status, counting
+only the cycles in which bcf_ctl can take a message from bcf_voq_ctl. Each VOQ has at most one status
+change waiting, and the bound is approached only when statuses change faster than bcf_ctl takes them, for
+example when a thousand VOQs change together. A change that is undone before its message leaves is not
+sent. For example, a VOQ that turns on and is covered by a grant
+before its status message leaves sends neither message.
+
+Nothing is sent toward a node whose ready bit is 0. The ready vector decides rather than the known-peer
+vector, because bcf_ctl only sends cells to ready nodes, so a message for an unready node would wait in its
+gather buffer and, once 60 wait there, be dropped. Status changes of VOQs toward an unready node are kept
+and the node gets a status vector when its ready bit rises. A status, return or vector message that is
+already waiting in bcf_voq_ctl when the ready bit falls is discarded and counted, and the cells of a
+discarded return are left to the backstop write-off. At most two messages for a node can be handed over
+after its ready bit falls, so bcf_ctl drops none of ours while ready bits are steady.
+
 The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
 
 * every REFRESH_PERIOD cycles to every node whose ready bit is set,
 * to every ready node at once when one of its own links goes down,
-* to a peer as soon as it learns that peer's incarnation, at first contact or at a restart.
+* to a peer as soon as it learns that peer's incarnation, at first contact or at a restart,
+* to a node whose ready bit rises.
 
 Entries for a class that is not active report off.
 
@@ -1353,6 +1369,8 @@ Index    Owner           Content
 0x0203   bcf_voq_ctl     Balance cells cleared at peer restarts
 0x0204   bcf_voq_ctl     Status messages sent
 0x0205   bcf_voq_ctl     Vector messages sent
+0x020D   bcf_voq_ctl     Messages discarded: node not ready
+0x020E   bcf_voq_ctl     Return cells discarded: node not ready
 0x0300   bcf_ing_sched   Unicast data cells sent
 0x0301   bcf_ing_sched   Multicast data cells sent
 0x0302   bcf_ing_sched   Multicast copies dropped: unready node

@@ -10,6 +10,8 @@ module tb_voq_ctl;
   localparam int SMALL_WARMUP = 4000;
   localparam int SMALL_CYCLES = 100_000;
   localparam int SMALL_GRANT_DELAY = 600;
+  localparam int SMALL_LIGHT_PERCENT = 45;
+  localparam int SMALL_LIGHT_CYCLES = 30_000;
   localparam longint STATUS_BOUND = 16_640;
   localparam int COUNTER_GRANT_CELLS = 0;
   localparam int COUNTER_GRANT_DROPPED = 1;
@@ -1204,6 +1206,24 @@ module tb_voq_ctl;
     job_min            = 2;
     job_max            = 6;
     job_cells_max      = 1;
+    // Half load first, where the message path keeps up
+    status_delay_max   = 0;
+    status_delay_sum   = 0;
+    status_delay_count = 0;
+    status_cancelled   = 0;
+    set_rates(SMALL_LIGHT_PERCENT, 0, 100, 100, 100);
+    wait_cycles(SMALL_LIGHT_CYCLES);
+    $display(
+        "small packets at %0d%% load: status delay max %0d mean %0.1f over %0d turn-ons, %0d covered before their status left",
+        SMALL_LIGHT_PERCENT, status_delay_max,
+        status_delay_count == 0 ? 0.0 : real'(status_delay_sum) / real'(status_delay_count),
+        status_delay_count, status_cancelled);
+    if (status_delay_max > STATUS_BOUND) begin
+      fail($sformatf("a status left %0d cycles after its VOQ turned on, bound %0d", status_delay_max,
+                     STATUS_BOUND));
+    end
+
+    // Full load
     status_delay_max   = 0;
     status_delay_sum   = 0;
     status_delay_count = 0;
