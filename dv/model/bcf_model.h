@@ -303,6 +303,9 @@ class Scoreboard {
   uint64_t mismatches() const;
   uint64_t pending() const;
 
+  // Packets not delivered and not dropped at the ingress, with source and destination in the masks
+  uint64_t undelivered(uint64_t sources, uint64_t destinations) const;
+
  private:
   struct Impl;
   std::unique_ptr<Impl> impl_;
@@ -320,6 +323,9 @@ class Stats {
   std::vector<std::map<int, double>> shares(int dst, int port, uint64_t from, uint64_t to,
                                             uint64_t window) const;
   double share_error(int dst, int port, int sources, uint64_t from, uint64_t to, uint64_t window) const;
+
+  // Flows {source, destination, port, class} with at least one delivered packet
+  uint64_t flows_served() const;
 
   // Longest delivery gap of a source and destination pair after the fault
   uint64_t resume_time(uint64_t fault_cycle) const;

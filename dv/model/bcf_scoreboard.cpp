@@ -108,13 +108,11 @@ struct Scoreboard::Impl {
   std::map<std::tuple<int, int, int, int>, Partition> partitions;
   std::multimap<uint64_t, std::string> faulted_cells;
   std::vector<Fault> faults;
-  std::map<std::pair<int, int>, uint64_t> resumed;
   std::array<uint64_t, kNodes> counted_drops{};
   std::array<uint64_t, kNodes> counted_cell_drops{};
   std::vector<std::string> errors;
   std::vector<std::string> unexpected;
   uint64_t gap_wait = 20000;
-  uint64_t settle = 65536;
   uint64_t late_cells = 0;
   uint64_t last_cycle = 0;
 
@@ -257,13 +255,6 @@ struct Scoreboard::Impl {
     if (h.mcast) throw std::invalid_argument("bcf::Scoreboard: multicast is not modelled yet");
     Partition& partition = partitions[{h.src, h.dst, h.src_inc, h.dst_inc}];
 
-    for (const Fault& f : faults) {
-      if (f.kind == FaultKind::reset && f.node == h.dst && f.incarnation == h.dst_inc && f.cycle <= cycle) {
-        auto pair = std::make_pair(h.src, h.dst);
-        auto it = resumed.find(pair);
-        if (it == resumed.end() || it->second < f.cycle) resumed[pair] = cycle;
-      }
-    }
 
     uint64_t distance = (static_cast<uint64_t>(h.seq) - partition.next) & (kSeqModulo - 1);
     uint64_t unwrapped;
@@ -289,17 +280,17 @@ struct Scoreboard::Impl {
                std::to_string(sent.cycle) + ")";
       }
     }
+    // A reset loses what the node held, and at a destination only the cells addressed to its old
+    // incarnation. Data still queued at a source for the restarted node asks again and must arrive.
     for (const Fault& f : faults) {
       if (f.kind != FaultKind::reset) continue;
       if (f.node == p.src && p.offered_cycle <= f.cycle)
         return "lost: source reset at cycle " + std::to_string(f.cycle);
-      if (f.node == p.dst && p.offered_cycle <= f.cycle)
-        return "lost: destination reset at cycle " + std::to_string(f.cycle);
-      if (f.node == p.dst && p.offered_cycle > f.cycle) {
-        auto it = resumed.find({p.src, p.dst});
-        bool waiting = it == resumed.end() ? p.offered_cycle < f.cycle + settle : p.offered_cycle < it->second;
-        if (waiting)
-          return "lost: destination reset at cycle " + std::to_string(f.cycle) + ", before the source resumed";
+      if (f.node != p.dst) continue;
+      for (const SentCell& sent : record.cells) {
+        if (sent.dst_inc != f.incarnation)
+          return "lost: destination reset at cycle " + std::to_string(f.cycle) + ", a cell sent at cycle " +
+                 std::to_string(sent.cycle) + " to its old incarnation";
       }
     }
     if (record.source_gap || record.cells.empty()) {
@@ -419,6 +410,16 @@ void Scoreboard::error(const std::string& what) { impl_->errors.push_back(what);
 uint64_t Scoreboard::mismatches() const {
   uint64_t count = impl_->errors.size() + impl_->unexpected.size();
   for (const auto& record : impl_->records) count += record.mismatch;
+  return count;
+}
+
+uint64_t Scoreboard::undelivered(uint64_t sources, uint64_t destinations) const {
+  uint64_t count = 0;
+  for (const auto& record : impl_->records) {
+    const Packet& p = record.packet;
+    if (record.state == Impl::State::delivered || record.drop != DropReason::none) continue;
+    if (((sources >> p.src) & 1) && ((destinations >> p.dst) & 1)) ++count;
+  }
   return count;
 }
 

@@ -2,6 +2,8 @@
 #include <algorithm>
 #include <cmath>
 #include <map>
+#include <set>
+#include <tuple>
 
 #include "bcf_model.h"
 
@@ -44,6 +46,12 @@ uint64_t Stats::reorder_wait_percentile(double fraction) const {
     if (seen >= target) return wait;
   }
   return waits_.size() - 1;
+}
+
+uint64_t Stats::flows_served() const {
+  std::set<std::tuple<int, int, int, int>> flows;
+  for (const Record& r : delivered_) flows.insert({r.src, r.dst, r.port, r.tc});
+  return flows.size();
 }
 
 // Share of each source in the bytes delivered to one port, per window

@@ -60,3 +60,65 @@ tb-smoke-rtl: obj/bcf_tb
 	obj/bcf_tb --dut=rtl $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-rtl.log; status=$$?; \
 		[ $$status -eq 0 ] || [ $$status -eq 3 ]
 endif
+
+TB_DUT ?= model
+TB_RUN = obj/bcf_tb --dut=$(TB_DUT)
+
+# Directed top-level cases, short enough for make test. Each fault or traffic kind checks that its case
+# happened, and the scoreboard ties every lost packet to a logged fault.
+TB_DIRECTED := tb-link-break tb-control-loss tb-all-voqs tb-cell-boundary tb-seq-wrap
+TB_SHORT := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3
+.PHONY: $(TB_DIRECTED)
+TESTS += $(TB_DIRECTED)
+
+# A link dropping mid-cell, and a missing word, an early rx_start and rx_pcs_ok low inside a cell
+tb-link-break: obj/bcf_tb
+	$(TB_RUN) $(TB_SHORT) --fault=gap:5@10000,early:6@15000,pcs:7@20000,cutcell:3@25000 \
+		--log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# A control cell lost each way on two links, carrying grants and status messages
+tb-control-loss: obj/bcf_tb
+	$(TB_RUN) $(TB_SHORT) --fault=ctldrop:2@10000,ctldrop:8@20000 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-all-voqs: obj/bcf_tb
+	$(TB_RUN) --traffic=allvoqs --delay=100-600 --warmup=0 --cycles=40000 --seed=3 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# Packets ending exactly at a cell boundary next to 9,216-byte packets of 39 cells, both ways
+tb-cell-boundary: obj/bcf_tb
+	$(TB_RUN) --nodes=16 --traffic=boundary --delay=100-600 --warmup=5000 --cycles=60000 --seed=3 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# The cell of sequence 4,095 from node 1 lost, so the window skips it across the wrap
+tb-seq-wrap: obj/bcf_tb
+	$(TB_RUN) --nodes=16 --traffic=single,into=1,port=3 --warmup=5000 --cycles=40000 --fault=seqdrop:1@4095 \
+		--seed=3 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# The runs of the requirements and the long directed runs, outside make test. Each exits non-zero on a
+# mismatch (1), a refused option (2) or a missed target (3). TB_DUT=rtl runs them on the RTL top.
+TB_LONG_RUNS := tb-uniform tb-uniform-2down tb-mesh tb-hotspot tb-isolation tb-single-voq tb-system-reset
+.PHONY: tb-runs $(TB_LONG_RUNS)
+
+tb-runs: $(TB_LONG_RUNS)
+
+tb-uniform: obj/bcf_tb
+	$(TB_RUN) --mode=fabric --links=0xfff --tcs=8 --credit=2048 --traffic=uniform,load=0.95 --seed=11 \
+		--log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-uniform-2down: obj/bcf_tb
+	$(TB_RUN) --mode=fabric --links=0xfff --tcs=8 --credit=2048 --traffic=uniform,load=0.95 --seed=11 \
+		--fault=linkdown:4@0,linkdown:9@0 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-mesh: obj/bcf_tb
+	$(TB_RUN) --mode=mesh --peers=2 --tcs=4 --traffic=mix:64-9216 --seed=4 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-hotspot: obj/bcf_tb
+	$(TB_RUN) --traffic=hotspot,port=5,srcs=8 --fault=linkdown:3@150000,crc:7@1e-4 --seed=2 \
+		--log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-isolation: obj/bcf_tb
+	$(TB_RUN) --traffic=hotspot,port=5,srcs=8 --seed=2 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-single-voq: obj/bcf_tb
+	$(TB_RUN) --traffic=single,node=1,port=0 --seed=1 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-system-reset: obj/bcf_tb
+	$(TB_RUN) --system=4 --traffic=uniform --reset-at=80000 --log=$(TB_BUILD)/$@-$(TB_DUT).log

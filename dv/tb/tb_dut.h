@@ -53,6 +53,13 @@ class Dut {
   // A fatal DUT event (a failed assertion, $finish) stops the run
   virtual bool stopped(std::string* why) const = 0;
 
+  // A core reset from this cycle on, and the restart by a NODE_CFG write with the given incarnation.
+  // Returns false when the DUT cannot do it.
+  virtual bool reset(uint64_t cycle, int incarnation) = 0;
+
+  // A counter of the specification read at the end of the run (for example "LINK:0308", "EGR:0007")
+  virtual bool counter(const std::string& name, uint64_t* value) const = 0;
+
   // What only the model stand-in reports
   virtual bool peak_reservation(uint64_t* cells) const = 0;
   virtual const bcf::Adapter* adapter() const = 0;

@@ -4,6 +4,7 @@
 #ifdef BCF_TB_RTL
 
 #include <algorithm>
+#include <cstdio>
 #include <deque>
 #include <vector>
 
@@ -180,7 +181,31 @@ class RtlDut : public Dut {
     return true;
   }
 
-  void sample(uint64_t) override {}
+  // Every 50,000 cycles a PORT_CREDIT snapshot and the buffer and store gauges are read and checked
+  void sample(uint64_t cycle) override {
+    if (final_started_ || !bring_up_done_) return;
+    if (periodic_pending_ && ops_.empty() && !in_transfer_) {
+      periodic_pending_ = false;
+      check_credit(periodic_credit_, "at cycle " + std::to_string(periodic_cycle_));
+      uint64_t buffers = entry(periodic_buffers_);
+      uint64_t store = entry(periodic_store_);
+      if (BCF_GAUGE_FREE(buffers) + BCF_GAUGE_USED(buffers) != bcf::kBuffers ||
+          BCF_GAUGE_FREE(store) + BCF_GAUGE_USED(store) != bcf::kStoreCells)
+        complain("buffer or store gauges do not add up to the total at cycle " + std::to_string(periodic_cycle_));
+      next_periodic_ = cycle + kPeriodicCycles;
+      return;
+    }
+    if (periodic_pending_ || !ops_.empty() || in_transfer_ || cycle < next_periodic_) return;
+    if (next_periodic_ == 0) {
+      next_periodic_ = cycle + kPeriodicCycles;
+      return;
+    }
+    periodic_pending_ = true;
+    periodic_cycle_ = cycle;
+    read_credit(periodic_credit_);
+    periodic_buffers_ = table_read(BCF_TABLE_ING_COUNTERS, BCF_ING_BUFFER_GAUGE);
+    periodic_store_ = table_read(BCF_TABLE_EGR_COUNTERS, BCF_EGR_STORE_GAUGE);
+  }
 
   // The buffer and store gauges, read every few thousand cycles, both show nothing used
   bool drained(uint64_t cycle) override {
@@ -200,7 +225,9 @@ class RtlDut : public Dut {
   }
 
   // Counters, gauges and a credit snapshot through the table port
-  void begin_final(uint64_t) override {
+  using CreditSlots = int[bcf::kPorts][BCF_PORT_CREDIT_OUTSTANDING + 1];
+
+  void read_credit(CreditSlots& slots) {
     write(BCF_REG_TBL_ID, BCF_TABLE_PORT_CREDIT, "TBL_ID");
     write(BCF_REG_TBL_INDEX, BCF_PORT_CREDIT_TAKE_SNAPSHOT, "TBL_INDEX");
     write(BCF_REG_TBL_DATA_LO, 0, "TBL_DATA_LO");
@@ -208,8 +235,24 @@ class RtlDut : public Dut {
     poll(BCF_REG_TBL_CMD, BCF_TBL_CMD_BUSY, 0, 2000, false, "PORT_CREDIT snapshot");
     for (int p = 0; p < bcf::kPorts; ++p) {
       for (uint32_t k = 0; k <= BCF_PORT_CREDIT_OUTSTANDING; ++k)
-        credit_slot_[p][k] = table_read(BCF_TABLE_PORT_CREDIT, BCF_PORT_CREDIT_SNAPSHOT | BCF_PORT_CREDIT_INDEX(p, k));
+        slots[p][k] = table_read(BCF_TABLE_PORT_CREDIT, BCF_PORT_CREDIT_SNAPSHOT | BCF_PORT_CREDIT_INDEX(p, k));
     }
+  }
+
+  void check_credit(const CreditSlots& slots, const std::string& when) {
+    for (int p = 0; p < bcf::kPorts; ++p) {
+      uint32_t issued = low(slots[p][BCF_PORT_CREDIT_ISSUED]);
+      uint32_t sum = low(slots[p][BCF_PORT_CREDIT_CONSUMED]) + low(slots[p][BCF_PORT_CREDIT_RETURNED]) +
+                     low(slots[p][BCF_PORT_CREDIT_WRITTEN_OFF]) + low(slots[p][BCF_PORT_CREDIT_OUTSTANDING]);
+      if (issued != sum)
+        complain("credit not conserved on port " + std::to_string(p) + " " + when + ": issued " + std::to_string(issued) +
+                 ", consumed plus returned plus written off plus outstanding " + std::to_string(sum));
+    }
+  }
+
+  void begin_final(uint64_t) override {
+    final_started_ = true;
+    read_credit(credit_slot_);
     for (uint32_t k = 0; k < 8; ++k) drop_slot_[k] = table_read(BCF_TABLE_ING_COUNTERS, BCF_ING_DROP_BAD_DESTINATION + k);
     buffer_slot_ = table_read(BCF_TABLE_ING_COUNTERS, BCF_ING_BUFFER_GAUGE);
     store_slot_ = table_read(BCF_TABLE_EGR_COUNTERS, BCF_EGR_STORE_GAUGE);
@@ -227,16 +270,9 @@ class RtlDut : public Dut {
   bool final_done() const override { return ops_.empty() && !in_transfer_; }
 
   void final_checks(bcf::Scoreboard* scoreboard, std::ostream& console) override {
+    check_credit(credit_slot_, "at the end");
     for (const std::string& problem : problems_) scoreboard->error("DUT " + problem);
 
-    for (int p = 0; p < bcf::kPorts; ++p) {
-      uint32_t issued = low(credit_slot_[p][BCF_PORT_CREDIT_ISSUED]);
-      uint32_t sum = low(credit_slot_[p][BCF_PORT_CREDIT_CONSUMED]) + low(credit_slot_[p][BCF_PORT_CREDIT_RETURNED]) +
-                     low(credit_slot_[p][BCF_PORT_CREDIT_WRITTEN_OFF]) + low(credit_slot_[p][BCF_PORT_CREDIT_OUTSTANDING]);
-      if (issued != sum)
-        scoreboard->error("DUT credit not conserved on port " + std::to_string(p) + ": issued " + std::to_string(issued) +
-                          ", consumed plus returned plus written off plus outstanding " + std::to_string(sum));
-    }
     uint64_t buffers = entry(buffer_slot_);
     uint64_t store = entry(store_slot_);
     if (BCF_GAUGE_FREE(buffers) + BCF_GAUGE_USED(buffers) != bcf::kBuffers)
@@ -273,6 +309,33 @@ class RtlDut : public Dut {
     if (!context_.gotError() && !context_.gotFinish()) return false;
     *why = context_.gotError() ? "the DUT stopped on an error or a failed assertion" : "the DUT executed $finish";
     return true;
+  }
+
+  // A reset in the middle of a run needs the system wrapper, which is not built yet
+  bool reset(uint64_t, int) override { return false; }
+
+  bool counter(const std::string& name, uint64_t* value) const override {
+    unsigned link = 0;
+    unsigned k = 0;
+    unsigned index = 0;
+    if (std::sscanf(name.c_str(), "LINK:%2x%2x", &link, &k) == 2 && link < bcf::kLinks &&
+        k >= BCF_LINK_CELL_CRC_ERRORS && k <= BCF_LINK_KEEPALIVE_MISSES) {
+      *value = low(link_slot_[link][k - BCF_LINK_CELL_CRC_ERRORS]);
+      return true;
+    }
+    if (std::sscanf(name.c_str(), "EGR:%4x", &index) == 1) {
+      for (uint32_t i = 0; i < kEgrCounters; ++i) {
+        if (kEgrIndex[i] == index) {
+          *value = low(egr_slot_[i]);
+          return true;
+        }
+      }
+    }
+    if (std::sscanf(name.c_str(), "CTL:%4x", &index) == 1 && index < kCtlCounters) {
+      *value = low(ctl_slot_[index]);
+      return true;
+    }
+    return false;
   }
 
   bool peak_reservation(uint64_t*) const override { return false; }
@@ -560,6 +623,14 @@ class RtlDut : public Dut {
   bool bring_up_done_ = false;
   std::vector<uint32_t> results_;
   int credit_slot_[bcf::kPorts][BCF_PORT_CREDIT_OUTSTANDING + 1] = {};
+  static constexpr uint64_t kPeriodicCycles = 50000;
+  int periodic_credit_[bcf::kPorts][BCF_PORT_CREDIT_OUTSTANDING + 1] = {};
+  int periodic_buffers_ = -1;
+  int periodic_store_ = -1;
+  bool periodic_pending_ = false;
+  bool final_started_ = false;
+  uint64_t periodic_cycle_ = 0;
+  uint64_t next_periodic_ = 0;
   int drop_slot_[8] = {};
   int buffer_slot_ = -1;
   int store_slot_ = -1;

@@ -47,7 +47,9 @@ Fabric::Fabric(const FabricConfig& config, std::vector<bcf::Adapter*> adapters, 
   for (int l = 0; l < bcf::kLinks; ++l) {
     Plane& plane = planes_[l];
     plane.ports.resize(static_cast<size_t>(config_.nodes));
-    plane.ports[config_.dut].up = false;
+    for (int n = 0; n < config_.nodes; ++n) {
+      if (word_port(n)) plane.ports[n].up = false;
+    }
     update_reach(plane);
   }
 }
@@ -121,28 +123,33 @@ void Fabric::accept(int l, int src, const bcf::Cell& cell, uint64_t cycle) {
   wheel_[when & wheel_mask_].push_back(index);
 }
 
+void Fabric::cut_now(int l, uint64_t cycle) {
+  cut_armed_[l] = false;
+  cut_[l] = true;
+  bcf::Fault fault;
+  fault.kind = bcf::FaultKind::link_cut;
+  fault.cycle = cycle;
+  fault.node = config_.dut;
+  fault.link = l;
+  scoreboard_->fault(fault);
+
+  // Cells caught on the wire in either direction are gone
+  Port& port = planes_[l].ports[config_.dut];
+  if (port.out_word > 0 && port.out_word < port.out.words) {
+    lose_at_cut(port.out, config_.dut, l, cycle);
+    ++counters_.cut_short_expected[l];
+  }
+  port.out_word = 0;
+  port.busy_until = 0;
+  if (port.framer.in_cell()) {
+    lose_at_cut(port.framer.cell(), config_.dut, l, cycle);
+    port.framer.abandon();
+  }
+}
+
 void Fabric::release(uint64_t cycle) {
   for (int l = 0; l < bcf::kLinks; ++l) {
-    if (cut_armed_[l] && cycle >= cut_at_[l]) {
-      cut_armed_[l] = false;
-      cut_[l] = true;
-      bcf::Fault fault;
-      fault.kind = bcf::FaultKind::link_cut;
-      fault.cycle = cycle;
-      fault.node = config_.dut;
-      fault.link = l;
-      scoreboard_->fault(fault);
-
-      // Cells caught on the wire in either direction are gone
-      Port& port = planes_[l].ports[config_.dut];
-      if (port.out_word > 0 && port.out_word < port.out.words) lose_at_cut(port.out, config_.dut, l, cycle);
-      port.out_word = 0;
-      port.busy_until = 0;
-      if (port.framer.in_cell()) {
-        lose_at_cut(port.framer.cell(), config_.dut, l, cycle);
-        port.framer.abandon();
-      }
-    }
+    if (cut_armed_[l] && cycle >= cut_at_[l]) cut_now(l, cycle);
   }
 
   std::vector<int>& slot = wheel_[cycle & wheel_mask_];
@@ -160,15 +167,16 @@ void Fabric::release(uint64_t cycle) {
     }
     Port& port = plane.ports[flight.dst];
     (flight.control ? port.control : port.data).push(index);
-    if (flight.dst != config_.dut) plane.queued |= uint64_t{1} << flight.dst;
+    if (!word_port(flight.dst)) plane.queued |= uint64_t{1} << flight.dst;
   }
   slot.clear();
 }
 
-// Starts the next cell toward the DUT on link l, or returns false when nothing may start
-bool Fabric::start_dut_cell(int l, uint64_t cycle) {
+// Starts the next cell toward a DUT on link l, or returns false when nothing may start
+bool Fabric::start_dut_cell(int node, int l, uint64_t cycle) {
   Plane& plane = planes_[l];
-  Port& port = plane.ports[config_.dut];
+  Port& port = plane.ports[node];
+  bool faulted = node == config_.dut;
   while (true) {
     Ring* queue = nullptr;
     if (!port.control.empty() && !port.peer_xoff_ctl) {
@@ -185,11 +193,16 @@ bool Fabric::start_dut_cell(int l, uint64_t cycle) {
     port.out_data = !flight.control;
     free_flight(index);
 
+    if (!faulted) {
+      port.out_clean = true;
+      port.out_word = 0;
+      return true;
+    }
     if (cut_[l]) {
       lose_at_cut(port.out, config_.dut, l, cycle);
       continue;
     }
-    if (rng_.chance(drop_rate_[l])) {
+    if (rng_.chance(drop_rate_[l]) || control_fault(l, cycle, port.out, true)) {
       lose(port.out, config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
       ++counters_.dropped;
       continue;
@@ -207,64 +220,138 @@ bool Fabric::start_dut_cell(int l, uint64_t cycle) {
   }
 }
 
-void Fabric::to_dut(uint64_t cycle, LinkBus* bus) {
+void Fabric::link_word(int node, int l, uint64_t cycle, LinkBus* bus) {
+  Plane& plane = planes_[l];
+  Port& port = plane.ports[node];
+  bcf::LinkControl control;
+  control.fabric = true;
+  control.node = 0;
+  control.xoff_data = port.xoff_data;
+  control.xoff_ctl = port.xoff_ctl;
+  control.reach_valid = true;
+  control.keepalive = port.keepalive++ & 0xFF;
+  control.reach = plane.reach;
+  bcf::LinkWord word = bcf::make_link_word(control);
+  if (node == config_.dut && rng_.chance(corrupt_rate_[l]))
+    word.bytes[rng_.range(0, 15)] ^= static_cast<uint8_t>(1u << rng_.range(0, 7));
+  bus->put(l, word.bytes.data(), true);
+  port.link_word_due = false;
+  port.last_link_word = cycle;
+  if (port.xoff_data && !port.xoff_data_told) port.xoff_data_sent = cycle;
+  port.xoff_data_told = port.xoff_data;
+  ++counters_.link_words_to_dut;
+}
+
+// Directed faults that break the cell in progress toward the DUT on link l. Returns true when the fault
+// took this cycle's word.
+bool Fabric::break_cell(int l, uint64_t cycle, LinkBus* bus) {
+  Port& port = planes_[l].ports[config_.dut];
+  for (LinkFault& fault : link_faults_) {
+    if (fault.done_to || fault.link != l || cycle < fault.cycle || fault.kind == LinkFault::Kind::control_drop ||
+        fault.kind == LinkFault::Kind::seq_drop)
+      continue;
+    fault.done_to = true;
+    if (fault.kind == LinkFault::Kind::cut_cell) {
+      cut_now(l, cycle);
+      return true;
+    }
+    lose(port.out, config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
+    ++counters_.broken_cells;
+    ++counters_.cut_short_expected[l];
+    port.out_word = 0;
+    switch (fault.kind) {
+      case LinkFault::Kind::gap:
+        break;
+      case LinkFault::Kind::early_start:
+        link_word(config_.dut, l, cycle, bus);
+        break;
+      default:
+        bus->put(l, port.out.bytes.data() + bcf::kWordBytes, false);
+        bus->pcs_ok = static_cast<uint16_t>(bus->pcs_ok & ~(1u << l));
+        break;
+    }
+    return true;
+  }
+  return false;
+}
+
+// Control cells lost on purpose, one each way per fault, and the data cell of one sequence number
+bool Fabric::control_fault(int l, uint64_t cycle, const bcf::Cell& cell, bool toward) {
+  bcf::CellHeader header = bcf::read_header(cell);
+  for (LinkFault& fault : link_faults_) {
+    if (cycle < fault.cycle) continue;
+    if (fault.kind == LinkFault::Kind::seq_drop) {
+      if (fault.done_to || !toward || header.kind != bcf::CellKind::data || header.src != fault.source ||
+          header.seq != fault.seq)
+        continue;
+      fault.done_to = true;
+      ++counters_.sequence_dropped;
+      return true;
+    }
+    if (fault.kind != LinkFault::Kind::control_drop || fault.link != l || header.kind != bcf::CellKind::control) continue;
+    bool& done = toward ? fault.done_to : fault.done_from;
+    if (done) continue;
+    done = true;
+    ++counters_.control_dropped;
+    for (int m = 0; m < header.len / 4; ++m) {
+      uint32_t word = 0;
+      for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
+      bcf::Message message = bcf::parse_message(word);
+      if (message.kind == bcf::MsgKind::grant) ++counters_.grants_dropped;
+      if (message.kind == bcf::MsgKind::status || message.kind == bcf::MsgKind::vector) ++counters_.statuses_dropped;
+    }
+    return true;
+  }
+  return false;
+}
+
+void Fabric::to_dut(int node, uint64_t cycle, LinkBus* bus) {
   bus->valid = 0;
   bus->pcs_ok = 0;
+  bool faulted = node == config_.dut;
   uint64_t interval = fast_link_words_ ? 16 : config_.keepalive_interval - 32;
   for (int l = 0; l < bcf::kLinks; ++l) {
     Plane& plane = planes_[l];
-    Port& port = plane.ports[config_.dut];
+    Port& port = plane.ports[node];
 
     // Whatever reaches the output of a cut link is lost there
-    if (cut_[l]) {
+    if (faulted && cut_[l]) {
       port.peer_xoff_data = false;
       port.peer_xoff_ctl = false;
-      start_dut_cell(l, cycle);
+      start_dut_cell(node, l, cycle);
       continue;
     }
     bus->pcs_ok = static_cast<uint16_t>(bus->pcs_ok | (1u << l));
 
     // Words of the cell in progress
     if (port.out_word > 0 && port.out_word < port.out.words) {
+      if (faulted && port.out_word > 1 && break_cell(l, cycle, bus)) continue;
       bus->put(l, port.out.bytes.data() + port.out_word * bcf::kWordBytes, false);
-      if (++port.out_word == port.out.words && port.out_data && port.out_clean && meter_) meter_->arrival(port.out, cycle);
+      if (++port.out_word == port.out.words && port.out_data && port.out_clean && faulted && meter_)
+        meter_->arrival(port.out, cycle);
       continue;
     }
     port.out_word = 0;
 
     // At a cell boundary: a due link-control word, then control cells, then data cells
     if (port.link_word_due || cycle >= port.last_link_word + interval) {
-      bcf::LinkControl control;
-      control.fabric = true;
-      control.node = 0;
-      control.xoff_data = port.xoff_data;
-      control.xoff_ctl = port.xoff_ctl;
-      control.reach_valid = true;
-      control.keepalive = port.keepalive++ & 0xFF;
-      control.reach = plane.reach;
-      bcf::LinkWord word = bcf::make_link_word(control);
-      if (rng_.chance(corrupt_rate_[l])) word.bytes[rng_.range(0, 15)] ^= static_cast<uint8_t>(1u << rng_.range(0, 7));
-      bus->put(l, word.bytes.data(), true);
-      port.link_word_due = false;
-      port.last_link_word = cycle;
-      if (port.xoff_data && !port.xoff_data_told) port.xoff_data_sent = cycle;
-      port.xoff_data_told = port.xoff_data;
-      ++counters_.link_words_to_dut;
+      link_word(node, l, cycle, bus);
       continue;
     }
-    if (!start_dut_cell(l, cycle)) continue;
+    if (!start_dut_cell(node, l, cycle)) continue;
     bus->put(l, port.out.bytes.data(), true);
     port.out_word = 1;
   }
 }
 
-void Fabric::from_dut(uint64_t cycle, const LinkBus& bus) {
+void Fabric::from_dut(int node, uint64_t cycle, const LinkBus& bus) {
+  bool faulted = node == config_.dut;
   for (int l = 0; l < bcf::kLinks; ++l) {
     Plane& plane = planes_[l];
-    Port& port = plane.ports[config_.dut];
+    Port& port = plane.ports[node];
 
     // What the DUT still sends on a cut link is gone, but the recovery measure needs its data cells
-    if (cut_[l]) {
+    if (faulted && cut_[l]) {
       WordFramer::Result result = port.framer.feed(bus.has(l), true, bus.word[l]);
       if (result.cell_done && cut_loss_) cut_loss_(port.framer.cell(), l, cycle);
       continue;
@@ -279,7 +366,11 @@ void Fabric::from_dut(uint64_t cycle, const LinkBus& bus) {
     }
 
     WordFramer::Result result = port.framer.feed(valid, true, word);
-    if (result.cut_short) scoreboard_->error("DUT cut a cell short on " + where(l, cycle));
+    if (result.cut_short && cycle < reset_until_[node]) {
+      lose(port.framer.cell(), node, l, cycle, bcf::FaultKind::cell_dropped);
+    } else if (result.cut_short) {
+      scoreboard_->error("DUT cut a cell short on " + where(l, cycle));
+    }
     if (result.framing) scoreboard_->error("DUT sent a framing error on " + where(l, cycle));
     if (result.link_word) {
       bcf::LinkControl control;
@@ -287,7 +378,7 @@ void Fabric::from_dut(uint64_t cycle, const LinkBus& bus) {
       if (!bcf::parse_link_word(port.framer.link_word(), &control)) {
         scoreboard_->error("DUT sent a link-control word with a bad CRC on " + where(l, cycle));
       } else {
-        if (control.fabric || control.node != config_.dut)
+        if (control.fabric || control.node != node)
           scoreboard_->error("DUT link-control word names node " + std::to_string(control.node) + " on " + where(l, cycle));
         if (control.xoff_data && !port.peer_xoff_data) ++counters_.xoff_from_dut;
         port.peer_xoff_data = control.xoff_data;
@@ -308,23 +399,24 @@ void Fabric::from_dut(uint64_t cycle, const LinkBus& bus) {
       continue;
     }
     bcf::CellHeader header = bcf::read_header(cell);
-    if (header.src != config_.dut || header.dst >= config_.nodes) {
+    if (header.src != node || header.dst >= config_.nodes) {
       scoreboard_->error("DUT sent a cell from " + std::to_string(header.src) + " to " + std::to_string(header.dst) +
                          " on " + where(l, cycle));
       continue;
     }
     if (header.kind == bcf::CellKind::data) scoreboard_->sent(cell, l, cycle);
-    if (rng_.chance(drop_rate_[l])) {
-      lose(cell, config_.dut, l, cycle, bcf::FaultKind::cell_dropped);
+    if (sent_) sent_(cell);
+    if (faulted && (rng_.chance(drop_rate_[l]) || control_fault(l, cycle, cell, false))) {
+      lose(cell, node, l, cycle, bcf::FaultKind::cell_dropped);
       ++counters_.dropped;
       continue;
     }
-    if (rng_.chance(corrupt_rate_[l])) {
-      lose(cell, config_.dut, l, cycle, bcf::FaultKind::cell_corrupted);
+    if (faulted && rng_.chance(corrupt_rate_[l])) {
+      lose(cell, node, l, cycle, bcf::FaultKind::cell_corrupted);
       ++counters_.corrupted;
       continue;
     }
-    accept(l, config_.dut, cell, cycle);
+    accept(l, node, cell, cycle);
   }
 }
 
@@ -337,6 +429,7 @@ void Fabric::collect(uint64_t cycle) {
       if (!adapter->tx_cell(l, cell)) continue;
       bcf::CellHeader header = bcf::read_header(cell);
       if (header.kind == bcf::CellKind::data) scoreboard_->sent(cell, l, cycle);
+      if (sent_) sent_(cell);
       accept(l, n, cell, cycle);
     }
   }
@@ -377,13 +470,27 @@ void Fabric::end_cycle(uint64_t cycle) {
   for (int l = 0; l < bcf::kLinks; ++l) {
     Plane& plane = planes_[l];
 
-    // The DUT's end of the link goes down after three keepalive intervals without a good word
-    Port& dut = plane.ports[config_.dut];
-    if (dut.up && cycle > dut.last_good_link_word + timeout) {
+    // A DUT's end of the link goes down after three keepalive intervals without a good word, and the
+    // cells queued toward it are lost
+    for (int n = 0; n < config_.nodes; ++n) {
+      if (!word_port(n)) continue;
+      Port& dut = plane.ports[n];
+      if (!dut.up || cycle <= dut.last_good_link_word + timeout) continue;
       dut.up = false;
       dut.peer_xoff_data = false;
       dut.peer_xoff_ctl = false;
       update_reach(plane);
+      for (Ring* queue : {&dut.control, &dut.data}) {
+        while (!queue->empty()) {
+          int index = queue->front();
+          queue->pop();
+          Flight& flight = pool_[index];
+          plane.ports[flight.src].held_words -= flight.cell.words;
+          lose(flight.cell, n, l, cycle, bcf::FaultKind::cell_dropped);
+          ++counters_.unreachable;
+          free_flight(index);
+        }
+      }
     }
 
     // Flow control toward every source
@@ -392,17 +499,19 @@ void Fabric::end_cycle(uint64_t cycle) {
       bool data = port.xoff_data ? port.held_words > xoff_off_ : port.held_words > xoff_on_;
       bool control = port.xoff_ctl ? port.held_words > xoff_on_ : port.held_words > xoff_ctl_on_;
       if (data == port.xoff_data && control == port.xoff_ctl) continue;
-      if (data && !port.xoff_data) ++(n == config_.dut ? counters_.xoff_to_dut : counters_.xoff_to_remote);
+      if (data && !port.xoff_data) ++(word_port(n) ? counters_.xoff_to_dut : counters_.xoff_to_remote);
       port.xoff_data = data;
       port.xoff_ctl = control;
       port.state_dirty = true;
-      if (n == config_.dut) port.link_word_due = true;
+      if (word_port(n)) port.link_word_due = true;
     }
 
-    // Reachability and XOFF reach the remote adapters at once, and the DUT with the next word
+    // Reachability and XOFF reach the remote adapters at once, and the DUTs with the next word
     if (plane.reach_dirty) {
-      dut.link_word_due = true;
-      for (int n = 0; n < config_.nodes; ++n) plane.ports[n].state_dirty = true;
+      for (int n = 0; n < config_.nodes; ++n) {
+        plane.ports[n].state_dirty = true;
+        if (word_port(n)) plane.ports[n].link_word_due = true;
+      }
       plane.reach_dirty = false;
     }
     for (int n = 0; n < config_.nodes; ++n) {

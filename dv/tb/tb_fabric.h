@@ -18,6 +18,7 @@ class ReorderMeter;
 struct FabricConfig {
   int nodes = bcf::kNodes;
   int dut = 0;
+  uint64_t word_ports = 1;
   uint64_t delay_min = 200;
   uint64_t delay_max = 1200;
   uint32_t keepalive_interval = 64;
@@ -36,10 +37,30 @@ struct FabricCounters {
   uint64_t xoff_to_remote = 0;
   uint64_t link_words_to_dut = 0;
   uint64_t link_words_from_dut = 0;
+  uint64_t broken_cells = 0;
+  uint64_t control_dropped = 0;
+  uint64_t grants_dropped = 0;
+  uint64_t statuses_dropped = 0;
+  uint64_t sequence_dropped = 0;
+  std::array<uint64_t, bcf::kLinks> cut_short_expected{};
 };
 
-// Twelve planes, plane l switching link l of every node. The DUT's port on each plane moves 128-bit
-// words; the other ports hand whole cells to bcf::Adapter objects.
+// A directed fault on a link toward the DUT, or on its control cells both ways, taken at the first chance
+// from its cycle on
+struct LinkFault {
+  enum class Kind { cut_cell, gap, early_start, pcs_low, control_drop, seq_drop };
+  Kind kind = Kind::gap;
+  int link = 0;
+  uint64_t cycle = 0;
+  int source = 0;
+  int seq = 0;
+  bool done_to = false;
+  bool done_from = false;
+};
+
+// Twelve planes, plane l switching link l of every node. The ports of the DUTs on each plane move 128-bit
+// words; the other ports hand whole cells to bcf::Adapter objects. Faults apply to the links of the first
+// DUT (config.dut).
 class Fabric {
  public:
   Fabric(const FabricConfig& config, std::vector<bcf::Adapter*> adapters, bcf::Scoreboard* scoreboard,
@@ -49,6 +70,18 @@ class Fabric {
   void cut(int link, uint64_t cycle);
   void set_error_rates(int link, double corrupt, double drop);
   void set_bring_up(bool fast) { fast_link_words_ = fast; }
+  void add_fault(const LinkFault& fault) { link_faults_.push_back(fault); }
+
+  // A DUT in core reset cuts its cells in progress short, which is then expected
+  void node_reset(int node, uint64_t cycle) { reset_until_[node] = cycle + 1000; }
+  bool fault_done(const LinkFault& fault) const {
+    for (const LinkFault& held : link_faults_) {
+      if (held.kind == fault.kind && held.link == fault.link && held.cycle == fault.cycle && held.seq == fault.seq)
+        return held.kind == LinkFault::Kind::control_drop ? held.done_to && held.done_from : held.done_to;
+    }
+    return false;
+  }
+  void on_sent(std::function<void(const bcf::Cell&)> callback) { sent_ = std::move(callback); }
 
   // Called for every cell lost to a cut, in either direction, including the DUT's cells sent on a cut link
   void on_cut_loss(std::function<void(const bcf::Cell&, int link, uint64_t cycle)> callback) {
@@ -57,13 +90,14 @@ class Fabric {
 
   // One cycle, in this order, after every remote adapter ticked
   void release(uint64_t cycle);
-  void to_dut(uint64_t cycle, LinkBus* bus);
-  void from_dut(uint64_t cycle, const LinkBus& bus);
+  void to_dut(int node, uint64_t cycle, LinkBus* bus);
+  void from_dut(int node, uint64_t cycle, const LinkBus& bus);
   void collect(uint64_t cycle);
   void serve(uint64_t cycle);
   void end_cycle(uint64_t cycle);
 
-  bool dut_up(int link) const { return planes_[link].ports[config_.dut].up; }
+  bool dut_up(int node, int link) const { return planes_[link].ports[node].up; }
+  bool word_port(int node) const { return (config_.word_ports >> node) & 1; }
   uint64_t reach(int link) const { return planes_[link].reach; }
   bool idle() const;
   const FabricCounters& counters() const { return counters_; }
@@ -133,7 +167,11 @@ class Fabric {
   void accept(int plane, int src, const bcf::Cell& cell, uint64_t cycle);
   void lose(const bcf::Cell& cell, int node, int link, uint64_t cycle, bcf::FaultKind kind);
   void lose_at_cut(const bcf::Cell& cell, int node, int link, uint64_t cycle);
-  bool start_dut_cell(int link, uint64_t cycle);
+  bool start_dut_cell(int node, int link, uint64_t cycle);
+  void cut_now(int link, uint64_t cycle);
+  bool break_cell(int link, uint64_t cycle, LinkBus* bus);
+  bool control_fault(int link, uint64_t cycle, const bcf::Cell& cell, bool toward);
+  void link_word(int node, int link, uint64_t cycle, LinkBus* bus);
   void update_reach(Plane& plane);
 
   FabricConfig config_;
@@ -153,8 +191,11 @@ class Fabric {
   std::array<bool, bcf::kLinks> cut_{};
   std::array<double, bcf::kLinks> corrupt_rate_{};
   std::array<double, bcf::kLinks> drop_rate_{};
+  std::vector<LinkFault> link_faults_;
+  std::array<uint64_t, bcf::kNodes> reset_until_{};
   bool fast_link_words_ = true;
   std::function<void(const bcf::Cell&, int, uint64_t)> cut_loss_;
+  std::function<void(const bcf::Cell&)> sent_;
   int64_t xoff_on_ = 0;
   int64_t xoff_off_ = 0;
   int64_t xoff_ctl_on_ = 0;

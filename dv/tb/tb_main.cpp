@@ -39,6 +39,12 @@ std::string grouped(uint64_t value) {
   return out;
 }
 
+std::string hex(int value, int digits) {
+  char text[16];
+  std::snprintf(text, sizeof(text), "%0*X", digits, value);
+  return text;
+}
+
 std::string fixed(double value, int places) {
   char text[32];
   std::snprintf(text, sizeof(text), "%.*f", places, value);
@@ -76,6 +82,18 @@ class Run {
   void add(const std::string& name, const std::string& measured, Verdict verdict, const std::string& requirement);
   void report_targets();
   std::string describe() const;
+  bool stopped(std::string* why) const {
+    for (const auto& dut : duts_) {
+      if (dut->stopped(why)) return true;
+    }
+    return false;
+  }
+  bool final_done() const {
+    for (const auto& dut : duts_) {
+      if (!dut->final_done()) return false;
+    }
+    return true;
+  }
 
   Options options_;
   int dut_node_;
@@ -91,11 +109,32 @@ class Run {
   Traffic traffic_;
   std::vector<bcf::Adapter> remotes_;
   std::vector<int> remote_index_;
-  std::unique_ptr<Dut> dut_;
+  std::vector<std::unique_ptr<Dut>> duts_;
+  std::vector<int> dut_at_;
+  std::vector<int> dut_nodes_;
+  Dut* dut_ = nullptr;
   std::unique_ptr<Fabric> fabric_;
 
-  LinkBus to_dut_;
-  LinkBus from_dut_;
+  std::vector<LinkBus> to_dut_;
+  std::vector<LinkBus> from_dut_;
+
+  // The node reset by --reset-at, and the packets among the other nodes
+  int reset_node_ = -1;
+  uint64_t reset_cycle_ = 0;
+  bcf::Stats stats_others_;
+
+  // Directed cases: data cells seen leaving every node, parsed per VOQ stream
+  struct StreamWatch {
+    int record_left = 0;
+    int len = 0;
+    int cells = 0;
+    bool synced = false;
+  };
+  std::map<uint64_t, StreamWatch> streams_;
+  std::array<uint64_t, 2> cell_boundary_ends_{};
+  std::array<uint64_t, 2> spans_39_{};
+  void watch_cell(const bcf::Cell& cell);
+  void directed_checks();
   uint64_t cycle_ = 0;
   uint64_t origin_ = 0;
   uint64_t last_delivery_ = 0;
@@ -127,6 +166,7 @@ class Run {
   std::vector<CutWatch> watches_;
 
   std::vector<TargetLine> targets_;
+  std::vector<LinkFault> directed_;
 };
 
 Run::Run(const Options& options, int argc, char** argv)
@@ -137,15 +177,23 @@ Run::Run(const Options& options, int argc, char** argv)
       traffic_(options, options.seed * 1000003 + 17) {
   for (const FaultSpec& fault : options_.faults) {
     if (fault.type == FaultType::link_down && fault.cycle == 0) cut_at_start_ = static_cast<uint16_t>(cut_at_start_ | (1u << fault.link));
-    if (fault.type != FaultType::link_down ? fault.rate > 0 : fault.cycle > 0) faults_in_run_ = true;
+    bool rated = fault.type == FaultType::crc || fault.type == FaultType::drop;
+    if (rated ? fault.rate > 0 : fault.type != FaultType::link_down || fault.cycle > 0) faults_in_run_ = true;
   }
 
   // Remote adapters, never reallocated once the fabric holds their addresses
   remotes_.reserve(static_cast<size_t>(options_.nodes));
   remote_index_.assign(static_cast<size_t>(options_.nodes), -1);
   std::vector<bcf::Adapter*> adapters(static_cast<size_t>(options_.nodes), nullptr);
+  dut_at_.assign(static_cast<size_t>(options_.nodes), -1);
   for (int n = 0; n < options_.nodes; ++n) {
-    if (n == dut_node_) continue;
+    if (n == dut_node_ || options_.system > 1) {
+      dut_at_[n] = static_cast<int>(dut_nodes_.size());
+      dut_nodes_.push_back(n);
+    }
+  }
+  for (int n = 0; n < options_.nodes; ++n) {
+    if (dut_at_[n] >= 0) continue;
     bcf::Settings settings = settings_for(n);
 
     // The hot sources hold a short backlog so that the oversubscribed port drains soon after traffic stops
@@ -157,36 +205,67 @@ Run::Run(const Options& options, int argc, char** argv)
     if (remote_index_[n] >= 0) adapters[n] = &remotes_[static_cast<size_t>(remote_index_[n])];
   }
 
-  DutSetup setup;
-  setup.settings = settings_for(dut_node_);
-  if (options_.traffic.kind == TrafficKind::hotspot) setup.settings.port_rate[options_.traffic.port] = 14222;
-  setup.expected_links = static_cast<uint16_t>(0xFFF & ~cut_at_start_);
-  setup.all_nodes = all_nodes_;
-  setup.backpressure = options_.backpressure;
-  setup.seed = options_.seed;
-  setup.argc = argc;
-  setup.argv = argv;
-  dut_ = options_.dut == DutKind::rtl ? make_rtl_dut(setup) : make_model_dut(setup);
+  uint64_t word_ports = 0;
+  for (int node : dut_nodes_) {
+    DutSetup setup;
+    setup.settings = settings_for(node);
+    if (options_.traffic.kind == TrafficKind::hotspot) setup.settings.port_rate[options_.traffic.port] = 14222;
+    setup.expected_links = static_cast<uint16_t>(0xFFF & (node == dut_node_ ? ~cut_at_start_ : 0xFFF));
+    setup.all_nodes = all_nodes_;
+    setup.backpressure = options_.backpressure;
+    setup.seed = options_.seed + static_cast<uint64_t>(node) * 1000;
+    setup.argc = argc;
+    setup.argv = argv;
+    duts_.push_back(options_.dut == DutKind::rtl ? make_rtl_dut(setup) : make_model_dut(setup));
+    word_ports |= uint64_t{1} << node;
+  }
+  dut_ = duts_.front().get();
+  to_dut_.resize(duts_.size());
+  from_dut_.resize(duts_.size());
+  if (options_.reset_at) reset_node_ = 1;
 
   FabricConfig fabric;
   fabric.nodes = options_.nodes;
   fabric.dut = dut_node_;
+  fabric.word_ports = word_ports;
   fabric.delay_min = options_.delay_min;
   fabric.delay_max = options_.delay_max;
-  fabric.keepalive_interval = setup.settings.keepalive_interval;
+  fabric.keepalive_interval = settings_for(dut_node_).keepalive_interval;
   fabric.xoff_words = options_.fe_xoff_words;
   fabric.seed = options_.seed * 7 + 1;
   fabric_ = std::make_unique<Fabric>(fabric, adapters, &scoreboard_, &meter_);
   fabric_->on_cut_loss([this](const bcf::Cell& cell, int link, uint64_t cycle) { cut_loss(cell, link, cycle); });
+  if (options_.traffic.kind == TrafficKind::boundary) fabric_->on_sent([this](const bcf::Cell& cell) { watch_cell(cell); });
+  for (const FaultSpec& spec : options_.faults) {
+    LinkFault fault;
+    fault.link = spec.link;
+    fault.cycle = spec.cycle;
+    fault.source = spec.source;
+    fault.seq = spec.seq;
+    switch (spec.type) {
+      case FaultType::cut_cell: fault.kind = LinkFault::Kind::cut_cell; break;
+      case FaultType::gap: fault.kind = LinkFault::Kind::gap; break;
+      case FaultType::early_start: fault.kind = LinkFault::Kind::early_start; break;
+      case FaultType::pcs_low: fault.kind = LinkFault::Kind::pcs_low; break;
+      case FaultType::control_drop: fault.kind = LinkFault::Kind::control_drop; break;
+      case FaultType::seq_drop: fault.kind = LinkFault::Kind::seq_drop; break;
+      default: continue;
+    }
+    directed_.push_back(fault);
+    fabric_->add_fault(fault);
+  }
   for (int l = 0; l < bcf::kLinks; ++l) {
     if ((cut_at_start_ >> l) & 1) fabric_->cut(l, 0);
   }
 }
 
 bool Run::ready_for_traffic() const {
-  if (!dut_->ready_for_traffic()) return false;
-  for (int l = 0; l < bcf::kLinks; ++l) {
-    if (!((cut_at_start_ >> l) & 1) && !fabric_->dut_up(l)) return false;
+  for (size_t i = 0; i < duts_.size(); ++i) {
+    if (!duts_[i]->ready_for_traffic()) return false;
+    for (int l = 0; l < bcf::kLinks; ++l) {
+      bool cut = dut_nodes_[i] == dut_node_ && ((cut_at_start_ >> l) & 1);
+      if (!cut && !fabric_->dut_up(dut_nodes_[i], l)) return false;
+    }
   }
   return true;
 }
@@ -212,6 +291,7 @@ void Run::offer(int node) {
   group_of_[packet.id] = static_cast<uint8_t>(group);
 
   scoreboard_.expect(packet);
+  if (reset_node_ >= 0 && packet.src != reset_node_ && packet.dst != reset_node_) stats_others_.offered(packet, cycle_);
   if (packet.dst == dut_node_) stats_in_.offered(packet, cycle_);
   if (packet.src == dut_node_) stats_out_.offered(packet, cycle_);
   if (packet.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_) offered_out_bytes_ += packet.data.size();
@@ -219,8 +299,8 @@ void Run::offer(int node) {
 
   bcf::DropReason reason = bcf::DropReason::none;
   uint64_t free;
-  if (node == dut_node_) {
-    free = dut_->offer(packet, cycle_, &reason);
+  if (dut_at_[node] >= 0) {
+    free = duts_[static_cast<size_t>(dut_at_[node])]->offer(packet, cycle_, &reason);
   } else {
     bcf::Adapter& adapter = remotes_[static_cast<size_t>(remote_index_[node])];
     adapter.offer(packet, &reason);
@@ -238,6 +318,7 @@ void Run::deliver(bcf::Packet& packet) {
     packet.offered_cycle = offered_at_[id];
     group = group_of_[id];
   }
+  if (reset_node_ >= 0 && packet.src != reset_node_ && packet.dst != reset_node_) stats_others_.delivered(packet, cycle_);
   if (packet.dst == dut_node_) stats_in_.delivered(packet, cycle_);
   if (packet.src == dut_node_) stats_out_.delivered(packet, cycle_);
   if (packet.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_) delivered_out_bytes_ += packet.data.size();
@@ -253,6 +334,7 @@ void Run::deliver(bcf::Packet& packet) {
 
 int Run::reorder_head(int dst, int src) const {
   if (dst == dut_node_) return meter_.head(src);
+  if (remote_index_[dst] < 0) return 0;
   return remotes_[static_cast<size_t>(remote_index_[dst])].reorder_head(src);
 }
 
@@ -309,9 +391,11 @@ void Run::step() {
   for (bcf::Adapter& adapter : remotes_) adapter.tick(cycle);
 
   fabric_->release(cycle);
-  fabric_->to_dut(cycle, &to_dut_);
-  dut_->step(cycle, to_dut_, &from_dut_);
-  fabric_->from_dut(cycle, from_dut_);
+  for (size_t i = 0; i < duts_.size(); ++i) {
+    fabric_->to_dut(dut_nodes_[i], cycle, &to_dut_[i]);
+    duts_[i]->step(cycle, to_dut_[i], &from_dut_[i]);
+    fabric_->from_dut(dut_nodes_[i], cycle, from_dut_[i]);
+  }
   fabric_->collect(cycle);
   fabric_->serve(cycle);
   fabric_->end_cycle(cycle);
@@ -320,19 +404,36 @@ void Run::step() {
   if (traffic_.running()) {
     for (int n = 0; n < options_.nodes; ++n) {
       if (!traffic_.due(n, cycle)) continue;
-      bool free = n == dut_node_ ? dut_->can_offer(cycle)
-                                 : remotes_[static_cast<size_t>(remote_index_[n])].ingress_free() <= cycle;
+      bool free = dut_at_[n] >= 0 ? duts_[static_cast<size_t>(dut_at_[n])]->can_offer(cycle)
+                                  : remotes_[static_cast<size_t>(remote_index_[n])].ingress_free() <= cycle;
       if (free) offer(n);
     }
   }
 
   bcf::Packet packet;
-  while (dut_->egress(&packet)) deliver(packet);
+  for (auto& dut : duts_) {
+    while (dut->egress(&packet)) deliver(packet);
+  }
   for (bcf::Adapter& adapter : remotes_) {
     if (adapter.egress(packet)) deliver(packet);
   }
 
-  dut_->sample(cycle);
+  for (auto& dut : duts_) dut->sample(cycle);
+
+  // The reset of one node, restarted by software with the next incarnation
+  if (reset_node_ >= 0 && reset_cycle_ == 0 && traffic_.running() && cycle == origin_ + options_.reset_at) {
+    reset_cycle_ = cycle;
+    int incarnation = (settings_for(reset_node_).incarnation + 1) & 3;
+    fabric_->node_reset(reset_node_, cycle);
+    if (!duts_[static_cast<size_t>(dut_at_[reset_node_])]->reset(cycle, incarnation))
+      scoreboard_.error("the DUT at node " + std::to_string(reset_node_) + " cannot be reset in the middle of a run");
+    bcf::Fault fault;
+    fault.kind = bcf::FaultKind::reset;
+    fault.cycle = cycle;
+    fault.node = reset_node_;
+    fault.incarnation = incarnation;
+    scoreboard_.fault(fault);
+  }
   if (cycle % 50021 == 0) {
     for (const bcf::Adapter& adapter : remotes_) {
       std::string why;
@@ -351,6 +452,7 @@ void Run::add(const std::string& name, const std::string& measured, Verdict verd
 
 std::string Run::describe() const {
   std::ostringstream out;
+  if (options_.system > 1) out << "system of " << options_.system << " adapters, ";
   out << "dut " << dut_->name() << " at node " << dut_node_ << ", " << options_.nodes << " nodes, fabric mode, links 0x"
       << std::hex << options_.link_mask << std::dec << ", " << options_.classes << " classes, credit "
       << options_.credit_bytes << " B, traffic " << options_.traffic.text << " (load " << fixed(options_.traffic.load, 2)
@@ -362,9 +464,101 @@ std::string Run::describe() const {
       case FaultType::link_down: out << "linkdown:" << fault.link << "@" << fault.cycle; break;
       case FaultType::crc: out << "crc:" << fault.link << "@" << fault.rate; break;
       case FaultType::drop: out << "drop:" << fault.link << "@" << fault.rate; break;
+      case FaultType::cut_cell: out << "cutcell:" << fault.link << "@" << fault.cycle; break;
+      case FaultType::gap: out << "gap:" << fault.link << "@" << fault.cycle; break;
+      case FaultType::early_start: out << "early:" << fault.link << "@" << fault.cycle; break;
+      case FaultType::pcs_low: out << "pcs:" << fault.link << "@" << fault.cycle; break;
+      case FaultType::control_drop: out << "ctldrop:" << fault.link << "@" << fault.cycle; break;
+      case FaultType::seq_drop: out << "seqdrop:" << fault.source << "@" << fault.seq; break;
     }
   }
+  if (options_.reset_at) out << ", node " << reset_node_ << " reset at traffic cycle " << options_.reset_at;
   return out.str();
+}
+
+// Per VOQ stream, packets whose record ends exactly with a full cell and 9,216-byte packets in 39 cells
+void Run::watch_cell(const bcf::Cell& cell) {
+  bcf::CellHeader h = bcf::read_header(cell);
+  if (h.kind != bcf::CellKind::data) return;
+  uint64_t key = (static_cast<uint64_t>(h.src) << 16) | (static_cast<uint64_t>(h.dst) << 8) |
+                 (static_cast<uint64_t>(h.port) << 3) | static_cast<uint64_t>(h.tc);
+  StreamWatch& stream = streams_[key];
+  size_t side = h.src == dut_node_ ? 0 : 1;
+  const uint8_t* payload = cell.bytes.data() + bcf::kWordBytes;
+  int position = 0;
+  if (!stream.synced) {
+    if (h.first_seg == bcf::kNoSegment) return;
+    stream.synced = true;
+    stream.record_left = 0;
+    position = h.first_seg;
+  }
+  if (stream.record_left > 0) {
+    int take = std::min(stream.record_left, h.len);
+    stream.record_left -= take;
+    ++stream.cells;
+    position = take;
+    if (stream.record_left == 0) {
+      if (position == h.len && h.len == bcf::kPayloadMax) ++cell_boundary_ends_[side];
+      if (stream.len == bcf::kPacketMax && stream.cells == 39) ++spans_39_[side];
+    }
+  }
+  while (position + 4 <= h.len) {
+    uint32_t word = 0;
+    for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(payload[position + k]) << (8 * k);
+    stream.len = static_cast<int>(word & 0x3FFF);
+    stream.record_left = 4 * ((stream.len + 3) / 4);
+    stream.cells = 1;
+    position += 4;
+    int take = std::min(stream.record_left, h.len - position);
+    stream.record_left -= take;
+    position += take;
+    if (stream.record_left == 0 && position == h.len && h.len == bcf::kPayloadMax) ++cell_boundary_ends_[side];
+  }
+}
+
+// Each directed fault must have happened, and the DUT must have counted what it saw
+void Run::directed_checks() {
+  const FabricCounters& counters = fabric_->counters();
+  bool link_breaks = false;
+  for (const LinkFault& fault : directed_) {
+    if (fault.kind != LinkFault::Kind::control_drop && fault.kind != LinkFault::Kind::seq_drop) link_breaks = true;
+    if (!fabric_->fault_done(fault))
+      scoreboard_.error("the directed fault on link " + std::to_string(fault.link) + " at cycle " +
+                        std::to_string(fault.cycle) + " never found its cell");
+  }
+  if (link_breaks) {
+    for (int l = 0; l < bcf::kLinks; ++l) {
+      uint64_t seen = 0;
+      if (!dut_->counter("LINK:" + hex(l, 2) + "08", &seen)) {
+        scoreboard_.error("the cut-short counter of link " + std::to_string(l) + " could not be read");
+      } else if (seen != counters.cut_short_expected[l]) {
+        scoreboard_.error("link " + std::to_string(l) + " counted " + std::to_string(seen) + " cut-short cells, " +
+                          std::to_string(counters.cut_short_expected[l]) + " were broken");
+      }
+    }
+    std::cout << "  directed: " << counters.broken_cells << " cells broken in the middle, cut-short counts checked\n";
+  }
+  for (const LinkFault& fault : directed_) {
+    if (fault.kind == LinkFault::Kind::control_drop) {
+      std::cout << "  directed: " << counters.control_dropped << " control cells lost carrying " << counters.grants_dropped
+                << " grants and " << counters.statuses_dropped << " status or vector messages\n";
+      if (counters.grants_dropped + counters.statuses_dropped == 0)
+        scoreboard_.error("the lost control cells carried no grant and no status message");
+      break;
+    }
+  }
+  for (const LinkFault& fault : directed_) {
+    if (fault.kind != LinkFault::Kind::seq_drop) continue;
+    uint64_t timeout = 0;
+    uint64_t beyond = 0;
+    bool read = dut_->counter("EGR:0007", &timeout) && dut_->counter("EGR:0008", &beyond);
+    std::cout << "  directed: cell " << fault.seq << " of source " << fault.source << " lost, window entries skipped "
+              << timeout << " on timeout and " << beyond << " by a cell beyond the window\n";
+    if (!read || timeout + beyond != 1)
+      scoreboard_.error("one lost cell should cost exactly one skipped window entry, the DUT counted " +
+                        std::to_string(timeout + beyond));
+    break;
+  }
 }
 
 void Run::report_targets() {
@@ -414,8 +608,11 @@ void Run::report_targets() {
   // A single VOQ at full rate, at 450 MHz
   if (t.kind == TrafficKind::single) {
     double scale = 8.0 * 0.45 / static_cast<double>(options_.cycles);
-    add("single VOQ rate", fixed(delivered_out_bytes_ * scale, 1) + " of " + fixed(offered_out_bytes_ * scale, 1) +
-        " Gb/s offered", Verdict::measured, "400 Gb/s for one VOQ (design review case DR-15)");
+    double rate = delivered_out_bytes_ * scale;
+    bool judged = !t.into_dut && offered_out_bytes_ * scale >= 400.0;
+    add("single VOQ rate", fixed(rate, 1) + " of " + fixed(offered_out_bytes_ * scale, 1) + " Gb/s offered",
+        judged ? (rate >= 400.0 ? Verdict::met : Verdict::missed) : Verdict::measured,
+        "400 Gb/s for one VOQ (design review case DR-15)");
   }
 
   // Isolation
@@ -456,6 +653,45 @@ void Run::report_targets() {
   }
   if (!any_cut) add("recovery", "not run", Verdict::none, "a link cut during traffic only");
 
+  // The system run: the nodes other than the reset one keep their traffic and lose nothing
+  if (reset_node_ >= 0) {
+    double others = stats_others_.throughput(from, to);
+    uint64_t mask = all_nodes_ & ~(uint64_t{1} << reset_node_);
+    uint64_t lost = scoreboard_.undelivered(mask, mask);
+    add("others' throughput", fixed(others, 4) + " delivered/offered", others >= 0.99 ? Verdict::met : Verdict::missed,
+        "the nodes other than the reset one keep 99% or more of offered load");
+    add("others' losses", grouped(lost) + " packets", lost == 0 ? Verdict::met : Verdict::missed,
+        "no packet between the other nodes is lost");
+    int seen = 0;
+    for (size_t i = 0; i < duts_.size(); ++i) {
+      uint64_t restarts = 0;
+      if (dut_nodes_[i] != reset_node_ && duts_[i]->counter("CTL:000D", &restarts) && restarts == 1) ++seen;
+    }
+    add("restart seen", std::to_string(seen) + " of " + std::to_string(duts_.size() - 1) + " peers counted it once",
+        seen == static_cast<int>(duts_.size()) - 1 ? Verdict::met : Verdict::missed,
+        "every peer takes the restart actions of the specification");
+  }
+
+  // Directed traffic kinds
+  if (t.kind == TrafficKind::all_voqs) {
+    uint64_t out_voqs = stats_out_.flows_served();
+    uint64_t in_flows = stats_in_.flows_served();
+    uint64_t expected = static_cast<uint64_t>(options_.nodes) * bcf::kPorts * static_cast<uint64_t>(options_.classes);
+    add("VOQs served", grouped(out_voqs) + " of " + grouped(expected), out_voqs == expected ? Verdict::met : Verdict::missed,
+        "every VOQ of the DUT turned on at once is served");
+    add("flows served", grouped(in_flows) + " of " + grouped(expected), in_flows == expected ? Verdict::met : Verdict::missed,
+        "every flow into the DUT turned on at once is served");
+  }
+  if (t.kind == TrafficKind::boundary) {
+    for (size_t side = 0; side < 2; ++side) {
+      std::string way = side == 0 ? " (from DUT)" : " (into DUT)";
+      add("cell boundary" + way, grouped(cell_boundary_ends_[side]) + " packets ended a full cell",
+          cell_boundary_ends_[side] > 0 ? Verdict::met : Verdict::missed, "a packet ends exactly at a cell boundary");
+      add("39-cell packets" + way, grouped(spans_39_[side]) + " packets of 9,216 B in 39 cells",
+          spans_39_[side] > 0 ? Verdict::met : Verdict::missed, "next to it a 9,216-byte packet spans 39 cells");
+    }
+  }
+
   uint64_t peak = 0;
   if (dut_->peak_reservation(&peak)) {
     add("peak store reservation", grouped(peak) + " of 8,192 cells", peak <= 8192 ? Verdict::measured : Verdict::missed,
@@ -471,7 +707,7 @@ int Run::execute() {
   // Bring-up: reset, configuration, links up and every node ready
   uint64_t limit = options_.dut == DutKind::rtl ? 200000 : 20000;
   std::string why;
-  while (cycle_ < limit && !ready_for_traffic() && !dut_->stopped(&why)) step();
+  while (cycle_ < limit && !ready_for_traffic() && !stopped(&why)) step();
   if (cycle_ >= limit || !why.empty()) {
     std::cout << "bcf_tb: FAIL, the DUT was not ready for traffic after " << grouped(cycle_) << " cycles"
               << (why.empty() ? "" : " (" + why + ")") << "\n";
@@ -501,7 +737,7 @@ int Run::execute() {
     watches_.push_back(watch);
   }
   for (int l = 0; l < bcf::kLinks; ++l) fabric_->set_error_rates(l, corrupt[l], drop[l]);
-  while (cycle_ < end && !dut_->stopped(&why)) step();
+  while (cycle_ < end && !stopped(&why)) step();
 
   // Drain until every packet is out, every adapter and the fabric hold nothing more, or nothing has been
   // delivered for longer than it takes unused credit to age out and come back
@@ -510,21 +746,28 @@ int Run::execute() {
   uint64_t quiet = bcf::Settings().age_limit + 4 * options_.delay_max + 8192;
   last_delivery_ = cycle_;
   bool dut_empty = false;
-  while (cycle_ < drain_end && !dut_->stopped(&why)) {
+  while (cycle_ < drain_end && !stopped(&why)) {
     step();
-    dut_empty = dut_->drained(cycle_);
+    dut_empty = true;
+    for (auto& dut : duts_) dut_empty = dut->drained(cycle_) && dut_empty;
     if (cycle_ % 1000 != 0 || !fabric_->idle()) continue;
     if (scoreboard_.pending() == 0 || cycle_ >= last_delivery_ + quiet) break;
     bool empty = dut_empty;
     for (const bcf::Adapter& adapter : remotes_) empty = empty && adapter.idle();
     if (empty) break;
   }
+  // The last packets can still be on the egress stream, whose cells are freed after their last beat
+  for (uint64_t tail = cycle_ + 2000; why.empty() && !dut_empty && cycle_ < tail;) {
+    step();
+    dut_empty = true;
+    for (auto& dut : duts_) dut_empty = dut->drained(cycle_) && dut_empty;
+  }
   uint64_t drained = cycle_;
   if (why.empty()) {
-    dut_->begin_final(cycle_);
+    for (auto& dut : duts_) dut->begin_final(cycle_);
     uint64_t final_end = cycle_ + 200000;
-    while (!dut_->final_done() && cycle_ < final_end && !dut_->stopped(&why)) step();
-    if (!dut_->final_done()) scoreboard_.error("the end-of-run register reads did not finish");
+    while (!final_done() && cycle_ < final_end && !stopped(&why)) step();
+    if (!final_done()) scoreboard_.error("the end-of-run register reads did not finish");
   }
   if (!why.empty()) scoreboard_.error(why + " at cycle " + std::to_string(cycle_));
 
@@ -570,7 +813,8 @@ int Run::execute() {
   }
   std::cout << head.str();
   log << "command: " << options_.command << "\n" << describe() << "\n" << head.str();
-  dut_->final_checks(&scoreboard_, std::cout);
+  for (auto& dut : duts_) dut->final_checks(&scoreboard_, std::cout);
+  directed_checks();
 
   report_targets();
   std::ostringstream table;

@@ -85,6 +85,14 @@ struct Parser {
       t.kind = TrafficKind::hotspot;
     } else if (kind == "single") {
       t.kind = TrafficKind::single;
+    } else if (kind == "allvoqs") {
+      t.kind = TrafficKind::all_voqs;
+      t.min_len = 64;
+      t.max_len = 256;
+    } else if (kind == "boundary") {
+      t.kind = TrafficKind::boundary;
+      t.load = 0.5;
+      t.repeats = 40;
     } else if (kind.compare(0, 4, "mix:") == 0) {
       uint64_t low = 0;
       uint64_t high = 0;
@@ -96,7 +104,7 @@ struct Parser {
     } else if (kind == "multicast" || kind == "mcast") {
       return refuse("multicast traffic (--traffic=" + kind + ")");
     } else {
-      return fail("unknown traffic kind '" + kind + "' (uniform, hotspot, mix:MIN-MAX or single)");
+      return fail("unknown traffic kind '" + kind + "' (uniform, hotspot, mix:MIN-MAX, single, allvoqs or boundary)");
     }
 
     for (size_t i = 1; i < parts.size(); ++i) {
@@ -127,6 +135,12 @@ struct Parser {
         if (!to_int(text, 0, 63, &t.node)) return fail("node= takes a destination node from 0 to 63");
       } else if (key == "tc" && (hot || single)) {
         if (!to_int(text, 0, 7, &t.tc)) return fail("tc= takes a class from 0 to 7");
+      } else if (key == "into" && single) {
+        int flag = 0;
+        if (!to_int(text, 0, 1, &flag)) return fail("into= takes 0 or 1");
+        t.into_dut = flag == 1;
+      } else if (key == "repeats" && t.kind == TrafficKind::boundary) {
+        if (!to_int(text, 1, 10000, &t.repeats)) return fail("repeats= takes 1 to 10000");
       } else if (key == "background" && t.kind == TrafficKind::uniform) {
         int flag = 0;
         if (!to_int(text, 0, 1, &flag)) return fail("background= takes 0 or 1");
@@ -154,13 +168,31 @@ struct Parser {
         fault.type = FaultType::crc;
       } else if (kind == "drop") {
         fault.type = FaultType::drop;
+      } else if (kind == "cutcell") {
+        fault.type = FaultType::cut_cell;
+      } else if (kind == "gap") {
+        fault.type = FaultType::gap;
+      } else if (kind == "early") {
+        fault.type = FaultType::early_start;
+      } else if (kind == "pcs") {
+        fault.type = FaultType::pcs_low;
+      } else if (kind == "ctldrop") {
+        fault.type = FaultType::control_drop;
+      } else if (kind == "seqdrop") {
+        fault.type = FaultType::seq_drop;
       } else {
-        return refuse("fault kind '" + kind + "'", "linkdown, crc and drop are");
+        return fail("unknown fault kind '" + kind + "' (linkdown, crc, drop, cutcell, gap, early, pcs, ctldrop or seqdrop)");
+      }
+      std::string text = item.substr(at + 1);
+      if (fault.type == FaultType::seq_drop) {
+        if (!to_int(item.substr(colon + 1, at - colon - 1), 0, 63, &fault.source) || !to_int(text, 0, 4095, &fault.seq))
+          return fail("fault '" + item + "' is seqdrop:SOURCE@SEQUENCE");
+        out->faults.push_back(fault);
+        continue;
       }
       if (!to_int(item.substr(colon + 1, at - colon - 1), 0, 11, &fault.link))
         return fail("fault '" + item + "' needs a link from 0 to 11");
-      std::string text = item.substr(at + 1);
-      if (fault.type == FaultType::link_down) {
+      if (fault.type != FaultType::crc && fault.type != FaultType::drop) {
         if (!to_unsigned(text, &fault.cycle)) return fail("fault '" + item + "' needs a cycle after @");
       } else if (!to_double(text, &fault.rate) || fault.rate < 0 || fault.rate > 1) {
         return fail("fault '" + item + "' needs a rate from 0 to 1 after @");
@@ -194,10 +226,10 @@ struct Parser {
     } else if (name == "seed") {
       if (!to_unsigned(value, &out->seed)) return fail("--seed takes a number");
     } else if (name == "system") {
-      if (!to_unsigned(value, &number) || number < 1 || number > 64) return fail("--system takes 1 to 64 adapters");
-      if (number > 1) return refuse("a system of several RTL adapters (--system=" + value + ")");
+      if (value != "1" && value != "4") return fail("--system takes 1 or 4 adapters");
+      out->system = value == "4" ? 4 : 1;
     } else if (name == "reset-at") {
-      return refuse("core reset under traffic (--reset-at)");
+      if (!to_unsigned(value, &out->reset_at) || out->reset_at == 0) return fail("--reset-at takes a cycle above 0");
     } else if (name == "cycles") {
       if (!to_unsigned(value, &out->cycles) || out->cycles < 1000) return fail("--cycles takes at least 1000");
     } else if (name == "warmup") {
@@ -247,14 +279,15 @@ const char* usage() {
          "  --tcs=4|8                  traffic classes (8)\n"
          "  --credit=1024|2048|4096    credit size in bytes (2048)\n"
          "  --traffic=KIND[,KEY=VALUE]...\n"
-         "      uniform | mix:MIN-MAX | hotspot | single\n"
+         "      uniform | mix:MIN-MAX | hotspot | single | allvoqs | boundary\n"
          "      load=F len=MIN-MAX (every kind), background=0|1 (uniform)\n"
-         "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C (single)\n"
-         "  --fault=linkdown:L@CYCLE,crc:L@RATE,drop:L@RATE   faults on the links of the DUT\n"
+         "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C into=0|1 (single), repeats=N (boundary)\n"
+         "  --fault=KIND:L@X,...       faults on the links of the DUT: linkdown:L@CYCLE, crc:L@RATE, drop:L@RATE,\n"
+         "                             cutcell, gap, early, pcs, ctldrop:L@CYCLE, seqdrop:SOURCE@SEQUENCE\n"
          "  --seed=N --cycles=N (200000) --warmup=N (20000) --drain=N (200000)\n"
          "  --nodes=N (64) --node=N (0) --delay=MIN-MAX (200-1200) --backpressure=P --fe-xoff=WORDS\n"
          "  --log=FILE                 packet verdicts (build/tb/SEED.log)\n"
-         "  --system=1                 more adapters and --reset-at are not built yet\n";
+         "  --system=1|4 --reset-at=N  four adapters (model DUT only), node 1 reset at traffic cycle N\n";
 }
 
 bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std::string* message, bool* help) {
@@ -282,6 +315,16 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
     if (!parser.option(name, value, equal != std::string::npos)) return false;
   }
 
+  if (out.system > 1) {
+    if (out.dut == DutKind::rtl)
+      return parser.fail("refused: --system=4 --dut=rtl, the wrapper with four bcf_top instances is not built yet "
+                         "(--dut=model runs four model adapters behind the same link layer)");
+    if (out.traffic.kind != TrafficKind::uniform) return parser.fail("--system=4 takes uniform traffic");
+    out.nodes = out.system;
+    out.dut_node = 0;
+  }
+  if (out.reset_at && out.system == 1)
+    return parser.fail("--reset-at needs --system=4, so that a node resets among adapters of the same kind");
   if (out.dut_node >= out.nodes) return parser.fail("--node must be below --nodes");
   if (out.traffic.kind == TrafficKind::hotspot && out.traffic.sources > out.nodes - 1)
     return parser.fail("hotspot srcs= needs that many nodes besides the DUT");

@@ -9,12 +9,18 @@
 namespace tb {
 
 enum class DutKind { model, rtl };
-enum class TrafficKind { uniform, hotspot, single };
-enum class FaultType { link_down, crc, drop };
+enum class TrafficKind { uniform, hotspot, single, all_voqs, boundary };
+
+// link_down cuts a link for good. cut_cell does the same while a cell toward the DUT is in its middle. gap,
+// early_start and pcs_low break one such cell with a missing word, an early rx_start or rx_pcs_ok low.
+// control_drop loses the next control cell each way, and seq_drop the data cell of one sequence number.
+enum class FaultType { link_down, crc, drop, cut_cell, gap, early_start, pcs_low, control_drop, seq_drop };
 
 struct FaultSpec {
   FaultType type = FaultType::link_down;
   int link = 0;
+  int source = 0;
+  int seq = 0;
   uint64_t cycle = 0;
   double rate = 0;
 };
@@ -31,6 +37,8 @@ struct TrafficSpec {
   int node = -1;
   int tc = 0;
   bool background = false;
+  bool into_dut = false;
+  int repeats = 0;
 };
 
 struct Options {
@@ -51,6 +59,8 @@ struct Options {
   uint64_t delay_max = 1200;
   double backpressure = 0;
   int fe_xoff_words = 0;
+  int system = 1;
+  uint64_t reset_at = 0;
   std::string command;
 };
 

@@ -23,6 +23,7 @@ Traffic::Traffic(const Options& options, uint64_t seed)
       next_(static_cast<size_t>(options.nodes), ~uint64_t{0}),
       pending_stream_(static_cast<size_t>(options.nodes), -1),
       pending_beats_(static_cast<size_t>(options.nodes), 0),
+      plans_(static_cast<size_t>(options.nodes)),
       rng_(seed) {
   const TrafficSpec& spec = options.traffic;
   const int nodes = options.nodes;
@@ -89,23 +90,72 @@ Traffic::Traffic(const Options& options, uint64_t seed)
     case TrafficKind::single: {
       Stream stream = base;
       stream.load = spec.load;
-      stream.nodes = {spec.node};
+      stream.nodes = {spec.into_dut ? dut : spec.node};
       stream.ports = {spec.port};
       stream.classes = {spec.tc};
-      streams_[dut].push_back(stream);
+      streams_[spec.into_dut ? spec.node : dut].push_back(stream);
       break;
+    }
+
+    // Every VOQ of the DUT and every flow into it gets one packet at once, back to back at the ingress
+    case TrafficKind::all_voqs: {
+      planned_ = true;
+      plan_load_ = 1.0;
+      for (int d = 0; d < nodes; ++d) {
+        for (int p = 0; p < bcf::kPorts; ++p) {
+          for (int c = 0; c < options.classes; ++c) {
+            plan(dut, d, p, c, static_cast<int>(rng_.range(spec.min_len, spec.max_len)));
+            if (d != dut) plan(d, dut, p, c, static_cast<int>(rng_.range(spec.min_len, spec.max_len)));
+          }
+        }
+      }
+      break;
+    }
+
+    // One VOQ each way between the DUT and node 1. A 236-byte packet fills a cell exactly, a 9,216-byte
+    // packet that starts a cell spans 39 cells and leaves 140 bytes, which a 136-byte packet fills.
+    case TrafficKind::boundary: {
+      planned_ = true;
+      plan_load_ = spec.load;
+      int peer = dut == 1 ? 0 : 1;
+      for (int side = 0; side < 2; ++side) {
+        int from = side == 0 ? dut : peer;
+        int to = side == 0 ? peer : dut;
+        plan(from, to, spec.port, spec.tc, 236);
+        for (int k = 0; k < spec.repeats; ++k) {
+          plan(from, to, spec.port, spec.tc, bcf::kPacketMax);
+          plan(from, to, spec.port, spec.tc, 136);
+        }
+      }
+      break;
+    }
+  }
+  if (options.system > 1) {
+    // Every adapter of a system is a DUT and offers the full load to every node
+    for (int n = 0; n < nodes; ++n) {
+      streams_[n].clear();
+      Stream stream = base;
+      stream.load = spec.load;
+      stream.nodes = all_nodes;
+      streams_[n].push_back(stream);
     }
   }
 }
 
 void Traffic::refresh_next(int n) {
   uint64_t next = ~uint64_t{0};
+  if (planned_) {
+    if (!plans_[n].empty()) next = plan_next_[n];
+    next_[n] = next;
+    return;
+  }
   for (const Stream& stream : streams_[n]) next = std::min(next, stream.next);
   next_[n] = next;
 }
 
 void Traffic::start(uint64_t cycle) {
   running_ = true;
+  plan_next_.assign(streams_.size(), cycle);
   for (size_t n = 0; n < streams_.size(); ++n) {
     for (Stream& stream : streams_[n]) {
       // Spread the first packets so the sources do not start in step
@@ -117,22 +167,33 @@ void Traffic::start(uint64_t cycle) {
 }
 
 bcf::Packet Traffic::make(int n, uint64_t cycle, int* group) {
+  if (planned_) {
+    Planned next = plans_[n].front();
+    plans_[n].pop_front();
+    return build(n, next.dst, next.port, next.tc, next.len, cycle, -1, kGroupUniform, group);
+  }
   std::vector<Stream>& list = streams_[n];
   int chosen = 0;
   for (size_t s = 1; s < list.size(); ++s) {
     if (list[s].next < list[chosen].next) chosen = static_cast<int>(s);
   }
   const Stream& stream = list[chosen];
+  int dst = stream.nodes[rng_.next() % stream.nodes.size()];
+  int port = stream.ports[rng_.next() % stream.ports.size()];
+  int tc = stream.classes[rng_.next() % stream.classes.size()];
+  int len = static_cast<int>(rng_.range(static_cast<uint64_t>(stream.min_len), static_cast<uint64_t>(stream.max_len)));
+  return build(n, dst, port, tc, len, cycle, chosen, stream.group, group);
+}
 
+bcf::Packet Traffic::build(int n, int dst, int port, int tc, int len, uint64_t cycle, int chosen, int kind, int* group) {
   bcf::Packet packet;
   packet.id = next_id_++;
   packet.src = n;
-  packet.dst = stream.nodes[rng_.next() % stream.nodes.size()];
-  packet.port = stream.ports[rng_.next() % stream.ports.size()];
-  packet.tc = stream.classes[rng_.next() % stream.classes.size()];
+  packet.dst = dst;
+  packet.port = port;
+  packet.tc = tc;
   packet.dp = static_cast<int>(rng_.next() & 3);
   packet.offered_cycle = cycle;
-  int len = static_cast<int>(rng_.range(static_cast<uint64_t>(stream.min_len), static_cast<uint64_t>(stream.max_len)));
   packet.data.resize(static_cast<size_t>(len));
   for (int k = 0; k < len; k += 8) {
     uint64_t word = k == 0 ? packet.id : rng_.next();
@@ -141,11 +202,17 @@ bcf::Packet Traffic::make(int n, uint64_t cycle, int* group) {
 
   pending_stream_[n] = chosen;
   pending_beats_[n] = (len + bcf::kBeatBytes - 1) / bcf::kBeatBytes;
-  *group = stream.group;
+  *group = kind;
   return packet;
 }
 
 void Traffic::taken(int n, uint64_t ingress_free) {
+  if (planned_) {
+    double idle = pending_beats_[n] * (1.0 / plan_load_ - 1.0);
+    plan_next_[n] = ingress_free + static_cast<uint64_t>(idle);
+    refresh_next(n);
+    return;
+  }
   int chosen = pending_stream_[n];
   if (chosen < 0) return;
   Stream& stream = streams_[n][chosen];

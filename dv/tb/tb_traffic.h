@@ -3,6 +3,7 @@
 #define TB_TRAFFIC_H
 
 #include <cstdint>
+#include <deque>
 #include <vector>
 
 #include "bcf_model.h"
@@ -27,6 +28,14 @@ struct Stream {
   uint64_t next = 0;
 };
 
+// A packet planned ahead by a directed traffic kind
+struct Planned {
+  int dst = 0;
+  int port = 0;
+  int tc = 0;
+  int len = 64;
+};
+
 class Traffic {
  public:
   Traffic(const Options& options, uint64_t seed);
@@ -47,11 +56,17 @@ class Traffic {
 
  private:
   void refresh_next(int n);
+  bcf::Packet build(int n, int dst, int port, int tc, int len, uint64_t cycle, int chosen, int kind, int* group);
+  void plan(int n, int dst, int port, int tc, int len) { plans_[n].push_back({dst, port, tc, len}); }
 
   std::vector<std::vector<Stream>> streams_;
+  std::vector<uint64_t> plan_next_;
+  double plan_load_ = 1.0;
+  bool planned_ = false;
   std::vector<uint64_t> next_;
   std::vector<int> pending_stream_;
   std::vector<int> pending_beats_;
+  std::vector<std::deque<Planned>> plans_;
   Rng rng_;
   uint64_t next_id_ = 1;
   bool running_ = false;
