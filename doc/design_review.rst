@@ -224,3 +224,32 @@ and in the model that found it.
      - An aging return and a job take the same cell of balance, which goes negative.
      - The offer is withdrawn and any job in flight reports before an aging return.
      - ``make model``, ``make test-voq_ctl`` (aging)
+
+Registers and resets
+--------------------
+
+Bringing up the register and reset testbench of the top showed two places where the specification
+gave no outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR-1
+     - bcf_ing_sched counts picks, jobs, early stops, cancelled picks and reports, and its unit test reads
+       them, but the ING table had no index for them, so they answered where the specification says
+       ERROR.
+     - Minor
+     - They are listed at ING 0x0030 to 0x0035. The four counters of 0x0300 to 0x0303 are kept apart.
+     - ``make test-ing_sched``, ``make test-top`` (ING 0x0300, ERROR at 0x0304)
+   * - RR-2
+     - A GROUPS write in the first 4,096 cycles after a core reset meets the clear of the table, which owns
+       its write port. Either the write is lost or the clear is broken.
+     - Minor
+     - An access during the clear answers ERROR, and the clear ends before STATUS.INIT_DONE rises.
+     - ``make test-top`` (GROUPS after power-up and after the core reset)

@@ -1345,6 +1345,12 @@ Index    Owner           Content
 0x0007   bcf_ing_seg     Dropped: bad length
 0x0008   bcf_ing_seg     Dropped: admission refused
 0x0009   bcf_ing_seg     Dropped: buffer cut
+0x0030   bcf_ing_sched   Data cells sent, unicast and multicast
+0x0031   bcf_ing_sched   VOQ picks
+0x0032   bcf_ing_sched   Dequeue jobs started
+0x0033   bcf_ing_sched   Jobs stopped early: destination unready
+0x0034   bcf_ing_sched   Picks dropped before their first job: destination unready
+0x0035   bcf_ing_sched   Job reports sent to bcf_voq_ctl
 0x0100   bcf_ing_buf     Packets flushed by a mode change
 0x0101   bcf_ing_buf     Gauge: free buffers in [15:0], used buffers in [47:32], same cycle
 0x0200   bcf_voq_ctl     Grant cells accepted
@@ -1383,7 +1389,8 @@ GROUPS (0x03)
 ~~~~~~~~~~~~~
 
 Read and write, owned by bcf_ing_sched, indexed by group (0 to 4,095). Bit n of the 64-bit entry puts node n
-in the group. Every group is empty after a core reset.
+in the group. Every group is empty after a core reset. The table is cleared in the first 4,096 cycles after
+the reset, and an access during the clear answers ERROR. The clear ends before STATUS.INIT_DONE rises.
 
 LINK (0x04)
 ~~~~~~~~~~~

@@ -100,10 +100,12 @@
 #define BCF_NODE_CFG_RESET              0x00000000u
 #define BCF_CTRL_RESET                  0x00000001u
 #define BCF_MODE_RESET                  0x00000006u
+#define BCF_MODE_SHADOW_RESET           0x00000006u
 #define BCF_LINK_MASK_RESET             0x00000FFFu
+#define BCF_LINK_MASK_SHADOW_RESET      0x00000FFFu
 #define BCF_DRAIN_TIMEOUT_RESET         262144u
 #define BCF_REORDER_TIMEOUT_RESET       2048u
-#define BCF_KEEPALIVE_INTERVAL_RESET    256u
+#define BCF_KEEPALIVE_INTERVAL_RESET    64u
 #define BCF_LINK_UP_WORDS_RESET         3u
 #define BCF_GATHER_WAIT_RESET           64u
 #define BCF_REFRESH_PERIOD_RESET        16384u
@@ -138,6 +140,8 @@
 #define BCF_IRQ_PEER_RESTART            (1u << 7)
 #define BCF_IRQ_CREDIT_LOST             (1u << 8)
 #define BCF_IRQ_ALL                     0x000001FFu
+#define BCF_IRQ_CAUSE_RESET             0u
+#define BCF_IRQ_ENABLE_RESET            0u
 
 /* Link state */
 #define BCF_REG_LINK_UP                 0x0210u
@@ -145,8 +149,11 @@
 #define BCF_REG_READY_LO                0x0218u
 #define BCF_REG_READY_HI                0x021Cu
 
+#define BCF_LINK_UP_MASK                0x00000FFFu
 #define BCF_LINK_XOFF_DATA_SHIFT        0u
+#define BCF_LINK_XOFF_DATA_MASK         0x00000FFFu
 #define BCF_LINK_XOFF_CTL_SHIFT         16u
+#define BCF_LINK_XOFF_CTL_MASK          0x0FFF0000u
 
 /* Table access */
 #define BCF_REG_TBL_ID                  0x0300u
@@ -155,6 +162,10 @@
 #define BCF_REG_TBL_DATA_HI             0x030Cu
 #define BCF_REG_TBL_CMD                 0x0310u
 
+#define BCF_TBL_ID_MASK                 0x000000FFu
+#define BCF_TBL_INDEX_MASK              0x0000FFFFu
+#define BCF_TBL_ID_RESET                0u
+#define BCF_TBL_INDEX_RESET             0u
 #define BCF_TBL_CMD_GO                  0x00000001u
 #define BCF_TBL_CMD_WRITE               0x00000002u
 #define BCF_TBL_CMD_BUSY                0x00000100u
@@ -180,6 +191,12 @@
 #define BCF_ING_DROP_BAD_LENGTH         0x0007u
 #define BCF_ING_DROP_ADMISSION          0x0008u
 #define BCF_ING_DROP_BUFFER_CUT         0x0009u
+#define BCF_ING_SCHED_CELLS             0x0030u
+#define BCF_ING_SCHED_PICKS             0x0031u
+#define BCF_ING_SCHED_JOBS              0x0032u
+#define BCF_ING_SCHED_JOB_STOPS         0x0033u
+#define BCF_ING_SCHED_PICK_CANCELS      0x0034u
+#define BCF_ING_SCHED_REPORTS           0x0035u
 #define BCF_ING_FLUSHED_PACKETS         0x0100u
 #define BCF_ING_BUFFER_GAUGE            0x0101u
 #define BCF_ING_GRANT_CELLS             0x0200u
@@ -209,6 +226,9 @@
 #define BCF_STATUS_OFF                  0u
 #define BCF_STATUS_SLOW                 1u
 #define BCF_STATUS_NORMAL               2u
+
+/* GROUPS, indexed by group, bit n of the entry for node n */
+#define BCF_GROUP_COUNT                 4096u
 
 /* LINK counters per link l, with 12 for spray */
 #define BCF_LINK_INDEX(l, k)            (((l) << 8) | (k))

@@ -3,7 +3,9 @@
 // bcf_ing_pick chooses a credited VOQ whose destination is ready, bcf_ing_issue works the pick's
 // allowance as dequeue jobs for bcf_ing_buf, and bcf_ing_pack turns the returned rows into cells
 // for bcf_spray and reports what each pick took to bcf_voq_ctl. A VOQ stays out of the picker
-// from its pick until bcf_voq_ctl answers the report with a settling eligibility event.
+// from its pick until bcf_voq_ctl answers the report with a settling eligibility event. The
+// multicast group table lives here too. Software reads and writes it through the table port, and
+// it is cleared after reset, before the unit reports itself initialized.
 module bcf_ing_sched
   import bcf_pkg::*;
 #(
@@ -59,12 +61,16 @@ module bcf_ing_sched
     input  tbl_req_t                 tbl_req,
     output logic                     tbl_rsp_valid,
     output tbl_rsp_t                 tbl_rsp,
-    output logic     [IRQ_COUNT-1:0] irq_event
+    output logic     [IRQ_COUNT-1:0] irq_event,
+    output logic                     init_done
 );
 
   localparam int unsigned JOB_CELLS_W = $clog2(JOB_MAX_CELLS + 1);
 
-  logic               init_done;
+  logic pack_init_done;
+  logic groups_clearing;
+
+  assign init_done = pack_init_done && !groups_clearing;
 
   // Picker
   logic               pick_valid;
@@ -140,7 +146,7 @@ module bcf_ing_sched
       .rst_n           (rst_n),
       .node            (csr.node),
       .incarnation     (csr.incarnation),
-      .init_done       (init_done),
+      .init_done       (pack_init_done),
       .row_valid       (row_valid),
       .row_ready       (row_ready),
       .row             (row),
@@ -164,7 +170,7 @@ module bcf_ing_sched
       .peer_inc        (peer_inc)
   );
 
-  // Counters, read in TABLE_ING_COUNTERS from COUNTER_BASE on
+  // Diagnostic counters, read in TABLE_ING_COUNTERS from COUNTER_BASE on
   typedef enum int unsigned {
     COUNT_CELLS   = 0,
     COUNT_PICKS   = 1,
@@ -195,24 +201,89 @@ module bcf_ing_sched
     end
   end
 
-  // Table port
-  // Counters are read-only, so a write answers with an error.
-  logic        table_hit;
-  logic [15:0] table_offset;
+  // Multicast group table
+  localparam int unsigned GROUPS = CFG.groups;
+  localparam int unsigned GROUP_ADDR_W = $clog2(GROUPS);
 
-  assign table_offset = tbl_req.index - COUNTER_BASE;
-  assign table_hit = tbl_req_valid && tbl_req.table_id == TABLE_ING_COUNTERS
-                   && tbl_req.index >= COUNTER_BASE && 32'(table_offset) < COUNT_TOTAL;
+  logic [GROUP_ADDR_W-1:0] clear_index;
+  logic                    group_write;
+  logic                    group_read;
+  logic [            63:0] group_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      groups_clearing <= 1'b1;
+      clear_index     <= '0;
+    end else if (groups_clearing) begin
+      clear_index     <= clear_index + 1'b1;
+      groups_clearing <= 32'(clear_index) != GROUPS - 1;
+    end
+  end
+
+  bcf_ram_1r1w #(
+      .WIDTH(64),
+      .DEPTH(GROUPS)
+  ) u_groups (
+      .clk  (clk),
+      .we   (groups_clearing || group_write),
+      .waddr(groups_clearing ? clear_index : tbl_req.index[GROUP_ADDR_W-1:0]),
+      .wdata(groups_clearing ? '0 : tbl_req.wdata),
+      .re   (group_read),
+      .raddr(tbl_req.index[GROUP_ADDR_W-1:0]),
+      .rdata(group_rdata)
+  );
+
+  // Table port
+  // Counters are read-only, so a write answers with an error. The group table answers with an
+  // error while it is being cleared, because the clear owns its write port until then.
+  localparam logic [15:0] ING_UNICAST_CELLS = 16'h0300;
+  localparam logic [15:0] ING_MCAST_EMPTY_GROUP = 16'h0303;
+
+  logic        counter_hit;
+  logic        spec_hit;
+  logic        group_hit;
+  logic        group_ok;
+  logic [15:0] table_offset;
+  logic        answer_valid;
+  logic        answer_error;
+  logic        answer_group;
+  logic [63:0] answer_data;
+
+  assign table_offset = tbl_req.index - COUNTER_BASE;
+  assign counter_hit = tbl_req_valid && tbl_req.table_id == TABLE_ING_COUNTERS
+                     && tbl_req.index >= COUNTER_BASE && 32'(table_offset) < COUNT_TOTAL;
+  assign spec_hit = tbl_req_valid && tbl_req.table_id == TABLE_ING_COUNTERS
+                  && tbl_req.index >= ING_UNICAST_CELLS && tbl_req.index <= ING_MCAST_EMPTY_GROUP;
+  assign group_hit = tbl_req_valid && tbl_req.table_id == TABLE_GROUPS;
+  assign group_ok = group_hit && 32'(tbl_req.index) < GROUPS && !groups_clearing;
+  assign group_write = group_ok && tbl_req.write;
+  assign group_read = group_ok && !tbl_req.write;
+
+  // Multicast is not replicated yet, so its three counters read 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_valid  <= 1'b0;
+      answer_error  <= 1'b0;
+      answer_group  <= 1'b0;
+      answer_data   <= '0;
       tbl_rsp_valid <= 1'b0;
       tbl_rsp       <= '0;
     end else begin
-      tbl_rsp_valid <= table_hit;
-      if (table_hit) begin
-        tbl_rsp.error <= tbl_req.write;
-        tbl_rsp.rdata <= tbl_req.write ? '0 : 64'(counter[table_offset[2:0]]);
+      answer_valid <= counter_hit || spec_hit || group_hit;
+      answer_error <= (counter_hit || spec_hit) && tbl_req.write || group_hit && !group_ok;
+      answer_group <= group_read;
+      if (counter_hit && !tbl_req.write) begin
+        answer_data <= 64'(counter[table_offset[2:0]]);
+      end else if (spec_hit && !tbl_req.write && tbl_req.index == ING_UNICAST_CELLS) begin
+        answer_data <= 64'(counter[COUNT_CELLS]);
+      end else begin
+        answer_data <= '0;
+      end
+
+      tbl_rsp_valid <= answer_valid;
+      if (answer_valid) begin
+        tbl_rsp.error <= answer_error;
+        tbl_rsp.rdata <= answer_error ? '0 : answer_group ? group_rdata : answer_data;
       end
     end
   end
@@ -223,6 +294,12 @@ module bcf_ing_sched
 `ifndef SYNTHESIS
   no_elig_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !elig_ready);
+  one_table_range :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {counter_hit, spec_hit, group_hit}
+  ));
+  no_group_write_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) groups_clearing |-> !group_write);
 `endif
 
 endmodule

@@ -200,6 +200,7 @@ module bcf_top
   logic                                             pkt_event_valid;
   bcf_pkt_event_t                                   pkt_event;
   logic            [     CFG.flows-1:0]             flow_waiting;
+  logic                                             sched_init_done;
   logic                                             reord_init_done;
   logic                                             credit_init_done;
   logic                                             reasm_init_done;
@@ -235,7 +236,7 @@ module bcf_top
       .csr           (csr),
       .irq           (irq),
       .irq_event     (irq_event),
-      .init_done     (reord_init_done && reasm_init_done && credit_init_done),
+      .init_done     (sched_init_done && reord_init_done && reasm_init_done && credit_init_done),
       .link_up       (link_up),
       .link_xoff_data(link_xoff_data),
       .link_xoff_ctl (link_xoff_ctl),
@@ -369,7 +370,8 @@ module bcf_top
       .tbl_req         (tbl_req),
       .tbl_rsp_valid   (unit_rsp_valid[UNIT_SCHED]),
       .tbl_rsp         (unit_rsp[UNIT_SCHED]),
-      .irq_event       (unit_irq[UNIT_SCHED])
+      .irq_event       (unit_irq[UNIT_SCHED]),
+      .init_done       (sched_init_done)
   );
 
   // Fabric side
