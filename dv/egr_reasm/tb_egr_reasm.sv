@@ -224,6 +224,12 @@ module tb_egr_reasm;
       stream_pkt[voq].push_back(id);
       stream_head[voq].push_back(0);
     end
+    // Zero pad to a dword
+    for (int index = length; index % 4 != 0; index++) begin
+      stream_byte[voq].push_back(8'd0);
+      stream_pkt[voq].push_back(id);
+      stream_head[voq].push_back(0);
+    end
   endfunction
 
   // Cut one cell from a stream by the packer rules and schedule it
@@ -816,6 +822,47 @@ module tb_egr_reasm;
     $display("  %-30s idle and restart discards counted, cells freed", "idle and restart");
   endtask
 
+  // Lengths that leave pad bytes, and a packet that ends on a cell boundary ahead of a 9,216-byte
+  // packet in 39 cells. With the stream held, every packet has to be complete in the queues.
+  task automatic test_padding();
+    int          voq;
+    int          lengths    [$];
+    int          first_cell;
+    logic [63:0] count;
+    reset_units();
+    ready_pct = 100;
+    voq = context_of(5, 3, 2, 0);
+    lengths = '{233, PKT_MAX, 65, 66, 67, 1499, PKT_MAX - 1, 70, 71, 72, 73, 64};
+    foreach (lengths[index]) stream_packet(voq, new_packet(5, 3, 2, 0, lengths[index]));
+    first_cell = cell_count;
+    while (stream_byte[voq].size() != 0) begin
+      send_job(5, 3, 2, 16, 0, 0);
+      wait_cycles(20);
+    end
+    // The first packet fills cell 0 with its padding, the long one starts cell 1 and ends in cell 39
+    begin
+      bcf_cell_hdr_t header;
+      header = cells[first_cell].frame.data[WORD_W-1:0];
+      if (header.len != 8'(PAYLOAD_MAX) || header.first_seg != 0)
+        fail("padding: cell 0 is not one full packet");
+      header = cells[first_cell+1].frame.data[WORD_W-1:0];
+      if (header.first_seg != 0) fail("padding: the long packet does not start cell 1");
+      header = cells[first_cell+39].frame.data[WORD_W-1:0];
+      if (header.first_seg != 8'(PKT_MAX + 4 - 38 * PAYLOAD_MAX))
+        fail("padding: the long packet does not end in cell 39");
+    end
+    settle(3000);
+    check_drained("padding");
+    if (n_packets != lengths.size())
+      fail($sformatf("padding: %0d of %0d packets left", n_packets, lengths.size()));
+    for (int index = 'h0103; index <= 'h0106; index++) begin
+      table_read(index, count);
+      if (count[31:0] != 0)
+        fail($sformatf("padding: discard counter %0h reads %0d", index, count[31:0]));
+    end
+    $display("  %-30s %0d packets of odd lengths out whole", "padding", n_packets);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -846,6 +893,7 @@ module tb_egr_reasm;
     ready_pct     = 100;
 
     $display("bcf_egr_reasm focused test");
+    test_padding();
     test_mixed(400, 0, 100, "mixed, no loss", 1'b0);
     test_mixed(400, 2, 70, "mixed, losses and backpressure", 1'b1);
     test_rate(0, "64-byte packets");

@@ -248,6 +248,17 @@ module tb_egr_reord;
     return data[WORD_W+8*index+:8];
   endfunction
 
+  // Bytes a packet takes in the stream after its segment header
+  function automatic int padded(int length);
+    return (length + 3) / 4 * 4;
+  endfunction
+
+  // A directed cell: its len, its first_seg and the lengths of its first packets
+  bit directed;
+  int directed_len;
+  int directed_first;
+  int directed_lengths[$];
+
   // A payload that follows the packing rules, sometimes with a broken header
   function automatic bcf_cell_t make_cell(int src, int seq, bit mcast, int port, int tc, int vcount,
                                           bit allow_bad);
@@ -259,49 +270,68 @@ module tb_egr_reord;
     int            length;
     int            headers;
     int            broken;
+    int            listed  [$];
 
     frame = '0;
-    len   = $urandom_range(99) < 75 ? PAYLOAD_MAX : rand_range(1, PAYLOAD_MAX);
+    len   = $urandom_range(99) < 75 ? PAYLOAD_MAX : 4 * rand_range(1, PAYLOAD_MAX / 4);
     for (int index = 0; index < PAYLOAD_MAX; index++) begin
       put_byte(frame, index, 8'($urandom));
     end
 
     first = SEG_NONE;
-    if (len >= 4 && $urandom_range(99) < 70) begin
-      first   = $urandom_range(99) < 40 ? 0 : rand_range(0, len - 4);
+    if (directed) begin
+      len    = directed_len;
+      first  = directed_first;
+      listed = directed_lengths;
+    end else if ($urandom_range(99) < 70) begin
+      first = $urandom_range(99) < 40 ? 0 : 4 * rand_range(0, len / 4 - 1);
+    end
+
+    // Headers follow each packet and its zero padding up to the end of the cell
+    if (first != SEG_NONE) begin
       offset  = first;
       headers = 0;
       while (1) begin
-        case ($urandom_range(
-            9
-        ))
-          0, 1, 2, 3, 4, 5: length = rand_range(PKT_MIN, 200);
-          6, 7, 8:          length = rand_range(200, 1500);
-          default:          length = rand_range(1500, PKT_MAX);
-        endcase
+        if (listed.size() != 0) begin
+          length = listed.pop_front();
+        end else begin
+          case ($urandom_range(
+              9
+          ))
+            0, 1, 2, 3, 4, 5: length = rand_range(PKT_MIN, 200);
+            6, 7, 8:          length = rand_range(200, 1500);
+            default:          length = rand_range(1500, PKT_MAX);
+          endcase
+        end
         put_byte(frame, offset, 8'(length));
         put_byte(frame, offset + 1, 8'(length >> 8) | 8'($urandom_range(3) << 6));
         put_byte(frame, offset + 2, 8'd0);
         put_byte(frame, offset + 3, SEG_MARK);
-        headers++;
-        offset = offset + SEG_HDR_BYTES + length;
-        if (offset >= len || headers == SEGS_PER_CELL) break;
-        // Fewer than four bytes left: the cell ends with the packet
-        if (offset + SEG_HDR_BYTES > len) begin
-          len = offset;
-          break;
+        for (int index = offset + SEG_HDR_BYTES + length; index % 4 != 0; index++) begin
+          if (index < PAYLOAD_MAX) put_byte(frame, index, 8'd0);
         end
+        headers++;
+        offset = offset + SEG_HDR_BYTES + padded(length);
+        if (offset >= len || headers == SEGS_PER_CELL) break;
       end
     end
 
-    // Broken headers now and then
-    if (allow_bad && first != SEG_NONE && $urandom_range(99) < 6) begin
-      broken = $urandom_range(2);
-      if (broken == 0) put_byte(frame, first + 3, 8'h5b);
-      else if (broken == 1) begin
-        put_byte(frame, first, 8'd63);
-        put_byte(frame, first + 1, 8'd0);
-      end else first = len >= 4 ? len - 2 : len;
+    // Broken headers now and then: a bad mark, a short length, a first_seg off the dword grid or
+    // past the payload, or a cell len off the dword grid
+    if (allow_bad && !directed && $urandom_range(99) < 6) begin
+      broken = $urandom_range(3);
+      if (broken == 3) begin
+        len = len - 1 - $urandom_range(2);
+      end else if (first != SEG_NONE) begin
+        case (broken)
+          0: put_byte(frame, first + 3, 8'h5b);
+          1: begin
+            put_byte(frame, first, 8'd63);
+            put_byte(frame, first + 1, 8'd0);
+          end
+          default: first = $urandom_range(1) ? len - 2 : len;
+        endcase
+      end
     end
 
     for (int index = len; index < PAYLOAD_MAX; index++) begin
@@ -326,7 +356,8 @@ module tb_egr_reord;
     return frame;
   endfunction
 
-  // Segment map from the segment header rules
+  // Segment map from the segment header rules. A cell len or first_seg off the dword grid breaks the
+  // whole cell, and the walk steps over each packet's padding.
   function automatic bcf_segmap_t expected_map(logic [CELL_W-1:0] data);
     bcf_cell_hdr_t header;
     bcf_segmap_t   map;
@@ -339,7 +370,15 @@ module tb_egr_reord;
     len = header.len;
     map = '0;
     map.len = header.len;
+    if (len % 4 != 0) begin
+      map.bad = 1'b1;
+      return map;
+    end
     if (header.first_seg == SEG_NONE) return map;
+    if (header.first_seg % 4 != 0) begin
+      map.bad = 1'b1;
+      return map;
+    end
     offset = header.first_seg;
     count  = 0;
     while (count < SEGS_PER_CELL) begin
@@ -358,7 +397,7 @@ module tb_egr_reord;
       map.pkt_len[count] = LEN_W'(length);
       count++;
       map.count = 3'(count);
-      offset = offset + SEG_HDR_BYTES + length;
+      offset = offset + SEG_HDR_BYTES + padded(length);
       if (offset >= len) break;
     end
     return map;
@@ -1193,6 +1232,50 @@ module tb_egr_reord;
     check_store_accounting(0);
   endtask
 
+  // Segment maps of cells whose packets leave pad bytes, and of a packet that ends on a cell boundary
+  // ahead of a 9,216-byte packet in 39 cells
+  task automatic test_padding();
+    int src;
+    int step;
+
+    reset_dut();
+    src = 3;
+    step = 0;
+    timeout_cycles = 2000;
+    csr.reorder_timeout = 16'(timeout_cycles);
+    release_pct = 100;
+    directed = 1;
+    directed_lengths = '{65, 66, 67, 1499};
+    add_directed(src, step++, PAYLOAD_MAX, 0);
+    add_directed(src, step++, PAYLOAD_MAX, SEG_NONE);
+    directed_lengths = '{9215};
+    add_directed(src, step++, PAYLOAD_MAX, 100);
+    directed_lengths = '{233};
+    add_directed(src, step++, PAYLOAD_MAX, 0);
+    directed_lengths = '{PKT_MAX};
+    add_directed(src, step++, PAYLOAD_MAX, 0);
+    for (int index = 0; index < 37; index++) add_directed(src, step++, PAYLOAD_MAX, SEG_NONE);
+    directed_lengths = '{67, 65};
+    add_directed(src, step++, PAYLOAD_MAX, 100);
+    directed_lengths = '{66};
+    add_directed(src, step++, 12, 8);
+    directed_lengths = '{70, 71, 69};
+    add_directed(src, step++, 172, 4);
+    directed_lengths = '{73, 64};
+    add_directed(src, step++, PAYLOAD_MAX, 92);
+    directed = 0;
+    settle(200);
+    check_all_released("padding");
+    check_store_accounting(0);
+    report_phase("padded packets");
+  endtask
+
+  function automatic void add_directed(int src, int delay, int len, int first);
+    directed_len   = len;
+    directed_first = first;
+    void'(add_cell(src, sent_seq[src]++, FATE_KEEP, delay, 1'b0, 1'b0));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -1219,8 +1302,10 @@ module tb_egr_reord;
     release_pct    = 100;
     upper_slack    = 400;
     timeout_cycles = 2048;
+    directed       = 0;
 
     $display("bcf_egr_reord unit test");
+    test_padding();
     test_in_order();
     test_two_losses();
     test_drops();

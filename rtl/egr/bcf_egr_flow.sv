@@ -82,6 +82,11 @@ module bcf_egr_flow
     return (length + LEN_W'(BEAT_BYTES - 1)) >> $clog2(BEAT_BYTES);
   endfunction
 
+  // Bytes up to the next dword, where the next segment header starts
+  function automatic logic [LEN_W-1:0] padded(logic [LEN_W-1:0] length);
+    return {length[LEN_W-1:2] + (LEN_W - 2)'(length[1:0] != '0), 2'b00};
+  endfunction
+
   // Time and limits
   logic [      19:0] cycle;
   logic [IDLE_W-1:0] now;
@@ -176,7 +181,8 @@ module bcf_egr_flow
   assign take_row = row_t'(take_index >> CTX_BANK_W);
   assign take_bank = take_index[CTX_BANK_W-1:0] ^ fold(take_row);
 
-  // Cell regions: lead bytes belong to whatever was open, then good headers, then a broken tail
+  // Cell regions: lead bytes belong to whatever was open, then good headers, then a broken tail. A
+  // packet and its padding end in the same cell, because cells and headers sit on the dword grid.
   logic [            PAYLOAD_W-1:0]                take_lead;
   logic                                            take_has_header;
   logic [        SEGS_PER_CELL-1:0]                take_complete;
@@ -198,7 +204,8 @@ module bcf_egr_flow
       packet_end = (LEN_W + 1)'(take_start[index]) + (LEN_W + 1)'(entry.segmap.pkt_len[index]);
       take_complete[index] = 32'(index) < 32'(entry.segmap.count) &&
           packet_end <= (LEN_W + 1)'(entry.segmap.len);
-      take_ends[index] = packet_end == (LEN_W + 1)'(entry.segmap.len);
+      take_ends[index] = (LEN_W + 1)'(take_start[index]) +
+          (LEN_W + 1)'(padded(entry.segmap.pkt_len[index])) == (LEN_W + 1)'(entry.segmap.len);
       if (32'(index) < 32'(entry.segmap.count) && !take_complete[index]) begin
         take_opens      = 1'b1;
         take_open_index = $clog2(SEGS_PER_CELL)'(index);
@@ -311,6 +318,7 @@ module bcf_egr_flow
     logic     [  STORE_W-1:0] slot;
     logic     [PAYLOAD_W-1:0] len;
     logic                     closed;
+    logic     [    LEN_W-1:0] stride;
 
     ctx        = s1_ctx;
     s1_actions = '0;
@@ -342,6 +350,10 @@ module bcf_egr_flow
 
     s1_gap = ctx.vc_valid && s1_cell.vcount != ctx.vc_next;
 
+    // The open packet keeps its true remaining bytes for the last piece, and the stream moves on by
+    // them rounded up to a dword
+    stride = padded(ctx.remaining);
+
     if (s1_cell.empty) begin
       // The cell behind an empty cell is unknown, so an open packet cannot be finished
       if (ctx.mode == MODE_PACKET) begin
@@ -369,11 +381,11 @@ module bcf_egr_flow
               ctx.mode = MODE_DROP;
             end
           end else if (!s1_has_header) begin
-            if (LEN_W'(len) < ctx.remaining) begin
+            if (LEN_W'(len) < stride) begin
               ctx.remaining = ctx.remaining - LEN_W'(len);
-            end else if (LEN_W'(len) == ctx.remaining) begin
+            end else if (LEN_W'(len) == stride) begin
               s1_actions[1].desc_valid = 1'b1;
-              s1_actions[1].desc = range_desc(ctx, 1'b1, slot, len, 1'b1);
+              s1_actions[1].desc = range_desc(ctx, 1'b1, slot, PAYLOAD_W'(ctx.remaining), 1'b1);
               s1_actions[1].desc.beats = BEATS_W'(beats_of(ctx.length));
               s1_actions[1].event_valid = unicast;
               s1_actions[1].pkt_event = packet_event(s1_cell.flow.src, ctx.port, s1_tc, 1'b0, 1'b0);
@@ -385,9 +397,10 @@ module bcf_egr_flow
               s1_actions[1].pkt_event = packet_event(s1_cell.flow.src, ctx.port, s1_tc, 1'b0, 1'b1);
               ctx.mode = MODE_DROP;
             end
-          end else if (LEN_W'(s1_lead) == ctx.remaining) begin
+          end else if (LEN_W'(s1_lead) == stride) begin
             s1_actions[1].desc_valid = 1'b1;
-            s1_actions[1].desc = range_desc(ctx, 1'b1, slot, s1_lead, s1_lead == len);
+            s1_actions[1].desc =
+                range_desc(ctx, 1'b1, slot, PAYLOAD_W'(ctx.remaining), s1_lead == len);
             s1_actions[1].desc.beats = BEATS_W'(beats_of(ctx.length));
             s1_actions[1].event_valid = unicast;
             s1_actions[1].pkt_event = packet_event(s1_cell.flow.src, ctx.port, s1_tc, 1'b0, 1'b0);

@@ -1,9 +1,10 @@
 // Segment map parser for arriving data cells
 //
-// We walk the segment headers of a cell from first_seg by their lengths, one header per stage, so each
-// stage has a single byte-offset read and one 14-bit add. The four stages move together on advance.
-// A header is good when it fits in the payload, carries the mark and a length of 64 to 9,216 bytes.
-// The first bad header stops the walk and its offset is kept where the next good one would have gone.
+// We walk the segment headers of a cell from first_seg by their padded lengths, one header per stage,
+// so each stage has a single byte-offset read and a short add. The four stages move together on
+// advance. A header is good when it fits in the payload, carries the mark and a length of 64 to 9,216
+// bytes. The first bad header stops the walk and its offset is kept where the next good one would have
+// gone. A cell len or first_seg off the dword grid breaks the whole cell.
 module bcf_egr_segparse
   import bcf_pkg::*;
   import bcf_egr_pkg::*;
@@ -45,17 +46,24 @@ module bcf_egr_segparse
   assign tag[0] = in_tag;
   assign payload[0] = in_payload;
 
+  // Dword grid
+  logic off_grid;
+
+  assign off_grid = in_len[1:0] != '0 || in_first_seg != SEG_NONE && in_first_seg[1:0] != '0;
+
   always_comb begin
     walk[0]                = '0;
-    walk[0].walking        = in_first_seg != SEG_NONE;
+    walk[0].walking        = in_first_seg != SEG_NONE && !off_grid;
     walk[0].offset         = in_first_seg;
     walk[0].segmap.len     = in_len;
     walk[0].segmap.offset  = '0;
     walk[0].segmap.pkt_len = '0;
+    walk[0].segmap.bad     = off_grid;
   end
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     bcf_seg_hdr_t                 header;
+    logic         [   NEXT_W-1:0] padded;
     logic         [   NEXT_W-1:0] next;
     logic                         fits;
     logic                         good;
@@ -66,7 +74,8 @@ module bcf_egr_segparse
     assign fits = NEXT_W'(walk[stage].offset) + NEXT_W'(SEG_HDR_BYTES) <= NEXT_W'(walk[stage].segmap.len);
     assign good = fits && header.mark == SEG_MARK && 32'(header.len) >= PKT_MIN &&
         32'(header.len) <= PKT_MAX;
-    assign next = NEXT_W'(walk[stage].offset) + NEXT_W'(SEG_HDR_BYTES) + NEXT_W'(header.len);
+    assign padded = NEXT_W'({header.len[LEN_W-1:2] + (LEN_W - 2)'(header.len[1:0] != '0), 2'b00});
+    assign next = NEXT_W'(walk[stage].offset) + NEXT_W'(SEG_HDR_BYTES) + padded;
 
     // A first_seg past the payload breaks the whole cell
     assign bad_offset = stage == 0 && !fits ? '0 : walk[stage].offset;
