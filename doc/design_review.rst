@@ -269,6 +269,14 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - ``make test-voq_ctl`` (unready nodes: 24 absent nodes get nothing, a node back from an unready spell
        gets its vector and the egress view matches the model)
    * - VR-4
+     - bcf_voq_ctl.sv held the walk, the peer sequencer, the intake and the table port in over 700 lines of
+       logic, past the split the RTL rules ask for.
+     - Minor
+     - The walk is in bcf_voq_walk and the peer sequencer in bcf_voq_restart. The bank's event queue and
+       its retry queues moved to bcf_voq_queue and bcf_voq_retry, which keeps bcf_voq_bank near 600 lines
+       of logic as it grew.
+     - ``make lint-bcf_voq_ctl``, ``make elab-bcf_voq_ctl``, ``make test-voq_ctl``
+   * - VR-5
      - A one-packet job makes its VOQ send two status messages (on at the enqueue, off at the grant), and
        bcf_ctl takes one message per cycle, shared with the egress grants. One such job per cycle therefore
        needs more control messages than the path carries. In the small-packet test at full load, where

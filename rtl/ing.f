@@ -10,6 +10,7 @@ rtl/ing/bcf_ing_pack.sv
 rtl/ing/bcf_ing_sched.sv
 rtl/ing/bcf_voq_pkg.sv
 rtl/ing/bcf_voq_queue.sv
+rtl/ing/bcf_voq_retry.sv
 rtl/ing/bcf_voq_bank.sv
 rtl/ing/bcf_voq_merge.sv
 rtl/ing/bcf_voq_walk.sv

@@ -175,76 +175,51 @@ module bcf_voq_bank
   written_t                         w2;
   bcf_voq_row_t                     w3_state;
 
-  // Retry queues. A status turned away by a full FIFO waits in the resend queue, and an offer
-  // or a return in the retry queue. A row enters each queue only while its flag for that queue
-  // is clear, so neither holds more than ROWS entries.
+  // Retry queues
   localparam int unsigned RETRY_COUNT_W = $clog2(ROWS + 1);
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned RETRY_FIRST_BELOW = 4;
 
   logic                     resend_in_valid;
-  logic                     resend_in_ready;
-  logic                     resend_valid;
+  logic                     resend_ok;
   logic                     resend_take;
   logic [        ROW_W-1:0] resend_row;
   logic [RETRY_COUNT_W-1:0] resend_count;
   logic                     retry_in_valid;
-  logic                     retry_in_ready;
-  logic                     retry_valid;
+  logic                     retry_ok;
   logic                     retry_take;
   logic [        ROW_W-1:0] retry_row;
-  logic [RETRY_COUNT_W-1:0] retry_count;
   logic [        ROW_W-1:0] requeue_row;
-
-  bcf_fifo #(
-      .data_t (logic [ROW_W-1:0]),
-      .DEPTH  (ROWS),
-      .USE_RAM(1'b1)
-  ) u_resend (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (resend_in_valid),
-      .in_ready   (resend_in_ready),
-      .in         (requeue_row),
-      .out_valid  (resend_valid),
-      .out_ready  (resend_take),
-      .out        (resend_row),
-      .count      (resend_count),
-      .almost_full()
-  );
-
-  bcf_fifo #(
-      .data_t (logic [ROW_W-1:0]),
-      .DEPTH  (ROWS),
-      .USE_RAM(1'b1)
-  ) u_retry (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (retry_in_valid),
-      .in_ready   (retry_in_ready),
-      .in         (requeue_row),
-      .out_valid  (retry_valid),
-      .out_ready  (retry_take),
-      .out        (retry_row),
-      .count      (retry_count),
-      .almost_full()
-  );
-
-  // A resend goes out only with room in the status FIFO for itself and every op ahead of it, so
-  // a status is turned away at most once. A retry likewise waits for room for its offer and its
-  // return.
-  logic [             2:0] inflight;
-  logic [FIFO_COUNT_W-1:0] status_count;
-  logic [FIFO_COUNT_W-1:0] return_count;
-  logic                    resend_ok;
-  logic                    retry_ok;
-  logic                    retry_first;
+  logic [              2:0] inflight;
+  logic [ FIFO_COUNT_W-1:0] status_count;
+  logic [ FIFO_COUNT_W-1:0] return_count;
+  logic                     retry_first;
 
   assign inflight = 3'(s1_valid) + 3'(s2_valid) + 3'(s3_valid) + 3'(s4_valid) + 3'(s5_valid);
-  assign resend_ok = ready && resend_valid && 32'(status_count) + 32'(inflight) < FIFO_DEPTH;
-  assign retry_ok = ready && retry_valid && 32'(elig_count) + 32'(inflight) < FIFO_DEPTH
-      && 32'(return_count) + 32'(inflight) < FIFO_DEPTH;
   assign retry_first = 32'(count) < RETRY_FIRST_BELOW;
+
+  bcf_voq_retry #(
+      .ROWS      (ROWS),
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_retry (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ready          (ready),
+      .inflight       (inflight),
+      .status_count   (status_count),
+      .elig_count     (elig_count),
+      .return_count   (return_count),
+      .row_in         (requeue_row),
+      .resend_in_valid(resend_in_valid),
+      .retry_in_valid (retry_in_valid),
+      .resend_ok      (resend_ok),
+      .resend_take    (resend_take),
+      .resend_row     (resend_row),
+      .resend_count   (resend_count),
+      .retry_ok       (retry_ok),
+      .retry_take     (retry_take),
+      .retry_row      (retry_row)
+  );
 
   // Issue
   op_t  issue_op;
@@ -713,26 +688,16 @@ module bcf_voq_bank
 
   assign vector_valid = s5_valid && s5.vector;
   // With four classes, the upper four report off
-  assign vector_entry = '{
-          status:
-          !
-          csr.classes8
-          &&
-          row_class
-          (
-              s5.row
-          ) >=
-          CLASS_W
-          '(
-          CLASSES / 2
-          ) ?
-          STATUS_OFF
-          :
-          s5_status,
-          received: s5.state.received
-      };
-  assign peek_done = s5_valid && is_peek;
-  assign peek_data = written;
+  always_comb begin
+    vector_entry.status   = s5_status;
+    vector_entry.received = s5.state.received;
+    if (!csr.classes8 && row_class(s5.row) >= CLASS_W'(CLASSES / 2)) begin
+      vector_entry.status = STATUS_OFF;
+    end
+  end
+
+  assign peek_done   = s5_valid && is_peek;
+  assign peek_data   = written;
   assign peek_status = s5_status;
 
   // Write back
@@ -759,13 +724,6 @@ module bcf_voq_bank
   assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !issue);
   row_in_table :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> 32'(issue_op.item.row) < ROWS);
-  retry_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) retry_in_valid |-> retry_in_ready);
-  resend_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) resend_in_valid |-> resend_in_ready);
-  retry_within_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(retry_count) <= ROWS && 32'(resend_count) <= ROWS);
   // A resend was issued with room reserved, so its status is never turned away
   resend_status_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
