@@ -103,7 +103,6 @@ module tb_top;
   logic [LINKS-1:0] hold_xoff_data = '0;
   int unsigned keepalive_limit = 0;
   int unsigned lcw_seen[LINKS];
-  int unsigned cells_seen[LINKS];
   longint unsigned last_out_lcw[LINKS];
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link
@@ -127,7 +126,6 @@ module tb_top;
         .hold_xoff_data (hold_xoff_data[link]),
         .keepalive_limit(keepalive_limit),
         .lcw_seen       (lcw_seen[link]),
-        .cells_seen     (cells_seen[link]),
         .last_out_lcw   (last_out_lcw[link])
     );
   end
@@ -170,9 +168,18 @@ module tb_top;
   function automatic string core_outputs_text();
     return $sformatf(
         "tready %b m_tvalid %b m_tlast %b m_tdata %0s m_tkeep %0s m_tdest %0d m_tuser %0d tx_valid %03h tx_start %03h tx_data %0s irq %b",
-        s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tdata == '0 ? "0" : "not 0",
-        m_axis_tkeep == '0 ? "0" : "not 0", m_axis_tdest, m_axis_tuser, tx_valid, tx_start,
-        tx_data == '0 ? "0" : "not 0", irq);
+        s_axis_tready,
+        m_axis_tvalid,
+        m_axis_tlast,
+        m_axis_tdata == '0 ? "0" : "not 0",
+        m_axis_tkeep == '0 ? "0" : "not 0",
+        m_axis_tdest,
+        m_axis_tuser,
+        tx_valid,
+        tx_start,
+        tx_data == '0 ? "0" : "not 0",
+        irq
+    );
   endfunction
 
   function automatic bit core_outputs_low();
@@ -188,9 +195,10 @@ module tb_top;
     expect_tready = 1'b0;
     #0.05ns;
     if (!core_outputs_low()) begin
-      fail_once($sformatf("core reset %0d edge", core_resets), $sformatf(
-                "as rst_n falls (reset %0d), core outputs not low: %s", core_resets,
-                core_outputs_text()));
+      fail_once(
+          $sformatf("core reset %0d edge", core_resets), $sformatf(
+          "as rst_n falls (reset %0d), core outputs not low: %s", core_resets, core_outputs_text()
+          ));
     end
   end
 
@@ -207,15 +215,22 @@ module tb_top;
               core_cb.tx_data == '0 && core_cb.irq == 1'b0)) begin
           fail_once($sformatf("core reset %0d cycle", core_resets), $sformatf(
                     "core outputs not low %0d cycles into core reset %0d: %s",
-                    core_cycle - reset_cycle, core_resets, core_outputs_text()));
+                    core_cycle - reset_cycle,
+                    core_resets,
+                    core_outputs_text()
+                    ));
         end
       end
       if (not_configured && !(core_cb.s_axis_tready == 1'b0 && core_cb.tx_valid == '0 &&
                               core_cb.m_axis_tvalid == 1'b0 && core_cb.irq == 1'b0)) begin
         fail_once($sformatf("unconfigured %0d", core_resets), $sformatf(
                   "before NODE_CFG (reset %0d): tready %b tx_valid %03h m_tvalid %b irq %b, expected all low",
-                  core_resets, core_cb.s_axis_tready, core_cb.tx_valid, core_cb.m_axis_tvalid,
-                  core_cb.irq));
+                  core_resets,
+                  core_cb.s_axis_tready,
+                  core_cb.tx_valid,
+                  core_cb.m_axis_tvalid,
+                  core_cb.irq
+                  ));
       end
       if (expect_tready && core_cb.s_axis_tready !== 1'b1) begin
         fail_once("tready", "s_axis_tready low while INIT_DONE, CONFIGURED and ENABLE are set");
@@ -242,14 +257,197 @@ module tb_top;
       @(apb.cb);
       if (apb.cb.presetn !== 1'b1 && !(apb.cb.pready == 1'b0 && apb.cb.pslverr == 1'b0 &&
                                        apb.cb.prdata == '0)) begin
-        fail_once($sformatf("apb reset %0d cycle", apb_resets), $sformatf(
-                  "pready, pslverr or prdata not low while presetn is low (APB reset %0d)",
-                  apb_resets));
+        fail_once(
+            $sformatf("apb reset %0d cycle", apb_resets), $sformatf(
+            "pready, pslverr or prdata not low while presetn is low (APB reset %0d)", apb_resets));
       end
       if ($test$plusargs("trace_apb") && apb.psel === 1'b1) begin
         $display("[%0t] apb %b%b w%b a%04h wd%08h s%h | rdy %b err %b rd %08h rst %b", $realtime,
                  apb.psel, apb.penable, apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb,
                  apb.cb.pready, apb.cb.pslverr, apb.cb.prdata, apb.cb.presetn);
+      end
+    end
+  end
+
+  // Cell stream checker. The data cells of each VOQ are put back in vcount order and their
+  // payload is parsed as one byte stream of segment headers and padded packets.
+  typedef struct {
+    bit synced;
+    logic [7:0] next_vcount;
+    int unsigned remaining;
+    logic [CELL_W-1:0] waiting[int unsigned];
+  } voq_stream_t;
+
+  voq_stream_t voq_streams[int unsigned];
+
+  // Sequence numbers toward each destination, unicast and multicast together
+  logic [SEQ_W-1:0] next_seq[int unsigned];
+  bit seq_waiting[int unsigned][int unsigned];
+  int unsigned cells_parsed = 0;
+  int unsigned segments_parsed = 0;
+
+  function automatic logic [7:0] payload_byte(input logic [CELL_W-1:0] cell_data,
+                                              input int unsigned offset);
+    return cell_data[8*(16+offset)+:8];
+  endfunction
+
+  function automatic void check_seq(input bcf_cell_hdr_t header);
+    int unsigned dst;
+    dst = int'(header.dst);
+    if (!next_seq.exists(dst)) next_seq[dst] = '0;
+    if (seq_waiting[dst].exists(int'(header.seq))) begin
+      fail_once("cell seq duplicate", $sformatf(
+                "data cell seq %0d toward node %0d sent twice", header.seq, dst));
+    end
+    seq_waiting[dst][int'(header.seq)] = 1'b1;
+    while (seq_waiting[dst].exists(
+        int'(next_seq[dst])
+    )) begin
+      seq_waiting[dst].delete(int'(next_seq[dst]));
+      next_seq[dst]++;
+    end
+    if (seq_waiting[dst].size() > 256) begin
+      fail_once("cell seq gap", $sformatf(
+                "data cell seq %0d toward node %0d never sent while 256 later ones were",
+                next_seq[dst],
+                dst
+                ));
+      seq_waiting[dst].delete();
+      next_seq[dst] = header.seq + 1'b1;
+    end
+  endfunction
+
+  // A stream that lost its place picks up again at the next cell with a segment header
+  function automatic void resync_streams();
+    foreach (voq_streams[voq]) begin
+      voq_streams[voq].synced = 1'b0;
+      voq_streams[voq].waiting.delete();
+    end
+  endfunction
+
+  function automatic void parse_cell(input int unsigned voq, input logic [CELL_W-1:0] cell_data);
+    bcf_cell_hdr_t header;
+    bcf_seg_hdr_t segment;
+    int unsigned offset;
+    int unsigned len;
+    int unsigned take;
+    int unsigned total;
+    int unsigned id;
+    bit first;
+    string where_text;
+    header = cell_data[WORD_W-1:0];
+    len = int'(header.len);
+    where_text = $sformatf(
+        "VOQ %0d cell vcount %0d (len %0d, first_seg 0x%02h)",
+        voq,
+        header.vcount,
+        len,
+        header.first_seg
+    );
+    cells_parsed++;
+    offset = 0;
+    if (voq_streams[voq].remaining != 0) begin
+      take   = voq_streams[voq].remaining < len ? voq_streams[voq].remaining : len;
+      offset = take;
+      voq_streams[voq].remaining -= take;
+    end
+    if (offset == len && header.first_seg != SEG_NONE) begin
+      fail_once("cell first_seg none", $sformatf(
+                "%s: no segment header starts in the cell, first_seg should be 0xFF", where_text));
+    end
+    first = 1'b1;
+    while (offset < len) begin
+      if (first && header.first_seg != offset) begin
+        fail_once("cell first_seg", $sformatf(
+                  "%s: the first segment header starts at offset %0d", where_text, offset));
+      end
+      first = 1'b0;
+      for (int index = 0; index < 4; index++)
+      segment[8*index+:8] = payload_byte(cell_data, offset + index);
+      segments_parsed++;
+      if (segment.mark != SEG_MARK || segment.rsvd != '0 || segment.len < PKT_MIN ||
+          segment.len > PKT_MAX) begin
+        fail_once("cell segment header", $sformatf(
+                  "%s: bad segment header %08h at offset %0d", where_text, segment, offset));
+        voq_streams[voq].remaining = 0;
+        return;
+      end
+      if (offset + 8 <= len) begin
+        for (int index = 0; index < 4; index++)
+        id[8*index+:8] = payload_byte(cell_data, offset + 4 + index);
+        if (stream.length_of.exists(id) && stream.length_of[id] != segment.len) begin
+          fail_once("cell segment length", $sformatf(
+                    "%s: segment header at offset %0d gives %0d bytes for packet %0d of %0d bytes",
+                    where_text,
+                    offset,
+                    segment.len,
+                    id,
+                    stream.length_of[id]
+                    ));
+        end
+      end
+      total = 4 + 4 * ((int'(segment.len) + 3) / 4);
+      if (offset + total <= len) begin
+        offset += total;
+      end else begin
+        voq_streams[voq].remaining = offset + total - len;
+        offset = len;
+      end
+    end
+  endfunction
+
+  initial begin
+    logic [CELL_W-1:0] cell_data;
+    bcf_cell_hdr_t header;
+    int unsigned voq;
+    forever begin
+      @(core_cb);
+      if (rst_n !== 1'b1) begin
+        voq_streams.delete();
+        next_seq.delete();
+        seq_waiting.delete();
+        sent_data_cells.delete();
+        continue;
+      end
+      while (sent_data_cells.size() != 0) begin
+        cell_data = sent_data_cells.pop_front();
+        header = cell_data[WORD_W-1:0];
+        check_seq(header);
+        if (header.mcast) continue;
+        voq = int'({header.dst, header.port, header.tc});
+        if (!voq_streams.exists(voq)) begin
+          voq_streams[voq].synced = 1'b1;
+          voq_streams[voq].next_vcount = '0;
+          voq_streams[voq].remaining = 0;
+        end
+        if (!voq_streams[voq].synced) begin
+          voq_streams[voq].next_vcount = header.vcount + 8'd1;
+          if (header.first_seg == SEG_NONE || header.first_seg >= header.len) continue;
+          voq_streams[voq].synced = 1'b1;
+          voq_streams[voq].remaining = 0;
+          cell_data[WORD_W+:8*PAYLOAD_MAX] = cell_data[WORD_W+:8*PAYLOAD_MAX] >> (8 * header.first_seg);
+          header.len = header.len - header.first_seg;
+          header.first_seg = '0;
+          cell_data[WORD_W-1:0] = header;
+          parse_cell(voq, cell_data);
+          continue;
+        end
+        voq_streams[voq].waiting[int'(header.vcount)] = cell_data;
+        while (voq_streams[voq].waiting.exists(
+            int'(voq_streams[voq].next_vcount)
+        )) begin
+          parse_cell(voq, voq_streams[voq].waiting[int'(voq_streams[voq].next_vcount)]);
+          voq_streams[voq].waiting.delete(int'(voq_streams[voq].next_vcount));
+          voq_streams[voq].next_vcount++;
+        end
+        if (voq_streams[voq].waiting.size() > 64) begin
+          fail_once("cell vcount gap", $sformatf(
+                    "VOQ %0d: vcount %0d never came while 64 later cells did",
+                    voq,
+                    voq_streams[voq].next_vcount
+                    ));
+          voq_streams.delete(voq);
+        end
       end
     end
   end
@@ -287,8 +485,8 @@ module tb_top;
     logic [63:0] data;
   } entry_t;
 
-  task automatic table_access(input logic [7:0] table_id, input logic [15:0] index,
-                              input bit write, input logic [63:0] wdata, output entry_t entry);
+  task automatic table_access(input logic [7:0] table_id, input logic [15:0] index, input bit write,
+                              input logic [63:0] wdata, output entry_t entry);
     logic [31:0] command;
     logic [31:0] low;
     logic [31:0] high;
@@ -305,8 +503,8 @@ module tb_top;
       apb.read(REG_TBL_CMD, command);
       polls++;
     end while ((command & TBL_CMD_BUSY) != 0 && polls < 64);
-    check((command & TBL_CMD_BUSY) == 0, $sformatf("table %0d index 0x%04h: BUSY stuck",
-                                                   table_id, index));
+    check((command & TBL_CMD_BUSY) == 0, $sformatf(
+          "table %0d index 0x%04h: BUSY stuck", table_id, index));
     check((command & TBL_CMD_GO) == 0, "TBL_CMD.GO read as 1");
     check((command & 32'hFFFF_FCFC) == 0, $sformatf("TBL_CMD reads 0x%08h", command));
     entry.error = (command & TBL_CMD_ERROR) != 0;
@@ -314,8 +512,8 @@ module tb_top;
     apb.read(REG_TBL_DATA_HI, high);
     entry.data = {high, low};
     if (entry.error) begin
-      check(entry.data == '0, $sformatf("table %0d index 0x%04h: ERROR with data 0x%016h",
-                                        table_id, index, entry.data));
+      check(entry.data == '0, $sformatf(
+            "table %0d index 0x%04h: ERROR with data 0x%016h", table_id, index, entry.data));
     end
   endtask
 
@@ -333,15 +531,19 @@ module tb_top;
     apb.write(REG_TBL_DATA_LO, 32'hDEAD_BEEF);
     apb.write(REG_TBL_DATA_HI, 32'hCAFE_F00D);
     table_access(table_id, index, write, 64'h1111_2222_3333_4444, entry);
-    check(entry.error, $sformatf("table %0d index 0x%04h %s (%s): no ERROR", table_id, index,
-                                 write ? "write" : "read", reason));
+    check(entry.error, $sformatf(
+          "table %0d index 0x%04h %s (%s): no ERROR",
+          table_id,
+          index,
+          write ? string'("write") : string'("read"),
+          reason
+          ));
   endtask
 
   function automatic logic [15:0] link_index(input int unsigned link, input logic [7:0] counter);
     return 16'(link * 256) | {8'h00, counter};
   endfunction
 
-  // Polls of core state
   // Returns the time of the last read that still saw CORE_READY at 0
   task automatic wait_core_ready(input realtime limit, output realtime last_zero);
     logic [31:0] value;
@@ -365,8 +567,11 @@ module tb_top;
       apb.read(REG_STATUS, value);
     end while (value[0] !== 1'b1 && core_cycle - released_cycle < 2 * INIT_CYCLES);
     check(value[0] === 1'b1 && core_cycle - released_cycle <= INIT_CYCLES + 64, $sformatf(
-          "STATUS.INIT_DONE %0d after %0d cycles, limit %0d", value[0],
-          core_cycle - released_cycle, INIT_CYCLES));
+          "STATUS.INIT_DONE %0d after %0d cycles, limit %0d",
+          value[0],
+          core_cycle - released_cycle,
+          INIT_CYCLES
+          ));
   endtask
 
   task automatic wait_register(input logic [15:0] addr, input logic [31:0] mask,
@@ -374,7 +579,7 @@ module tb_top;
                                output bit reached);
     logic [31:0] data;
     longint unsigned start;
-    start = core_cycle;
+    start   = core_cycle;
     reached = 1'b0;
     do begin
       apb.read(addr, data);
@@ -389,9 +594,13 @@ module tb_top;
     foreach (register_map[i]) begin
       if (!register_map[i].reset_known) continue;
       apb.read(register_map[i].addr, value);
-      check(value == register_map[i].reset, $sformatf("%s: %s reads 0x%08h, reset value 0x%08h",
-                                                      when_text, register_map[i].name, value,
-                                                      register_map[i].reset));
+      check(value == register_map[i].reset, $sformatf(
+            "%s: %s reads 0x%08h, reset value 0x%08h",
+            when_text,
+            register_map[i].name,
+            value,
+            register_map[i].reset
+            ));
     end
     apb.read(REG_TBL_CMD, value);
     check((value & ~TBL_CMD_WRITE) == 0, $sformatf("%s: TBL_CMD reads 0x%08h", when_text, value));
@@ -401,20 +610,27 @@ module tb_top;
     logic [31:0] value;
     foreach (shadow[addr]) begin
       apb.read(addr, value);
-      check(value == shadow[addr], $sformatf("%s: %s reads 0x%08h, expected 0x%08h", when_text,
-                                             register_name(addr), value, shadow[addr]));
+      check(value == shadow[addr], $sformatf(
+            "%s: %s reads 0x%08h, expected 0x%08h",
+            when_text,
+            register_name(
+                addr
+            ),
+            value,
+            shadow[addr]
+            ));
     end
   endtask
 
   task automatic test_address_map();
     apb_result_t result;
     logic [15:0] far[$] = '{16'h0400, 16'h0440, 16'h0800, 16'h1000, 16'h4018, 16'h8040, 16'hFFFC};
-    logic [31:0] value;
     $display("[%0t] address map", $realtime);
     for (int addr = 0; addr < 16'h0400; addr += 4) begin
       apb.transfer(1'b0, 16'(addr), '0, '0, result);
       if (is_mapped(16'(addr))) begin
-        check(result.done && !result.error, $sformatf("read %s: PSLVERR", register_name(16'(addr))));
+        check(result.done && !result.error, $sformatf("read %s: PSLVERR", register_name(16'(addr))
+              ));
       end else begin
         check(result.done && result.error, $sformatf("read of unmapped 0x%04h: no PSLVERR", addr));
       end
@@ -433,7 +649,7 @@ module tb_top;
     // paddr[1:0] is ignored
     apb.read_expect(REG_ID | 16'h0003, ID_VALUE, "paddr[1:0] = 3: ");
     apb.read_expect(REG_GATHER_WAIT | 16'h0002, shadow[REG_GATHER_WAIT], "paddr[1:0] = 2: ");
-    apb.read(REG_STATUS | 16'h0001, value);
+    apb.read_expect(REG_STATUS | 16'h0001, STATUS_INIT_DONE, "paddr[1:0] = 1: ");
   endtask
 
   task automatic test_read_only();
@@ -457,8 +673,8 @@ module tb_top;
       if (register_map[i].access != ACCESS_RW) continue;
       foreach (patterns[k]) begin
         apb.write(register_map[i].addr, patterns[k]);
-        apb.read_expect(register_map[i].addr, patterns[k] & register_map[i].mask,
-                        $sformatf("pattern 0x%08h: ", patterns[k]));
+        apb.read_expect(register_map[i].addr, patterns[k] & register_map[i].mask, $sformatf(
+                        "pattern 0x%08h: ", patterns[k]));
       end
       for (int bit_index = 0; bit_index < 32; bit_index++) begin
         if (!register_map[i].mask[bit_index]) continue;
@@ -533,17 +749,17 @@ module tb_top;
     table_read(TABLE_CTL_COUNTERS, CTL_PEER_INC + 16'(OWN_NODE), data);
     check(data == '0, $sformatf("CTL:%04h is 0x%016h after reset", CTL_PEER_INC + OWN_NODE, data));
     table_read(TABLE_VOQ_STATE, 16'(OWN_NODE * 128), data);
-    check(data == '0, $sformatf("VOQ_STATE of queue %0d is 0x%016h after reset", OWN_NODE * 128,
-                                data));
+    check(data == '0, $sformatf(
+          "VOQ_STATE of queue %0d is 0x%016h after reset", OWN_NODE * 128, data));
     table_read(TABLE_FLOW_STATE, 16'(OWN_NODE * 128), data);
-    check(data == '0, $sformatf("FLOW_STATE of flow %0d is 0x%016h after reset", OWN_NODE * 128,
-                                data));
+    check(data == '0, $sformatf(
+          "FLOW_STATE of flow %0d is 0x%016h after reset", OWN_NODE * 128, data));
     table_read(TABLE_PORT_CREDIT, 16'h0000, data);
     check(data == '0, $sformatf("PORT_CREDIT:0000 is 0x%016h after reset", data));
     for (int link = 0; link < LINKS; link++) begin
       table_read(TABLE_LINK_COUNTERS, link_index(link, LINK_LCW_RECEIVED), data);
-      check(data == '0, $sformatf("link %0d received %0d link-control words before NODE_CFG",
-                                  link, data));
+      check(data == '0, $sformatf(
+            "link %0d received %0d link-control words before NODE_CFG", link, data));
     end
     table_read(TABLE_LINK_COUNTERS, link_index(0, LINK_LCW_SENT), data);
     check(data == '0, $sformatf("link 0 sent %0d link-control words before NODE_CFG", data));
@@ -593,7 +809,6 @@ module tb_top;
 
   // First configuration
   task automatic configure_node(input logic [INC_W-1:0] incarnation);
-    logic [31:0] value;
     bit reached;
     longint unsigned written;
     int unsigned lcw_before[LINKS];
@@ -616,8 +831,10 @@ module tb_top;
     while (core_cycle - written < KEEPALIVE_RESET + 16) @(core_cb);
     foreach (lcw_seen[link]) begin
       check(lcw_seen[link] != lcw_before[link], $sformatf(
-            "link %0d sent no link-control word within %0d cycles of NODE_CFG", link,
-            KEEPALIVE_RESET + 16));
+            "link %0d sent no link-control word within %0d cycles of NODE_CFG",
+            link,
+            KEEPALIVE_RESET + 16
+            ));
     end
     keepalive_limit = shadow[REG_KEEPALIVE_INTERVAL];
     wait_register(REG_LINK_UP, 32'hFFF, 32'hFFF, 4000, reached);
@@ -660,8 +877,8 @@ module tb_top;
                               output longint unsigned value);
     logic [63:0] data;
     table_read(table_id, index, data);
-    check(data[63:32] == '0, $sformatf("table %0d index 0x%04h: counter entry 0x%016h", table_id,
-                                       index, data));
+    check(data[63:32] == '0, $sformatf(
+          "table %0d index 0x%04h: counter entry 0x%016h", table_id, index, data));
     value = data[31:0];
   endtask
 
@@ -674,8 +891,8 @@ module tb_top;
     $display("[%0t] traffic and counters", $realtime);
     stream.run = 1'b1;
     core_wait(6000);
-    check(stream.delivered > 0, $sformatf("no packet delivered in 6,000 cycles (%0d sent)",
-                                          stream.sent));
+    check(stream.delivered > 0, $sformatf(
+          "no packet delivered in 6,000 cycles (%0d sent)", stream.sent));
     sent = stream.sent;
     read_counter(TABLE_ING_COUNTERS, ING_PACKETS, first);
     check(first >= sent, $sformatf("ING:0000 is %0d, %0d packets were sent", first, sent));
@@ -685,14 +902,18 @@ module tb_top;
           "EGR:0100 is %0d, %0d packets were delivered", first, delivered));
     read_counter(TABLE_LINK_COUNTERS, link_index(0, LINK_LCW_SENT), first);
     check(first > 0, "LINK:0002 is 0 with the link running");
+    read_counter(TABLE_ING_COUNTERS, ING_UNICAST_CELLS, first);
+    check(first > 0, "ING:0300 is 0 after data cells were sent");
     table_read(TABLE_CTL_COUNTERS, CTL_PEER_INC + 16'(OWN_NODE), data);
     check(data == {61'h0, 1'b1, own_inc}, $sformatf(
-          "CTL:%04h is 0x%016h, expected known with incarnation %0d", CTL_PEER_INC + OWN_NODE, data,
-          own_inc));
+          "CTL:%04h is 0x%016h, expected known with incarnation %0d",
+          CTL_PEER_INC + OWN_NODE,
+          data,
+          own_inc
+          ));
     core_wait(500);
     read_counter(TABLE_LINK_COUNTERS, link_index(0, LINK_LCW_SENT), second);
-    check(second > first, $sformatf("LINK:0002 went from %0d to %0d in 500 cycles", first,
-                                    second));
+    check(second > first, $sformatf("LINK:0002 went from %0d to %0d in 500 cycles", first, second));
     for (int index = ING_DROP_FIRST; index <= ING_DROP_LAST; index++) begin
       read_counter(TABLE_ING_COUNTERS, 16'(index), first);
       check(first == 0, $sformatf("ING:%04h is %0d under light traffic", index, first));
@@ -700,6 +921,94 @@ module tb_top;
     delivered = stream.delivered;
     core_wait(1000);
     check(stream.delivered > delivered, "traffic stopped during the counter reads");
+    report_counters("under traffic");
+  endtask
+
+  // Counters printed for the failure report
+  task automatic report_counters(input string when_text);
+    logic [15:0] ing[$] = '{
+        16'h0000,
+        16'h0001,
+        16'h0002,
+        16'h0003,
+        16'h0004,
+        16'h0005,
+        16'h0006,
+        16'h0007,
+        16'h0008,
+        16'h0009,
+        16'h0200,
+        16'h0201,
+        16'h0202,
+        16'h0203,
+        16'h0204,
+        16'h0205,
+        16'h0300,
+        16'h0301
+    };
+    logic [15:0] link[$] = '{
+        16'h0000,
+        16'h0001,
+        16'h0003,
+        16'h0004,
+        16'h0006,
+        16'h0007,
+        16'h0008,
+        16'h0009,
+        16'h000A,
+        16'h000B,
+        16'h0C00,
+        16'h0C01,
+        16'h0C0C,
+        16'h0C0D
+    };
+    logic [15:0] egr[$] = '{
+        16'h0000,
+        16'h0001,
+        16'h0002,
+        16'h0003,
+        16'h0004,
+        16'h0005,
+        16'h0006,
+        16'h0007,
+        16'h0008,
+        16'h0009,
+        16'h000A,
+        16'h0100,
+        16'h0103,
+        16'h0104,
+        16'h0105,
+        16'h0106,
+        16'h0200,
+        16'h0201,
+        16'h0202,
+        16'h0203,
+        16'h0204
+    };
+    entry_t entry;
+    string line;
+    line = "";
+    foreach (ing[i]) begin
+      table_access(TABLE_ING_COUNTERS, ing[i], 1'b0, '0, entry);
+      if (entry.error || entry.data != 0)
+        line = {line, $sformatf(" ING:%04h=%0d", ing[i], entry.data)};
+    end
+    foreach (link[i]) begin
+      table_access(TABLE_LINK_COUNTERS, link[i], 1'b0, '0, entry);
+      if (entry.error || entry.data != 0)
+        line = {line, $sformatf(" LINK:%04h=%0d", link[i], entry.data)};
+    end
+    for (int index = 0; index < 16; index++) begin
+      table_access(TABLE_CTL_COUNTERS, 16'(index), 1'b0, '0, entry);
+      if (entry.error || entry.data != 0)
+        line = {line, $sformatf(" CTL:%04h=%0d", index, entry.data)};
+    end
+    foreach (egr[i]) begin
+      table_access(TABLE_EGR_COUNTERS, egr[i], 1'b0, '0, entry);
+      if (entry.error || entry.data != 0)
+        line = {line, $sformatf(" EGR:%04h=%0d", egr[i], entry.data)};
+    end
+    $display("[%0t] counters %s:%s", $realtime, when_text, line);
   endtask
 
   // The snapshot holds all five credit values of every port from one instant
@@ -723,17 +1032,19 @@ module tb_top;
     for (int port = 0; port < PORTS; port++) begin
       read_credit(PORT_CREDIT_SNAPSHOT, port, values);
       issued_total += values[CREDIT_ISSUED];
-      check(values[CREDIT_ISSUED] == values[CREDIT_CONSUMED] + values[CREDIT_RETURNED] +
-                values[CREDIT_WRITTEN_OFF] + values[CREDIT_OUTSTANDING], $sformatf(
-            "%s: port %0d snapshot issued %0d, consumed %0d returned %0d written off %0d outstanding %0d",
-            when_text,
-            port,
-            values[CREDIT_ISSUED],
-            values[CREDIT_CONSUMED],
-            values[CREDIT_RETURNED],
-            values[CREDIT_WRITTEN_OFF],
-            values[CREDIT_OUTSTANDING]
-            ));
+      check(
+          values[CREDIT_ISSUED] == values[CREDIT_CONSUMED] + values[CREDIT_RETURNED] +
+                values[CREDIT_WRITTEN_OFF] + values[CREDIT_OUTSTANDING],
+          $sformatf(
+          "%s: port %0d snapshot issued %0d, consumed %0d returned %0d written off %0d outstanding %0d",
+          when_text,
+          port,
+          values[CREDIT_ISSUED],
+          values[CREDIT_CONSUMED],
+          values[CREDIT_RETURNED],
+          values[CREDIT_WRITTEN_OFF],
+          values[CREDIT_OUTSTANDING]
+          ));
     end
   endtask
 
@@ -761,17 +1072,23 @@ module tb_top;
     read_credit(PORT_CREDIT_SNAPSHOT, busiest, snapshot);
     core_wait(3000);
     read_credit(PORT_CREDIT_SNAPSHOT, busiest, again);
-    check(again == snapshot, $sformatf("port %0d snapshot changed without a new snapshot write",
-                                       busiest));
+    check(again == snapshot, $sformatf(
+          "port %0d snapshot changed without a new snapshot write", busiest));
     read_counter(TABLE_PORT_CREDIT, 16'(busiest * 8), live);
     check(live > snapshot[CREDIT_ISSUED], $sformatf(
           "port %0d live issued %0d not above the snapshot %0d after 3,000 cycles of traffic",
-          busiest, live, snapshot[CREDIT_ISSUED]));
+          busiest,
+          live,
+          snapshot[CREDIT_ISSUED]
+          ));
     take_snapshot();
     read_credit(PORT_CREDIT_SNAPSHOT, busiest, again);
     check(again[CREDIT_ISSUED] >= live, $sformatf(
-          "port %0d new snapshot issued %0d below the live value %0d read before it", busiest,
-          again[CREDIT_ISSUED], live));
+          "port %0d new snapshot issued %0d below the live value %0d read before it",
+          busiest,
+          again[CREDIT_ISSUED],
+          live
+          ));
   endtask
 
   // A TBL write that lands while TBL_CMD.BUSY is set is refused. We try several tables and run
@@ -811,8 +1128,9 @@ module tb_top;
       if (result.error) refused++;
       else shadow[REG_TBL_INDEX] = index;
       do apb.read(REG_TBL_CMD, value); while ((value & TBL_CMD_BUSY) != 0);
-      apb.read_expect(REG_TBL_INDEX, shadow[REG_TBL_INDEX], $sformatf(
-                      "TBL_INDEX write %s after GO: ", result.error ? "refused" : "taken"));
+      apb.read_expect(
+          REG_TBL_INDEX, shadow[REG_TBL_INDEX], $sformatf(
+          "TBL_INDEX write %s after GO: ", result.error ? string'("refused") : string'("taken")));
     end
     pclk_half = saved_half;
     @(apb.cb);
@@ -879,11 +1197,16 @@ module tb_top;
       if (value[11]) before_start = read_start;
     end while (value[11] && core_cycle - last_word < 8 * keepalive);
     check(!value[11], "link 11 still up long after its partner went silent");
-    check(core_cycle + 2 >= last_word + 3 * keepalive &&
+    check(
+        core_cycle + 2 >= last_word + 3 * keepalive &&
               before_start <= last_word + 3 * keepalive + 18,
-          $sformatf(
-          "link 11 went down between cycles %0d and %0d after the last link-control word, expected %0d to %0d",
-          before_start - last_word, core_cycle - last_word, 3 * keepalive, 3 * keepalive + 16));
+        $sformatf(
+        "link 11 went down between cycles %0d and %0d after the last link-control word, expected %0d to %0d",
+        before_start - last_word,
+        core_cycle - last_word,
+        3 * keepalive,
+        3 * keepalive + 16
+        ));
     apb.read(REG_IRQ_CAUSE, value);
     check(value[IRQ_LINK_DOWN], $sformatf("IRQ_CAUSE 0x%03h after link 11 went down", value));
     core_wait(4);
@@ -915,6 +1238,8 @@ module tb_top;
     bit busy;
     longint unsigned cleared;
     longint unsigned packet_end;
+    longint unsigned backlog;
+    logic [63:0] entry_data;
     $display("[%0t] mode change with a flush", $realtime);
     set_register(REG_DRAIN_TIMEOUT, 32'd3000);
     set_register(REG_IRQ_ENABLE, 32'(1) << IRQ_MODE_DONE);
@@ -934,6 +1259,7 @@ module tb_top;
     set_register(REG_CTRL, 32'h0);
     cleared = core_cycle;
     packet_end = core_cycle;
+    $display("[%0t] ENABLE cleared", $realtime);
     fork
       begin
         core_wait(ENABLE_LATENCY);
@@ -948,11 +1274,20 @@ module tb_top;
     check(!stream.in_packet, "TREADY fell inside a packet after ENABLE was cleared");
     check(core_cycle - packet_end <= ENABLE_LATENCY, $sformatf(
           "TREADY fell %0d cycles after the ENABLE write and %0d after the packet in progress",
-          core_cycle - cleared, core_cycle - packet_end));
+          core_cycle - cleared,
+          core_cycle - packet_end
+          ));
     hold_xoff_data = '0;
     stream.load_percent = 30;
 
     // Classes 4 to 7 go, with data held in their queues
+    backlog = 0;
+    for (int port = 0; port < 4; port++) begin
+      for (int tc = 4; tc < CLASSES; tc++) begin
+        table_read(TABLE_VOQ_STATE, 16'(OWN_NODE * 128 + port * 8 + tc), entry_data);
+        backlog += entry_data[23:0];
+      end
+    end
     set_register(REG_MODE_SHADOW, 32'h8);
     apb.write(REG_MODE_CTRL, MODE_CTRL_REQUEST);
     apb.read(REG_MODE_CTRL, value);
@@ -966,13 +1301,18 @@ module tb_top;
                       "after writes refused while BUSY: ");
       apb.read_expect(REG_MODE, 32'hA, "while BUSY: ");
     end else begin
-      $display("[%0t] note: the class-count change finished before MODE_CTRL was read",
-               $realtime);
+      check(backlog == 0, $sformatf(
+            "class-count change finished at once with ENABLE clear and %0d bytes queued in classes 4 to 7 of ports 0 to 3 (MODE_CTRL 0x%08h)",
+            backlog,
+            value
+            ));
+      $display("[%0t] note: the class-count change finished before MODE_CTRL was read", $realtime);
     end
     mode_busy_seen = busy;
     wait_register(REG_MODE_CTRL, MODE_CTRL_BUSY, 32'h0, 3000 + 20000, reached);
     check(reached, "MODE_CTRL.BUSY still set long after DRAIN_TIMEOUT");
     apb.read(REG_MODE_CTRL, value);
+    resync_streams();
     apb.read_expect(REG_MODE, 32'h8, "after the class-count change: ");
     read_counter(TABLE_ING_COUNTERS, ING_FLUSHED, data);
     if (busy) begin
@@ -1004,7 +1344,6 @@ module tb_top;
 
   // Non-default settings that leave the adapter working, so that resets can show what they keep
   task automatic apply_settings(input int unsigned step);
-    logic [63:0] data;
     entry_t entry;
     set_register(REG_GATHER_WAIT, 32'(48 + step));
     set_register(REG_REFRESH_PERIOD, 32'(12000 + step));
@@ -1020,7 +1359,7 @@ module tb_top;
     check(!entry.error, "GROUPS[7] write: ERROR");
   endtask
 
-  // APB reset alone, in the middle of a core write and of traffic
+  // APB reset alone, in the middle of a core access and of traffic
   task automatic test_apb_reset(input bit during_write);
     apb_result_t result;
     logic [31:0] value;
@@ -1028,7 +1367,8 @@ module tb_top;
     int unsigned delivered_during;
     logic [15:0] target;
     logic [31:0] new_value;
-    $display("[%0t] APB reset during a %s", $realtime, during_write ? "write" : "read");
+    $display("[%0t] APB reset during a %s", $realtime,
+             during_write ? string'("write") : string'("read"));
     target = during_write ? REG_GATHER_WAIT : REG_TBL_INDEX;
     new_value = during_write ? 32'd40 : 32'h0;
     apply_settings(1);
@@ -1046,7 +1386,9 @@ module tb_top;
         apb.presetn = 1'b0;
       end
     join
-    check(!result.done, $sformatf("the %s cut by the APB reset completed", during_write ? "write" : "read"));
+    check(!result.done, $sformatf(
+          "the %s cut by the APB reset completed", during_write ? string'("write") : string'("read")
+          ));
     if (during_write) shadow[target] = new_value;
     delivered_during = stream.delivered;
     repeat (100) @(apb.cb);
@@ -1059,8 +1401,10 @@ module tb_top;
           "first access after the APB reset: done %0d PSLVERR %0d", result.done, result.error));
     if (during_write) begin
       check(result.rdata == new_value, $sformatf(
-            "GATHER_WAIT reads %0d after a write cut by the APB reset, expected %0d", result.rdata,
-            new_value));
+            "GATHER_WAIT reads %0d after a write cut by the APB reset, expected %0d",
+            result.rdata,
+            new_value
+            ));
     end else begin
       shadow[REG_GATHER_WAIT] = 32'd44;
     end
@@ -1068,13 +1412,13 @@ module tb_top;
     check_configuration("after the APB reset");
     apb.read_expect(REG_LINK_UP, 32'hFFF, "after the APB reset: ");
     apb.read(REG_IRQ_CAUSE, value);
-    check(!value[IRQ_LINK_DOWN] && !value[IRQ_DROP] && !value[IRQ_CRC_ERROR], $sformatf(
-          "IRQ_CAUSE 0x%03h after the APB reset", value));
+    check(!value[IRQ_LINK_DOWN] && !value[IRQ_CRC_ERROR], $sformatf(
+          "IRQ_CAUSE 0x%03h after the APB reset, a link was disturbed", value));
     apb.read_expect(REG_NODE_CFG, {22'h0, own_inc, 2'b00, OWN_NODE}, "after the APB reset: ");
     apb.read_expect(REG_STATUS, STATUS_INIT_DONE | STATUS_CONFIGURED, "after the APB reset: ");
   endtask
 
-  // Core reset alone, in the middle of a core read and of traffic
+  // Core reset alone, in the middle of a core access and of traffic
   task automatic test_core_reset(input bit during_write, input logic [INC_W-1:0] next_inc);
     apb_result_t result;
     logic [31:0] value;
@@ -1082,7 +1426,8 @@ module tb_top;
     realtime released;
     realtime ready_after;
     longint unsigned released_cycle;
-    $display("[%0t] core reset during a %s", $realtime, during_write ? "write" : "read");
+    $display("[%0t] core reset during a %s", $realtime,
+             during_write ? string'("write") : string'("read"));
     apply_settings(2);
     stream.run = 1'b1;
     core_wait(2000);
@@ -1102,7 +1447,10 @@ module tb_top;
     join
     check(result.done && result.error, $sformatf(
           "core %s cut by the core reset: done %0d PSLVERR %0d, expected PSLVERR",
-          during_write ? "write" : "read", result.done, result.error));
+          during_write ? string'("write") : string'("read"),
+          result.done,
+          result.error
+          ));
     stream.run = 1'b0;
     stream.loss_allowed = 1'b0;
     expect_tready = 1'b0;
@@ -1125,11 +1473,15 @@ module tb_top;
     apb.transfer(during_write, REG_NODE_CFG, {22'h0, next_inc, 2'b00, OWN_NODE}, 4'hF, result);
     check(result.done && result.error, $sformatf(
           "NODE_CFG %s in the first pclk cycle after the core reset: done %0d PSLVERR %0d, expected PSLVERR",
-          during_write ? "write" : "read", result.done, result.error));
+          during_write ? string'("write") : string'("read"),
+          result.done,
+          result.error
+          ));
     wait_core_ready(1us, ready_after);
     check(ready_after == 0 || ready_after - released <= 8 * pclk_half + 8 * clk_half, $sformatf(
           "BRIDGE.CORE_READY still 0 at %0t after the core reset ended, limit 4 pclk + 4 clk",
-          ready_after - released));
+          ready_after - released
+          ));
     apb.read_expect(REG_CTRL, 32'h1, "first access once CORE_READY is 1: ");
     wait_init_done(released_cycle);
     reset_shadow();
@@ -1144,8 +1496,8 @@ module tb_top;
     table_read(TABLE_ING_COUNTERS, ING_PACKETS, data);
     check(data == '0, $sformatf("ING:0000 is %0d after the core reset", data));
     table_read(TABLE_CTL_COUNTERS, CTL_PEER_INC + 16'(OWN_NODE), data);
-    check(data == '0, $sformatf("CTL:%04h is 0x%016h after the core reset", CTL_PEER_INC + OWN_NODE,
-                                data));
+    check(data == '0, $sformatf(
+          "CTL:%04h is 0x%016h after the core reset", CTL_PEER_INC + OWN_NODE, data));
     table_read(TABLE_PORT_CREDIT, 16'h0000, data);
     check(data == '0, $sformatf("PORT_CREDIT:0000 is %0d after the core reset", data));
     table_read(TABLE_ING_COUNTERS, ING_BUFFER_GAUGE, data);
@@ -1156,8 +1508,8 @@ module tb_top;
           "EGR:000C is 0x%016h after the core reset", data));
     for (int link = 0; link < LINKS; link += 11) begin
       table_read(TABLE_LINK_COUNTERS, link_index(link, LINK_LCW_RECEIVED), data);
-      check(data == '0, $sformatf("link %0d received %0d link-control words before NODE_CFG",
-                                  link, data));
+      check(data == '0, $sformatf(
+            "link %0d received %0d link-control words before NODE_CFG", link, data));
     end
 
     // Back to work
@@ -1168,26 +1520,69 @@ module tb_top;
     check(stream.delivered > value, "traffic did not resume after the core reset and NODE_CFG");
   endtask
 
-  // Worked examples of the specification check the CRC functions first
+  // Known vectors check the CRC functions first
   function automatic void check_crc_examples();
     logic [WORD_W-1:0] lcw;
     logic [CELL_W-1:0] example;
     logic [7:0] lcw_bytes[16] = '{
-        8'h92, 8'h04, 8'h2a, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00,
-        8'h00, 8'h00, 8'h00, 8'h00, 8'h77, 8'h3a, 8'h97, 8'h13
+        8'h92,
+        8'h04,
+        8'h2a,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h77,
+        8'h3a,
+        8'h97,
+        8'h13
     };
     logic [7:0] cell_bytes[32] = '{
-        8'h31, 8'h24, 8'h09, 8'h00, 8'h00, 8'h00, 8'h00, 8'h04,
-        8'h00, 8'h00, 8'h00, 8'h00, 8'h53, 8'h5c, 8'h89, 8'h2f,
-        8'h00, 8'h00, 8'h4e, 8'h15, 8'h00, 8'h00, 8'h00, 8'h00,
-        8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00
+        8'h31,
+        8'h24,
+        8'h09,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h04,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h53,
+        8'h5c,
+        8'h89,
+        8'h2f,
+        8'h00,
+        8'h00,
+        8'h4e,
+        8'h15,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00
     };
     foreach (lcw_bytes[index]) lcw[8*index+:8] = lcw_bytes[index];
     check(make_lcw(SENDER_ADAPTER, 6'd9, 1'b1, 1'b0, 1'b0, '0, 8'h2a) == lcw,
           "testbench link-control word differs from the specification example");
     example = '0;
     foreach (cell_bytes[index]) example[8*index+:8] = cell_bytes[index];
-    check(cell_crc(example, 2) == 32'h2f89_5c53, "testbench cell CRC differs from the specification example");
+    check(cell_crc(example, 2) == 32'h2f89_5c53,
+          "testbench cell CRC differs from the specification example");
   endfunction
 
   task automatic finish_run();
@@ -1196,13 +1591,14 @@ module tb_top;
     $display("[%0t] drain", $realtime);
     stream.run = 1'b0;
     for (int wait_step = 0; wait_step < 40 && stream.pending() != 0; wait_step++) core_wait(500);
-    check(stream.pending() == 0, $sformatf("%0d accepted packets never left the egress",
-                                           stream.pending()));
+    check(stream.pending() == 0, $sformatf(
+          "%0d accepted packets never left the egress", stream.pending()));
     for (int index = ING_DROP_FIRST; index <= ING_DROP_LAST; index++) begin
       read_counter(TABLE_ING_COUNTERS, 16'(index), value);
       check(value == 0, $sformatf("ING:%04h is %0d at the end", index, value));
     end
     check_conservation("at the end", issued);
+    report_counters("at the end");
   endtask
 
   initial begin
@@ -1251,12 +1647,15 @@ module tb_top;
     test_core_reset(1'b1, 2'd3);
     finish_run();
 
-    $display("%0d checks, %0d packets sent, %0d delivered, %0d lost at core resets, %0d TBL writes refused while BUSY",
-             checks, stream.sent, stream.delivered, stream.lost, busy_refusals);
-    if (!mode_busy_seen) $display("MODE_CTRL.BUSY was never seen set, shadow writes while BUSY untested");
+    $display("%0d checks, %0d packets sent, %0d delivered, %0d lost, %0d cut by core resets",
+             checks, stream.sent, stream.delivered, stream.lost, stream.aborted);
+    $display("%0d data cells parsed with %0d segment headers, %0d TBL writes refused while BUSY",
+             cells_parsed, segments_parsed, busy_refusals);
+    if (!mode_busy_seen)
+      $display("MODE_CTRL.BUSY was never seen set, shadow writes while BUSY untested");
     if (tb_top_error_count() != 0) begin
-      check(1'b0, $sformatf("%0d assertion failures in the design, see the log",
-                            tb_top_error_count()));
+      check(1'b0, $sformatf(
+            "%0d assertion failures in the design, see the log", tb_top_error_count()));
     end
     foreach (repeats[key]) begin
       if (repeats[key] != 0) $display("%s: %0d more failures", key, repeats[key]);

@@ -6,20 +6,20 @@ interface tb_top_apb (
 
   timeunit 1ns; timeprecision 1ps;
 
-  logic        presetn;
-  logic [15:0] paddr;
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [ 2:0] pprot;
-  logic [31:0] prdata;
-  logic        pready;
-  logic        pslverr;
+  logic               presetn;
+  logic        [15:0] paddr;
+  logic               psel;
+  logic               penable;
+  logic               pwrite;
+  logic        [31:0] pwdata;
+  logic        [ 3:0] pstrb;
+  logic        [ 2:0] pprot;
+  logic        [31:0] prdata;
+  logic               pready;
+  logic               pslverr;
 
   // A transfer that waits longer than this is stuck
-  int unsigned wait_limit = 2000;
+  int unsigned        wait_limit = 2000;
 
   // Inputs are sampled just before each edge. Outputs are driven 100 ps after an edge by one
   // driver process, because two clocking drives of psel in one cycle are not resolved reliably.
@@ -70,7 +70,7 @@ interface tb_top_apb (
   endtask
 
   task automatic serve(input request_t request, output apb_result_t result);
-    result.done = 1'b0;
+    result.done  = 1'b0;
     result.error = 1'b0;
     result.rdata = '0;
     result.waits = 0;
@@ -94,27 +94,42 @@ interface tb_top_apb (
         @(cb);
         if (cb.presetn !== 1'b1) break;
         if (cb.pready === 1'b1) begin
-          result.done = 1'b1;
+          result.done  = 1'b1;
           result.error = cb.pslverr;
           result.rdata = cb.prdata;
           break;
         end
         result.waits++;
         if (result.waits > wait_limit) begin
-          check(1'b0, $sformatf("APB %s %s: PREADY low for %0d cycles",
-                                request.write ? "write" : "read", register_name(request.addr),
-                                result.waits));
+          check(1'b0, $sformatf(
+                "APB %s %s: PREADY low for %0d cycles",
+                request.write ? string'("write") : string'("read"),
+                register_name(
+                    request.addr
+                ),
+                result.waits
+                ));
           break;
         end
       end
     end
     if (result.done && !request.write && result.error) begin
-      check(result.rdata == '0, $sformatf("read %s answered PSLVERR with data 0x%08h, expected 0",
-                                          register_name(request.addr), result.rdata));
+      check(result.rdata == '0, $sformatf(
+            "read %s answered PSLVERR with data 0x%08h, expected 0",
+            register_name(
+                request.addr
+            ),
+            result.rdata
+            ));
     end
     if (result.done && is_apb_domain(request.addr)) begin
-      check(result.waits == 0, $sformatf("%s answered after %0d wait states, expected none",
-                                         register_name(request.addr), result.waits));
+      check(result.waits == 0, $sformatf(
+            "%s answered after %0d wait states, expected none",
+            register_name(
+                request.addr
+            ),
+            result.waits
+            ));
     end
   endtask
 
@@ -139,8 +154,14 @@ interface tb_top_apb (
   task automatic read(input logic [15:0] addr, output logic [31:0] data);
     apb_result_t result;
     transfer(1'b0, addr, '0, '0, result);
-    check(result.done && !result.error, $sformatf("read %s: done %0d PSLVERR %0d, expected OKAY",
-                                                  register_name(addr), result.done, result.error));
+    check(result.done && !result.error, $sformatf(
+          "read %s: done %0d PSLVERR %0d, expected OKAY",
+          register_name(
+              addr
+          ),
+          result.done,
+          result.error
+          ));
     data = result.rdata;
   endtask
 
@@ -150,7 +171,9 @@ interface tb_top_apb (
     transfer(1'b1, addr, data, strb, result);
     check(result.done && !result.error, $sformatf(
           "write %s = 0x%08h: done %0d PSLVERR %0d, expected OKAY",
-          register_name(addr),
+          register_name(
+              addr
+          ),
           data,
           result.done,
           result.error
@@ -161,16 +184,22 @@ interface tb_top_apb (
                              input string context_text = "");
     logic [31:0] data;
     read(addr, data);
-    check(data == expected, $sformatf("%s%s read 0x%08h, expected 0x%08h", context_text,
-                                      register_name(addr), data, expected));
+    check(data == expected, $sformatf(
+          "%s%s read 0x%08h, expected 0x%08h", context_text, register_name(addr), data, expected));
   endtask
 
   task automatic read_expect_error(input logic [15:0] addr, input string context_text = "");
     apb_result_t result;
     transfer(1'b0, addr, '0, '0, result);
-    check(result.done && result.error, $sformatf("%sread %s: done %0d PSLVERR %0d, expected PSLVERR",
-                                                 context_text, register_name(addr), result.done,
-                                                 result.error));
+    check(result.done && result.error, $sformatf(
+          "%sread %s: done %0d PSLVERR %0d, expected PSLVERR",
+          context_text,
+          register_name(
+              addr
+          ),
+          result.done,
+          result.error
+          ));
   endtask
 
   task automatic write_expect_error(input logic [15:0] addr, input logic [31:0] data,
@@ -180,7 +209,9 @@ interface tb_top_apb (
     check(result.done && result.error, $sformatf(
           "%swrite %s = 0x%08h: done %0d PSLVERR %0d, expected PSLVERR",
           context_text,
-          register_name(addr),
+          register_name(
+              addr
+          ),
           data,
           result.done,
           result.error

@@ -5,25 +5,24 @@ module tb_top_link
 #(
     parameter int unsigned LINK = 0
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic        [  NODE_W-1:0] own_node,
-    input  logic        [   INC_W-1:0] own_inc,
-    input  logic                       tx_valid,
-    input  logic                       tx_start,
-    input  logic        [  WORD_W-1:0] tx_data,
-    output logic                       rx_valid,
-    output logic                       rx_start,
-    output logic                       rx_pcs_ok,
-    output logic        [  WORD_W-1:0] rx_data,
-    input  logic                       cut,
-    input  logic                       cells_allowed,
-    input  logic                       cut_allowed,
-    input  logic                       hold_xoff_data,
-    input  int unsigned                keepalive_limit,
-    output int unsigned                lcw_seen,
-    output int unsigned                cells_seen,
-    output longint unsigned            last_out_lcw
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic            [NODE_W-1:0] own_node,
+    input  logic            [ INC_W-1:0] own_inc,
+    input  logic                         tx_valid,
+    input  logic                         tx_start,
+    input  logic            [WORD_W-1:0] tx_data,
+    output logic                         rx_valid,
+    output logic                         rx_start,
+    output logic                         rx_pcs_ok,
+    output logic            [WORD_W-1:0] rx_data,
+    input  logic                         cut,
+    input  logic                         cells_allowed,
+    input  logic                         cut_allowed,
+    input  logic                         hold_xoff_data,
+    input  int unsigned                  keepalive_limit,
+    output int unsigned                  lcw_seen,
+    output longint unsigned              last_out_lcw
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -46,24 +45,24 @@ module tb_top_link
   endclocking
 
   // Cell being received from the adapter
-  bit                     in_cell = 1'b0;
-  int unsigned            words_expected = 0;
-  int unsigned            words_taken = 0;
-  logic [CELL_W-1:0]      tx_cell = '0;
+  bit                           in_cell = 1'b0;
+  int unsigned                  words_expected = 0;
+  int unsigned                  words_taken = 0;
+  logic            [CELL_W-1:0] tx_cell = '0;
 
   // Cells on their way back
-  logic [CELL_W-1:0]      queue_cell[$];
-  int unsigned            queue_words[$];
-  longint unsigned        queue_due[$];
+  logic            [CELL_W-1:0] queue_cell            [$];
+  int unsigned                  queue_words           [$];
+  longint unsigned              queue_due             [$];
 
   // Word being sent to the adapter
-  bit                     out_in_cell = 1'b0;
-  int unsigned            out_word = 0;
-  int unsigned            out_words = 0;
-  logic [CELL_W-1:0]      out_cell = '0;
-  logic [7:0]             out_keepalive = '0;
-  bit                     sent_xoff_data = 1'b0;
-  bit                     sent_xoff_ctl = 1'b0;
+  bit                           out_in_cell = 1'b0;
+  int unsigned                  out_word = 0;
+  int unsigned                  out_words = 0;
+  logic            [CELL_W-1:0] out_cell = '0;
+  logic            [       7:0] out_keepalive = '0;
+  bit                           sent_xoff_data = 1'b0;
+  bit                           sent_xoff_ctl = 1'b0;
 
   function automatic string where_text();
     return $sformatf("link %0d:", LINK);
@@ -73,12 +72,14 @@ module tb_top_link
     bcf_lcw_t lcw;
     lcw = word;
     lcw_seen++;
-    check(lcw.crc == lcw_crc(word), $sformatf("%s link-control word CRC 0x%08h, expected 0x%08h",
-                                              where_text(), lcw.crc, lcw_crc(word)));
-    check(lcw.sender == SENDER_ADAPTER && lcw.node == own_node && !lcw.reach_valid &&
+    check(lcw.crc == lcw_crc(word), $sformatf(
+          "%s link-control word CRC 0x%08h, expected 0x%08h", where_text(), lcw.crc, lcw_crc(word)
+          ));
+    check(
+        lcw.sender == SENDER_ADAPTER && lcw.node == own_node && !lcw.reach_valid &&
               lcw.reach == '0 && lcw.rsvd0 == 1'b0 && lcw.rsvd1 == '0 && lcw.rsvd2 == '0,
-          $sformatf("%s link-control word fields wrong: %032h (own node %0d)", where_text(), word,
-                    own_node));
+        $sformatf(
+        "%s link-control word fields wrong: %032h (own node %0d)", where_text(), word, own_node));
     if (keepalive_known) begin
       check(lcw.keepalive == keepalive_expected, $sformatf(
             "%s keepalive count %0d, expected %0d", where_text(), lcw.keepalive, keepalive_expected
@@ -93,33 +94,48 @@ module tb_top_link
 
   function automatic void check_cell();
     bcf_cell_hdr_t header;
-    int unsigned len;
+    int unsigned   len;
     header = tx_cell[WORD_W-1:0];
     len = int'(header.len);
-    cells_seen++;
     check(header.crc == cell_crc(tx_cell, words_expected), $sformatf(
-          "%s cell CRC 0x%08h, expected 0x%08h", where_text(), header.crc,
-          cell_crc(tx_cell, words_expected)));
-    check(header.src == own_node && header.dst == own_node && header.src_inc == own_inc,
-          $sformatf("%s cell src %0d dst %0d src_inc %0d, expected node %0d incarnation %0d",
-                    where_text(), header.src, header.dst, header.src_inc, own_node, own_inc));
+          "%s cell CRC 0x%08h, expected 0x%08h",
+          where_text(),
+          header.crc,
+          cell_crc(
+              tx_cell, words_expected
+          )
+          ));
+    check(header.src == own_node && header.dst == own_node && header.src_inc == own_inc, $sformatf(
+          "%s cell src %0d dst %0d src_inc %0d, expected node %0d incarnation %0d",
+          where_text(),
+          header.src,
+          header.dst,
+          header.src_inc,
+          own_node,
+          own_inc
+          ));
     check(header.rsvd0 == 1'b0 && header.rsvd1 == 1'b0 && header.rsvd2 == '0, $sformatf(
           "%s cell reserved header fields not zero: %032h", where_text(), tx_cell[WORD_W-1:0]));
     if (header.kind == KIND_CONTROL) begin
       if (!(header.seq == '0 && header.port == '0 && header.tc == '0 && header.vcount == '0 &&
             header.first_seg == '0 && header.mcast == 1'b0)) begin
         fail_once($sformatf("link %0d control fields", LINK), $sformatf(
-                  "%s control cell with data-cell fields not zero: header %032h", where_text(),
-                  tx_cell[WORD_W-1:0]));
+                  "%s control cell with data-cell fields not zero: header %032h",
+                  where_text(),
+                  tx_cell[WORD_W-1:0]
+                  ));
       end
     end
     for (int index = 16 + len; index < 16 * words_expected; index++) begin
       if (tx_cell[8*index+:8] != 8'h00) begin
-        check(1'b0, $sformatf("%s cell byte %0d past len %0d is 0x%02h", where_text(), index, len,
-                              tx_cell[8*index+:8]));
+        check(
+            1'b0, $sformatf(
+            "%s cell byte %0d past len %0d is 0x%02h", where_text(), index, len, tx_cell[8*index+:8]
+            ));
         break;
       end
     end
+    if (header.kind == KIND_DATA) sent_data_cells.push_back(tx_cell);
     queue_cell.push_back(tx_cell);
     queue_words.push_back(words_expected);
     queue_due.push_back(cycle + DELAY);
@@ -138,7 +154,8 @@ module tb_top_link
     if (!valid) begin
       if (word != '0) begin
         fail_once($sformatf("link %0d idle data %0d", LINK, rst_n), $sformatf(
-                  "%s tx_data 0x%032h while tx_valid is low (rst_n %b)", where_text(), word, rst_n));
+                  "%s tx_data 0x%032h while tx_valid is low (rst_n %b)", where_text(), word, rst_n
+                  ));
       end
       if (in_cell) cut_short("tx_valid low");
       return;
@@ -149,11 +166,14 @@ module tb_top_link
       if (header.kind == KIND_LINK) begin
         check_lcw(word);
       end else if (header.kind == KIND_DATA || header.kind == KIND_CONTROL) begin
-        check(header.len != '0 && header.len <= PAYLOAD_MAX && header.len[1:0] == 2'b00,
-              $sformatf("%s cell len %0d", where_text(), header.len));
+        check(header.len != '0 && header.len <= PAYLOAD_MAX && header.len[1:0] == 2'b00, $sformatf(
+              "%s cell len %0d", where_text(), header.len));
         if (!cells_allowed) begin
           fail_once($sformatf("link %0d cell start", LINK), $sformatf(
-                    "%s cell started while the adapter may not send cells", where_text()));
+                    "%s %s cell started while the adapter may not send cells",
+                    where_text(),
+                    header.kind == KIND_DATA ? string'("data") : string'("control")
+                    ));
         end
         in_cell = 1'b1;
         tx_cell = '0;
@@ -185,7 +205,7 @@ module tb_top_link
     logic [WORD_W-1:0] word;
     valid = 1'b0;
     start = 1'b0;
-    word = '0;
+    word  = '0;
     if (cut) begin
       out_in_cell = 1'b0;
       queue_cell.delete();
@@ -193,7 +213,7 @@ module tb_top_link
       queue_due.delete();
     end else if (out_in_cell) begin
       valid = 1'b1;
-      word = out_cell[WORD_W*out_word+:WORD_W];
+      word  = out_cell[WORD_W*out_word+:WORD_W];
       out_word++;
       if (out_word == out_words) out_in_cell = 1'b0;
     end else begin
@@ -207,11 +227,11 @@ module tb_top_link
         word = make_lcw(SENDER_FABRIC, '0, xoff_data, xoff_ctl, 1'b1, NODES'(1) << own_node,
                         out_keepalive);
         out_keepalive++;
-        last_out_lcw = cycle;
+        last_out_lcw   = cycle;
         sent_xoff_data = xoff_data;
-        sent_xoff_ctl = xoff_ctl;
+        sent_xoff_ctl  = xoff_ctl;
       end else if (queue_cell.size() != 0 && queue_due[0] <= cycle) begin
-        out_cell = queue_cell.pop_front();
+        out_cell  = queue_cell.pop_front();
         out_words = queue_words.pop_front();
         void'(queue_due.pop_front());
         cells_looped++;
@@ -222,20 +242,15 @@ module tb_top_link
         out_in_cell = out_words > 1;
       end
     end
-    cb.rx_valid <= valid;
-    cb.rx_start <= start;
-    cb.rx_data <= word;
+    cb.rx_valid  <= valid;
+    cb.rx_start  <= start;
+    cb.rx_data   <= word;
     cb.rx_pcs_ok <= !cut;
   endtask
 
   initial begin
     lcw_seen = 0;
-    cells_seen = 0;
     last_out_lcw = 0;
-    rx_valid = 1'b0;
-    rx_start = 1'b0;
-    rx_pcs_ok = 1'b0;
-    rx_data = '0;
     forever begin
       @(cb);
       cycle++;
@@ -248,8 +263,12 @@ module tb_top_link
         last_lcw_cycle = cycle;
       end
       if (keepalive_limit != 0 && cycle - last_lcw_cycle == keepalive_limit + 1) begin
-        check(1'b0, $sformatf("%s no link-control word for %0d cycles, limit %0d", where_text(),
-                              keepalive_limit + 1, keepalive_limit));
+        check(1'b0, $sformatf(
+              "%s no link-control word for %0d cycles, limit %0d",
+              where_text(),
+              keepalive_limit + 1,
+              keepalive_limit
+              ));
       end
       drive_rx();
     end

@@ -70,12 +70,10 @@ package tb_top_pkg;
   localparam logic [15:0] ING_DROP_LAST = 16'h0009;
   localparam logic [15:0] ING_FLUSHED = 16'h0100;
   localparam logic [15:0] ING_BUFFER_GAUGE = 16'h0101;
+  localparam logic [15:0] ING_UNICAST_CELLS = 16'h0300;
   localparam logic [7:0] LINK_LCW_SENT = 8'h02;
   localparam logic [7:0] LINK_LCW_RECEIVED = 8'h05;
   localparam logic [7:0] LINK_DOWN_EVENTS = 8'h0B;
-  localparam logic [7:0] LINK_UP_EVENTS = 8'h0C;
-  localparam logic [7:0] LINK_STATE = 8'h81;
-  localparam logic [15:0] CTL_CELLS_RECEIVED = 16'h0002;
   localparam logic [15:0] CTL_PEER_INC = 16'h0100;
   localparam logic [15:0] EGR_PACKETS_SENT = 16'h0100;
   localparam logic [15:0] PORT_CREDIT_SNAPSHOT = 16'h8000;
@@ -96,12 +94,12 @@ package tb_top_pkg;
 
   // One register of the map. reset_known is clear where the map gives no reset value.
   typedef struct {
-    logic [15:0] addr;
-    string       name;
-    access_e     access;
-    logic [31:0] mask;
-    logic [31:0] reset;
-    bit          reset_known;
+    logic [15:0]     addr;
+    string           name;
+    access_e access;
+    logic [31:0]     mask;
+    logic [31:0]     reset;
+    bit              reset_known;
   } reg_info_t;
 
   reg_info_t register_map[$];
@@ -160,14 +158,14 @@ package tb_top_pkg;
     end
     for (int c = 0; c < CLASSES; c++) begin
       for (int dp = 0; dp < DPS; dp++) begin
-        add_register(REG_SHARED_THRESHOLD + 16'(16 * c + 4 * dp),
-                     $sformatf("SHARED_THRESHOLD[%0d][%0d]", c, dp), ACCESS_RW, 32'h7FFF,
+        add_register(REG_SHARED_THRESHOLD + 16'(16 * c + 4 * dp), $sformatf(
+                     "SHARED_THRESHOLD[%0d][%0d]", c, dp), ACCESS_RW, 32'h7FFF,
                      32'(24576 - 4096 * dp));
       end
     end
     for (int p = 0; p < PORTS; p++) begin
-      add_register(REG_PORT_RATE + 16'(4 * p), $sformatf("PORT_RATE[%0d]", p), ACCESS_RW,
-                   32'hFFFF, 32'hFFFF);
+      add_register(REG_PORT_RATE + 16'(4 * p), $sformatf("PORT_RATE[%0d]", p), ACCESS_RW, 32'hFFFF,
+                   32'hFFFF);
     end
     for (int p = 0; p < PORTS; p++) begin
       add_register(REG_PORT_SHARE + 16'(4 * p), $sformatf("PORT_SHARE[%0d]", p), ACCESS_RW,
@@ -215,6 +213,9 @@ package tb_top_pkg;
     return {addr[15:2], 2'b00} == REG_ID || {addr[15:2], 2'b00} == REG_BRIDGE;
   endfunction
 
+  // Data cells taken from every link, for the cell stream checker
+  logic [CELL_W-1:0] sent_data_cells[$];
+
   // Check log
   string failures[$];
   int unsigned checks = 0;
@@ -250,13 +251,14 @@ package tb_top_pkg;
   endfunction
 
   // CRC of the first 16 x words bytes of a cell, with bytes 12 to 15 taken as zero
-  function automatic logic [31:0] cell_crc(input logic [CELL_W-1:0] cell_data, input int unsigned words);
+  function automatic logic [31:0] cell_crc(input logic [CELL_W-1:0] cell_data,
+                                           input int unsigned words);
     logic [31:0] crc;
-    logic [7:0] data;
+    logic [ 7:0] data;
     crc = 32'hFFFF_FFFF;
     for (int index = 0; index < 16 * words; index++) begin
       data = (index >= 12 && index < 16) ? 8'h00 : cell_data[8*index+:8];
-      crc = crc32_byte(crc, data);
+      crc  = crc32_byte(crc, data);
     end
     return ~crc;
   endfunction
@@ -269,12 +271,10 @@ package tb_top_pkg;
     return ~crc;
   endfunction
 
-  function automatic logic [WORD_W-1:0] make_lcw(input bcf_sender_e sender,
-                                                 input logic [NODE_W-1:0] node,
-                                                 input logic xoff_data, input logic xoff_ctl,
-                                                 input logic reach_valid,
-                                                 input logic [NODES-1:0] reach,
-                                                 input logic [7:0] keepalive);
+  function automatic logic [WORD_W-1:0] make_lcw(
+      input bcf_sender_e sender, input logic [NODE_W-1:0] node, input logic xoff_data,
+      input logic xoff_ctl, input logic reach_valid, input logic [NODES-1:0] reach,
+      input logic [7:0] keepalive);
     bcf_lcw_t lcw;
     lcw = '0;
     lcw.kind = KIND_LINK;

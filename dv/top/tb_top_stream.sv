@@ -3,22 +3,22 @@ module tb_top_stream
   import bcf_pkg::*;
   import tb_top_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic          [NODE_W-1:0]   own_node,
-    output logic                         s_axis_tvalid,
-    input  logic                         s_axis_tready,
-    output logic                         s_axis_tlast,
-    output logic          [DATA_W-1:0]   s_axis_tdata,
-    output logic          [KEEP_W-1:0]   s_axis_tkeep,
-    output bcf_in_user_t                 s_axis_tuser,
-    input  logic                         m_axis_tvalid,
-    output logic                         m_axis_tready,
-    input  logic                         m_axis_tlast,
-    input  logic          [DATA_W-1:0]   m_axis_tdata,
-    input  logic          [KEEP_W-1:0]   m_axis_tkeep,
-    input  logic          [PORT_W-1:0]   m_axis_tdest,
-    input  bcf_out_user_t                m_axis_tuser
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic          [NODE_W-1:0] own_node,
+    output logic                       s_axis_tvalid,
+    input  logic                       s_axis_tready,
+    output logic                       s_axis_tlast,
+    output logic          [DATA_W-1:0] s_axis_tdata,
+    output logic          [KEEP_W-1:0] s_axis_tkeep,
+    output bcf_in_user_t               s_axis_tuser,
+    input  logic                       m_axis_tvalid,
+    output logic                       m_axis_tready,
+    input  logic                       m_axis_tlast,
+    input  logic          [DATA_W-1:0] m_axis_tdata,
+    input  logic          [KEEP_W-1:0] m_axis_tkeep,
+    input  logic          [PORT_W-1:0] m_axis_tdest,
+    input  bcf_out_user_t              m_axis_tuser
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -38,6 +38,7 @@ module tb_top_stream
   int unsigned aborted = 0;
   int unsigned delivered = 0;
   int unsigned lost = 0;
+  int unsigned losses_seen = 0;
   int unsigned next_id = 1;
 
   clocking cb @(posedge clk);
@@ -82,15 +83,15 @@ module tb_top_stream
     if (in_packet) aborted++;
     in_packet = 1'b0;
     valid_out = 1'b0;
-    rx_open = 1'b0;
+    rx_open   = 1'b0;
     rx_bytes.delete();
     stall_seen = 1'b0;
-    for (int flow = 0; flow < FLOWS_HERE; flow++) expected[flow].delete();
+    for (int flow = 0; flow < FLOWS_HERE; flow ++) expected[flow].delete();
   endfunction
 
   function automatic int unsigned pending();
     int unsigned count = 0;
-    for (int flow = 0; flow < FLOWS_HERE; flow++) count += expected[flow].size();
+    for (int flow = 0; flow < FLOWS_HERE; flow ++) count += expected[flow].size();
     return count;
   endfunction
 
@@ -123,10 +124,10 @@ module tb_top_stream
       end
     end
     cb.s_axis_tvalid <= 1'b1;
-    cb.s_axis_tdata <= data;
-    cb.s_axis_tkeep <= keep;
-    cb.s_axis_tlast <= packet_beat + 1 == beat_count(packet_len);
-    cb.s_axis_tuser <= packet_beat == 0 ? packet_user : bcf_in_user_t'($urandom);
+    cb.s_axis_tdata  <= data;
+    cb.s_axis_tkeep  <= keep;
+    cb.s_axis_tlast  <= packet_beat + 1 == beat_count(packet_len);
+    cb.s_axis_tuser  <= packet_beat == 0 ? packet_user : bcf_in_user_t'($urandom);
     valid_out = 1'b1;
   endtask
 
@@ -135,7 +136,7 @@ module tb_top_stream
       packet_beat++;
       if (packet_beat == beat_count(packet_len)) begin
         length_of[packet_id] = packet_len;
-        flow_of[packet_id] = int'({packet_user.port, packet_user.tc});
+        flow_of[packet_id]   = int'({packet_user.port, packet_user.tc});
         expected[{packet_user.port, packet_user.tc}].push_back(packet_id);
         sent++;
         in_packet = 1'b0;
@@ -148,7 +149,7 @@ module tb_top_stream
       drive_beat();
     end else begin
       cb.s_axis_tvalid <= 1'b0;
-      cb.s_axis_tlast <= 1'b0;
+      cb.s_axis_tlast  <= 1'b0;
     end
   endtask
 
@@ -161,22 +162,40 @@ module tb_top_stream
     for (int index = 0; index < 4 && index < rx_bytes.size(); index++) begin
       id[8*index+:8] = rx_bytes[index];
     end
-    head = $sformatf("egress packet %0d (port %0d class %0d, %0d bytes):", id, rx_dest, rx_user.tc,
-                     rx_bytes.size());
+    head = $sformatf(
+        "egress packet %0d (port %0d class %0d, %0d bytes):",
+        id,
+        rx_dest,
+        rx_user.tc,
+        rx_bytes.size()
+    );
     if (!length_of.exists(id)) begin
       check(1'b0, $sformatf("%s no such packet was sent", head));
       return;
     end
     flow = int'({rx_dest, rx_user.tc});
     check(flow == flow_of[id] && rx_user.src == own_node && !rx_user.mcast, $sformatf(
-          "%s src %0d mcast %0d flow %0d, expected flow %0d from node %0d", head, rx_user.src,
-          rx_user.mcast, flow, flow_of[id], own_node));
-    check(rx_bytes.size() == length_of[id], $sformatf("%s length, expected %0d", head,
-                                                       length_of[id]));
+          "%s src %0d mcast %0d flow %0d, expected flow %0d from node %0d",
+          head,
+          rx_user.src,
+          rx_user.mcast,
+          flow,
+          flow_of[id],
+          own_node
+          ));
+    check(rx_bytes.size() == length_of[id], $sformatf("%s length, expected %0d", head, length_of[id]
+          ));
     for (int index = 0; index < rx_bytes.size() && index < length_of[id]; index++) begin
       if (rx_bytes[index] != packet_byte(id, index)) begin
-        check(1'b0, $sformatf("%s byte %0d is 0x%02h, expected 0x%02h", head, index,
-                              rx_bytes[index], packet_byte(id, index)));
+        check(1'b0, $sformatf(
+              "%s byte %0d is 0x%02h, expected 0x%02h",
+              head,
+              index,
+              rx_bytes[index],
+              packet_byte(
+                  id, index
+              )
+              ));
         break;
       end
     end
@@ -193,9 +212,20 @@ module tb_top_stream
       return;
     end
     if (position > 0) begin
-      check(loss_allowed, $sformatf(
-            "%s overtakes %0d earlier packets of its flow, first %0d (%0d bytes)", head, position,
-            expected[flow][0], length_of[expected[flow][0]]));
+      if (!loss_allowed) begin
+        losses_seen++;
+        if (losses_seen <= 10) begin
+          check(1'b0, $sformatf(
+                "%s overtakes %0d earlier packets of its flow, first %0d (%0d bytes)",
+                head,
+                position,
+                expected[flow][0],
+                length_of[expected[flow][0]]
+                ));
+        end else begin
+          fail_once("egress loss", "more packets lost, counted below");
+        end
+      end
       lost += position;
     end
     for (int index = 0; index <= position; index++) void'(expected[flow].pop_front());
@@ -207,17 +237,20 @@ module tb_top_stream
     count = 0;
     for (int index = 0; index < KEEP_W; index++) count += int'(cb.m_axis_tkeep[index]);
     if (!cb.m_axis_tlast) begin
-      check(&cb.m_axis_tkeep, $sformatf("egress TKEEP 0x%032h on a beat before the last",
-                                        cb.m_axis_tkeep));
+      check(&cb.m_axis_tkeep, $sformatf(
+            "egress TKEEP 0x%032h on a beat before the last", cb.m_axis_tkeep));
     end else begin
-      check(count != 0 && cb.m_axis_tkeep == KEEP_W'((KEEP_W'(1) << count) - 1) ||
-                count == KEEP_W, $sformatf("egress TKEEP 0x%032h on the last beat",
-                                           cb.m_axis_tkeep));
+      check(count != 0 && cb.m_axis_tkeep == KEEP_W'((KEEP_W'(1) << count) - 1) || count == KEEP_W,
+            $sformatf("egress TKEEP 0x%032h on the last beat", cb.m_axis_tkeep));
     end
     if (rx_open) begin
       check(cb.m_axis_tdest == rx_dest && cb.m_axis_tuser == rx_user, $sformatf(
             "egress TDEST or TUSER changed inside a packet: %0d/%03h after %0d/%03h",
-            cb.m_axis_tdest, cb.m_axis_tuser, rx_dest, rx_user));
+            cb.m_axis_tdest,
+            cb.m_axis_tuser,
+            rx_dest,
+            rx_user
+            ));
     end else begin
       rx_open = 1'b1;
       rx_dest = cb.m_axis_tdest;
@@ -238,10 +271,11 @@ module tb_top_stream
     bit moved;
     moved = cb.m_axis_tvalid === 1'b1 && ready_out;
     if (stall_seen && cb.rst_n === 1'b1) begin
-      check(cb.m_axis_tvalid === 1'b1 && cb.m_axis_tlast == stall_last &&
+      check(
+          cb.m_axis_tvalid === 1'b1 && cb.m_axis_tlast == stall_last &&
                 cb.m_axis_tdata == stall_data && cb.m_axis_tkeep == stall_keep &&
                 cb.m_axis_tdest == stall_dest && cb.m_axis_tuser == stall_user,
-            "egress beat changed or withdrawn while TREADY was low");
+          "egress beat changed or withdrawn while TREADY was low");
     end
     stall_seen = cb.m_axis_tvalid === 1'b1 && !ready_out && cb.rst_n === 1'b1;
     stall_last = cb.m_axis_tlast;
@@ -259,12 +293,6 @@ module tb_top_stream
     void'($value$plusargs("length_max=%d", length_max));
     void'($value$plusargs("gap_percent=%d", gap_percent));
     void'($value$plusargs("ready_percent=%d", ready_percent));
-    s_axis_tvalid = 1'b0;
-    s_axis_tlast = 1'b0;
-    s_axis_tdata = '0;
-    s_axis_tkeep = '0;
-    s_axis_tuser = '0;
-    m_axis_tready = 1'b0;
     forever begin
       @(cb);
       if (cb.rst_n !== 1'b1 || rst_n !== 1'b1) core_reset();
