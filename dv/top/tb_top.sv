@@ -561,17 +561,25 @@ module tb_top;
     end
   endtask
 
+  // A read that starts after the bound and still sees INIT_DONE at 0 fails, whatever the poll rate
   task automatic wait_init_done(input longint unsigned released_cycle);
     logic [31:0] value;
+    longint unsigned read_start;
+    longint unsigned last_zero;
+    last_zero = 0;
     do begin
+      read_start = core_cycle;
       apb.read(REG_STATUS, value);
+      if (value[0] !== 1'b1) last_zero = read_start - released_cycle;
     end while (value[0] !== 1'b1 && core_cycle - released_cycle < 2 * INIT_CYCLES);
-    check(value[0] === 1'b1 && core_cycle - released_cycle <= INIT_CYCLES + 64, $sformatf(
-          "STATUS.INIT_DONE %0d after %0d cycles, limit %0d",
+    check(value[0] === 1'b1 && last_zero <= INIT_CYCLES, $sformatf(
+          "STATUS.INIT_DONE %0d, still 0 in a read started %0d cycles after the core reset, limit %0d",
           value[0],
-          core_cycle - released_cycle,
+          last_zero,
           INIT_CYCLES
           ));
+    $display("[%0t] INIT_DONE seen %0d cycles after the core reset, last 0 at %0d", $realtime,
+             core_cycle - released_cycle, last_zero);
   endtask
 
   task automatic wait_register(input logic [15:0] addr, input logic [31:0] mask,

@@ -94,12 +94,12 @@ package tb_top_pkg;
 
   // One register of the map. reset_known is clear where the map gives no reset value.
   typedef struct {
-    logic [15:0]     addr;
-    string           name;
-    access_e access;
-    logic [31:0]     mask;
-    logic [31:0]     reset;
-    bit              reset_known;
+    logic [15:0] addr;
+    string       name;
+    access_e     access;
+    logic [31:0] mask;
+    logic [31:0] reset;
+    bit          reset_known;
   } reg_info_t;
 
   reg_info_t register_map[$];
@@ -139,7 +139,7 @@ package tb_top_pkg;
     add_register(REG_LINK_MASK_SHADOW, "LINK_MASK_SHADOW", ACCESS_RW, 32'hFFF, LINK_MASK_ALL);
     add_register(REG_MODE_CTRL, "MODE_CTRL", ACCESS_MIXED, '0, '0);
     add_register(REG_DRAIN_TIMEOUT, "DRAIN_TIMEOUT", ACCESS_RW, 32'hFFFF_FFFF, 262144);
-    add_register(REG_REORDER_TIMEOUT, "REORDER_TIMEOUT", ACCESS_RW, 32'hFFFF, 1280);
+    add_register(REG_REORDER_TIMEOUT, "REORDER_TIMEOUT", ACCESS_RW, 32'hFFFF, 2048);
     add_register(REG_KEEPALIVE_INTERVAL, "KEEPALIVE_INTERVAL", ACCESS_RW, 32'hFFFF,
                  KEEPALIVE_RESET);
     add_register(REG_LINK_UP_WORDS, "LINK_UP_WORDS", ACCESS_RW, 32'hFF, 3);
