@@ -21,6 +21,17 @@ module tb_top;
 `endif
 
   import "DPI-C" function int tb_top_error_count();
+  import "DPI-C" function int tb_top_header_register(
+    input int index,
+    output string name,
+    output int addr,
+    output int reset,
+    output int mask
+  );
+  import "DPI-C" function int tb_top_header_field(
+    input int index,
+    output int value
+  );
 
   // Clocks and resets
   realtime clk_half = 1.0ns;
@@ -627,6 +638,90 @@ module tb_top;
             value,
             shadow[addr]
             ));
+    end
+  endtask
+
+  // The register header must give the map's offsets, reset values and writable bits
+  task automatic test_header();
+    string name;
+    int addr;
+    int reset;
+    int mask;
+    int value;
+    bit found;
+    bit listed[logic [15:0]];
+    logic [31:0] fields[] = '{
+        CORE_READY,
+        STATUS_INIT_DONE,
+        STATUS_CONFIGURED,
+        32'h1,
+        MODE_CTRL_REQUEST,
+        MODE_CTRL_BUSY,
+        MODE_CTRL_FLUSHED,
+        TBL_CMD_GO,
+        TBL_CMD_WRITE,
+        TBL_CMD_BUSY,
+        TBL_CMD_ERROR,
+        32'h1FF,
+        32'(TABLE_ING_COUNTERS),
+        32'(TABLE_VOQ_STATE),
+        32'(TABLE_GROUPS),
+        32'(TABLE_LINK_COUNTERS),
+        32'(TABLE_CTL_COUNTERS),
+        32'(TABLE_EGR_COUNTERS),
+        32'(TABLE_PORT_CREDIT),
+        32'(TABLE_FLOW_STATE)
+    };
+    $display("[%0t] register header", $realtime);
+    for (int index = 0; tb_top_header_register(index, name, addr, reset, mask) != 0; index++) begin
+      found = 1'b0;
+      foreach (register_map[i]) begin
+        if (register_map[i].name != name) continue;
+        found = 1'b1;
+        listed[register_map[i].addr] = 1'b1;
+        check(32'(addr) == 32'(register_map[i].addr), $sformatf(
+              "header: %s at 0x%04h, map 0x%04h", name, addr, register_map[i].addr));
+        if (register_map[i].reset_known) begin
+          check(32'(reset) == register_map[i].reset, $sformatf(
+                "header: %s reset value 0x%08h, map 0x%08h", name, reset, register_map[i].reset));
+        end
+        if (mask != 0) begin
+          check(32'(mask) == register_map[i].mask, $sformatf(
+                "header: %s writable bits 0x%08h, map 0x%08h", name, mask, register_map[i].mask));
+        end
+      end
+      check(found, $sformatf("header: %s is not in the register map", name));
+    end
+    foreach (register_map[i]) begin
+      check(listed.exists(register_map[i].addr), $sformatf(
+            "header: %s missing", register_map[i].name));
+    end
+    foreach (fields[i]) begin
+      check(tb_top_header_field(i, value) != 0 && 32'(value) == fields[i], $sformatf(
+            "header: field value %0d is 0x%08h, map 0x%08h", i, value, fields[i]));
+    end
+  endtask
+
+  // Every byte lane of every writable register, on its own and with other lanes
+  task automatic test_register_strobes();
+    logic [31:0] expected;
+    logic [31:0] mask;
+    $display("[%0t] byte strobes of every writable register", $realtime);
+    foreach (register_map[i]) begin
+      if (register_map[i].access != ACCESS_RW) continue;
+      mask = register_map[i].mask;
+      apb.write(register_map[i].addr, 32'h0);
+      expected = '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        apb.write(register_map[i].addr, 32'hFFFF_FFFF, 4'(1 << lane));
+        expected[8*lane+:8] = 8'hFF;
+        apb.read_expect(register_map[i].addr, expected & mask, $sformatf("PSTRB lane %0d: ", lane));
+      end
+      apb.write(register_map[i].addr, 32'h0, 4'b0101);
+      apb.read_expect(register_map[i].addr, 32'hFF00_FF00 & mask, "PSTRB 0101 after ones: ");
+      apb.write(register_map[i].addr, 32'h0, 4'b0000);
+      apb.read_expect(register_map[i].addr, 32'hFF00_FF00 & mask, "PSTRB 0000: ");
+      apb.write(register_map[i].addr, register_map[i].reset);
     end
   endtask
 
@@ -1634,10 +1729,12 @@ module tb_top;
     wait_init_done(released_cycle);
 
     check_reset_values("after power-up");
+    test_header();
     test_address_map();
     test_read_only();
     test_read_write();
     test_strobes();
+    test_register_strobes();
     test_tables_idle();
     core_wait(500);
 

@@ -2,18 +2,18 @@
 TOP_BUILD := build/top
 TOP_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 TOP_TB := dv/top/tb_top_pkg.sv dv/top/tb_top_apb.sv dv/top/tb_top_link.sv dv/top/tb_top_stream.sv \
-	dv/top/tb_top.sv dv/top/tb_top_errors.cpp
+	dv/top/tb_top.sv dv/top/tb_top_errors.cpp dv/top/tb_top_header.cpp
 
 .PHONY: test-top
-# Its result on the integrated top was not yet known when it landed, so it runs as a known issue
+# It still finds faults in the integrated top, so it runs as a known issue
 KNOWN_ISSUE_TESTS += test-top
 UNIT_TOPS += bcf_regs bcf_top
 
 # The reduced build (512 VOQs, 2,048 buffers) keeps the run short
-$(TOP_BUILD)/Vtb_top: $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f) $(TOP_TB)
+$(TOP_BUILD)/Vtb_top: $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f) $(TOP_TB) include/bcf_regs.h
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(VSIM_FLAGS) --timescale 1ns/1ps --no-sched-zero-delay -DBCF_PNR $(TOP_LISTS) $(TOP_TB) \
-	  --top-module tb_top \
+	  --top-module tb_top -CFLAGS -I$(CURDIR)/include \
 	  --Mdir $(TOP_BUILD) -o Vtb_top
 
 # Design assertions are counted rather than fatal, so that one run reports every failure
