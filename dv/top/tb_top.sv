@@ -112,6 +112,8 @@ module tb_top;
   logic [LINKS-1:0] cells_allowed = '0;
   logic cut_allowed = 1'b0;
   logic [LINKS-1:0] hold_xoff_data = '0;
+  logic [LINKS-1:0] corrupt_lcw = '0;
+  int unsigned lcw_corrupted[LINKS];
   int unsigned keepalive_limit = 0;
   int unsigned lcw_seen[LINKS];
   longint unsigned last_out_lcw[LINKS];
@@ -135,6 +137,8 @@ module tb_top;
         .cells_allowed  (cells_allowed[link]),
         .cut_allowed    (cut_allowed),
         .hold_xoff_data (hold_xoff_data[link]),
+        .corrupt_lcw    (corrupt_lcw[link]),
+        .lcw_corrupted  (lcw_corrupted[link]),
         .keepalive_limit(keepalive_limit),
         .lcw_seen       (lcw_seen[link]),
         .last_out_lcw   (last_out_lcw[link])
@@ -1027,6 +1031,70 @@ module tb_top;
     report_counters("under traffic");
   endtask
 
+  // A cause seen, enabled, driving irq and cleared by W1C
+  task automatic expect_cause(input int unsigned cause, input string event_text);
+    logic [31:0] value;
+    apb.read(REG_IRQ_CAUSE, value);
+    check(value[cause], $sformatf("IRQ_CAUSE 0x%03h after %s, bit %0d clear", value, event_text,
+                                  cause));
+    set_register(REG_IRQ_ENABLE, 32'(1) << cause);
+    apb.read(REG_IRQ_STATUS, value);
+    check(value == 32'(1) << cause, $sformatf(
+          "IRQ_STATUS 0x%03h after %s with only bit %0d enabled", value, event_text, cause));
+    core_wait(4);
+    check(irq == 1'b1, $sformatf("irq low after %s with its cause enabled", event_text));
+    set_register(REG_IRQ_ENABLE, 32'h0);
+    core_wait(4);
+    check(irq == 1'b0, $sformatf("irq high after %s with IRQ_ENABLE clear", event_text));
+    set_register(REG_IRQ_ENABLE, 32'(1) << cause);
+    apb.write(REG_IRQ_CAUSE, 32'(1) << cause);
+    apb.read(REG_IRQ_CAUSE, value);
+    check(!value[cause], $sformatf("IRQ_CAUSE bit %0d not cleared by W1C after %s", cause,
+                                   event_text));
+    core_wait(4);
+    check(irq == 1'b0, $sformatf("irq high after the W1C of the cause of %s", event_text));
+    set_register(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // A dropped ingress packet and a link-control word with a bad CRC
+  task automatic test_error_irqs();
+    logic [31:0] value;
+    longint unsigned count_before;
+    longint unsigned after;
+    int unsigned corrupted;
+    $display("[%0t] IRQ_DROP and IRQ_CRC_ERROR", $realtime);
+    apb.write(REG_IRQ_CAUSE, 32'h1FF);
+    core_wait(2000);
+    apb.read(REG_IRQ_CAUSE, value);
+    check(!value[IRQ_DROP] && !value[IRQ_CRC_ERROR], $sformatf(
+          "IRQ_CAUSE 0x%03h under clean loopback traffic, expected no drop or CRC error", value));
+    if (value[IRQ_DROP]) report_counters("with IRQ_DROP set under clean traffic");
+    apb.write(REG_IRQ_CAUSE, 32'h1FF);
+
+    // 63 bytes is one short of the minimum
+    read_counter(TABLE_ING_COUNTERS, ING_DROP_BAD_LENGTH, count_before);
+    stream.next_length = PKT_MIN - 1;
+    wait (stream.sent_bad_length != 0);
+    core_wait(50);
+    read_counter(TABLE_ING_COUNTERS, ING_DROP_BAD_LENGTH, after);
+    check(after == count_before + 1, $sformatf("ING:0007 went from %0d to %0d after a 63-byte packet",
+                                         count_before, after));
+    expect_cause(IRQ_DROP, "a 63-byte packet");
+
+    // One bad link-control word on link 5 leaves the link up
+    read_counter(TABLE_LINK_COUNTERS, link_index(5, LINK_LCW_CRC_ERRORS), count_before);
+    corrupted = lcw_corrupted[5];
+    corrupt_lcw[5] = 1'b1;
+    wait (lcw_corrupted[5] != corrupted);
+    corrupt_lcw[5] = 1'b0;
+    core_wait(50);
+    read_counter(TABLE_LINK_COUNTERS, link_index(5, LINK_LCW_CRC_ERRORS), after);
+    check(after == count_before + 1, $sformatf(
+          "LINK:0507 went from %0d to %0d after one bad link-control word", count_before, after));
+    apb.read_expect(REG_LINK_UP, 32'hFFF, "after one bad link-control word: ");
+    expect_cause(IRQ_CRC_ERROR, "a bad link-control word");
+  endtask
+
   // Counters printed for the failure report
   task automatic report_counters(input string when_text);
     logic [15:0] ing[$] = '{
@@ -1741,6 +1809,7 @@ module tb_top;
     configure_node(2'd1);
     test_link_up_irq();
     test_traffic_counters();
+    test_error_irqs();
     test_port_credit_snapshot();
     test_table_busy();
     test_mode_done_irq();

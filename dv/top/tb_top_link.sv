@@ -20,8 +20,10 @@ module tb_top_link
     input  logic                         cells_allowed,
     input  logic                         cut_allowed,
     input  logic                         hold_xoff_data,
+    input  logic                         corrupt_lcw,
     input  int unsigned                  keepalive_limit,
     output int unsigned                  lcw_seen,
+    output int unsigned                  lcw_corrupted,
     output longint unsigned              last_out_lcw
 );
   timeunit 1ns; timeprecision 1ps;
@@ -226,6 +228,10 @@ module tb_top_link
         start = 1'b1;
         word = make_lcw(SENDER_FABRIC, '0, xoff_data, xoff_ctl, 1'b1, NODES'(1) << own_node,
                         out_keepalive);
+        if (corrupt_lcw) begin
+          word[WORD_W-1] = !word[WORD_W-1];
+          lcw_corrupted++;
+        end
         out_keepalive++;
         last_out_lcw   = cycle;
         sent_xoff_data = xoff_data;
@@ -250,6 +256,7 @@ module tb_top_link
 
   initial begin
     lcw_seen = 0;
+    lcw_corrupted = 0;
     last_out_lcw = 0;
     forever begin
       @(cb);

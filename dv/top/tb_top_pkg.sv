@@ -67,12 +67,14 @@ package tb_top_pkg;
   // Table entries used here
   localparam logic [15:0] ING_PACKETS = 16'h0000;
   localparam logic [15:0] ING_DROP_FIRST = 16'h0002;
+  localparam logic [15:0] ING_DROP_BAD_LENGTH = 16'h0007;
   localparam logic [15:0] ING_DROP_LAST = 16'h0009;
   localparam logic [15:0] ING_FLUSHED = 16'h0100;
   localparam logic [15:0] ING_BUFFER_GAUGE = 16'h0101;
   localparam logic [15:0] ING_UNICAST_CELLS = 16'h0300;
   localparam logic [7:0] LINK_LCW_SENT = 8'h02;
   localparam logic [7:0] LINK_LCW_RECEIVED = 8'h05;
+  localparam logic [7:0] LINK_LCW_CRC_ERRORS = 8'h07;
   localparam logic [7:0] LINK_DOWN_EVENTS = 8'h0B;
   localparam logic [15:0] CTL_PEER_INC = 16'h0100;
   localparam logic [15:0] EGR_PACKETS_SENT = 16'h0100;

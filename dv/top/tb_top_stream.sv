@@ -32,9 +32,11 @@ module tb_top_stream
   int unsigned length_max = 700;
   int unsigned gap_percent = 10;
   bit loss_allowed = 1'b0;
+  int unsigned next_length = 0;
 
   // Statistics
   int unsigned sent = 0;
+  int unsigned sent_bad_length = 0;
   int unsigned aborted = 0;
   int unsigned delivered = 0;
   int unsigned lost = 0;
@@ -99,6 +101,8 @@ module tb_top_stream
     int unsigned len;
     len = $urandom_range(length_max, length_min);
     if ($urandom_range(15) == 0) len = $urandom_range(1500, length_min);
+    if (next_length != 0) len = next_length;
+    next_length = 0;
     packet_id = next_id++;
     packet_len = len;
     packet_beat = 0;
@@ -134,7 +138,11 @@ module tb_top_stream
   task automatic source_step();
     if (valid_out && cb.s_axis_tready === 1'b1 && cb.rst_n === 1'b1) begin
       packet_beat++;
-      if (packet_beat == beat_count(packet_len)) begin
+      if (packet_beat == beat_count(packet_len) &&
+          (packet_len < PKT_MIN || packet_len > PKT_MAX)) begin
+        sent_bad_length++;
+        in_packet = 1'b0;
+      end else if (packet_beat == beat_count(packet_len)) begin
         length_of[packet_id] = packet_len;
         flow_of[packet_id]   = int'({packet_user.port, packet_user.tc});
         expected[{packet_user.port, packet_user.tc}].push_back(packet_id);
