@@ -236,13 +236,22 @@ module tb_top;
                     ));
         end
       end
-      if (not_configured && !(core_cb.s_axis_tready == 1'b0 && core_cb.tx_valid == '0 &&
-                              core_cb.m_axis_tvalid == 1'b0 && core_cb.irq == 1'b0)) begin
-        fail_once($sformatf("unconfigured %0d", core_resets), $sformatf(
-                  "before NODE_CFG (reset %0d): tready %b tx_valid %03h m_tvalid %b irq %b, expected all low",
+      // Each output gets its own report, so that one fault does not hide another
+      if (not_configured && core_cb.s_axis_tready !== 1'b0) begin
+        fail_once($sformatf("unconfigured tready %0d", core_resets), $sformatf(
+                  "before NODE_CFG (reset %0d): s_axis_tready high", core_resets));
+      end
+      if (not_configured && core_cb.tx_valid !== '0) begin
+        fail_once($sformatf("unconfigured tx_valid %0d", core_resets), $sformatf(
+                  "before NODE_CFG (reset %0d): tx_valid %03h, the links must send nothing",
                   core_resets,
-                  core_cb.s_axis_tready,
-                  core_cb.tx_valid,
+                  core_cb.tx_valid
+                  ));
+      end
+      if (not_configured && (core_cb.m_axis_tvalid !== 1'b0 || core_cb.irq !== 1'b0)) begin
+        fail_once($sformatf("unconfigured egress %0d", core_resets), $sformatf(
+                  "before NODE_CFG (reset %0d): m_axis_tvalid %b irq %b, expected low",
+                  core_resets,
                   core_cb.m_axis_tvalid,
                   core_cb.irq
                   ));
@@ -1536,6 +1545,8 @@ module tb_top;
     logic [31:0] value;
     int unsigned delivered;
     int unsigned delivered_during;
+    int unsigned normal_waits;
+    int unsigned extra_waits;
     logic [15:0] target;
     logic [31:0] new_value;
     $display("[%0t] APB reset during a %s", $realtime,
@@ -1547,6 +1558,8 @@ module tb_top;
     stream.loss_allowed = 1'b0;
     core_wait(1000);
     delivered = stream.delivered;
+    apb.transfer(1'b0, REG_GATHER_WAIT, '0, '0, result);
+    normal_waits = result.waits;
 
     fork
       apb.transfer(during_write, target, new_value, 4'hF, result);
@@ -1570,6 +1583,15 @@ module tb_top;
     apb.transfer(!during_write, REG_GATHER_WAIT, 32'd44, 4'hF, result);
     check(result.done && !result.error, $sformatf(
           "first access after the APB reset: done %0d PSLVERR %0d", result.done, result.error));
+
+    // The dropped access may hold PREADY low for 16 clk cycles on top of the usual wait
+    extra_waits = int'($ceil(16.0 * clk_half / pclk_half)) + 2;
+    check(result.waits <= normal_waits + extra_waits, $sformatf(
+          "first access after the APB reset waited %0d pclk cycles, usual %0d, allowance %0d",
+          result.waits,
+          normal_waits,
+          extra_waits
+          ));
     if (during_write) begin
       check(result.rdata == new_value, $sformatf(
             "GATHER_WAIT reads %0d after a write cut by the APB reset, expected %0d",

@@ -122,14 +122,14 @@ interface tb_top_apb (
             result.rdata
             ));
     end
-    if (result.done && is_apb_domain(request.addr)) begin
-      check(result.waits == 0, $sformatf(
-            "%s answered after %0d wait states, expected none",
-            register_name(
-                request.addr
-            ),
-            result.waits
-            ));
+    if (result.done && is_apb_domain(request.addr) && result.waits != 0) begin
+      fail_once($sformatf("%s wait states", register_name(request.addr)), $sformatf(
+                "%s answered after %0d wait states, expected none",
+                register_name(
+                    request.addr
+                ),
+                result.waits
+                ));
     end
   endtask
 
