@@ -210,6 +210,13 @@ The top-level runs of the reference model in the harness found these faults in t
      - A flow refused at the head of its class becomes the port's waiting flow and claims a maximum-size
        packet against the other grants until it is granted.
      - ``make tb-isolation`` (every source delivers in every window)
+   * - HR-2
+     - In the same run, grants made to flows served alone bypass the flows' deficits. Over 150,000 cycles
+       the eight sources received between 0.95 and 1.07 of their eighth, and up to 11% off in a
+       50,000-cycle window.
+     - Minor
+     - A grant made while served alone is taken off the flow's deficit, which may go below zero.
+     - ``make tb-isolation`` (between 0.975 and 1.027 over 150,000 cycles)
 
 Model counterexamples
 ---------------------

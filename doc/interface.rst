@@ -589,7 +589,9 @@ The scheduler serves ports, then classes, then flows:
 * Within a port and class, flows share by deficit round robin with a quantum of the credit size. Only
   when the store gate refuses flows without an open packet (see below) are the flows with an open packet
   served alone, in turn. Giving open packets priority at all times would starve a flow whose cells happen to
-  end on packet boundaries.
+  end on packet boundaries. A grant made while a flow is served alone is taken off its deficit like any
+  other, and the deficit may go below zero, so the flow gives the cells back in later rounds. Otherwise a
+  port that sits at its share serves mostly alone and the flows' shares drift apart by 10% and more.
 
 At most one grant is issued per cycle. The source adds each grant it accepts to its balance and its
 received count. A grant for a VOQ that is closed by a mode change, flushed, or of a class that is not

@@ -44,6 +44,7 @@ constexpr CounterName kCounterNames[] = {
     {CTL_RESTARTS, "CTL:000D"},
     {CTL_RESTART_DISCARDS, "CTL:000E"},
     {CTL_DISABLED, "CTL:000F"},
+    {CTL_AGED, "CTL:0010"},
     {EGR_CELLS, "EGR:0000"},
     {EGR_WRONG_INC, "EGR:0001"},
     {EGR_OTHER_NODE, "EGR:0002"},

@@ -43,6 +43,7 @@ enum Counter : int {
   CTL_RESTARTS,
   CTL_RESTART_DISCARDS,
   CTL_DISABLED,
+  CTL_AGED,
   EGR_CELLS,
   EGR_WRONG_INC,
   EGR_OTHER_NODE,
@@ -83,7 +84,7 @@ enum LinkCounter : int {
   LINK_COUNTER_COUNT = 0x10
 };
 
-enum class SprayResult { queued, waiting, dropped };
+enum class SprayResult { queued, dropped };
 
 // Source side
 struct QueuedPacket {
@@ -144,7 +145,6 @@ struct Link {
   bool xoff_data = false;
   bool xoff_ctl = false;
   uint64_t reach = 0;
-  bool rejoin = true;
   int64_t deficit = 0;
   std::deque<Cell> data_queue;
   std::deque<Cell> ctl_queue;
@@ -349,6 +349,7 @@ struct Adapter::Impl {
   void spray();
   void link_tick();
   void update_ready();
+  void level_deficits();
   SprayResult spray_data(Cell& cell);
   void set_link_state(int link, bool up, bool xoff_data, bool xoff_ctl, uint64_t reach);
   void rx_cell(int link, const Cell& cell);

@@ -389,6 +389,7 @@ bool Adapter::Impl::try_open_alone(int p, int tc, int64_t budget, int* granted) 
     }
     int draw = 0;
     if (gate_open(index, cells, &draw)) {
+      flow.deficit -= cells;
       issue(index, cells, draw);
       *granted = cells;
       return true;

@@ -17,8 +17,19 @@ void Adapter::Impl::message(int node, uint32_t word) {
   gather_mask |= uint64_t{1} << node;
 }
 
-// At most one control cell per cycle, for a node whose buffer is full or whose oldest message is due
+// At most one control cell per cycle, for a node whose buffer is full or whose oldest message is due. A
+// node whose oldest message has waited 512 cycles unsent loses all of its waiting messages, so that no
+// message is sent late.
 void Adapter::Impl::gather_scan() {
+  if (!gather_mask) return;
+  for (uint64_t mask = gather_mask; mask; mask &= mask - 1) {
+    int node = __builtin_ctzll(mask);
+    GatherBuffer& buffer = gather[node];
+    if (now < buffer.messages.front().first + kMessageAge) continue;
+    count(CTL_AGED, buffer.messages.size());
+    buffer.messages.clear();
+    gather_mask &= ~(uint64_t{1} << node);
+  }
   if (!gather_mask || !cfg.enable) return;
   for (int step = 0; step < kNodes; ++step) {
     int node = (gather_pointer + step) % kNodes;
@@ -67,66 +78,61 @@ void Adapter::Impl::gather_scan() {
       count(SPRAY_CTL_NO_CANDIDATE);
     } else {
       ctl_pointer = (chosen + 1) % kLinks;
+      level_deficits();
+      links[chosen].deficit += static_cast<int64_t>(kWordBytes) * cell.words;
       links[chosen].ctl_queue.push_back(cell);
     }
     return;
   }
 }
 
-// Node d is ready when a usable link to it, not XOFF for data, has room beyond the cells in flight
+// Node d is ready when a usable link to it, not XOFF for data, holds at most two data cells
 void Adapter::Impl::update_ready() {
   uint64_t vector = 0;
   for (int l = 0; l < kLinks; ++l) {
     const Link& link = links[l];
     if (((cfg.link_mask >> l) & 1) && link.up && !link.xoff_data &&
-        static_cast<int>(link.data_queue.size()) + cfg.ready_room <= cfg.tx_data_cells)
+        static_cast<int>(link.data_queue.size()) <= cfg.ready_cells)
       vector |= link.reach;
   }
   if (cfg.voqs < kVoqs) vector &= (uint64_t{1} << (cfg.voqs / kLocalVoqs)) - 1;
   ready = vector;
 }
 
-// Data cells go to the preferred candidate with the smallest byte deficit. A cell whose reaching links all
-// have full queues stays at spray's input, and only a cell that no link reaches is dropped.
+// While a link is down or out of the mask its deficit follows the smallest deficit of the usable links, so
+// it rejoins level with the least loaded one
+void Adapter::Impl::level_deficits() {
+  int64_t smallest = std::numeric_limits<int64_t>::max();
+  for (const Link& link : links) {
+    if (link.up && ((cfg.link_mask >> (&link - links.data())) & 1)) smallest = std::min(smallest, link.deficit);
+  }
+  if (smallest == std::numeric_limits<int64_t>::max()) return;
+  for (Link& link : links) {
+    if (!link.up || !((cfg.link_mask >> (&link - links.data())) & 1)) link.deficit = smallest;
+  }
+}
+
+// Data cells go to the candidate with the smallest byte deficit, from the first group that has one: links
+// without XOFF below the fill line, links without XOFF, links under XOFF. A cell without a candidate is
+// dropped.
 SprayResult Adapter::Impl::spray_data(Cell& cell) {
   int dst = static_cast<int>(get_bits(cell.bytes.data(), 10, 6));
-  int candidates[kLinks];
-  int count_candidates = 0;
-  bool reached = false;
-  bool any_clear = false;
+  level_deficits();
+  int chosen = -1;
+  int chosen_group = 3;
   for (int l = 0; l < kLinks; ++l) {
     Link& link = links[l];
-    if (!((cfg.link_mask >> l) & 1) || !link.up || !((link.reach >> dst) & 1)) continue;
-    reached = true;
-    if (static_cast<int>(link.data_queue.size()) >= cfg.tx_data_cells) continue;
-    candidates[count_candidates++] = l;
-    if (!link.xoff_data) any_clear = true;
-  }
-  if (!reached) {
-    count(SPRAY_DATA_NO_CANDIDATE);
-    return SprayResult::dropped;
-  }
-  if (count_candidates == 0) return SprayResult::waiting;
-
-  // A link back from down or out of the mask starts at the smallest deficit of the others
-  int64_t smallest = std::numeric_limits<int64_t>::max();
-  for (int i = 0; i < count_candidates; ++i) {
-    const Link& link = links[candidates[i]];
-    if (!link.rejoin) smallest = std::min(smallest, link.deficit);
-  }
-  for (int i = 0; i < count_candidates; ++i) {
-    Link& link = links[candidates[i]];
-    if (link.rejoin) {
-      if (smallest != std::numeric_limits<int64_t>::max()) link.deficit = smallest;
-      link.rejoin = false;
+    int queued = static_cast<int>(link.data_queue.size());
+    if (!((cfg.link_mask >> l) & 1) || !link.up || !((link.reach >> dst) & 1) || queued >= cfg.tx_data_cells) continue;
+    int group = link.xoff_data ? 2 : queued < cfg.fill_line ? 0 : 1;
+    if (chosen < 0 || group < chosen_group || (group == chosen_group && link.deficit < links[chosen].deficit)) {
+      chosen = l;
+      chosen_group = group;
     }
   }
-
-  int chosen = -1;
-  for (int i = 0; i < count_candidates; ++i) {
-    const Link& link = links[candidates[i]];
-    if (any_clear && link.xoff_data) continue;
-    if (chosen < 0 || link.deficit < links[chosen].deficit) chosen = candidates[i];
+  if (chosen < 0) {
+    count(SPRAY_DATA_NO_CANDIDATE);
+    return SprayResult::dropped;
   }
   links[chosen].deficit += static_cast<int64_t>(kWordBytes) * cell.words;
   links[chosen].data_queue.push_back(cell);
@@ -135,7 +141,8 @@ SprayResult Adapter::Impl::spray_data(Cell& cell) {
 
 void Adapter::Impl::spray() {
   if (to_spray.empty() || to_spray.front().ready > now) return;
-  if (spray_data(to_spray.front().cell) != SprayResult::waiting) to_spray.pop_front();
+  spray_data(to_spray.front().cell);
+  to_spray.pop_front();
 }
 
 // At a cell boundary a due link-control word goes first, then control cells, then data cells
@@ -179,16 +186,13 @@ void Adapter::Impl::set_link_state(int l, bool up, bool xoff_data, bool xoff_ctl
     count(SPRAY_CTL_LINK_DOWN, link.ctl_queue.size());
     link.data_queue.clear();
     link.ctl_queue.clear();
-    link.rejoin = true;
     update_ready();
     for (int node = 0; node < kNodes; ++node) {
       if (((ready >> node) & 1) && node_in_range(node)) send_vector(node);
     }
   } else if (!was_up && up) {
     link_ctr[l][LINK_UP_EVENTS]++;
-    link.rejoin = true;
   }
-  if (!((cfg.link_mask >> l) & 1)) link.rejoin = true;
   update_ready();
 }
 

@@ -33,6 +33,7 @@ constexpr int kBuffers = 32768;
 constexpr int kLocalVoqs = kPorts * kClasses;
 constexpr int kVoqs = kNodes * kLocalVoqs;
 constexpr int kRateOne = 65536;
+constexpr uint64_t kMessageAge = 512;
 constexpr uint8_t kNoSegment = 0xFF;
 constexpr uint8_t kSegmentMark = 0xB5;
 
@@ -186,10 +187,12 @@ struct Settings {
   // Build size: 8,192 for the full build, 512 for the layout build
   int voqs = kVoqs;
 
-  // Link queue sizes and the ready margin. The control queue size is the model's own.
-  int tx_data_cells = 6;
+  // Link queue sizes, the fill line of the data queues and the most data cells a link toward a ready node
+  // holds
+  int tx_data_cells = 31;
   int tx_ctl_cells = 4;
-  int ready_room = 4;
+  int fill_line = 11;
+  int ready_cells = 2;
 
   Settings();
   int credit_cells() const;

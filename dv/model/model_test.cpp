@@ -354,17 +354,13 @@ void test_grant_bucket() {
   expect_true(cells >= expected - 8 && cells <= expected + 16, "grant bucket: grants paced at the port rate");
 }
 
-// Cells find every queue toward their destination full: they wait at spray's input and none is lost. Once
-// no link reaches the destination, the waiting cell is dropped and counted.
+// The only link toward a destination stops sending: the ready bit falls once the link holds more than two
+// data cells, the cells already on their way still find room in the queue, and none is lost. Once no link
+// reaches the destination, a cell with no candidate is dropped and counted.
 void test_spray_wait() {
   bcf::Settings s;
   s.node = 0;
   s.incarnation = 1;
-
-  // With the 6-cell queue the model's short pipeline never overfills it, so we shrink the queue to reach the
-  // waiting path
-  s.tx_data_cells = 3;
-  s.ready_room = 1;
   Bench bench(s, 0);
   for (int l = 0; l < bcf::kLinks; ++l) bench.adapter.set_link_state(l, l == 0, false, false, l == 0 ? 0x4 : 0);
   bench.hold_tx = true;
@@ -405,11 +401,13 @@ void test_spray_wait() {
     bench.adapter.offer(p, &reason);
   }
   bench.run(100);
+  uint64_t before = bench.adapter.counters().get("ING:0300");
   bench.receive(2, 3, {bcf::make_grant(1, 0, 16)});
-  bench.run(2000);
+  for (int i = 0; i < 200 && bench.adapter.counters().get("ING:0300") == before; ++i) bench.run(1);
   bench.adapter.set_link_state(0, true, false, false, 0x8);
   bench.run(100);
-  expect_true(bench.adapter.counters().get("LINK:0C00") >= 1, "spray wait: a cell no link reaches is dropped and counted");
+  expect_true(bench.adapter.counters().get("LINK:0C00") >= 1,
+              "spray wait: a cell on its way when its last link stops reaching the destination is dropped and counted");
 }
 
 // A fabric stand-in of 12 planes, each forwarding a cell to the same link of its destination after a

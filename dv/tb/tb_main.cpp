@@ -771,12 +771,16 @@ int Run::execute() {
   }
   if (!why.empty()) scoreboard_.error(why + " at cycle " + std::to_string(cycle_));
 
+  uint64_t remote_aged = 0;
+  uint64_t remote_lost_grants = 0;
   for (size_t i = 0; i < remotes_.size(); ++i) {
     std::string problem;
     if (!remotes_[i].check(&problem))
       scoreboard_.error("remote node " + std::to_string(remotes_[i].settings().node) + " invariant at the end: " + problem);
     const bcf::Counters& counters = remotes_[i].counters();
     scoreboard_.cell_drop_count(remotes_[i].settings().node, counters.get("LINK:0C00") + counters.get("LINK:0C0C"));
+    remote_aged += counters.get("CTL:0010") + counters.get("CTL:000C");
+    remote_lost_grants += counters.get("EGR:0201") + counters.get("EGR:0202");
   }
 
   // Report
@@ -811,6 +815,9 @@ int Run::execute() {
          << ", 99th percentile " << grouped(latency[latency.size() * 99 / 100]) << ", longest "
          << grouped(latency.back()) << " cycles over " << grouped(latency.size()) << " packets offered in the window\n";
   }
+  if (!remotes_.empty())
+    head << "remote adapters: " << grouped(remote_aged) << " control messages dropped unsent, "
+         << grouped(remote_lost_grants) << " lost-grant and backstop write-offs\n";
   std::cout << head.str();
   log << "command: " << options_.command << "\n" << describe() << "\n" << head.str();
   for (auto& dut : duts_) dut->final_checks(&scoreboard_, std::cout);
