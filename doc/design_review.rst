@@ -56,13 +56,14 @@ First review
      - Serious
      - A per-destination ready vector masks picks and control gathering, and spray drops and counts a cell
        with no candidate.
-     - ``make test-spray``, ``make test-ing_sched``
+     - ``make test-spray``, ``make test-ing_sched``, ``make tb-system-reset`` (model adapters only)
    * - DR-7
      - Credit granted before a node's reset is spent after it and breaks conservation at the new egress.
      - Serious
      - Incarnation fields in grants and data cells, stale cells dropped without consuming credit, sequence
        and balance restart toward a node whose incarnation changed.
-     - ``make model`` (restart in the credit model); four-adapter reset run not run yet
+     - ``make model`` (restart in the credit model), ``make tb-system-reset`` (model adapters only, the RTL
+       system wrapper is not built)
    * - DR-8
      - With two cells of one source lost, the second waits a full timeout after the first is skipped.
      - Serious
@@ -96,7 +97,7 @@ First review
      - Serious
      - Vectors to every node on a local link-down, lost-grant detection from the received count, and a
        reorder timeout default that leaves room for it.
-     - ``make model``; link-cut run not run yet
+     - ``make model``, ``make tb-hotspot`` (model DUT only)
    * - DR-14
      - Status messages can overtake each other and leave a wrong status until the next vector.
      - Minor
@@ -106,7 +107,7 @@ First review
      - One VOQ could not reach 400 Gb/s with 16-cell jobs and a 10-cycle report loop.
      - Minor
      - A pick takes the whole allowance and jobs run back to back.
-     - ``make test-ing_sched`` (single VOQ throughput)
+     - ``make test-ing_sched`` (single VOQ throughput), ``make tb-single-voq`` (model DUT only)
    * - DR-16
      - Parked buffers held up to 19% of the pool.
      - Minor

@@ -66,7 +66,7 @@ TB_RUN = obj/bcf_tb --dut=$(TB_DUT)
 
 # Directed top-level cases, short enough for make test. Each fault or traffic kind checks that its case
 # happened, and the scoreboard ties every lost packet to a logged fault.
-TB_DIRECTED := tb-link-break tb-control-loss tb-all-voqs tb-cell-boundary tb-seq-wrap
+TB_DIRECTED := tb-link-break tb-control-loss tb-all-voqs tb-cell-boundary tb-seq-wrap tb-strict-idle
 TB_SHORT := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3
 .PHONY: $(TB_DIRECTED)
 TESTS += $(TB_DIRECTED)
@@ -91,6 +91,12 @@ tb-cell-boundary: obj/bcf_tb
 tb-seq-wrap: obj/bcf_tb
 	$(TB_RUN) --nodes=16 --traffic=single,into=1,port=3 --warmup=5000 --cycles=40000 --fault=seqdrop:1@4095 \
 		--seed=3 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# A 9,216-byte class 0 packet, open with one grant, waits 190,000 cycles behind a strict class 7 and is
+# not discarded as idle (IDLE_LIMIT 20,000)
+tb-strict-idle: obj/bcf_tb
+	$(TB_RUN) --nodes=16 --credit=1024 --traffic=strictidle --delay=100-100 --warmup=0 --cycles=160000 --seed=3 \
+		--log=$(TB_BUILD)/$@-$(TB_DUT).log
 
 # The runs of the requirements and the long directed runs, outside make test. Each exits non-zero on a
 # mismatch (1), a refused option (2) or a missed target (3). TB_DUT=rtl runs them on the RTL top.

@@ -422,6 +422,8 @@ class RtlDut : public Dut {
       if (s.port_rate[p] != BCF_PORT_RATE_RESET) write(BCF_REG_PORT_RATE(p), s.port_rate[p], "PORT_RATE");
     }
     if (s.reorder_timeout != BCF_REORDER_TIMEOUT_RESET) write(BCF_REG_REORDER_TIMEOUT, s.reorder_timeout, "REORDER_TIMEOUT");
+    if (s.idle_limit != BCF_IDLE_LIMIT_RESET) write(BCF_REG_IDLE_LIMIT, s.idle_limit, "IDLE_LIMIT");
+    if (s.class_strict != 0) write(BCF_REG_CLASS_STRICT, s.class_strict, "CLASS_STRICT");
     write(BCF_REG_IRQ_ENABLE, BCF_IRQ_ALL, "IRQ_ENABLE");
 
     uint32_t mode = (s.mode == bcf::Mode::mesh ? 1u : 0u) << BCF_MODE_MODE_SHIFT |

@@ -29,6 +29,10 @@ constexpr uint64_t kShareWindow = 50000;
 constexpr uint64_t kRecoveryMargin = 1000;
 constexpr uint32_t kHotspotVoqCap = 512;
 
+// strictidle: one 1 KB grant per 491 cycles on the port, and an idle limit the starved packet would pass
+constexpr uint32_t kStrictPortRate = 1000;
+constexpr uint32_t kStrictIdleLimit = 20000;
+
 std::string grouped(uint64_t value) {
   std::string digits = std::to_string(value);
   std::string out;
@@ -131,6 +135,10 @@ class Run {
     bool synced = false;
   };
   std::map<uint64_t, StreamWatch> streams_;
+  uint64_t strict_low_first_sent_ = ~uint64_t{0};
+  uint64_t strict_high_first_ = ~uint64_t{0};
+  uint64_t strict_low_delivered_ = 0;
+  uint64_t strict_high_last_ = 0;
   std::array<uint64_t, 2> cell_boundary_ends_{};
   std::array<uint64_t, 2> spans_39_{};
   void watch_cell(const bcf::Cell& cell);
@@ -210,6 +218,11 @@ Run::Run(const Options& options, int argc, char** argv)
     DutSetup setup;
     setup.settings = settings_for(node);
     if (options_.traffic.kind == TrafficKind::hotspot) setup.settings.port_rate[options_.traffic.port] = 14222;
+    if (options_.traffic.kind == TrafficKind::strict_idle) {
+      setup.settings.class_strict = 0x80;
+      setup.settings.port_rate[options_.traffic.port] = kStrictPortRate;
+      setup.settings.idle_limit = kStrictIdleLimit;
+    }
     setup.expected_links = static_cast<uint16_t>(0xFFF & (node == dut_node_ ? ~cut_at_start_ : 0xFFF));
     setup.all_nodes = all_nodes_;
     setup.backpressure = options_.backpressure;
@@ -236,6 +249,14 @@ Run::Run(const Options& options, int argc, char** argv)
   fabric_ = std::make_unique<Fabric>(fabric, adapters, &scoreboard_, &meter_);
   fabric_->on_cut_loss([this](const bcf::Cell& cell, int link, uint64_t cycle) { cut_loss(cell, link, cycle); });
   if (options_.traffic.kind == TrafficKind::boundary) fabric_->on_sent([this](const bcf::Cell& cell) { watch_cell(cell); });
+  if (options_.traffic.kind == TrafficKind::strict_idle) {
+    fabric_->on_sent([this](const bcf::Cell& cell) {
+      bcf::CellHeader h = bcf::read_header(cell);
+      if (h.kind != bcf::CellKind::data || h.dst != dut_node_) return;
+      uint64_t& first = h.tc == 0 ? strict_low_first_sent_ : strict_high_first_;
+      first = std::min(first, cycle_);
+    });
+  }
   for (const FaultSpec& spec : options_.faults) {
     LinkFault fault;
     fault.link = spec.link;
@@ -328,6 +349,10 @@ void Run::deliver(bcf::Packet& packet) {
     if (packet.src == dut_node_) latency_out_.push_back(latency);
   }
   if (group == kGroupOther && packet.dst == dut_node_) stats_other_.delivered(packet, cycle_);
+  if (options_.traffic.kind == TrafficKind::strict_idle && packet.dst == dut_node_) {
+    if (packet.tc == 0) strict_low_delivered_ = cycle_;
+    if (packet.tc == 7) strict_high_last_ = cycle_;
+  }
   scoreboard_.observe(packet, cycle_);
   last_delivery_ = cycle_;
 }
@@ -681,6 +706,15 @@ void Run::report_targets() {
         "every VOQ of the DUT turned on at once is served");
     add("flows served", grouped(in_flows) + " of " + grouped(expected), in_flows == expected ? Verdict::met : Verdict::missed,
         "every flow into the DUT turned on at once is served");
+  }
+  if (t.kind == TrafficKind::strict_idle) {
+    uint64_t idle = 0;
+    bool read = dut_->counter("EGR:0105", &idle);
+    add("idle discards", read ? grouped(idle) : std::string("not read"), read && idle == 0 ? Verdict::met : Verdict::missed,
+        "a packet waiting for credit behind a strict class is not discarded as idle");
+    bool starved = strict_low_delivered_ > strict_high_last_ && strict_low_first_sent_ < strict_high_first_;
+    add("class 0 starved", starved ? "open before class 7, delivered after it" : "the case did not happen",
+        starved ? Verdict::met : Verdict::missed, "the class 0 packet was open while class 7 took every grant");
   }
   if (t.kind == TrafficKind::boundary) {
     for (size_t side = 0; side < 2; ++side) {

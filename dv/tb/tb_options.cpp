@@ -93,6 +93,10 @@ struct Parser {
       t.kind = TrafficKind::boundary;
       t.load = 0.5;
       t.repeats = 40;
+    } else if (kind == "strictidle") {
+      t.kind = TrafficKind::strict_idle;
+      t.port = 4;
+      t.repeats = 4;
     } else if (kind.compare(0, 4, "mix:") == 0) {
       uint64_t low = 0;
       uint64_t high = 0;
@@ -104,7 +108,7 @@ struct Parser {
     } else if (kind == "multicast" || kind == "mcast") {
       return refuse("multicast traffic (--traffic=" + kind + ")");
     } else {
-      return fail("unknown traffic kind '" + kind + "' (uniform, hotspot, mix:MIN-MAX, single, allvoqs or boundary)");
+      return fail("unknown traffic kind '" + kind + "' (uniform, hotspot, mix:MIN-MAX, single, allvoqs, boundary or strictidle)");
     }
 
     for (size_t i = 1; i < parts.size(); ++i) {
@@ -139,7 +143,7 @@ struct Parser {
         int flag = 0;
         if (!to_int(text, 0, 1, &flag)) return fail("into= takes 0 or 1");
         t.into_dut = flag == 1;
-      } else if (key == "repeats" && t.kind == TrafficKind::boundary) {
+      } else if (key == "repeats" && (t.kind == TrafficKind::boundary || t.kind == TrafficKind::strict_idle)) {
         if (!to_int(text, 1, 10000, &t.repeats)) return fail("repeats= takes 1 to 10000");
       } else if (key == "background" && t.kind == TrafficKind::uniform) {
         int flag = 0;
@@ -279,9 +283,9 @@ const char* usage() {
          "  --tcs=4|8                  traffic classes (8)\n"
          "  --credit=1024|2048|4096    credit size in bytes (2048)\n"
          "  --traffic=KIND[,KEY=VALUE]...\n"
-         "      uniform | mix:MIN-MAX | hotspot | single | allvoqs | boundary\n"
+         "      uniform | mix:MIN-MAX | hotspot | single | allvoqs | boundary | strictidle\n"
          "      load=F len=MIN-MAX (every kind), background=0|1 (uniform)\n"
-         "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C into=0|1 (single), repeats=N (boundary)\n"
+         "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C into=0|1 (single), repeats=N (boundary, strictidle)\n"
          "  --fault=KIND:L@X,...       faults on the links of the DUT: linkdown:L@CYCLE, crc:L@RATE, drop:L@RATE,\n"
          "                             cutcell, gap, early, pcs, ctldrop:L@CYCLE, seqdrop:SOURCE@SEQUENCE\n"
          "  --seed=N --cycles=N (200000) --warmup=N (20000) --drain=N (200000)\n"
@@ -333,6 +337,8 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
     if (out.traffic.node >= out.nodes) return parser.fail("single node= must be below --nodes");
   }
   if (out.traffic.tc >= out.classes) return parser.fail("traffic tc= must be below --tcs");
+  if (out.traffic.kind == TrafficKind::strict_idle && (out.classes != 8 || out.nodes < 10))
+    return parser.fail("strictidle traffic needs 8 classes and at least 10 nodes");
   if (out.delay_min < 1) out.delay_min = 1;
   if (out.log.empty()) out.log = "build/tb/" + std::to_string(out.seed) + ".log";
   return true;

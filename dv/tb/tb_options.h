@@ -9,7 +9,7 @@
 namespace tb {
 
 enum class DutKind { model, rtl };
-enum class TrafficKind { uniform, hotspot, single, all_voqs, boundary };
+enum class TrafficKind { uniform, hotspot, single, all_voqs, boundary, strict_idle };
 
 // link_down cuts a link for good. cut_cell does the same while a cell toward the DUT is in its middle. gap,
 // early_start and pcs_low break one such cell with a missing word, an early rx_start or rx_pcs_ok low.

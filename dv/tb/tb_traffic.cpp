@@ -24,6 +24,7 @@ Traffic::Traffic(const Options& options, uint64_t seed)
       pending_stream_(static_cast<size_t>(options.nodes), -1),
       pending_beats_(static_cast<size_t>(options.nodes), 0),
       plans_(static_cast<size_t>(options.nodes)),
+      plan_delay_(static_cast<size_t>(options.nodes), 0),
       rng_(seed) {
   const TrafficSpec& spec = options.traffic;
   const int nodes = options.nodes;
@@ -112,6 +113,22 @@ Traffic::Traffic(const Options& options, uint64_t seed)
       break;
     }
 
+    // One 9,216-byte packet of class 0 from node 1, then, once its first grant is out, eight sources of
+    // class 7 on the same port, which is strict, so the class 0 packet waits open without credit
+    case TrafficKind::strict_idle: {
+      planned_ = true;
+      plan_load_ = 1.0;
+      int first = dut == 1 ? 0 : 1;
+      plan(first, dut, spec.port, 0, bcf::kPacketMax);
+      for (int n = 0, sources = 0; n < nodes && sources < 8; ++n) {
+        if (n == dut || n == first) continue;
+        ++sources;
+        plan_delay_[n] = kStrictDelay;
+        for (int k = 0; k < spec.repeats; ++k) plan(n, dut, spec.port, 7, bcf::kPacketMax);
+      }
+      break;
+    }
+
     // One VOQ each way between the DUT and node 1. A 236-byte packet fills a cell exactly, a 9,216-byte
     // packet that starts a cell spans 39 cells and leaves 140 bytes, which a 136-byte packet fills.
     case TrafficKind::boundary: {
@@ -156,6 +173,7 @@ void Traffic::refresh_next(int n) {
 void Traffic::start(uint64_t cycle) {
   running_ = true;
   plan_next_.assign(streams_.size(), cycle);
+  for (size_t n = 0; n < streams_.size(); ++n) plan_next_[n] += plan_delay_[n];
   for (size_t n = 0; n < streams_.size(); ++n) {
     for (Stream& stream : streams_[n]) {
       // Spread the first packets so the sources do not start in step

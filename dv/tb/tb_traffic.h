@@ -38,6 +38,9 @@ struct Planned {
 
 class Traffic {
  public:
+  // Start of the class 7 sources of strictidle traffic, after the class 0 packet's first grant
+  static constexpr uint64_t kStrictDelay = 300;
+
   Traffic(const Options& options, uint64_t seed);
 
   void start(uint64_t cycle);
@@ -67,6 +70,7 @@ class Traffic {
   std::vector<int> pending_stream_;
   std::vector<int> pending_beats_;
   std::vector<std::deque<Planned>> plans_;
+  std::vector<uint64_t> plan_delay_;
   Rng rng_;
   uint64_t next_id_ = 1;
   bool running_ = false;
