@@ -218,6 +218,15 @@ The top-level runs of the reference model in the harness found these faults in t
      - Minor
      - A grant made while served alone is taken off the flow's deficit, which may go below zero.
      - ``make tb-isolation`` (between 0.975 and 1.027 over 150,000 cycles)
+   * - HR-3
+     - At first contact a source's first status message carries dst_inc 0 and is dropped. The vector that
+       follows makes the flow normal with its backlog unknown, the egress grants SLOW_THRESHOLD cells, and
+       the source waits for grants covering the 36 cells it had reported. Two of the eight sources got
+       nothing for 12,000 cycles, until the next refresh.
+     - Serious
+     - A vector entry that reports a VOQ as normal counts as a status message with a backlog of
+       SLOW_THRESHOLD, and the grant table states that value for a normal flow known only from a vector.
+     - ``make tb-isolation``
 
 Model counterexamples
 ---------------------

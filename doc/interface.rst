@@ -523,6 +523,10 @@ jobs end at row boundaries a VOQ can need more cells than b, and it then asks ag
 A status message goes out when the status changes, whenever the status is slow and u changes, and when a
 normal VOQ has accepted grants since its last status message that add up to the backlog that message
 reported. Without the last rule a VOQ that stays normal would wait for the next vector for more credit. A
+vector entry that reports a VOQ as normal counts as such a status message with a backlog of SLOW_THRESHOLD,
+which is what the egress assumes for it. Otherwise a VOQ whose first status message was dropped (it was sent
+before the source knew the destination's incarnation) and then reported by the vector of the first contact
+would wait for grants covering a backlog the egress never saw. A
 reported backlog of 511 means 511 cells or more, and the egress then grants a normal flow up to FLOW_LIMIT
 in flight, so a single VOQ can reach 400 Gb/s. A
 VOQ is eligible to send while it holds data and a positive balance. Its cells each use one cell of balance.
@@ -553,10 +557,13 @@ Grants
    * - Flow status at the egress
      - Grant size in cells
      - When a grant may be issued
-      * - normal
+   * - normal
      - credit size
      - while outstanding plus size stays within FLOW_LIMIT and the grant cells in flight do not yet cover
        the reported backlog
+   * - normal, backlog known only from a vector
+     - credit size
+     - as for normal, with SLOW_THRESHOLD taken as the reported backlog
    * - slow, backlog known
      - smaller of backlog and credit size
      - when nothing is outstanding, or the newest grant is older than REORDER_TIMEOUT

@@ -184,6 +184,10 @@ void Adapter::Impl::send_vector(int node) {
       int uncovered = 0;
       Status status = class_active(local % kClasses) ? voq_status(voq, &uncovered) : Status::off;
       voq.reported = status;
+      if (status == Status::normal) {
+        voq.reported_uncovered = static_cast<int>(cfg.slow_threshold);
+        voq.granted_since_status = 0;
+      }
       entries[half].status = status;
       entries[half].received = voq.received;
     }

@@ -713,6 +713,10 @@ struct System {
   }
 
   int finish(const std::string& name, std::ofstream& log) {
+    for (int n = 0; n < count; ++n) {
+      const bcf::Counters& counters = nodes[n].counters();
+      scoreboard.cell_drop_count(n, counters.get("LINK:0C00") + counters.get("LINK:0C0C"));
+    }
     log << "== " << name << "\n";
     std::cout << name << ": ";
     return scoreboard.report(log, std::cout);
