@@ -523,6 +523,10 @@ jobs end at row boundaries a VOQ can need more cells than b, and it then asks ag
 A status message goes out when the status changes, whenever the status is slow and u changes, and when a
 normal VOQ has accepted grants since its last status message that add up to the backlog that message
 reported. Without the last rule a VOQ that stays normal would wait for the next vector for more credit. A
+vector entry that reports a VOQ as normal counts as such a status message with a backlog of SLOW_THRESHOLD,
+which is what the egress assumes for it. Otherwise a VOQ whose first status message was dropped (it was sent
+before the source knew the destination's incarnation) and then reported by the vector of the first contact
+would wait for grants covering a backlog the egress never saw. A
 reported backlog of 511 means 511 cells or more, and the egress then grants a normal flow up to FLOW_LIMIT
 in flight, so a single VOQ can reach 400 Gb/s. A
 VOQ is eligible to send while it holds data and a positive balance. Its cells each use one cell of balance.
@@ -569,10 +573,13 @@ Grants
    * - Flow status at the egress
      - Grant size in cells
      - When a grant may be issued
-      * - normal
+   * - normal
      - credit size
      - while outstanding plus size stays within FLOW_LIMIT and the grant cells in flight do not yet cover
        the reported backlog
+   * - normal, backlog known only from a vector
+     - credit size
+     - as for normal, with SLOW_THRESHOLD taken as the reported backlog
    * - slow, backlog known
      - smaller of backlog and credit size
      - when nothing is outstanding, or the newest grant is older than REORDER_TIMEOUT
@@ -605,7 +612,9 @@ The scheduler serves ports, then classes, then flows:
 * Within a port and class, flows share by deficit round robin with a quantum of the credit size. Only
   when the store gate refuses flows without an open packet (see below) are the flows with an open packet
   served alone, in turn. Giving open packets priority at all times would starve a flow whose cells happen to
-  end on packet boundaries.
+  end on packet boundaries. A grant made while a flow is served alone is taken off its deficit like any
+  other, and the deficit may go below zero, so the flow gives the cells back in later rounds. Otherwise a
+  port that sits at its share serves mostly alone and the flows' shares drift apart by 10% and more.
 
 At most one grant is issued per cycle. The source adds each grant it accepts to its balance and its
 received count. A grant for a VOQ that is closed by a mode change, flushed, or of a class that is not
