@@ -22,6 +22,7 @@ MUTANT_UNITS :=
 -include $(sort $(wildcard dv/*/unit.mk))
 -include dv/tb/tb.mk
 -include model/model.mk
+include syn/syn.mk
 
 .PHONY: all lint elab test checks mutants clean prebuild
 

@@ -1,0 +1,208 @@
+#!/usr/bin/env python3
+"""Print cells, area, RAM macros and worst setup paths by unit from the Yosys and OpenSTA reports."""
+import json
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+MACRO = re.compile(r"^fake(ram|regfile)")
+
+
+def fail(message):
+    print(f"FAIL: {message}")
+    sys.exit(1)
+
+
+def unit_of(module):
+    if module == "bcf_top":
+        return "top"
+    match = re.match(r"^bcf_(\w+)\$bcf_top\.", module)
+    if not match:
+        fail(f"stat: module {module} is not a unit")
+    return match.group(1)
+
+
+def read_stat(paths):
+    """Cells, area and macros of each unit; a unit's modules are summed (bcf_link has 12)."""
+    units = defaultdict(lambda: {"cells": 0, "area": 0.0, "macros": defaultdict(int), "instances": 0})
+    module = None
+    lines = []
+    for path in paths:
+        lines += path.read_text().splitlines()
+    for line in lines:
+        if line.startswith("=== design hierarchy"):
+            module = None
+            continue
+        header = re.match(r"^=== (\S+) ===$", line)
+        if header:
+            module = header.group(1)
+            units[unit_of(module)]["instances"] += 1
+            continue
+        if module is None:
+            continue
+        unit = units[unit_of(module)]
+        cells = re.match(r"^\s+(\d+)\s+[\d.]+ cells$", line)
+        kind = re.match(r"^\s+(\d+)\s+[\d.]+\s+(\S+)$", line)
+        area = re.match(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$", line)
+        if cells:
+            unit["cells"] += int(cells.group(1))
+        elif area:
+            unit["area"] += float(area.group(2))
+        elif kind and MACRO.match(kind.group(2)):
+            unit["macros"][kind.group(2)] += int(kind.group(1))
+    if "top" not in units:
+        fail("stat: no statistics for bcf_top")
+    for name, unit in units.items():
+        if name != "top" and (unit["cells"] == 0 or unit["area"] == 0.0):
+            fail(f"stat: no cell count or area for unit {name}")
+    return units
+
+
+def sections(path):
+    """The STA log split at its '== name' lines."""
+    parts = {}
+    name = None
+    for line in path.read_text().splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            parts[name] = []
+        elif name is not None:
+            parts[name].append(line)
+    for needed in ("constraint checks", "worst setup slack", "unit paths", "loop ing_deq", "loop spray_pick",
+                   "crossings", "end"):
+        if needed not in parts:
+            fail(f"{path}: section '{needed}' missing")
+    return parts
+
+
+def json_checks(lines, where):
+    """Every JSON document in lines, as the list of its checks."""
+    for line in lines:
+        if line.startswith("Error"):
+            fail(f"{where}: {line}")
+    text = "\n".join(line for line in lines if not line.startswith("Warning")).strip()
+    if not text:
+        return []
+    decoder = json.JSONDecoder()
+    checks = []
+    position = 0
+    while position < len(text):
+        while position < len(text) and text[position].isspace():
+            position += 1
+        if position >= len(text):
+            break
+        try:
+            document, position = decoder.raw_decode(text, position)
+        except json.JSONDecodeError as error:
+            fail(f"{where}: unparsed timing report ({error})")
+        checks.extend(document.get("checks", []))
+    return checks
+
+
+def describe(check):
+    """Slack in ps, start, end and logic levels (cells between the launching and capturing ones)."""
+    path = check["source_path"]
+    ends = {path[0]["instance"], path[-1]["instance"]}
+    instances = []
+    for point in path:
+        if point["instance"] and point["instance"] not in ends and point["instance"] not in instances:
+            instances.append(point["instance"])
+    return {
+        "slack": check["slack"] * 1e12,
+        "start": check["startpoint"],
+        "end": check["endpoint"],
+        "levels": len(instances),
+    }
+
+
+def unit_paths(lines):
+    paths = {}
+    name = None
+    block = []
+    for line in lines + ["unit <end>"]:
+        if line.startswith("unit "):
+            if name is not None:
+                paths[name] = [describe(check) for check in json_checks(block, f"unit {name}")]
+            name = line.split(" ", 1)[1]
+            block = []
+        else:
+            block.append(line)
+    return paths
+
+
+def main():
+    out = Path(sys.argv[1])
+    groups = sys.argv[2].split()
+    target = " ".join(sys.argv[3:])
+    for group in groups:
+        for report in ("stat", "memories", "check"):
+            if not (out / f"{report}-{group}.txt").exists():
+                fail(f"{report}-{group}.txt missing")
+    units = read_stat([out / f"stat-{group}.txt" for group in groups])
+    parts = sections(out / "sta.log")
+
+    slack = re.search(r"^worst slack (max )?(-?[\d.]+)", "\n".join(parts["worst setup slack"]), re.MULTILINE)
+    tns = re.search(r"^tns (max )?(-?[\d.]+)", "\n".join(parts["worst setup slack"]), re.MULTILINE)
+    if not slack or not tns:
+        fail("worst slack or total negative slack not reported")
+
+    paths = unit_paths(parts["unit paths"])
+    by_unit = defaultdict(list)
+    for instance, found in paths.items():
+        match = re.search(r"u_(\w+)$", instance)
+        unit = "top" if instance == "top" else match.group(1) if match else fail(f"unit instance {instance}")
+        by_unit[unit].extend(found)
+    for unit in units:
+        if unit not in by_unit:
+            fail(f"no timing section for unit {unit}")
+
+    print(f"Synthesis of bcf_top ({target})")
+    print(f"{'unit':<12} {'cells':>9} {'area um2':>12} {'worst ps':>9}  RAM macros")
+    total_cells = 0
+    total_area = 0.0
+    for name in sorted(units, key=lambda unit: (unit == "top", unit)):
+        unit = units[name]
+        found = sorted(by_unit[name], key=lambda path: path["slack"])
+        worst = f"{found[0]['slack']:.0f}" if found else "none"
+        macros = ", ".join(f"{count} {macro}" for macro, count in sorted(unit["macros"].items())) or "-"
+        count = f" (x{unit['instances']})" if unit["instances"] > 1 else ""
+        print(f"{name + count:<12} {unit['cells']:>9} {unit['area']:>12.0f} {worst:>9}  {macros}")
+        total_cells += unit["cells"]
+        total_area += unit["area"]
+    print(f"{'total':<12} {total_cells:>9} {total_area:>12.0f} {float(slack.group(2)):>9.0f}  "
+          f"TNS {float(tns.group(2)):.0f} ps")
+
+    print("\nWorst setup paths by unit (slack ps, logic levels, start -> end)")
+    for name in sorted(by_unit):
+        for path in sorted(by_unit[name], key=lambda path: path["slack"])[:3]:
+            print(f"{name:<12} {path['slack']:>7.0f} {path['levels']:>3}  {path['start']} -> {path['end']}")
+
+    print("\nLoops closed in one cycle")
+    for loop in ("loop ing_deq", "loop spray_pick"):
+        found = [describe(check) for check in json_checks(parts[loop], loop)]
+        if not found:
+            fail(f"{loop}: no path found")
+        path = found[0]
+        verdict = "closes" if path["slack"] >= 0 else "FAILS"
+        print(f"{loop[5:]:<12} {path['slack']:>7.0f} {path['levels']:>3}  {path['start']} -> {path['end']}  {verdict}")
+
+    print("\nClock crossings (clk and pclk, groups lifted)")
+    crossings = [line.split() for line in parts["crossings"] if line.startswith("crossing ")]
+    outside = [line for line in crossings if not line[3].startswith("u_regs/")]
+    print(f"{len(crossings)} endpoints, {len(outside)} outside bcf_regs")
+    for line in outside:
+        print(f"  outside bcf_regs: {' '.join(line[1:])}")
+
+    memories = []
+    for group in groups:
+        memories += [line.split() for line in (out / f"memories-{group}.txt").read_text().splitlines()
+                     if line.startswith("memory ")]
+    large = [line for line in memories if int(line[5]) > 4096]
+    print(f"\nArrays left in flops: {len(memories)}, {len(large)} over 4,096 bits")
+    for line in large:
+        print(f"  {line[1]} {line[2]} {line[3]} x {line[4]}")
+
+
+if __name__ == "__main__":
+    main()

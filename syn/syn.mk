@@ -1,0 +1,52 @@
+# Synthesis and static timing of bcf_top on ASAP7 (Yosys, OpenSTA)
+#   make synth                  full size
+#   make synth SYN_CONFIG=pnr   the reduced build of make pnr (512 VOQs, 2,048 buffers)
+STA ?= sta
+FLOW_HOME ?= /opt/orfs/flow
+SYN_CONFIG ?= full
+SYN_PERIOD := 2222
+
+SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
+SYN_OUT := build/syn/$(SYN_CONFIG)
+SYN_LIB_DIR := build/syn/lib
+SYN_DEFINES := $(if $(filter pnr,$(SYN_CONFIG)),-D BCF_PNR)
+SYN_LISTS := rtl/common.f rtl/ing.f rtl/fab.f rtl/egr.f rtl/top.f
+SYN_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
+
+# Slow corner, regular threshold voltage
+SYN_STD_GZ := $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(SYN_PLATFORM)/lib/NLDM/asap7sc7p5t_$(group)_RVT_SS_nldm_2*.lib.gz))
+SYN_STD_LIBS := $(patsubst %.gz,$(SYN_LIB_DIR)/%,$(notdir $(SYN_STD_GZ)))
+SYN_DFF_LIB := $(SYN_PLATFORM)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYN_MACROS := fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46
+SYN_MACRO_LIBS := $(SYN_MACROS:%=$(SYN_PLATFORM)/lib/NLDM/%.lib)
+
+.PHONY: synth synth-netlist
+
+$(SYN_LIB_DIR)/%.lib: $(SYN_PLATFORM)/lib/NLDM/%.lib.gz
+	@mkdir -p $(@D)
+	gunzip -c $< > $@
+
+# Units are synthesized in groups, side by side, each run holding the others as black boxes
+SYN_JOBS ?= 4
+SYN_GROUPS := ing_buf voq_ctl ing_sched spray link egr_reord egr_reasm egr_credit misc
+SYN_UNITS_misc := regs ing_seg ctl top
+
+$(SYN_OUT)/netlist-%.v: $(SYN_RTL) syn/synth.tcl $(SYN_STD_LIBS)
+	@mkdir -p $(@D)
+	@test -n "$(SYN_STD_GZ)" || { echo "FAIL: no ASAP7 Liberty files under $(SYN_PLATFORM)"; exit 1; }
+	SYN_OUT=$(SYN_OUT) SYN_GROUP=$* SYN_UNITS="$(or $(SYN_UNITS_$*),$*)" SYN_DEFINES="$(SYN_DEFINES)" \
+	  SYN_LISTS="$(SYN_LISTS)" SYN_PERIOD=$(SYN_PERIOD) SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB)" \
+	  SYN_DFF_LIB=$(SYN_DFF_LIB) SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	  SYN_ABC_SCRIPT=$(FLOW_HOME)/scripts/abc_speed.script TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(SYN_OUT)/yosys-$*.log -c syn/synth.tcl > /dev/null
+
+$(SYN_OUT)/bcf_top.v: $(SYN_GROUPS:%=$(SYN_OUT)/netlist-%.v)
+	cat $^ > $@
+
+synth-netlist:
+	$(MAKE) -j $(SYN_JOBS) $(SYN_OUT)/bcf_top.v
+
+synth: synth-netlist syn/sta.tcl syn/bcf_top.sdc syn/summary.py
+	SYN_OUT=$(SYN_OUT) SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB) $(SYN_MACRO_LIBS)" \
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_OUT)/sta.log 2>&1 || { tail -n 20 $(SYN_OUT)/sta.log; exit 1; }
+	$(PYTHON) syn/summary.py $(SYN_OUT) "$(SYN_GROUPS)" make synth SYN_CONFIG=$(SYN_CONFIG)
