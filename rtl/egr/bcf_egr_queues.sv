@@ -10,8 +10,7 @@ module bcf_egr_queues
   import bcf_pkg::*;
   import bcf_egr_pkg::*;
 #(
-    parameter bcf_cfg_t    CFG   = BCF_CFG_FULL,
-    parameter int unsigned DESCS = 32768
+    parameter bcf_cfg_t CFG = BCF_CFG_FULL
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -26,6 +25,9 @@ module bcf_egr_queues
     output bcf_desc_t out
 );
 
+  // At most four descriptors end in one store cell (a lead and three short packets), and a cell stays
+  // in the store until they have all gone
+  localparam int unsigned DESCS = 4 * CFG.store_cells;
   localparam int unsigned INDEX_W = $clog2(DESCS);
   localparam int unsigned BUCKET_W = 25;
   localparam int unsigned RATE_SHIFT = 16;

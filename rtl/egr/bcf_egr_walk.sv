@@ -66,24 +66,25 @@ module bcf_egr_walk
   assign desc_room = !desc_almost_full;
 
   // Piece ring
-  bcf_piece_t                    piece       [RING];
-  logic       [        RING-1:0] ready;
-  logic       [PAYLOAD_BITS-1:0] payload     [RING];
-  logic       [   PAYLOAD_W-1:0] cell_len    [RING];
-  ptr_t                          wp;
-  ptr_t                          ip;
-  ptr_t                          rp;
-  logic       [         PTR_W:0] used;
+  bcf_piece_t                                   piece       [RING];
+  logic       [     RING-1:0]                   ready;
+  // Kept in flops, packed, because the head reads two entries at any position each cycle
+  logic       [     RING-1:0][PAYLOAD_BITS-1:0] payload;
+  logic       [PAYLOAD_W-1:0]                   cell_len    [RING];
+  ptr_t                                         wp;
+  ptr_t                                         ip;
+  ptr_t                                         rp;
+  logic       [      PTR_W:0]                   used;
 
   // Walker: a new descriptor gives one or two pieces, a chain walk one more per cycle
-  logic                          walking;
-  bcf_desc_t                     walk_desc;
-  logic                          room;
-  logic       [             1:0] emit;
-  bcf_piece_t [             1:0] emit_piece;
-  logic                          start;
-  logic                          single;
-  logic                          second_last;
+  logic                                         walking;
+  bcf_desc_t                                    walk_desc;
+  logic                                         room;
+  logic       [          1:0]                   emit;
+  bcf_piece_t [          1:0]                   emit_piece;
+  logic                                         start;
+  logic                                         single;
+  logic                                         second_last;
 
   // The ring keeps two entries free for the pieces of this cycle
   assign room = 32'(used) + 2 <= RING;
