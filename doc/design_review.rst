@@ -286,3 +286,21 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        a message is sent within its share of the control delivery bound or not at all.
      - ``make test-ctl`` (nodes unready for 2,000 cycles at a time, every message sent within 712 cycles of
        being taken or counted as dropped, the oldest after 523)
+   * - FU-7
+     - Mesh mode with two peers of six links each and uneven load. Every choice for one peer pulled the
+       other group's deficits to its own level, so neither group stayed level (up to 5,200 bytes apart
+       within a group of four links).
+     - Serious
+     - In mesh mode the floor, the ceiling and the rejoin level apply within the group of the last choice
+       only, and a link that moves to another group starts at that group's smallest deficit. Deficits
+       that drifted apart can no longer leave a cell without a link, because the lowest candidate takes
+       it when no candidate beats all others.
+     - ``make test-spray`` (two peers of six links and three of four, each group within 256 bytes; links
+       coming and going and peers moving in mesh mode without loss)
+   * - FU-8
+     - A mode change kept each link's reachability until its next link-control word, although the
+       specification clears it, so spray could place cells by the old mode's reachability.
+     - Minor
+     - bcf_link clears reachability when the mode changes, while XOFF keeps following every word.
+     - ``make test-link`` (reachability is 0 right after the change to mesh mode, then the peer's node;
+       words from a fabric element give none in mesh mode)

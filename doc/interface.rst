@@ -815,9 +815,15 @@ their candidates in turn, those without XOFF for control first, and add their by
 the links are level in bytes of both kinds. While a link is down or out of the mask its deficit follows the
 smallest deficit among the links that are set in the mask and up. A link that becomes a candidate again
 therefore starts level with the least loaded link, and it neither takes a run of cells nor waits for the
-others to catch up. A cell with no candidate is dropped and counted. For data cells that happens only when
+others to catch up. A link that comes up is used from the second cycle after ``up`` rises. A cell with no candidate is dropped and counted. For data cells that happens only when
 no link in the mask and up reaches the destination, or when the links changed while the cell was on its way,
 because the queues are sized so that they never run full.
+
+In mesh mode every link reaches the one peer at its far end, so the links form one group per peer and a
+peer's cells are spread over its group only. Spray then keeps the deficits level within each group and
+never compares the deficits of two groups, which drift apart when the peers get different loads. A link
+that is down follows the smallest deficit of its group, and a link whose peer changes starts at the
+smallest deficit of the other links of its new group.
 
 Each link has a data queue of 31 cells and a control queue of 4 cells. Each link queue sends control cells
 ahead of data cells at each cell boundary, and a due link-control word goes ahead of both.

@@ -826,8 +826,10 @@ module tb_link;
       good_hist = '{good_words, good_hist[0], good_hist[1], good_hist[2]};
       if (state.up && cycle - last_rx_lcw > 3 * KEEPALIVE + 4) fail("link did not go down");
       if (!state.up && state.reach != '0) fail("reachability while down");
-      if (state.up && cycle - last_rx_lcw >= 4 && state.reach != want_reach) begin
-        fail("wrong reachability");
+      // A word that meets a change of mode may be taken in either mode, or not at all
+      if (state.up && cycle - last_rx_lcw >= 4 && cycle - mode_time >= 3 && state.reach != want_reach
+          && !(last_rx_lcw + 4 >= mode_time && last_rx_lcw <= mode_time + 4 && state.reach == '0)) begin
+        fail($sformatf("wrong reachability %h, want %h", state.reach, want_reach));
       end
 
       // A keepalive interval without a good link-control word starts the count of good words again
@@ -837,6 +839,18 @@ module tb_link;
       end
       was_up   <= state.up;
       in_reset <= 0;
+    end
+  end
+
+  // A change of mode clears reachability until the next link-control word
+  bcf_mode_e mode_seen = MODE_FABRIC;
+  longint unsigned mode_time = 0;
+
+  always @(posedge clk) begin
+    if (csr.mode != mode_seen) begin
+      mode_seen = csr.mode;
+      mode_time = cycle;
+      want_reach = '0;
     end
   end
 
@@ -1152,11 +1166,23 @@ module tb_link;
 
     // Mesh mode takes the peer adapter's own node, and an element may keep its bitmap
     drain();
+    if (state.reach == '0) fail("no reachability before the mode change");
+    @(negedge clk);
     csr.mode = MODE_MESH;
     peer_sender = SENDER_ADAPTER;
     peer_node = 6'd17;
+    run(2);
+    if (state.reach != '0 && state.reach != NODES'(1) << 17) fail("reachability kept across the mode change");
     run(2 * peer_lcw_interval + 2 * WIRE);
     if (state.reach != NODES'(1) << 17) fail("mesh reachability");
+    // A fabric element's words give no reachability in mesh mode
+    peer_sender = SENDER_FABRIC;
+    run(2 * peer_lcw_interval + 2 * WIRE);
+    if (state.reach != '0) fail("mesh reachability from a fabric element");
+    peer_sender = SENDER_ADAPTER;
+    peer_node = 6'd18;
+    run(2 * peer_lcw_interval + 2 * WIRE);
+    if (state.reach != NODES'(1) << 18) fail("mesh reachability after the peer's node changed");
     peer_sender = SENDER_FABRIC;
     csr.mode = MODE_FABRIC;
     peer_reach = {$urandom, $urandom};

@@ -609,6 +609,43 @@ module tb_spray;
     $display("Partial reach: %0d bytes between full links, %0d over all", measured, spread('1));
     if (measured > longint'(BALANCE_LIMIT)) fail("full links not level");
 
+    // Mesh: links grouped per peer, two peers of six links each with uneven load, then three
+    // peers of four. Each peer's cells stay in its group, and each group is level by itself.
+    set_links('1, '0);
+    @(negedge clk);
+    csr.mode = MODE_MESH;
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = NODES'(1) << (link < 6 ? 1 : 2);
+    topology_change();
+    clear_bytes();
+    dst_mask = NODES'(1) << 1 | NODES'(1) << 2;
+    data_pct = 60;
+    ctl_pct = 3;
+    run(20000);
+    settle("mesh");
+    $display("Mesh, two peers: %0d and %0d bytes between the busiest and idlest link of each group",
+             spread(12'h03f), spread(12'hfc0));
+    if (spread(12'h03f) > longint'(BALANCE_LIMIT) || spread(12'hfc0) > longint'(BALANCE_LIMIT)) begin
+      fail("mesh: a peer's group is not level");
+    end
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = NODES'(1) << (1 + link / 4);
+    topology_change();
+    clear_bytes();
+    dst_mask = NODES'(1) << 1 | NODES'(1) << 2 | NODES'(1) << 3;
+    data_pct = 60;
+    ctl_pct = 3;
+    run(20000);
+    settle("mesh three");
+    $display("Mesh, three peers: %0d, %0d and %0d bytes between the busiest and idlest link of each group",
+             spread(12'h00f), spread(12'h0f0), spread(12'hf00));
+    if (spread(12'h00f) > longint'(BALANCE_LIMIT) || spread(12'h0f0) > longint'(BALANCE_LIMIT)
+        || spread(12'hf00) > longint'(BALANCE_LIMIT)) begin
+      fail("mesh: a peer's group is not level");
+    end
+
+    dst_mask = '1;
+    csr.mode = MODE_FABRIC;
+
     // One link to a node, XOFF toggling under load: cells already on their way still get in
     set_links('1, '0);
     @(negedge clk);
@@ -751,6 +788,44 @@ module tb_spray;
     set_links('1, '1);
     settle("random");
     if (!checked_ready_seen) fail("no cell was sent on a ready check");
+
+    // Mesh with links coming and going, peers moving between links and XOFF
+    csr.mode = MODE_MESH;
+    set_links('1, '0);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = NODES'(1) << (1 + link % 3);
+    topology_change();
+    dst_mask = NODES'(1) << 1 | NODES'(1) << 2 | NODES'(1) << 3;
+    data_pct = 70;
+    ctl_pct = 3;
+    stall_pct = 20;
+    for (int step = 0; step < 300; step++) begin
+      int link;
+      @(negedge clk);
+      link = $urandom_range(LINKS - 1);
+      case ($urandom_range(5))
+        0: begin
+          link_state[link].up = !link_state[link].up;
+          link_state[link].reach = link_state[link].up ? NODES'(1) << $urandom_range(3, 1) : '0;
+          topology_change();
+        end
+        1: begin
+          if (link_state[link].up) link_state[link].reach = NODES'(1) << $urandom_range(3, 1);
+          topology_change();
+        end
+        default: begin
+          link_state[link].xoff_data = $urandom_range(2) == 0;
+          link_state[link].xoff_ctl  = $urandom_range(4) == 0;
+        end
+      endcase
+      run($urandom_range(100, 10));
+    end
+    stall_pct = 0;
+    set_links('1, '0);
+    settle("mesh random");
+    dst_mask = '1;
+    csr.mode = MODE_FABRIC;
+    set_links('1, '1);
 
     // Reset with cells inside, then traffic again
     data_pct = 60;

@@ -245,7 +245,21 @@ module bcf_link
 
   // Peer XOFF and reachability from its link-control words
   // In fabric mode only a fabric element's bitmap counts, and an element may leave it out of a
-  // word to keep the one it sent before. In mesh mode the peer adapter reaches its own node.
+  // word to keep the one it sent before. In mesh mode the peer adapter reaches its own node. A
+  // change of mode clears reachability until the next word, while XOFF follows every word.
+  bcf_mode_e mode_before;
+  logic      mode_changed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_before <= MODE_FABRIC;
+    end else begin
+      mode_before <= csr.mode;
+    end
+  end
+
+  assign mode_changed = csr.mode != mode_before;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peer_xoff_data <= 1'b0;
@@ -255,15 +269,21 @@ module bcf_link
       peer_xoff_data <= 1'b0;
       peer_xoff_ctl  <= 1'b0;
       reach          <= '0;
-    end else if (lcw_valid) begin
-      peer_xoff_data <= lcw.xoff_data;
-      peer_xoff_ctl  <= lcw.xoff_ctl;
-      if (csr.mode == MODE_MESH) begin
-        reach <= lcw.sender == SENDER_ADAPTER ? NODES'(1) << lcw.node : '0;
-      end else if (lcw.sender != SENDER_FABRIC) begin
+    end else begin
+      if (lcw_valid) begin
+        peer_xoff_data <= lcw.xoff_data;
+        peer_xoff_ctl  <= lcw.xoff_ctl;
+      end
+      if (mode_changed) begin
         reach <= '0;
-      end else if (lcw.reach_valid) begin
-        reach <= lcw.reach;
+      end else if (lcw_valid) begin
+        if (csr.mode == MODE_MESH) begin
+          reach <= lcw.sender == SENDER_ADAPTER ? NODES'(1) << lcw.node : '0;
+        end else if (lcw.sender != SENDER_FABRIC) begin
+          reach <= '0;
+        end else if (lcw.reach_valid) begin
+          reach <= lcw.reach;
+        end
       end
     end
   end

@@ -90,15 +90,44 @@ module bcf_spray
   assign ctl_cell_ready  = running;
 
   // Link view
-  logic [LINKS-1:0] active;
-  logic [LINKS-1:0] xoff_data;
-  logic [LINKS-1:0] xoff_ctl;
+  // A link counts as active two cycles after it comes up, once the pick has seen which links
+  // share a destination with it, so that it starts from the right deficit.
+  logic [LINKS-1:0]            active;
+  logic [LINKS-1:0]            xoff_data;
+  logic [LINKS-1:0]            xoff_ctl;
+  logic [LINKS-1:0]            up;
+  logic [LINKS-1:0]            up_before;
+  logic [LINKS-1:0]            up_settled;
+  logic [LINKS-1:0][LINKS-1:0] related;
+  logic [LINKS-1:0][NODES-1:0] reach_last;
+  logic [LINKS-1:0]            moved;
 
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
-      active[link]    = csr.link_mask[link] && link_state[link].up;
+      up[link]        = link_state[link].up;
+      active[link]    = csr.link_mask[link] && up[link] && up_before[link] && up_settled[link];
       xoff_data[link] = link_state[link].xoff_data;
       xoff_ctl[link]  = link_state[link].xoff_ctl;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_before  <= '0;
+      up_settled <= '0;
+      related    <= '0;
+      reach_last <= '0;
+      moved      <= '0;
+    end else begin
+      up_before  <= up;
+      up_settled <= up_before;
+      for (int link = 0; link < LINKS; link++) begin
+        reach_last[link] <= link_state[link].reach;
+        moved[link]      <= link_state[link].reach != reach_last[link];
+        for (int other = 0; other < LINKS; other++) begin
+          related[link][other] <= |(link_state[link].reach & link_state[other].reach);
+        end
+      end
     end
   end
 
@@ -221,7 +250,10 @@ module bcf_spray
   ) u_pick (
       .clk       (clk),
       .rst_n     (rst_n),
+      .mesh      (csr.mode == MODE_MESH),
       .active    (active),
+      .related   (related),
+      .moved     (moved),
       .valid     (data_pick_valid),
       .preferred (data_preferred),
       .allowed   (data_allowed),
