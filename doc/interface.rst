@@ -920,6 +920,27 @@ When a link goes down, the cells in its TX queues are dropped and counted. The c
 finishes. The link's reachability is cleared, the ready vector follows, and the node sends status vectors to
 every ready node.
 
+Mesh mode
+~~~~~~~~~
+
+In mesh mode (``mode`` 1 in MODE) two or three adapters are joined directly, without fabric elements. Each
+link is wired in both directions to one link of one peer adapter. The split of the 12 links among the peers
+is free, and each adapter learns it from the link-control words, so a testbench can wire links 0 to 5 to
+one peer and 6 to 11 to the other, or all 12 to a single peer. A peer's share of the payload rate follows
+its share of the links, which makes 324 Gb/s of cell payload for a peer with six links.
+
+Everything on a link works as in fabric mode. Each adapter sends link-control words with sender 0, its own
+node, reach_valid 0 and reach 0, at least every KEEPALIVE_INTERVAL cycles and whenever its XOFF state
+changes, and it follows the XOFF rules of Transmit and Receive. A testbench model of a peer adapter must do
+the same, and its wire and PCS delay must leave room for the XOFF round trip given under Receive.
+
+A link's reachability is the node of the latest good link-control word from an adapter. Words from a fabric
+element give no reachability in mesh mode, and a change of mode clears reachability until the next word
+arrives. So ``ready_vec`` has bits only for the peers, and a packet for any other node is dropped at the
+ingress as an unready destination. Cells and messages keep their formats, and sequence numbers,
+incarnations, credit and reordering work per pair of adapters as in fabric mode. An adapter never forwards
+a cell. A cell that arrives for another node is dropped and counted like one misrouted by a fabric element.
+
 Mode changes
 ------------
 
