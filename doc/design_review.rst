@@ -304,3 +304,12 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - bcf_link clears reachability when the mode changes, while XOFF keeps following every word.
      - ``make test-link`` (reachability is 0 right after the change to mesh mode, then the peer's node;
        words from a fabric element give none in mesh mode)
+   * - FU-9
+     - Before NODE_CFG is written, bcf_link kept its keepalive schedule, counted 3,351 link-control words as
+       sent on link 0 and took in the element's words, although the link must send nothing and ignore what
+       it receives until then.
+     - Minor
+     - bcf_link sends no link-control word, ignores received words and holds its keepalive timer until
+       NODE_CFG has been written.
+     - ``make test-link`` (1,700 cycles before NODE_CFG with the element sending: no word sent, link down,
+       every counter at 0)

@@ -384,6 +384,7 @@ module tb_link;
   bit port_xoff[2] = '{0, 0};
   longint unsigned port_xoff_time[2] = '{0, 0};
   longint unsigned enable_off_time = 0;
+  int unsigned sent_unconfigured = 0;
   longint unsigned last_tx_lcw = 0;
   bit tx_lcw_known = 0;
   longint unsigned last_rx_lcw = 0;
@@ -557,6 +558,8 @@ module tb_link;
 
   // Events of the words as the DUT sees them
   function automatic void port_event(peer_word_t word);
+    // Words are ignored until NODE_CFG
+    if (!csr.configured) return;
     if (word.valid && word.start && word.pcs_ok && word.item >= 0) begin
       clean[word.item] = 1'b1;
     end
@@ -704,6 +707,7 @@ module tb_link;
     bit work;
 
     // DUT transmitter, at its own port
+    if (rst_n && tx_valid && !csr.configured) sent_unconfigured++;
     if (rst_n && tx_valid && tx.start) begin
       bcf_lcw_t lcw;
       bcf_cell_hdr_t header;
@@ -1032,6 +1036,7 @@ module tb_link;
     csr.keepalive_interval = 16'(KEEPALIVE);
     csr.link_up_words = 8'(UP_WORDS);
     csr.enable = 1'b1;
+    csr.configured = 1'b0;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
 
@@ -1041,6 +1046,22 @@ module tb_link;
     reset_dut(5);
     read_counter(LINK_ID * 256, value, answered);
     if (!answered || value != 0) fail("first access after reset");
+
+    // Before NODE_CFG the link sends nothing and ignores the element's words
+    run(1500);
+    peer_lcw_on = 0;
+    run(200);
+    if (state.up || state.reach != '0) fail("link state before NODE_CFG");
+    if (sent_unconfigured != 0) fail("words sent before NODE_CFG");
+    for (int index = 2; index <= 'h0D; index++) begin
+      if (index == 'h0A) continue;
+      read_counter(LINK_ID * 256 + index, value, answered);
+      if (!answered || value != 0) fail($sformatf("counter %0x moved before NODE_CFG", index));
+    end
+    @(negedge clk);
+    csr.configured = 1'b1;
+    last_rx_lcw = cycle;
+    peer_lcw_on = 1;
 
     // Link comes up on the element's keepalives
     wait_up(4000);

@@ -119,6 +119,7 @@ module bcf_link
   ) u_tx (
       .clk               (clk),
       .rst_n             (rst_n),
+      .configured        (csr.configured),
       .node              (csr.node),
       .keepalive_interval(csr.keepalive_interval),
       .up                (up && csr.enable),
@@ -147,7 +148,7 @@ module bcf_link
   ) u_rx (
       .clk           (clk),
       .rst_n         (rst_n),
-      .rx_valid      (rx_valid),
+      .rx_valid      (rx_valid && csr.configured),
       .rx            (rx),
       .rx_pcs_ok     (rx_pcs_ok),
       .rx_data_valid (rx_data_valid),
@@ -193,7 +194,7 @@ module bcf_link
   logic        miss_counted;
   logic        go_down;
 
-  assign miss         = csr.keepalive_interval != '0 && !lcw_valid
+  assign miss         = csr.configured && csr.keepalive_interval != '0 && !lcw_valid
                       && lcw_timer >= csr.keepalive_interval - 1'b1;
   assign miss_counted = miss && 32'(misses) < MISSES_DOWN;
   assign go_down = up && miss && 32'(misses) == MISSES_DOWN - 1;
@@ -203,7 +204,7 @@ module bcf_link
       lcw_timer <= '0;
       misses    <= '0;
     end else begin
-      lcw_timer <= lcw_valid || miss ? '0 : lcw_timer + 1'b1;
+      lcw_timer <= lcw_valid || miss || !csr.configured ? '0 : lcw_timer + 1'b1;
       if (lcw_valid) begin
         misses <= '0;
       end else if (miss_counted) begin

@@ -3,7 +3,7 @@
 // A cell is taken whole from the control or data handshake at a cell boundary, control first,
 // and sent one word per cycle from a registered output. A link-control word goes out in the
 // first free slot between cells whenever the advertised XOFF differs from ours or the
-// keepalive timer has run, so it never splits a cell.
+// keepalive timer has run, so it never splits a cell. Nothing is sent before NODE_CFG.
 module bcf_link_tx
   import bcf_pkg::*;
   import bcf_crc_pkg::*;
@@ -15,6 +15,7 @@ module bcf_link_tx
     input logic clk,
     input logic rst_n,
 
+    input logic              configured,
     input logic [NODE_W-1:0] node,
     input logic [      15:0] keepalive_interval,
     input logic              up,
@@ -100,7 +101,7 @@ module bcf_link_tx
   assign data_ok   = tx_data_valid && !peer_xoff_data;
   assign take_ctl  = boundary && up && ctl_ok;
   assign take_data = boundary && up && data_ok && !ctl_ok;
-  assign send_lcw  = !sending && lcw_due;
+  assign send_lcw  = configured && !sending && lcw_due;
 
   assign tx_ctl_ready  = take_ctl;
   assign tx_data_ready = take_data;
