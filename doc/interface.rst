@@ -847,9 +847,15 @@ their candidates in turn, those without XOFF for control first, and add their by
 the links are level in bytes of both kinds. While a link is down or out of the mask its deficit follows the
 smallest deficit among the links that are set in the mask and up. A link that becomes a candidate again
 therefore starts level with the least loaded link, and it neither takes a run of cells nor waits for the
-others to catch up. A cell with no candidate is dropped and counted. For data cells that happens only when
+others to catch up. A link that comes up is used from the second cycle after ``up`` rises. A cell with no candidate is dropped and counted. For data cells that happens only when
 no link in the mask and up reaches the destination, or when the links changed while the cell was on its way,
 because the queues are sized so that they never run full.
+
+In mesh mode every link reaches the one peer at its far end, so the links form one group per peer and a
+peer's cells are spread over its group only. Spray then keeps the deficits level within each group and
+never compares the deficits of two groups, which drift apart when the peers get different loads. A link
+that is down follows the smallest deficit of its group, and a link whose peer changes starts at the
+smallest deficit of the other links of its new group.
 
 Each link has a data queue of 31 cells and a control queue of 4 cells. Each link queue sends control cells
 ahead of data cells at each cell boundary, and a due link-control word goes ahead of both.
@@ -945,6 +951,27 @@ mode changes, so it is learned again from the next word.
 When a link goes down, the cells in its TX queues are dropped and counted. The cell in transmission
 finishes. The link's reachability is cleared, the ready vector follows, and the node sends status vectors to
 every ready node.
+
+Mesh mode
+~~~~~~~~~
+
+In mesh mode (``mode`` 1 in MODE) two or three adapters are joined directly, without fabric elements. Each
+link is wired in both directions to one link of one peer adapter. The split of the 12 links among the peers
+is free, and each adapter learns it from the link-control words, so a testbench can wire links 0 to 5 to
+one peer and 6 to 11 to the other, or all 12 to a single peer. A peer's share of the payload rate follows
+its share of the links, which makes 324 Gb/s of cell payload for a peer with six links.
+
+Everything on a link works as in fabric mode. Each adapter sends link-control words with sender 0, its own
+node, reach_valid 0 and reach 0, at least every KEEPALIVE_INTERVAL cycles and whenever its XOFF state
+changes, and it follows the XOFF rules of Transmit and Receive. A testbench model of a peer adapter must do
+the same, and its wire and PCS delay must leave room for the XOFF round trip given under Receive.
+
+A link's reachability is the node of the latest good link-control word from an adapter. Words from a fabric
+element give no reachability in mesh mode, and a change of mode clears reachability until the next word
+arrives. So ``ready_vec`` has bits only for the peers, and a packet for any other node is dropped at the
+ingress as an unready destination. Cells and messages keep their formats, and sequence numbers,
+incarnations, credit and reordering work per pair of adapters as in fabric mode. An adapter never forwards
+a cell. A cell that arrives for another node is dropped and counted like one misrouted by a fabric element.
 
 Mode changes
 ------------
