@@ -326,6 +326,33 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        a message is sent within its share of the control delivery bound or not at all.
      - ``make test-ctl`` (nodes unready for 2,000 cycles at a time, every message sent within 712 cycles of
        being taken or counted as dropped, the oldest after 523)
+   * - FU-7
+     - Mesh mode with two peers of six links each and uneven load. Every choice for one peer pulled the
+       other group's deficits to its own level, so neither group stayed level (up to 5,200 bytes apart
+       within a group of four links).
+     - Serious
+     - In mesh mode the floor, the ceiling and the rejoin level apply within the group of the last choice
+       only, and a link that moves to another group starts at that group's smallest deficit. Deficits
+       that drifted apart can no longer leave a cell without a link, because the lowest candidate takes
+       it when no candidate beats all others.
+     - ``make test-spray`` (two peers of six links and three of four, each group within 256 bytes; links
+       coming and going and peers moving in mesh mode without loss)
+   * - FU-8
+     - A mode change kept each link's reachability until its next link-control word, although the
+       specification clears it, so spray could place cells by the old mode's reachability.
+     - Minor
+     - bcf_link clears reachability when the mode changes, while XOFF keeps following every word.
+     - ``make test-link`` (reachability is 0 right after the change to mesh mode, then the peer's node;
+       words from a fabric element give none in mesh mode)
+   * - FU-9
+     - Before NODE_CFG is written, bcf_link kept its keepalive schedule, counted 3,351 link-control words as
+       sent on link 0 and took in the element's words, although the link must send nothing and ignore what
+       it receives until then.
+     - Minor
+     - bcf_link sends no link-control word, ignores received words and holds its keepalive timer until
+       NODE_CFG has been written.
+     - ``make test-link`` (1,700 cycles before NODE_CFG with the element sending: no word sent, link down,
+       every counter at 0)
 
 Review of bcf_voq_ctl
 ---------------------
@@ -417,30 +444,3 @@ gave no outcome.
      - Minor
      - An access during the clear answers ERROR, and the clear ends before STATUS.INIT_DONE rises.
      - ``make test-top`` (GROUPS after power-up and after the core reset)
-   * - FU-7
-     - Mesh mode with two peers of six links each and uneven load. Every choice for one peer pulled the
-       other group's deficits to its own level, so neither group stayed level (up to 5,200 bytes apart
-       within a group of four links).
-     - Serious
-     - In mesh mode the floor, the ceiling and the rejoin level apply within the group of the last choice
-       only, and a link that moves to another group starts at that group's smallest deficit. Deficits
-       that drifted apart can no longer leave a cell without a link, because the lowest candidate takes
-       it when no candidate beats all others.
-     - ``make test-spray`` (two peers of six links and three of four, each group within 256 bytes; links
-       coming and going and peers moving in mesh mode without loss)
-   * - FU-8
-     - A mode change kept each link's reachability until its next link-control word, although the
-       specification clears it, so spray could place cells by the old mode's reachability.
-     - Minor
-     - bcf_link clears reachability when the mode changes, while XOFF keeps following every word.
-     - ``make test-link`` (reachability is 0 right after the change to mesh mode, then the peer's node;
-       words from a fabric element give none in mesh mode)
-   * - FU-9
-     - Before NODE_CFG is written, bcf_link kept its keepalive schedule, counted 3,351 link-control words as
-       sent on link 0 and took in the element's words, although the link must send nothing and ignore what
-       it receives until then.
-     - Minor
-     - bcf_link sends no link-control word, ignores received words and holds its keepalive timer until
-       NODE_CFG has been written.
-     - ``make test-link`` (1,700 cycles before NODE_CFG with the element sending: no word sent, link down,
-       every counter at 0)
