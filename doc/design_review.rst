@@ -228,8 +228,8 @@ and in the model that found it.
 Registers and resets
 --------------------
 
-Bringing up the register and reset testbench of the top showed two places where the specification
-gave no outcome.
+Bringing up the register and reset testbench of the top showed three places where the specification
+gave no outcome or a bound that could not hold.
 
 .. list-table::
    :header-rows: 1
@@ -253,3 +253,10 @@ gave no outcome.
      - Minor
      - An access during the clear answers ERROR, and the clear ends before STATUS.INIT_DONE rises.
      - ``make test-top`` (GROUPS after power-up and after the core reset)
+   * - RR-3
+     - The first access after an APB reset was bounded by 16 ``clk`` cycles of extra wait. With ``pclk``
+       slower than ``clk``, the dropped access's acknowledge and the fall of its request take two more
+       crossings at ``pclk`` before the next request can start.
+     - Minor
+     - The bound is 16 ``clk`` plus 8 ``pclk`` cycles.
+     - ``make test-top`` (first access after each APB reset)

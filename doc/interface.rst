@@ -62,8 +62,9 @@ An APB reset (``presetn`` low) on its own returns the APB slave and its side of 
 PREADY is low and no transfer is accepted while ``presetn`` is low. The core keeps running with the
 configuration it has and traffic is not disturbed. A core access that was in flight when ``presetn`` fell
 still completes in the core (a write takes effect) and its answer is dropped. The first access after
-``presetn`` rises completes normally. It can see PREADY held low for up to 16 ``clk`` cycles while the
-dropped access finishes.
+``presetn`` rises completes normally. It can see PREADY held low for up to 16 ``clk`` plus 8 ``pclk``
+cycles longer than usual while the dropped access finishes, because its request and acknowledge must
+both fall across the crossing first.
 
 After ``rst_n`` rises the block clears its tables and free lists. STATUS.INIT_DONE rises within 16,384
 ``clk`` cycles. The block then waits for software to write NODE_CFG (node number and incarnation). Until

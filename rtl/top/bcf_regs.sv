@@ -1,9 +1,10 @@
 // Register block: APB slave, the crossing into the core and the core-side register map
 //
 // The APB side lives in bcf_regs_apb. On the core side a request is seen through a synchronizer, decoded,
-// executed in one cycle (or, for the table port, when the owning unit answers) and acknowledged with its
-// read data and error flag. The core side holds the run-time settings struct, the interrupt cause and
-// enable registers and the table-access registers. Mode changes apply the shadow values at once.
+// executed in one cycle and acknowledged with its read data and error flag. A table command only starts
+// the table port, whose answer lands in TBL_DATA later. The core side holds the run-time settings struct,
+// the interrupt cause and enable registers and the table-access registers. Mode changes apply the shadow
+// values at once.
 module bcf_regs
   import bcf_pkg::*;
 #(
@@ -15,6 +16,7 @@ module bcf_regs
     input logic rst_n,
     input logic pclk,
     input logic presetn,
+    input logic bridge_rst_n,
 
     input  logic [15:0] paddr,
     input  logic        psel,
@@ -57,6 +59,7 @@ module bcf_regs
   bcf_regs_apb u_apb (
       .pclk            (pclk),
       .presetn         (presetn),
+      .bridge_rst_n    (bridge_rst_n),
       .paddr           (paddr),
       .psel            (psel),
       .penable         (penable),
@@ -87,8 +90,6 @@ module bcf_regs
       .q    (req)
   );
 
-  // A request still up from before a core reset is ignored until it has dropped once
-  logic armed;
   logic start;
   logic done;
   logic done_error;
@@ -98,15 +99,13 @@ module bcf_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_ready <= 1'b0;
-      armed <= 1'b0;
       ack <= 1'b0;
       ack_rdata <= '0;
       ack_error <= 1'b0;
     end else begin
       core_ready <= 1'b1;
       if (!req) begin
-        armed <= 1'b1;
-        ack   <= 1'b0;
+        ack <= 1'b0;
       end
       if (done) begin
         ack <= 1'b1;
@@ -118,7 +117,7 @@ module bcf_regs
 
   logic busy;
 
-  assign start = req && armed && !ack && !busy;
+  assign start = req && !ack && !busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

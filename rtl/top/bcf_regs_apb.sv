@@ -1,16 +1,20 @@
 // APB4 slave and the APB side of the register crossing
 //
-// ID and BRIDGE are answered here. Every other access is handed to the core over a four-phase
-// request/acknowledge pair, with address and data held steady in flops while the request is up. The core
-// side answers with read data and an error flag. An access ends with PSLVERR when the core is not ready at
-// its start or falls out of ready while it waits.
+// ID and BRIDGE are decoded in the setup phase and answered without wait states. Every other access is
+// handed to the core over a four-phase request/acknowledge pair. The request and its address and data
+// sit in the bridge reset domain, which follows the core reset and not presetn, so an access cut by an
+// APB reset still completes in the core and the next access waits until the pair is idle again.
 module bcf_regs_apb #(
     parameter logic [31:0] ID_VALUE = 32'hbcf0_0100
 ) (
     input logic pclk,
     input logic presetn,
+    input logic bridge_rst_n,
 
+    // The byte offset within a register is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [15:0] paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        psel,
     input  logic        penable,
     input  logic        pwrite,
@@ -36,9 +40,10 @@ module bcf_regs_apb #(
     input  logic        core_ready_async
 );
 
-  localparam logic [15:0] ADDR_ID = 16'h0000;
-  localparam logic [15:0] ADDR_BRIDGE = 16'h0004;
+  localparam logic [13:0] WORD_ID = 14'h0000;
+  localparam logic [13:0] WORD_BRIDGE = 14'h0001;
 
+  // Synchronizers, in the bridge domain so that an APB reset does not hide a pending ack
   logic ack;
   logic core_ready;
 
@@ -46,35 +51,43 @@ module bcf_regs_apb #(
       .WIDTH(2)
   ) u_sync (
       .clk  (pclk),
-      .rst_n(presetn),
+      .rst_n(bridge_rst_n),
       .d    ({ack_async, core_ready_async}),
       .q    ({ack, core_ready})
   );
 
-  typedef enum logic [1:0] {
+  // Slave state
+  typedef enum logic {
     APB_IDLE,
-    APB_WAIT_ACK,
-    APB_WAIT_RELEASE
+    APB_WAIT_ACK
   } apb_state_e;
 
-  apb_state_e state;
-  logic       access;
-  logic       local_hit;
+  apb_state_e        state;
+  logic              live;
+  logic       [13:0] word;
+  logic              local_hit;
+  logic              launch;
 
-  // The access phase starts with psel and penable; a new core request waits for the last ack to drop
-  assign access = psel && penable;
-  assign local_hit = paddr == ADDR_ID || paddr == ADDR_BRIDGE;
+  assign word = paddr[15:2];
+  assign local_hit = word == WORD_ID || word == WORD_BRIDGE;
+  assign launch = live && state == APB_IDLE && psel && !pready && !local_hit && core_ready
+                && !req && !ack;
 
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
-      state <= APB_IDLE;
-      req <= 1'b0;
-      req_addr <= '0;
-      req_write <= 1'b0;
-      req_wdata <= '0;
-      req_strb <= '0;
-      pready <= 1'b0;
-      prdata <= '0;
+      live <= 1'b0;
+    end else begin
+      live <= 1'b1;
+    end
+  end
+
+  // A transfer is taken from its setup phase on, so a local register is ready in the first access
+  // cycle. The crossing waits one more cycle after reset, for live.
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      state   <= APB_IDLE;
+      pready  <= 1'b0;
+      prdata  <= '0;
       pslverr <= 1'b0;
     end else begin
       pready  <= 1'b0;
@@ -82,41 +95,30 @@ module bcf_regs_apb #(
       prdata  <= '0;
       unique case (state)
         APB_IDLE: begin
-          if (access && !pready) begin
+          if (psel && !pready) begin
             if (local_hit) begin
-              pready  <= 1'b1;
-              prdata  <= paddr == ADDR_ID ? ID_VALUE : {31'd0, core_ready};
-              pslverr <= pwrite;
+              pready <= 1'b1;
+              if (!pwrite) begin
+                prdata <= word == WORD_ID ? ID_VALUE : {31'd0, core_ready};
+              end
             end else if (!core_ready) begin
               pready  <= 1'b1;
               pslverr <= 1'b1;
-            end else if (!ack) begin
+            end else if (launch) begin
               state <= APB_WAIT_ACK;
-              req <= 1'b1;
-              req_addr <= paddr;
-              req_write <= pwrite;
-              req_wdata <= pwdata;
-              req_strb <= pstrb;
             end
           end
         end
         APB_WAIT_ACK: begin
           if (!core_ready) begin
-            state <= APB_WAIT_RELEASE;
-            req <= 1'b0;
-            pready <= 1'b1;
+            state   <= APB_IDLE;
+            pready  <= 1'b1;
             pslverr <= 1'b1;
           end else if (ack) begin
-            state <= APB_WAIT_RELEASE;
-            req <= 1'b0;
-            pready <= 1'b1;
+            state   <= APB_IDLE;
+            pready  <= 1'b1;
             pslverr <= ack_error;
-            prdata <= ack_error ? '0 : ack_rdata;
-          end
-        end
-        APB_WAIT_RELEASE: begin
-          if (!ack) begin
-            state <= APB_IDLE;
+            prdata  <= ack_error ? '0 : ack_rdata;
           end
         end
         default: state <= APB_IDLE;
@@ -124,20 +126,44 @@ module bcf_regs_apb #(
     end
   end
 
+  // Crossing request, raised at launch and dropped once the core has answered
+  always_ff @(posedge pclk or negedge bridge_rst_n) begin
+    if (!bridge_rst_n) begin
+      req       <= 1'b0;
+      req_addr  <= '0;
+      req_write <= 1'b0;
+      req_wdata <= '0;
+      req_strb  <= '0;
+    end else if (launch) begin
+      req       <= 1'b1;
+      req_addr  <= {word, 2'b00};
+      req_write <= pwrite;
+      req_wdata <= pwdata;
+      req_strb  <= pstrb;
+    end else if (ack) begin
+      req <= 1'b0;
+    end
+  end
+
   // Assertions
 `ifndef SYNTHESIS
   request_held :
-  assert property (@(posedge pclk) disable iff (!presetn) req && !ack |=> req || !core_ready);
+  assert property (@(posedge pclk) disable iff (!bridge_rst_n) req && !ack |=> req);
   request_data_stable :
-  assert property (@(posedge pclk) disable iff (!presetn) req && $past(
+  assert property (@(posedge pclk) disable iff (!bridge_rst_n) req && $past(
       req
   ) |-> $stable(
       {req_addr, req_write, req_wdata, req_strb}
   ));
+  launch_when_idle :
+  assert property (@(posedge pclk) disable iff (!bridge_rst_n) launch |-> !req && !ack);
   one_cycle_ready :
   assert property (@(posedge pclk) disable iff (!presetn) pready |=> !pready);
   ready_only_in_access :
   assert property (@(posedge pclk) disable iff (!presetn) pready |-> psel && penable);
+  wait_has_request :
+  assert property (@(posedge pclk) disable iff (!presetn || !bridge_rst_n)
+    state == APB_WAIT_ACK && !ack |-> req);
 `endif
 
 endmodule

@@ -59,8 +59,11 @@ module bcf_top
 );
 
   // Resets
+  // The bridge reset is the core reset seen in pclk. It clears the crossing, which presetn alone leaves
+  // alone so that a core access in flight still completes.
   logic core_rst_n;
   logic apb_rst_n;
+  logic bridge_rst_n;
 
   bcf_rst_sync u_core_rst (
       .clk      (clk),
@@ -74,17 +77,47 @@ module bcf_top
       .rst_out_n(apb_rst_n)
   );
 
+  bcf_rst_sync u_bridge_rst (
+      .clk      (pclk),
+      .rst_in_n (rst_n),
+      .rst_out_n(bridge_rst_n)
+  );
+
   // Settings; the node waits for NODE_CFG before it takes or sends anything
   bcf_csr_t csr;
   bcf_csr_t unit_csr;
   logic     running;
+  logic     init_done;
+  logic     sched_init_done;
 
   always_comb begin
     unit_csr = csr;
     unit_csr.enable = csr.enable && csr.configured;
   end
 
-  assign running = csr.configured;
+  // Core outputs are forced low from the fall of rst_n on, so that they do not wait for the
+  // synchronizer to clear the flops behind them.
+  assign running = csr.configured && rst_n;
+
+  // Ingress gate
+  // TREADY opens once the tables are clear and the node is configured and enabled. A clear of ENABLE
+  // closes it after the last beat of the packet in progress.
+  logic intake_open;
+  logic intake_packet;
+  logic intake_valid;
+  logic seg_tready;
+
+  assign intake_open   = init_done && running && (csr.enable || intake_packet);
+  assign intake_valid  = s_axis_tvalid && intake_open;
+  assign s_axis_tready = seg_tready && intake_open;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      intake_packet <= 1'b0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      intake_packet <= !s_axis_tlast;
+    end
+  end
 
   // Table port and interrupt events
   localparam int unsigned TABLE_UNITS = 9 + LINKS;
@@ -200,7 +233,6 @@ module bcf_top
   logic                                             pkt_event_valid;
   bcf_pkt_event_t                                   pkt_event;
   logic            [     CFG.flows-1:0]             flow_waiting;
-  logic                                             sched_init_done;
   logic                                             reord_init_done;
   logic                                             credit_init_done;
   logic                                             reasm_init_done;
@@ -216,6 +248,12 @@ module bcf_top
     assign link_xoff_ctl[link] = link_state[link].xoff_ctl;
   end
 
+  logic regs_irq;
+
+  assign irq = regs_irq && rst_n;
+
+  assign init_done = sched_init_done && reord_init_done && reasm_init_done && credit_init_done;
+
   bcf_regs #(
       .CFG(CFG)
   ) u_regs (
@@ -223,6 +261,7 @@ module bcf_top
       .rst_n         (core_rst_n),
       .pclk          (pclk),
       .presetn       (apb_rst_n),
+      .bridge_rst_n  (bridge_rst_n),
       .paddr         (paddr),
       .psel          (psel),
       .penable       (penable),
@@ -234,9 +273,9 @@ module bcf_top
       .prdata        (prdata),
       .pslverr       (pslverr),
       .csr           (csr),
-      .irq           (irq),
+      .irq           (regs_irq),
       .irq_event     (irq_event),
-      .init_done     (sched_init_done && reord_init_done && reasm_init_done && credit_init_done),
+      .init_done     (init_done),
       .link_up       (link_up),
       .link_xoff_data(link_xoff_data),
       .link_xoff_ctl (link_xoff_ctl),
@@ -254,8 +293,8 @@ module bcf_top
       .clk          (clk),
       .rst_n        (core_rst_n),
       .csr          (unit_csr),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
+      .s_axis_tvalid(intake_valid),
+      .s_axis_tready(seg_tready),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tlast (s_axis_tlast),
@@ -375,14 +414,21 @@ module bcf_top
   );
 
   // Fabric side
+  // No new data cell enters spray while the node is paused. The packer holds its cells meanwhile.
+  logic spray_cell_valid;
+  logic spray_cell_ready;
+
+  assign spray_cell_valid = data_cell_valid && unit_csr.enable;
+  assign data_cell_ready  = spray_cell_ready && unit_csr.enable;
+
   bcf_spray #(
       .CFG(CFG)
   ) u_spray (
       .clk            (clk),
       .rst_n          (core_rst_n),
       .csr            (unit_csr),
-      .data_cell_valid(data_cell_valid),
-      .data_cell_ready(data_cell_ready),
+      .data_cell_valid(spray_cell_valid),
+      .data_cell_ready(spray_cell_ready),
       .data_cell      (data_cell),
       .ctl_cell_valid (ctl_cell_valid),
       .ctl_cell_ready (ctl_cell_ready),
@@ -495,6 +541,22 @@ module bcf_top
   );
 
   // Egress
+  // The beat fields are zero while TVALID is low, so the stream is quiet in reset as well
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic [PORT_W-1:0] dest;
+    bcf_out_user_t     user;
+  } egress_beat_t;
+
+  logic         egress_valid;
+  egress_beat_t egress_beat;
+
+  assign m_axis_tvalid = egress_valid && rst_n;
+  assign {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tdest, m_axis_tuser} =
+      m_axis_tvalid ? egress_beat : '0;
+
   bcf_egr_reord #(
       .CFG(CFG)
   ) u_egr_reord (
@@ -546,13 +608,13 @@ module bcf_top
       .restart_valid  (restart_valid),
       .restart        (restart),
       .init_done      (reasm_init_done),
-      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tvalid  (egress_valid),
       .m_axis_tready  (m_axis_tready),
-      .m_axis_tdata   (m_axis_tdata),
-      .m_axis_tkeep   (m_axis_tkeep),
-      .m_axis_tlast   (m_axis_tlast),
-      .m_axis_tdest   (m_axis_tdest),
-      .m_axis_tuser   (m_axis_tuser),
+      .m_axis_tdata   (egress_beat.data),
+      .m_axis_tkeep   (egress_beat.keep),
+      .m_axis_tlast   (egress_beat.last),
+      .m_axis_tdest   (egress_beat.dest),
+      .m_axis_tuser   (egress_beat.user),
       .tbl_req_valid  (tbl_req_valid),
       .tbl_req        (tbl_req),
       .tbl_rsp_valid  (unit_rsp_valid[UNIT_REASM]),
@@ -595,6 +657,15 @@ module bcf_top
   assert property (@(posedge clk) disable iff (!core_rst_n) $onehot0(unit_rsp_valid));
   no_ingress_in_reset :
   assert property (@(posedge clk) !core_rst_n |-> !s_axis_tready);
+  no_ingress_before_ready :
+  assert property (@(posedge clk) disable iff (!core_rst_n) !init_done || !running |-> !s_axis_tready);
+  intake_closes_at_packet_end :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    !csr.enable && !intake_packet |-> !s_axis_tready);
+  no_egress_in_reset :
+  assert property (@(posedge clk) !core_rst_n |-> !m_axis_tvalid && m_axis_tdata == '0);
+  no_cell_to_spray_paused :
+  assert property (@(posedge clk) disable iff (!core_rst_n) !unit_csr.enable |-> !spray_cell_valid);
 `endif
 
 endmodule
