@@ -3,14 +3,15 @@
 // The APB side lives in bcf_regs_apb. On the core side a request is seen through a synchronizer, decoded,
 // executed in one cycle and acknowledged with its read data and error flag. A table command only starts
 // the table port, whose answer lands in TBL_DATA later. The core side holds the run-time settings struct,
-// the interrupt cause and enable registers and the table-access registers. Mode changes apply the shadow
-// values at once.
+// the interrupt cause and enable registers and the table-access registers. The mode sequencer applies a
+// requested mode change once the affected queues have drained or been flushed.
 module bcf_regs
   import bcf_pkg::*;
 #(
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     parameter type tbl_req_t = bcf_tbl_req_t,
-    parameter type tbl_rsp_t = bcf_tbl_rsp_t
+    parameter type tbl_rsp_t = bcf_tbl_rsp_t,
+    parameter type flush_t = bcf_voq_flush_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,7 +43,15 @@ module bcf_regs
     output logic     tbl_req_valid,
     output tbl_req_t tbl_req,
     input  logic     tbl_rsp_valid,
-    input  tbl_rsp_t tbl_rsp
+    input  tbl_rsp_t tbl_rsp,
+
+    // Mode sequencer
+    input  logic   [CLASSES-1:0] classes_empty,
+    input  logic   [  LINKS-1:0] tx_queues_empty,
+    output logic                 flush_valid,
+    input  logic                 flush_ready,
+    output flush_t               flush,
+    input  logic                 flush_done
 );
 
   // Crossing
@@ -171,6 +180,9 @@ module bcf_regs
   // Register state
   bcf_csr_t                 settings;
   logic     [         31:0] drain_timeout;
+  logic                     mode_busy;
+  logic                     mode_close;
+  logic                     mode_apply;
   logic     [          3:0] mode_shadow;
   logic     [    LINKS-1:0] link_mask_shadow;
   logic                     mode_flushed;
@@ -216,10 +228,19 @@ module bcf_regs
       STATUS: read_data = {30'd0, settings.configured, init_done};
       CTRL: read_data = {31'd0, settings.enable};
       MODE: read_data = {28'd0, settings.credit, settings.classes8, settings.mode};
-      MODE_SHADOW: read_data = {28'd0, mode_shadow};
+      MODE_SHADOW: begin
+        read_data = {28'd0, mode_shadow};
+        refused   = write && mode_busy;
+      end
       LINK_MASK: read_data = {20'd0, settings.link_mask};
-      LINK_MASK_SHADOW: read_data = {20'd0, link_mask_shadow};
-      MODE_CTRL: read_data = {22'd0, mode_flushed, 9'd0};
+      LINK_MASK_SHADOW: begin
+        read_data = {20'd0, link_mask_shadow};
+        refused   = write && mode_busy;
+      end
+      MODE_CTRL: begin
+        read_data = {22'd0, mode_flushed, mode_busy, 8'd0};
+        refused   = write && mode_busy && req_strb[0] && req_wdata[0];
+      end
       DRAIN_TIMEOUT: read_data = drain_timeout;
       REORDER_TIMEOUT: read_data = {16'd0, settings.reorder_timeout};
       KEEPALIVE_INTERVAL: read_data = {16'd0, settings.keepalive_interval};
@@ -354,56 +375,143 @@ module bcf_regs
       table_id <= '0;
       table_index <= '0;
       table_write <= 1'b0;
-    end else if (do_write) begin
-      unique casez (address)
-        NODE_CFG: begin
-          settings.node <= write_data[NODE_W-1:0];
-          settings.incarnation <= write_data[9:8];
-          settings.configured <= 1'b1;
-        end
-        CTRL: settings.enable <= write_data[0];
-        MODE_SHADOW: mode_shadow <= write_data[3:0];
-        LINK_MASK_SHADOW: link_mask_shadow <= write_data[LINKS-1:0];
-        MODE_CTRL: begin
-          // Drain and flush come with the mode sequencer; a change applies at once meanwhile
-          if (write_data[0]) begin
-            settings.mode <= bcf_mode_e'(mode_shadow[0]);
-            settings.classes8 <= mode_shadow[1];
-            settings.credit <= bcf_credit_e'(mode_shadow[3:2]);
-            settings.link_mask <= link_mask_shadow;
-            mode_flushed <= 1'b0;
+    end else begin
+      if (do_write) begin
+        unique casez (address)
+          NODE_CFG: begin
+            settings.node <= write_data[NODE_W-1:0];
+            settings.incarnation <= write_data[9:8];
+            settings.configured <= 1'b1;
+          end
+          CTRL: settings.enable <= write_data[0];
+          MODE_SHADOW: mode_shadow <= write_data[3:0];
+          LINK_MASK_SHADOW: link_mask_shadow <= write_data[LINKS-1:0];
+          MODE_CTRL: mode_flushed <= write_data[0] ? 1'b0 : mode_flushed;
+          DRAIN_TIMEOUT: drain_timeout <= write_data;
+          REORDER_TIMEOUT: settings.reorder_timeout <= write_data[15:0];
+          KEEPALIVE_INTERVAL: settings.keepalive_interval <= write_data[15:0];
+          LINK_UP_WORDS: settings.link_up_words <= write_data[7:0];
+          GATHER_WAIT: settings.gather_wait <= write_data[11:0];
+          REFRESH_PERIOD: settings.refresh_period <= write_data[15:0];
+          SLOW_THRESHOLD: settings.slow_threshold <= write_data[BACKLOG_W-1:0];
+          AGE_LIMIT: settings.age_limit <= write_data[19:0];
+          WRITEOFF_LIMIT: settings.writeoff_limit <= write_data[19:0];
+          CONTROL_BOUND: settings.control_bound <= write_data[15:0];
+          FLOW_LIMIT: settings.flow_limit <= write_data[9:0];
+          IDLE_LIMIT: settings.idle_limit <= write_data[19:0];
+          VOQ_CAP: settings.voq_cap <= write_data[BUF_W-1:0];
+          16'b0000_0000_100?_??00: settings.guaranteed[class_index] <= write_data[BUF_W-1:0];
+          16'b0000_0000_101?_??00, 16'b0000_0000_110?_??00, 16'b0000_0000_111?_??00,
+            16'b0000_0001_000?_??00:
+          settings.shared_threshold[3'(address[7:4]-4'ha)][dp_index] <= write_data[BUF_W-1:0];
+          16'b0000_0001_001?_??00, 16'b0000_0001_010?_??00:
+          settings.port_rate[4'(address[6:2]-5'h08)] <= write_data[15:0];
+          16'b0000_0001_011?_??00, 16'b0000_0001_100?_??00:
+          settings.port_share[4'(address[6:2]-5'h18)] <= write_data[STORE_W-1:0];
+          16'b0000_0001_101?_??00: settings.class_weight[class_index] <= write_data[7:0];
+          CLASS_STRICT: settings.class_strict <= write_data[CLASSES-1:0];
+          MCAST_SHARE: settings.mcast_share <= write_data[STORE_W-1:0];
+          16'b0000_0001_111?_??00: settings.mcast_rate[class_index] <= write_data[15:0];
+          IRQ_ENABLE: irq_enable <= write_data[IRQ_COUNT-1:0];
+          TBL_ID: table_id <= write_data[7:0];
+          TBL_INDEX: table_index <= write_data[15:0];
+          TBL_CMD: table_write <= write_data[1];
+          default: ;
+        endcase
+      end
+
+      // Spray stops using links that leave the mask as soon as the change starts
+      if (mode_close) begin
+        settings.link_mask <= settings.link_mask & link_mask_shadow;
+      end
+      if (flush_valid && flush_ready) begin
+        mode_flushed <= 1'b1;
+      end
+      if (mode_apply) begin
+        settings.mode <= bcf_mode_e'(mode_shadow[0]);
+        settings.classes8 <= mode_shadow[1];
+        settings.credit <= bcf_credit_e'(mode_shadow[3:2]);
+        settings.link_mask <= link_mask_shadow;
+      end
+    end
+  end
+
+  // Mode sequencer
+  // A mode change drains the VOQs of the classes it disables (every class for a change of mode) and the
+  // TX queues of links that leave the mask. What is still queued after DRAIN_TIMEOUT cycles is flushed.
+  typedef enum logic [2:0] {
+    SEQ_IDLE,
+    SEQ_DRAIN,
+    SEQ_FLUSH,
+    SEQ_FLUSH_WAIT,
+    SEQ_APPLY
+  } seq_state_e;
+
+  seq_state_e               seq_state;
+  logic                     mode_request;
+  logic       [CLASSES-1:0] request_classes;
+  logic       [  LINKS-1:0] request_links;
+  logic       [CLASSES-1:0] drain_classes;
+  logic       [  LINKS-1:0] drain_links;
+  logic       [       31:0] drain_count;
+  logic                     drained;
+
+  assign mode_busy = seq_state != SEQ_IDLE;
+  assign mode_request = do_write && address == MODE_CTRL && write_data[0];
+  assign mode_close = mode_request && (|request_classes || |request_links);
+  assign mode_apply = seq_state == SEQ_APPLY;
+  assign drained = (drain_classes & ~classes_empty) == '0 && (drain_links & ~tx_queues_empty) == '0;
+
+  always_comb begin
+    request_classes = '0;
+    request_links   = settings.link_mask & ~link_mask_shadow;
+    if (mode_shadow[0] != settings.mode) begin
+      request_classes = '1;
+      request_links   = settings.link_mask;
+    end else if (settings.classes8 && !mode_shadow[1]) begin
+      request_classes[CLASSES-1:CLASSES/2] = '1;
+    end
+  end
+
+  assign flush_valid   = seq_state == SEQ_FLUSH;
+  assign flush.classes = drain_classes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state     <= SEQ_IDLE;
+      drain_classes <= '0;
+      drain_links   <= '0;
+      drain_count   <= '0;
+    end else begin
+      unique case (seq_state)
+        SEQ_IDLE: begin
+          if (mode_request) begin
+            seq_state     <= mode_close ? SEQ_DRAIN : SEQ_APPLY;
+            drain_classes <= request_classes;
+            drain_links   <= request_links;
+            drain_count   <= '0;
           end
         end
-        DRAIN_TIMEOUT: drain_timeout <= write_data;
-        REORDER_TIMEOUT: settings.reorder_timeout <= write_data[15:0];
-        KEEPALIVE_INTERVAL: settings.keepalive_interval <= write_data[15:0];
-        LINK_UP_WORDS: settings.link_up_words <= write_data[7:0];
-        GATHER_WAIT: settings.gather_wait <= write_data[11:0];
-        REFRESH_PERIOD: settings.refresh_period <= write_data[15:0];
-        SLOW_THRESHOLD: settings.slow_threshold <= write_data[BACKLOG_W-1:0];
-        AGE_LIMIT: settings.age_limit <= write_data[19:0];
-        WRITEOFF_LIMIT: settings.writeoff_limit <= write_data[19:0];
-        CONTROL_BOUND: settings.control_bound <= write_data[15:0];
-        FLOW_LIMIT: settings.flow_limit <= write_data[9:0];
-        IDLE_LIMIT: settings.idle_limit <= write_data[19:0];
-        VOQ_CAP: settings.voq_cap <= write_data[BUF_W-1:0];
-        16'b0000_0000_100?_??00: settings.guaranteed[class_index] <= write_data[BUF_W-1:0];
-        16'b0000_0000_101?_??00, 16'b0000_0000_110?_??00, 16'b0000_0000_111?_??00,
-            16'b0000_0001_000?_??00:
-        settings.shared_threshold[3'(address[7:4]-4'ha)][dp_index] <= write_data[BUF_W-1:0];
-        16'b0000_0001_001?_??00, 16'b0000_0001_010?_??00:
-        settings.port_rate[4'(address[6:2]-5'h08)] <= write_data[15:0];
-        16'b0000_0001_011?_??00, 16'b0000_0001_100?_??00:
-        settings.port_share[4'(address[6:2]-5'h18)] <= write_data[STORE_W-1:0];
-        16'b0000_0001_101?_??00: settings.class_weight[class_index] <= write_data[7:0];
-        CLASS_STRICT: settings.class_strict <= write_data[CLASSES-1:0];
-        MCAST_SHARE: settings.mcast_share <= write_data[STORE_W-1:0];
-        16'b0000_0001_111?_??00: settings.mcast_rate[class_index] <= write_data[15:0];
-        IRQ_ENABLE: irq_enable <= write_data[IRQ_COUNT-1:0];
-        TBL_ID: table_id <= write_data[7:0];
-        TBL_INDEX: table_index <= write_data[15:0];
-        TBL_CMD: table_write <= write_data[1];
-        default: ;
+        SEQ_DRAIN: begin
+          drain_count <= drain_count + 1'b1;
+          if (drained) begin
+            seq_state <= SEQ_APPLY;
+          end else if (drain_count >= drain_timeout) begin
+            seq_state <= |drain_classes ? SEQ_FLUSH : SEQ_APPLY;
+          end
+        end
+        SEQ_FLUSH: begin
+          if (flush_ready) begin
+            seq_state <= SEQ_FLUSH_WAIT;
+          end
+        end
+        SEQ_FLUSH_WAIT: begin
+          if (flush_done) begin
+            seq_state <= SEQ_APPLY;
+          end
+        end
+        SEQ_APPLY: seq_state <= SEQ_IDLE;
+        default:   seq_state <= SEQ_IDLE;
       endcase
     end
   end
@@ -412,7 +520,7 @@ module bcf_regs
   logic mode_done;
   logic [IRQ_COUNT-1:0] clear;
 
-  assign mode_done = do_write && address == MODE_CTRL && write_data[0];
+  assign mode_done = mode_apply;
   // Unstrobed bytes clear nothing, so the strobe merge is not used here
   logic [31:0] strobe_mask;
 
@@ -480,6 +588,12 @@ module bcf_regs
   assert property (@(posedge clk) disable iff (!rst_n) start |=> !start);
   ack_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> ack);
+  request_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_request |-> !mode_busy);
+  flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid && !flush_ready |=> flush_valid);
+  flush_answered_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done |-> seq_state == SEQ_FLUSH_WAIT);
 `endif
 
 endmodule

@@ -248,7 +248,14 @@ module bcf_top
     assign link_xoff_ctl[link] = link_state[link].xoff_ctl;
   end
 
-  logic regs_irq;
+  // Mode changes
+  // No unit reports the occupancy of a class yet, so a change that disables classes always waits for
+  // DRAIN_TIMEOUT and flushes bcf_voq_ctl. bcf_ing_buf has no flush, so the packets stay queued.
+  logic           flush_valid;
+  logic           flush_ready;
+  bcf_voq_flush_t flush;
+  logic           flush_done;
+  logic           regs_irq;
 
   assign irq = regs_irq && rst_n;
 
@@ -257,33 +264,39 @@ module bcf_top
   bcf_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .pclk          (pclk),
-      .presetn       (apb_rst_n),
-      .bridge_rst_n  (bridge_rst_n),
-      .paddr         (paddr),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .pready        (pready),
-      .prdata        (prdata),
-      .pslverr       (pslverr),
-      .csr           (csr),
-      .irq           (regs_irq),
-      .irq_event     (irq_event),
-      .init_done     (init_done),
-      .link_up       (link_up),
-      .link_xoff_data(link_xoff_data),
-      .link_xoff_ctl (link_xoff_ctl),
-      .ready_vec     (ready_vec),
-      .tbl_req_valid (tbl_req_valid),
-      .tbl_req       (tbl_req),
-      .tbl_rsp_valid (tbl_rsp_valid),
-      .tbl_rsp       (tbl_rsp)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .pclk           (pclk),
+      .presetn        (apb_rst_n),
+      .bridge_rst_n   (bridge_rst_n),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .pready         (pready),
+      .prdata         (prdata),
+      .pslverr        (pslverr),
+      .csr            (csr),
+      .irq            (regs_irq),
+      .irq_event      (irq_event),
+      .init_done      (init_done),
+      .link_up        (link_up),
+      .link_xoff_data (link_xoff_data),
+      .link_xoff_ctl  (link_xoff_ctl),
+      .ready_vec      (ready_vec),
+      .tbl_req_valid  (tbl_req_valid),
+      .tbl_req        (tbl_req),
+      .tbl_rsp_valid  (tbl_rsp_valid),
+      .tbl_rsp        (tbl_rsp),
+      .classes_empty  ('0),
+      .tx_queues_empty(~(link_tx_data_valid | link_tx_ctl_valid)),
+      .flush_valid    (flush_valid),
+      .flush_ready    (flush_ready),
+      .flush          (flush),
+      .flush_done     (flush_done)
   );
 
   // Ingress
@@ -366,10 +379,10 @@ module bcf_top
       .restart_done_valid(),
       .restart_done      (),
       .link_down_event   (link_down_event),
-      .flush_valid       (1'b0),
-      .flush_ready       (),
-      .flush             ('0),
-      .flush_done        (),
+      .flush_valid       (flush_valid),
+      .flush_ready       (flush_ready),
+      .flush             (flush),
+      .flush_done        (flush_done),
       .elig_valid        (elig_valid),
       .elig_ready        (elig_ready),
       .elig              (elig),
