@@ -228,8 +228,8 @@ and in the model that found it.
 Registers and resets
 --------------------
 
-Bringing up the register and reset testbench of the top showed three places where the specification
-gave no outcome or a bound that could not hold.
+Bringing up the register and reset testbench of the top showed four places where the specification
+gave no outcome, was ambiguous or gave a bound that could not hold.
 
 .. list-table::
    :header-rows: 1
@@ -260,3 +260,11 @@ gave no outcome or a bound that could not hold.
      - Minor
      - The bound is 16 ``clk`` plus 8 ``pclk`` cycles.
      - ``make test-top`` (first access after each APB reset)
+   * - RR-4
+     - Outputs were low after a core reset "until the block is ready again". Before NODE_CFG the status
+       refresh fills the control gather buffers of absent nodes, IRQ_DROP is set, and with IRQ_ENABLE
+       written ``irq`` rose on a node that was not yet configured.
+     - Minor
+     - The outputs, ``irq`` included, stay low until NODE_CFG is written. Causes are still recorded and
+       show on ``irq`` once it is written.
+     - ``make test-top`` (outputs checked every cycle before NODE_CFG)

@@ -45,13 +45,14 @@ The two clocks are asynchronous. Both resets are active low. They assert asynchr
 through a reset synchronizer inside the block.
 
 A core reset (``rst_n`` low) on its own returns all core state to its reset values, the configuration
-registers, counters, tables and peer incarnations included. From the moment ``rst_n`` falls until the block
-is ready again, ``s_axis_tready``, ``m_axis_tvalid``, ``tx_valid`` and ``irq`` are low and the link
-receivers ignore their inputs. The APB side keeps working. An access to a core register answers with
-PSLVERR and read data 0 while BRIDGE.CORE_READY is 0, and an access that is waiting for the core when
-``rst_n`` falls ends the same way. CORE_READY falls within 4 ``pclk`` cycles of ``rst_n`` falling and rises
-within 4 ``pclk`` plus 4 ``clk`` cycles of ``rst_n`` rising, so an access in the first ``pclk`` cycle after
-the release still gets PSLVERR. The first access once CORE_READY is 1 completes normally.
+registers, counters, tables and peer incarnations included. From the moment ``rst_n`` falls until NODE_CFG
+is written again, ``s_axis_tready``, ``m_axis_tvalid``, ``tx_valid`` and ``irq`` are low and the link
+receivers ignore their inputs. Interrupt causes are still recorded in that time. The APB side keeps working.
+An access to a core register answers with PSLVERR and read data 0 while BRIDGE.CORE_READY is 0, and an
+access that is waiting for the core when ``rst_n`` falls ends the same way. CORE_READY falls within 4
+``pclk`` cycles of ``rst_n`` falling and rises within 4 ``pclk`` plus 4 ``clk`` cycles of ``rst_n`` rising,
+so an access in the first ``pclk`` cycle after the release still gets PSLVERR. The first access once
+CORE_READY is 1 completes normally.
 
 Streams and links are cut by a core reset. An ingress packet in progress is lost, and the next beat after
 the reset is taken as the first beat of a packet. An egress packet in progress stops without TLAST, so the

@@ -257,7 +257,8 @@ module bcf_top
   logic           flush_done;
   logic           regs_irq;
 
-  assign irq = regs_irq && rst_n;
+  // Causes still collect before NODE_CFG, but the line stays low until the node runs
+  assign irq = regs_irq && running;
 
   assign init_done = sched_init_done && reord_init_done && reasm_init_done && credit_init_done;
 
