@@ -56,13 +56,14 @@ First review
      - Serious
      - A per-destination ready vector masks picks and control gathering, and spray drops and counts a cell
        with no candidate.
-     - ``make test-spray``, ``make test-ing_sched``
+     - ``make test-spray``, ``make test-ing_sched``, ``make tb-system-reset`` (model adapters only)
    * - DR-7
      - Credit granted before a node's reset is spent after it and breaks conservation at the new egress.
      - Serious
      - Incarnation fields in grants and data cells, stale cells dropped without consuming credit, sequence
        and balance restart toward a node whose incarnation changed.
-     - ``make model`` (restart in the credit model); four-adapter reset run not run yet
+     - ``make model`` (restart in the credit model), ``make tb-system-reset`` (model adapters only, the RTL
+       system wrapper is not built)
    * - DR-8
      - With two cells of one source lost, the second waits a full timeout after the first is skipped.
      - Serious
@@ -96,7 +97,7 @@ First review
      - Serious
      - Vectors to every node on a local link-down, lost-grant detection from the received count, and a
        reorder timeout default that leaves room for it.
-     - ``make model``; link-cut run not run yet
+     - ``make model``, ``make tb-hotspot`` (model DUT only)
    * - DR-14
      - Status messages can overtake each other and leave a wrong status until the next vector.
      - Minor
@@ -106,7 +107,7 @@ First review
      - One VOQ could not reach 400 Gb/s with 16-cell jobs and a 10-cycle report loop.
      - Minor
      - A pick takes the whole allowance and jobs run back to back.
-     - ``make test-ing_sched`` (single VOQ throughput)
+     - ``make test-ing_sched`` (single VOQ throughput), ``make tb-single-voq`` (model DUT only)
    * - DR-16
      - Parked buffers held up to 19% of the pool.
      - Minor
@@ -121,7 +122,8 @@ First review
      - A rejoining link had the lowest deficit and took every cell.
      - Minor
      - A rejoining link starts at the current minimum.
-          - ``make test-spray`` (a rejoining link starts at the deficit of the link chosen last, a known issue)
+     - ``make test-spray`` (a link that rejoins after another ran 200 cells ahead takes 2 of the next 24
+       cells over 12 links)
    * - DR-19
      - The egress stream cannot carry 400 Gb/s of 64 or 129-byte packets at one beat per cycle.
      - Minor
@@ -187,6 +189,45 @@ Second review
      - Idle time counts only while the flow has credit outstanding or its VOQ reports off.
      - Not run yet (bcf_egr_reasm test)
 
+Harness runs
+------------
+
+The top-level runs of the reference model in the harness found these faults in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HR-1
+     - Eight sources oversubscribe a 100 Gb/s port. The port sits at its share, so only flows with an open
+       packet are granted, and each opens its next packet in the cell that ends the last one. A source whose
+       grant ended on a packet boundary got nothing for 150,000 cycles.
+     - Serious
+     - A flow refused at the head of its class becomes the port's waiting flow and claims a maximum-size
+       packet against the other grants until it is granted.
+     - ``make tb-isolation`` (every source delivers in every window)
+   * - HR-2
+     - In the same run, grants made to flows served alone bypass the flows' deficits. Over 150,000 cycles
+       the eight sources received between 0.95 and 1.07 of their eighth, and up to 11% off in a
+       50,000-cycle window.
+     - Minor
+     - A grant made while served alone is taken off the flow's deficit, which may go below zero.
+     - ``make tb-isolation`` (between 0.975 and 1.027 over 150,000 cycles)
+   * - HR-3
+     - At first contact a source's first status message carries dst_inc 0 and is dropped. The vector that
+       follows makes the flow normal with its backlog unknown, the egress grants SLOW_THRESHOLD cells, and
+       the source waits for grants covering the 36 cells it had reported. Two of the eight sources got
+       nothing for 12,000 cycles, until the next refresh.
+     - Serious
+     - A vector entry that reports a VOQ as normal counts as a status message with a backlog of
+       SLOW_THRESHOLD, and the grant table states that value for a normal flow known only from a vector.
+     - ``make tb-isolation``
+
 Model counterexamples
 ---------------------
 
@@ -224,6 +265,129 @@ and in the model that found it.
      - An aging return and a job take the same cell of balance, which goes negative.
      - The offer is withdrawn and any job in flight reports before an aging return.
      - ``make model``, ``make test-voq_ctl`` (aging)
+
+Fabric units
+------------
+
+Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FU-1
+     - bcf_ctl sent control cells with first_seg 0xFF, while the header rules and the control cell example
+       in Cell length and CRC give 0 for every field a control cell does not use.
+     - Minor
+     - Control cells carry zero in seq, port, tc, vcount and first_seg, as the specification says. The
+       first_seg row of the header table now says that 0xFF applies to data cells.
+     - ``make test-ctl`` (every unused header field of every sent control cell is zero, and random values
+       in received cells are ignored)
+   * - FU-2
+     - A 17-cell job reaches a node whose only link is under XOFF. The 6-cell data queue fills and spray
+       holds the next cell at its input, so every other node's cells wait behind it until the XOFF ends.
+     - Serious
+     - Data queues of 31 cells, sized from the scheduler's bounds (6 cells ahead of a checked cell, 17 late
+       cells after a fall, 3 not yet counted). Ready needs a link with at most 2 cells, cells of ready
+       destinations stop at a fill line of 11, and a queue under XOFF takes cells only when no other link
+       has room. Spray never holds a cell, and an assertion checks that every data cell finds room.
+     - ``make test-spray`` (XOFF for 20,000 cycles on node 9's only link: no cell lost, 13,750 cells to the
+       other nodes with and without the XOFF)
+   * - FU-3
+     - After a run of cells to a node reached by link 0 alone, link 5 rejoins at the deficit of the last
+       choice, two cells above the other links, and gets none of the next 24 cells.
+     - Minor
+     - A link that is down or out of the mask follows the smallest deficit among the active links.
+     - ``make test-spray`` (rejoin case, link 5 takes 2 of 24 cells)
+   * - FU-4
+     - The specification said control cells do not touch the deficits, while bcf_spray adds their bytes, so
+       the byte balance of the specification and of the unit test disagreed.
+     - Minor
+     - The specification now counts control bytes in the deficits, so the links are level in bytes of both
+       kinds.
+     - ``make test-spray`` (balance of data and control bytes within two cells)
+   * - FU-5
+     - With XOFF holding cells in spray's queues, software clears CTRL.ENABLE and then XOFF ends. bcf_link
+       starts the waiting cells although a paused node must start no cell.
+     - Minor
+     - bcf_link starts a cell only while ENABLE is 1 and the link is up. Link-control words go on, and a
+       cell in progress finishes.
+     - ``make test-link`` (ENABLE cleared under traffic for three keepalive intervals)
+   * - FU-6
+     - A grant waits in bcf_ctl for a node whose only link is down, and is sent 6,000 cycles later. The
+       egress has written it off as lost meanwhile, and the source's cells arrive as late cells.
+     - Serious
+     - bcf_ctl drops and counts a node's waiting messages once the oldest has waited 512 cycles unsent, so
+       a message is sent within its share of the control delivery bound or not at all.
+     - ``make test-ctl`` (nodes unready for 2,000 cycles at a time, every message sent within 712 cycles of
+       being taken or counted as dropped, the oldest after 523)
+
+Review of bcf_voq_ctl
+---------------------
+
+A later review of bcf_voq_ctl worked small-packet load and absent nodes through the unit. The failing cases
+are reproduced by ``make test-voq_ctl`` on the design as it was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VR-1
+     - Uniform one-packet jobs over all 8,192 VOQs need one offer to the picker per cycle. Every job cost
+       an offer and a separate settle event on the single elig port, and an offer that found its bank's
+       FIFO full waited for the next walk lap, so the picker got 0.769 offers per cycle.
+     - Serious
+     - The settle owed after a job report rides on the VOQ's next offer, since the picker holds nothing for
+       that VOQ meanwhile. An offer or return that finds its FIFO full puts the row in a retry queue of its
+       bank, and a status a resend queue. Each holds a row at most once and is served between events.
+     - ``make test-voq_ctl`` (small packets, 0.993 offers per cycle over 100,000 cycles, at least 0.98
+       required)
+   * - VR-2
+     - Under the same load, status messages that found the bank's status FIFO full waited for the next walk
+       lap, and the walk's own repairs could be turned away again, so no delay bound held.
+     - Serious
+     - The resend queue above. A resend is issued only when the status FIFO has room for it and for every
+       op ahead of it, and while statuses wait for a resend, new ones queue behind them. Statuses take every
+       other message. The specification states a bound of 16,640 cycles.
+     - ``make test-voq_ctl`` (small packets: at 45% load the longest status delay is 51 cycles, at full
+       load 1,285 cycles, both checked against the bound)
+   * - VR-3
+     - The unit had no ready vector. Refresh vectors and statuses went to absent nodes, whose gather
+       buffers in bcf_ctl filled and dropped messages.
+     - Serious
+     - bcf_voq_ctl takes the ready vector. Vectors, statuses and returns are built only for ready nodes,
+       messages that were waiting when a node fell unready are discarded and counted, and a node whose
+       ready bit rises gets a status vector.
+     - ``make test-voq_ctl`` (unready nodes: 24 absent nodes get nothing, a node back from an unready spell
+       gets its vector and the egress view matches the model)
+   * - VR-4
+     - bcf_voq_ctl.sv held the walk, the peer sequencer, the intake and the table port in over 700 lines of
+       logic, past the split the RTL rules ask for.
+     - Minor
+     - The walk is in bcf_voq_walk and the peer sequencer in bcf_voq_restart. The bank's event queue and
+       its retry queues moved to bcf_voq_queue and bcf_voq_retry, which keeps bcf_voq_bank near 600 lines
+       of logic as it grew.
+     - ``make lint-bcf_voq_ctl``, ``make elab-bcf_voq_ctl``, ``make test-voq_ctl``
+   * - VR-5
+     - A one-packet job makes its VOQ send two status messages (on at the enqueue, off at the grant), and
+       bcf_ctl takes one message per cycle, shared with the egress grants. One such job per cycle therefore
+       needs more control messages than the path carries. In the small-packet test at full load, where
+       the test's stand-in egress grants each packet 600 cycles after its enqueue, 97% of the turn-on
+       messages have not reached the egress when the grant arrives.
+     - Serious
+     - None in bcf_voq_ctl. Granting slow flows only while the grants since their report do not cover the
+       reported backlog, as for normal flows, would make the off message unnecessary.
+     - Not run at the top level (found by reasoning and by the small-packet unit test)
 
 Registers and resets
 --------------------

@@ -43,6 +43,7 @@ enum Counter : int {
   CTL_RESTARTS,
   CTL_RESTART_DISCARDS,
   CTL_DISABLED,
+  CTL_AGED,
   EGR_CELLS,
   EGR_WRONG_INC,
   EGR_OTHER_NODE,
@@ -83,7 +84,7 @@ enum LinkCounter : int {
   LINK_COUNTER_COUNT = 0x10
 };
 
-enum class SprayResult { queued, waiting, dropped };
+enum class SprayResult { queued, dropped };
 
 // Source side
 struct QueuedPacket {
@@ -104,6 +105,7 @@ struct Voq {
   int vcount = 0;
   Status reported = Status::off;
   int reported_uncovered = 0;
+  int granted_since_status = 0;
   uint64_t last_use = 0;
   int buffers = 0;
   bool listed = false;
@@ -143,7 +145,6 @@ struct Link {
   bool xoff_data = false;
   bool xoff_ctl = false;
   uint64_t reach = 0;
-  bool rejoin = true;
   int64_t deficit = 0;
   std::deque<Cell> data_queue;
   std::deque<Cell> ctl_queue;
@@ -231,6 +232,7 @@ struct Flow {
 struct CreditPort {
   PortCredit credit;
   int owner = -1;
+  int waiting = -1;
   int64_t bucket = 16LL * kRateOne;
   uint64_t bucket_time = 0;
   std::array<std::deque<std::pair<int, uint32_t>>, kClasses> drr_list;
@@ -347,6 +349,7 @@ struct Adapter::Impl {
   void spray();
   void link_tick();
   void update_ready();
+  void level_deficits();
   SprayResult spray_data(Cell& cell);
   void set_link_state(int link, bool up, bool xoff_data, bool xoff_ctl, uint64_t reach);
   void rx_cell(int link, const Cell& cell);
@@ -387,6 +390,7 @@ struct Adapter::Impl {
   bool try_open_alone(int port, int tc, int64_t budget, int* granted);
   bool gate_open(int flow_index, int cells, int* draw);
   bool gate_other(int flow_index, int cells);
+  int64_t waiting_claim(int port, int flow_index);
   void issue(int flow_index, int cells, int draw);
   void credit_timers();
   void backstop_scan();

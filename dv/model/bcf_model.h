@@ -33,6 +33,7 @@ constexpr int kBuffers = 32768;
 constexpr int kLocalVoqs = kPorts * kClasses;
 constexpr int kVoqs = kNodes * kLocalVoqs;
 constexpr int kRateOne = 65536;
+constexpr uint64_t kMessageAge = 512;
 constexpr uint8_t kNoSegment = 0xFF;
 constexpr uint8_t kSegmentMark = 0xB5;
 
@@ -186,10 +187,12 @@ struct Settings {
   // Build size: 8,192 for the full build, 512 for the layout build
   int voqs = kVoqs;
 
-  // Link queue sizes and the ready margin. The control queue size is the model's own.
-  int tx_data_cells = 6;
+  // Link queue sizes, the fill line of the data queues and the most data cells a link toward a ready node
+  // holds
+  int tx_data_cells = 31;
   int tx_ctl_cells = 4;
-  int ready_room = 4;
+  int fill_line = 11;
+  int ready_cells = 2;
 
   Settings();
   int credit_cells() const;
@@ -303,6 +306,9 @@ class Scoreboard {
   uint64_t mismatches() const;
   uint64_t pending() const;
 
+  // Packets not delivered and not dropped at the ingress, with source and destination in the masks
+  uint64_t undelivered(uint64_t sources, uint64_t destinations) const;
+
  private:
   struct Impl;
   std::unique_ptr<Impl> impl_;
@@ -320,6 +326,9 @@ class Stats {
   std::vector<std::map<int, double>> shares(int dst, int port, uint64_t from, uint64_t to,
                                             uint64_t window) const;
   double share_error(int dst, int port, int sources, uint64_t from, uint64_t to, uint64_t window) const;
+
+  // Flows {source, destination, port, class} with at least one delivered packet
+  uint64_t flows_served() const;
 
   // Longest delivery gap of a source and destination pair after the fault
   uint64_t resume_time(uint64_t fault_cycle) const;

@@ -380,6 +380,7 @@ module bcf_top
       .restart_done_valid(),
       .restart_done      (),
       .link_down_event   (link_down_event),
+      .ready_vec         (ready_vec),
       .flush_valid       (flush_valid),
       .flush_ready       (flush_ready),
       .flush             (flush),
