@@ -419,8 +419,8 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
 Registers and resets
 --------------------
 
-Bringing up the register and reset testbench of the top showed two places where the specification
-gave no outcome.
+Bringing up the register and reset testbench of the top showed four places where the specification
+gave no outcome, was ambiguous or gave a bound that could not hold.
 
 .. list-table::
    :header-rows: 1
@@ -444,3 +444,18 @@ gave no outcome.
      - Minor
      - An access during the clear answers ERROR, and the clear ends before STATUS.INIT_DONE rises.
      - ``make test-top`` (GROUPS after power-up and after the core reset)
+   * - RR-3
+     - The first access after an APB reset was bounded by 16 ``clk`` cycles of extra wait. With ``pclk``
+       slower than ``clk``, the dropped access's acknowledge and the fall of its request take two more
+       crossings at ``pclk`` before the next request can start.
+     - Minor
+     - The bound is 16 ``clk`` plus 8 ``pclk`` cycles.
+     - ``make test-top`` (first access after each APB reset)
+   * - RR-4
+     - Outputs were low after a core reset "until the block is ready again". Before NODE_CFG the status
+       refresh fills the control gather buffers of absent nodes, IRQ_DROP is set, and with IRQ_ENABLE
+       written ``irq`` rose on a node that was not yet configured.
+     - Minor
+     - The outputs, ``irq`` included, stay low until NODE_CFG is written. Causes are still recorded and
+       show on ``irq`` once it is written.
+     - ``make test-top`` (outputs checked every cycle before NODE_CFG)
