@@ -661,15 +661,17 @@ void Run::report_targets() {
     uint64_t stall = std::max(meter_.longest_after(watch.cycle), watch.longest_remote);
     uint64_t longest = 0;
     int waiting = 0;
+    std::pair<int, int> slowest{-1, -1};
     for (const auto& entry : watch.gaps) {
-      if (!entry.second.resumed) {
-        ++waiting;
-        longest = ReorderMeter::kWatchSpan;
-      } else {
-        longest = std::max(longest, entry.second.resumed - watch.cycle);
+      uint64_t took = entry.second.resumed ? entry.second.resumed - watch.cycle : ReorderMeter::kWatchSpan;
+      if (!entry.second.resumed) ++waiting;
+      if (took >= longest) {
+        longest = took;
+        slowest = entry.first;
       }
     }
     std::string measured = grouped(longest) + " cycles over " + std::to_string(watch.gaps.size()) + " pairs";
+    if (slowest.first >= 0) measured += ", slowest " + std::to_string(slowest.first) + " to " + std::to_string(slowest.second);
     if (waiting) measured += ", " + std::to_string(waiting) + " not resumed";
     measured += " (reorder stall " + grouped(stall) + ")";
     add("recovery, link " + std::to_string(watch.link) + " cut", measured,
