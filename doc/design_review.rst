@@ -217,7 +217,8 @@ The top-level runs of the reference model in the harness found these faults in t
        50,000-cycle window.
      - Minor
      - A grant made while served alone is taken off the flow's deficit, which may go below zero.
-     - ``make tb-isolation`` (between 0.975 and 1.027 over 150,000 cycles)
+     - ``make tb-isolation`` (between 0.982 and 1.007 over the 200,000-cycle window with HR-3, worst
+       50,000-cycle window 6.7% off, so the 3% target is still missed)
    * - HR-3
      - At first contact a source's first status message carries dst_inc 0 and is dropped. The vector that
        follows makes the flow normal with its backlog unknown, the egress grants SLOW_THRESHOLD cells, and

@@ -184,6 +184,10 @@ struct Settings {
   uint32_t mcast_share = 1024;
   std::array<uint32_t, kClasses> mcast_rate;
 
+  // Cycles added before the first refresh, so that adapters started together can refresh out of step.
+  // This is the model's own; the specification leaves the phase open.
+  uint64_t refresh_phase = 0;
+
   // Build size: 8,192 for the full build, 512 for the layout build
   int voqs = kVoqs;
 

@@ -24,7 +24,7 @@ Adapter::Impl::Impl(const Settings& settings) : cfg(settings) {
   for (auto& port : ports) port.credit.reserve = kPacketMaxCells;
   reserved_total = static_cast<int64_t>(kPorts) * kPacketMaxCells;
   for (int p = 0; p < kPorts; ++p) tx_bucket[p] = 16LL * kRateOne;
-  next_refresh = cfg.refresh_period;
+  next_refresh = cfg.refresh_period + cfg.refresh_phase;
 }
 
 // Ingress

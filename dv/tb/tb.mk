@@ -98,6 +98,15 @@ tb-strict-idle: obj/bcf_tb
 	$(TB_RUN) --nodes=16 --credit=1024 --traffic=strictidle --delay=100-100 --warmup=0 --cycles=160000 --seed=3 \
 		--log=$(TB_BUILD)/$@-$(TB_DUT).log
 
+# The remote adapters refresh in step: their vectors meet on one plane and hold the DUT's data cells
+# behind them long enough to overrun the receiver's window. A known issue of the control cell link choice.
+.PHONY: tb-refresh-incast
+KNOWN_ISSUE_TESTS += tb-refresh-incast
+
+tb-refresh-incast: obj/bcf_tb
+	$(TB_RUN) --traffic=single,node=1,port=0 --sync-refresh=1 --warmup=0 --cycles=20000 --seed=1 \
+		--log=$(TB_BUILD)/$@-$(TB_DUT).log
+
 # The runs of the requirements and the long directed runs, outside make test. Each exits non-zero on a
 # mismatch (1), a refused option (2) or a missed target (3). TB_DUT=rtl runs them on the RTL top.
 TB_LONG_RUNS := tb-uniform tb-uniform-2down tb-mesh tb-hotspot tb-isolation tb-single-voq tb-system-reset

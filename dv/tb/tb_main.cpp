@@ -204,6 +204,9 @@ Run::Run(const Options& options, int argc, char** argv)
     if (dut_at_[n] >= 0) continue;
     bcf::Settings settings = settings_for(n);
 
+    // Adapters of a chassis come up at different times, so their refreshes are spread over the period
+    if (!options_.sync_refresh) settings.refresh_phase = static_cast<uint64_t>(n) * settings.refresh_period / bcf::kNodes;
+
     // The hot sources hold a short backlog so that the oversubscribed port drains soon after traffic stops
     if (options_.traffic.kind == TrafficKind::hotspot) settings.voq_cap = kHotspotVoqCap;
     remote_index_[n] = static_cast<int>(remotes_.size());

@@ -254,6 +254,9 @@ struct Parser {
       } else {
         return fail("--dut takes rtl or model");
       }
+    } else if (name == "sync-refresh") {
+      if (value != "0" && value != "1") return fail("--sync-refresh takes 0 or 1");
+      out->sync_refresh = value == "1";
     } else if (name == "nodes") {
       if (!to_int(value, 2, 64, &out->nodes)) return fail("--nodes takes 2 to 64");
     } else if (name == "node") {
@@ -291,6 +294,7 @@ const char* usage() {
          "  --seed=N --cycles=N (200000) --warmup=N (20000) --drain=N (200000)\n"
          "  --nodes=N (64) --node=N (0) --delay=MIN-MAX (200-1200) --backpressure=P --fe-xoff=WORDS\n"
          "  --log=FILE                 packet verdicts (build/tb/SEED.log)\n"
+         "  --sync-refresh=0|1         remote adapters refresh in step (0: spread over the period by node)\n"
          "  --system=1|4 --reset-at=N  four adapters (model DUT only), node 1 reset at traffic cycle N\n";
 }
 

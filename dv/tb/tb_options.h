@@ -60,6 +60,7 @@ struct Options {
   double backpressure = 0;
   int fe_xoff_words = 0;
   int system = 1;
+  bool sync_refresh = false;
   uint64_t reset_at = 0;
   std::string command;
 };
