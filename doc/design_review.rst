@@ -327,3 +327,121 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        a message is sent within its share of the control delivery bound or not at all.
      - ``make test-ctl`` (nodes unready for 2,000 cycles at a time, every message sent within 712 cycles of
        being taken or counted as dropped, the oldest after 523)
+
+Review of bcf_voq_ctl
+---------------------
+
+A later review of bcf_voq_ctl worked small-packet load and absent nodes through the unit. The failing cases
+are reproduced by ``make test-voq_ctl`` on the design as it was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VR-1
+     - Uniform one-packet jobs over all 8,192 VOQs need one offer to the picker per cycle. Every job cost
+       an offer and a separate settle event on the single elig port, and an offer that found its bank's
+       FIFO full waited for the next walk lap, so the picker got 0.769 offers per cycle.
+     - Serious
+     - The settle owed after a job report rides on the VOQ's next offer, since the picker holds nothing for
+       that VOQ meanwhile. An offer or return that finds its FIFO full puts the row in a retry queue of its
+       bank, and a status a resend queue. Each holds a row at most once and is served between events.
+     - ``make test-voq_ctl`` (small packets, 0.993 offers per cycle over 100,000 cycles, at least 0.98
+       required)
+   * - VR-2
+     - Under the same load, status messages that found the bank's status FIFO full waited for the next walk
+       lap, and the walk's own repairs could be turned away again, so no delay bound held.
+     - Serious
+     - The resend queue above. A resend is issued only when the status FIFO has room for it and for every
+       op ahead of it, and while statuses wait for a resend, new ones queue behind them. Statuses take every
+       other message. The specification states a bound of 16,640 cycles.
+     - ``make test-voq_ctl`` (small packets: at 45% load the longest status delay is 51 cycles, at full
+       load 1,285 cycles, both checked against the bound)
+   * - VR-3
+     - The unit had no ready vector. Refresh vectors and statuses went to absent nodes, whose gather
+       buffers in bcf_ctl filled and dropped messages.
+     - Serious
+     - bcf_voq_ctl takes the ready vector. Vectors, statuses and returns are built only for ready nodes,
+       messages that were waiting when a node fell unready are discarded and counted, and a node whose
+       ready bit rises gets a status vector.
+     - ``make test-voq_ctl`` (unready nodes: 24 absent nodes get nothing, a node back from an unready spell
+       gets its vector and the egress view matches the model)
+   * - VR-4
+     - bcf_voq_ctl.sv held the walk, the peer sequencer, the intake and the table port in over 700 lines of
+       logic, past the split the RTL rules ask for.
+     - Minor
+     - The walk is in bcf_voq_walk and the peer sequencer in bcf_voq_restart. The bank's event queue and
+       its retry queues moved to bcf_voq_queue and bcf_voq_retry, which keeps bcf_voq_bank near 600 lines
+       of logic as it grew.
+     - ``make lint-bcf_voq_ctl``, ``make elab-bcf_voq_ctl``, ``make test-voq_ctl``
+   * - VR-5
+     - A one-packet job makes its VOQ send two status messages (on at the enqueue, off at the grant), and
+       bcf_ctl takes one message per cycle, shared with the egress grants. One such job per cycle therefore
+       needs more control messages than the path carries. In the small-packet test at full load, where
+       the test's stand-in egress grants each packet 600 cycles after its enqueue, 97% of the turn-on
+       messages have not reached the egress when the grant arrives.
+     - Serious
+     - None in bcf_voq_ctl. Granting slow flows only while the grants since their report do not cover the
+       reported backlog, as for normal flows, would make the off message unnecessary.
+     - Not run at the top level (found by reasoning and by the small-packet unit test)
+
+Registers and resets
+--------------------
+
+Bringing up the register and reset testbench of the top showed two places where the specification
+gave no outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR-1
+     - bcf_ing_sched counts picks, jobs, early stops, cancelled picks and reports, and its unit test reads
+       them, but the ING table had no index for them, so they answered where the specification says
+       ERROR.
+     - Minor
+     - They are listed at ING 0x0030 to 0x0035. The four counters of 0x0300 to 0x0303 are kept apart.
+     - ``make test-ing_sched``, ``make test-top`` (ING 0x0300, ERROR at 0x0304)
+   * - RR-2
+     - A GROUPS write in the first 4,096 cycles after a core reset meets the clear of the table, which owns
+       its write port. Either the write is lost or the clear is broken.
+     - Minor
+     - An access during the clear answers ERROR, and the clear ends before STATUS.INIT_DONE rises.
+     - ``make test-top`` (GROUPS after power-up and after the core reset)
+   * - FU-7
+     - Mesh mode with two peers of six links each and uneven load. Every choice for one peer pulled the
+       other group's deficits to its own level, so neither group stayed level (up to 5,200 bytes apart
+       within a group of four links).
+     - Serious
+     - In mesh mode the floor, the ceiling and the rejoin level apply within the group of the last choice
+       only, and a link that moves to another group starts at that group's smallest deficit. Deficits
+       that drifted apart can no longer leave a cell without a link, because the lowest candidate takes
+       it when no candidate beats all others.
+     - ``make test-spray`` (two peers of six links and three of four, each group within 256 bytes; links
+       coming and going and peers moving in mesh mode without loss)
+   * - FU-8
+     - A mode change kept each link's reachability until its next link-control word, although the
+       specification clears it, so spray could place cells by the old mode's reachability.
+     - Minor
+     - bcf_link clears reachability when the mode changes, while XOFF keeps following every word.
+     - ``make test-link`` (reachability is 0 right after the change to mesh mode, then the peer's node;
+       words from a fabric element give none in mesh mode)
+   * - FU-9
+     - Before NODE_CFG is written, bcf_link kept its keepalive schedule, counted 3,351 link-control words as
+       sent on link 0 and took in the element's words, although the link must send nothing and ignore what
+       it receives until then.
+     - Minor
+     - bcf_link sends no link-control word, ignores received words and holds its keepalive timer until
+       NODE_CFG has been written.
+     - ``make test-link`` (1,700 cycles before NODE_CFG with the element sending: no word sent, link down,
+       every counter at 0)

@@ -531,11 +531,27 @@ reported backlog of 511 means 511 cells or more, and the egress then grants a no
 in flight, so a single VOQ can reach 400 Gb/s. A
 VOQ is eligible to send while it holds data and a positive balance. Its cells each use one cell of balance.
 
+A status message is handed to bcf_ctl within 16,640 cycles of the event that changed the status, counting
+only the cycles in which bcf_ctl can take a message from bcf_voq_ctl. Each VOQ has at most one status
+change waiting, and the bound is approached only when statuses change faster than bcf_ctl takes them, for
+example when a thousand VOQs change together. A change that is undone before its message leaves is not
+sent. For example, a VOQ that turns on and is covered by a grant
+before its status message leaves sends neither message.
+
+Nothing is sent toward a node whose ready bit is 0. The ready vector decides rather than the known-peer
+vector, because bcf_ctl only sends cells to ready nodes, so a message for an unready node would wait in its
+gather buffer and, once 60 wait there, be dropped. Status changes of VOQs toward an unready node are kept
+and the node gets a status vector when its ready bit rises. A status, return or vector message that is
+already waiting in bcf_voq_ctl when the ready bit falls is discarded and counted, and the cells of a
+discarded return are left to the backstop write-off. At most two messages for a node can be handed over
+after its ready bit falls, so bcf_ctl drops none of ours while ready bits are steady.
+
 The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
 
 * every REFRESH_PERIOD cycles to every node whose ready bit is set,
 * to every ready node at once when one of its own links goes down,
-* to a peer as soon as it learns that peer's incarnation, at first contact or at a restart.
+* to a peer as soon as it learns that peer's incarnation, at first contact or at a restart,
+* to a node whose ready bit rises.
 
 Entries for a class that is not active report off.
 
@@ -831,9 +847,15 @@ their candidates in turn, those without XOFF for control first, and add their by
 the links are level in bytes of both kinds. While a link is down or out of the mask its deficit follows the
 smallest deficit among the links that are set in the mask and up. A link that becomes a candidate again
 therefore starts level with the least loaded link, and it neither takes a run of cells nor waits for the
-others to catch up. A cell with no candidate is dropped and counted. For data cells that happens only when
+others to catch up. A link that comes up is used from the second cycle after ``up`` rises. A cell with no candidate is dropped and counted. For data cells that happens only when
 no link in the mask and up reaches the destination, or when the links changed while the cell was on its way,
 because the queues are sized so that they never run full.
+
+In mesh mode every link reaches the one peer at its far end, so the links form one group per peer and a
+peer's cells are spread over its group only. Spray then keeps the deficits level within each group and
+never compares the deficits of two groups, which drift apart when the peers get different loads. A link
+that is down follows the smallest deficit of its group, and a link whose peer changes starts at the
+smallest deficit of the other links of its new group.
 
 Each link has a data queue of 31 cells and a control queue of 4 cells. Each link queue sends control cells
 ahead of data cells at each cell boundary, and a due link-control word goes ahead of both.
@@ -929,6 +951,27 @@ mode changes, so it is learned again from the next word.
 When a link goes down, the cells in its TX queues are dropped and counted. The cell in transmission
 finishes. The link's reachability is cleared, the ready vector follows, and the node sends status vectors to
 every ready node.
+
+Mesh mode
+~~~~~~~~~
+
+In mesh mode (``mode`` 1 in MODE) two or three adapters are joined directly, without fabric elements. Each
+link is wired in both directions to one link of one peer adapter. The split of the 12 links among the peers
+is free, and each adapter learns it from the link-control words, so a testbench can wire links 0 to 5 to
+one peer and 6 to 11 to the other, or all 12 to a single peer. A peer's share of the payload rate follows
+its share of the links, which makes 324 Gb/s of cell payload for a peer with six links.
+
+Everything on a link works as in fabric mode. Each adapter sends link-control words with sender 0, its own
+node, reach_valid 0 and reach 0, at least every KEEPALIVE_INTERVAL cycles and whenever its XOFF state
+changes, and it follows the XOFF rules of Transmit and Receive. A testbench model of a peer adapter must do
+the same, and its wire and PCS delay must leave room for the XOFF round trip given under Receive.
+
+A link's reachability is the node of the latest good link-control word from an adapter. Words from a fabric
+element give no reachability in mesh mode, and a change of mode clears reachability until the next word
+arrives. So ``ready_vec`` has bits only for the peers, and a packet for any other node is dropped at the
+ingress as an unready destination. Cells and messages keep their formats, and sequence numbers,
+incarnations, credit and reordering work per pair of adapters as in fabric mode. An adapter never forwards
+a cell. A cell that arrives for another node is dropped and counted like one misrouted by a fabric element.
 
 Mode changes
 ------------
@@ -1391,6 +1434,12 @@ Index    Owner           Content
 0x0007   bcf_ing_seg     Dropped: bad length
 0x0008   bcf_ing_seg     Dropped: admission refused
 0x0009   bcf_ing_seg     Dropped: buffer cut
+0x0030   bcf_ing_sched   Data cells sent, unicast and multicast
+0x0031   bcf_ing_sched   VOQ picks
+0x0032   bcf_ing_sched   Dequeue jobs started
+0x0033   bcf_ing_sched   Jobs stopped early: destination unready
+0x0034   bcf_ing_sched   Picks dropped before their first job: destination unready
+0x0035   bcf_ing_sched   Job reports sent to bcf_voq_ctl
 0x0100   bcf_ing_buf     Packets flushed by a mode change
 0x0101   bcf_ing_buf     Gauge: free buffers in [15:0], used buffers in [47:32], same cycle
 0x0200   bcf_voq_ctl     Grant cells accepted
@@ -1399,6 +1448,8 @@ Index    Owner           Content
 0x0203   bcf_voq_ctl     Balance cells cleared at peer restarts
 0x0204   bcf_voq_ctl     Status messages sent
 0x0205   bcf_voq_ctl     Vector messages sent
+0x020D   bcf_voq_ctl     Messages discarded: node not ready
+0x020E   bcf_voq_ctl     Return cells discarded: node not ready
 0x0300   bcf_ing_sched   Unicast data cells sent
 0x0301   bcf_ing_sched   Multicast data cells sent
 0x0302   bcf_ing_sched   Multicast copies dropped: unready node
@@ -1429,7 +1480,8 @@ GROUPS (0x03)
 ~~~~~~~~~~~~~
 
 Read and write, owned by bcf_ing_sched, indexed by group (0 to 4,095). Bit n of the 64-bit entry puts node n
-in the group. Every group is empty after a core reset.
+in the group. Every group is empty after a core reset. The table is cleared in the first 4,096 cycles after
+the reset, and an access during the clear answers ERROR. The clear ends before STATUS.INIT_DONE rises.
 
 LINK (0x04)
 ~~~~~~~~~~~

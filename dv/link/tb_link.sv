@@ -384,6 +384,7 @@ module tb_link;
   bit port_xoff[2] = '{0, 0};
   longint unsigned port_xoff_time[2] = '{0, 0};
   longint unsigned enable_off_time = 0;
+  int unsigned sent_unconfigured = 0;
   longint unsigned last_tx_lcw = 0;
   bit tx_lcw_known = 0;
   longint unsigned last_rx_lcw = 0;
@@ -557,6 +558,8 @@ module tb_link;
 
   // Events of the words as the DUT sees them
   function automatic void port_event(peer_word_t word);
+    // Words are ignored until NODE_CFG
+    if (!csr.configured) return;
     if (word.valid && word.start && word.pcs_ok && word.item >= 0) begin
       clean[word.item] = 1'b1;
     end
@@ -704,6 +707,7 @@ module tb_link;
     bit work;
 
     // DUT transmitter, at its own port
+    if (rst_n && tx_valid && !csr.configured) sent_unconfigured++;
     if (rst_n && tx_valid && tx.start) begin
       bcf_lcw_t lcw;
       bcf_cell_hdr_t header;
@@ -826,8 +830,10 @@ module tb_link;
       good_hist = '{good_words, good_hist[0], good_hist[1], good_hist[2]};
       if (state.up && cycle - last_rx_lcw > 3 * KEEPALIVE + 4) fail("link did not go down");
       if (!state.up && state.reach != '0) fail("reachability while down");
-      if (state.up && cycle - last_rx_lcw >= 4 && state.reach != want_reach) begin
-        fail("wrong reachability");
+      // A word that meets a change of mode may be taken in either mode, or not at all
+      if (state.up && cycle - last_rx_lcw >= 4 && cycle - mode_time >= 3 && state.reach != want_reach
+          && !(last_rx_lcw + 4 >= mode_time && last_rx_lcw <= mode_time + 4 && state.reach == '0)) begin
+        fail($sformatf("wrong reachability %h, want %h", state.reach, want_reach));
       end
 
       // A keepalive interval without a good link-control word starts the count of good words again
@@ -837,6 +843,18 @@ module tb_link;
       end
       was_up   <= state.up;
       in_reset <= 0;
+    end
+  end
+
+  // A change of mode clears reachability until the next link-control word
+  bcf_mode_e mode_seen = MODE_FABRIC;
+  longint unsigned mode_time = 0;
+
+  always @(posedge clk) begin
+    if (csr.mode != mode_seen) begin
+      mode_seen = csr.mode;
+      mode_time = cycle;
+      want_reach = '0;
     end
   end
 
@@ -1018,6 +1036,7 @@ module tb_link;
     csr.keepalive_interval = 16'(KEEPALIVE);
     csr.link_up_words = 8'(UP_WORDS);
     csr.enable = 1'b1;
+    csr.configured = 1'b0;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
 
@@ -1027,6 +1046,22 @@ module tb_link;
     reset_dut(5);
     read_counter(LINK_ID * 256, value, answered);
     if (!answered || value != 0) fail("first access after reset");
+
+    // Before NODE_CFG the link sends nothing and ignores the element's words
+    run(1500);
+    peer_lcw_on = 0;
+    run(200);
+    if (state.up || state.reach != '0) fail("link state before NODE_CFG");
+    if (sent_unconfigured != 0) fail("words sent before NODE_CFG");
+    for (int index = 2; index <= 'h0D; index++) begin
+      if (index == 'h0A) continue;
+      read_counter(LINK_ID * 256 + index, value, answered);
+      if (!answered || value != 0) fail($sformatf("counter %0x moved before NODE_CFG", index));
+    end
+    @(negedge clk);
+    csr.configured = 1'b1;
+    last_rx_lcw = cycle;
+    peer_lcw_on = 1;
 
     // Link comes up on the element's keepalives
     wait_up(4000);
@@ -1152,11 +1187,23 @@ module tb_link;
 
     // Mesh mode takes the peer adapter's own node, and an element may keep its bitmap
     drain();
+    if (state.reach == '0) fail("no reachability before the mode change");
+    @(negedge clk);
     csr.mode = MODE_MESH;
     peer_sender = SENDER_ADAPTER;
     peer_node = 6'd17;
+    run(2);
+    if (state.reach != '0 && state.reach != NODES'(1) << 17) fail("reachability kept across the mode change");
     run(2 * peer_lcw_interval + 2 * WIRE);
     if (state.reach != NODES'(1) << 17) fail("mesh reachability");
+    // A fabric element's words give no reachability in mesh mode
+    peer_sender = SENDER_FABRIC;
+    run(2 * peer_lcw_interval + 2 * WIRE);
+    if (state.reach != '0) fail("mesh reachability from a fabric element");
+    peer_sender = SENDER_ADAPTER;
+    peer_node = 6'd18;
+    run(2 * peer_lcw_interval + 2 * WIRE);
+    if (state.reach != NODES'(1) << 18) fail("mesh reachability after the peer's node changed");
     peer_sender = SENDER_FABRIC;
     csr.mode = MODE_FABRIC;
     peer_reach = {$urandom, $urandom};

@@ -119,6 +119,7 @@ module bcf_link
   ) u_tx (
       .clk               (clk),
       .rst_n             (rst_n),
+      .configured        (csr.configured),
       .node              (csr.node),
       .keepalive_interval(csr.keepalive_interval),
       .up                (up && csr.enable),
@@ -147,7 +148,7 @@ module bcf_link
   ) u_rx (
       .clk           (clk),
       .rst_n         (rst_n),
-      .rx_valid      (rx_valid),
+      .rx_valid      (rx_valid && csr.configured),
       .rx            (rx),
       .rx_pcs_ok     (rx_pcs_ok),
       .rx_data_valid (rx_data_valid),
@@ -193,7 +194,7 @@ module bcf_link
   logic        miss_counted;
   logic        go_down;
 
-  assign miss         = csr.keepalive_interval != '0 && !lcw_valid
+  assign miss         = csr.configured && csr.keepalive_interval != '0 && !lcw_valid
                       && lcw_timer >= csr.keepalive_interval - 1'b1;
   assign miss_counted = miss && 32'(misses) < MISSES_DOWN;
   assign go_down = up && miss && 32'(misses) == MISSES_DOWN - 1;
@@ -203,7 +204,7 @@ module bcf_link
       lcw_timer <= '0;
       misses    <= '0;
     end else begin
-      lcw_timer <= lcw_valid || miss ? '0 : lcw_timer + 1'b1;
+      lcw_timer <= lcw_valid || miss || !csr.configured ? '0 : lcw_timer + 1'b1;
       if (lcw_valid) begin
         misses <= '0;
       end else if (miss_counted) begin
@@ -245,7 +246,21 @@ module bcf_link
 
   // Peer XOFF and reachability from its link-control words
   // In fabric mode only a fabric element's bitmap counts, and an element may leave it out of a
-  // word to keep the one it sent before. In mesh mode the peer adapter reaches its own node.
+  // word to keep the one it sent before. In mesh mode the peer adapter reaches its own node. A
+  // change of mode clears reachability until the next word, while XOFF follows every word.
+  bcf_mode_e mode_before;
+  logic      mode_changed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_before <= MODE_FABRIC;
+    end else begin
+      mode_before <= csr.mode;
+    end
+  end
+
+  assign mode_changed = csr.mode != mode_before;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peer_xoff_data <= 1'b0;
@@ -255,15 +270,21 @@ module bcf_link
       peer_xoff_data <= 1'b0;
       peer_xoff_ctl  <= 1'b0;
       reach          <= '0;
-    end else if (lcw_valid) begin
-      peer_xoff_data <= lcw.xoff_data;
-      peer_xoff_ctl  <= lcw.xoff_ctl;
-      if (csr.mode == MODE_MESH) begin
-        reach <= lcw.sender == SENDER_ADAPTER ? NODES'(1) << lcw.node : '0;
-      end else if (lcw.sender != SENDER_FABRIC) begin
+    end else begin
+      if (lcw_valid) begin
+        peer_xoff_data <= lcw.xoff_data;
+        peer_xoff_ctl  <= lcw.xoff_ctl;
+      end
+      if (mode_changed) begin
         reach <= '0;
-      end else if (lcw.reach_valid) begin
-        reach <= lcw.reach;
+      end else if (lcw_valid) begin
+        if (csr.mode == MODE_MESH) begin
+          reach <= lcw.sender == SENDER_ADAPTER ? NODES'(1) << lcw.node : '0;
+        end else if (lcw.sender != SENDER_FABRIC) begin
+          reach <= '0;
+        end else if (lcw.reach_valid) begin
+          reach <= lcw.reach;
+        end
       end
     end
   end
