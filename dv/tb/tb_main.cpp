@@ -204,6 +204,9 @@ Run::Run(const Options& options, int argc, char** argv)
     if (dut_at_[n] >= 0) continue;
     bcf::Settings settings = settings_for(n);
 
+    // Adapters of a chassis come up at different times, so their refreshes are spread over the period
+    if (!options_.sync_refresh) settings.refresh_phase = static_cast<uint64_t>(n) * settings.refresh_period / bcf::kNodes;
+
     // The hot sources hold a short backlog so that the oversubscribed port drains soon after traffic stops
     if (options_.traffic.kind == TrafficKind::hotspot) settings.voq_cap = kHotspotVoqCap;
     remote_index_[n] = static_cast<int>(remotes_.size());
@@ -661,15 +664,17 @@ void Run::report_targets() {
     uint64_t stall = std::max(meter_.longest_after(watch.cycle), watch.longest_remote);
     uint64_t longest = 0;
     int waiting = 0;
+    std::pair<int, int> slowest{-1, -1};
     for (const auto& entry : watch.gaps) {
-      if (!entry.second.resumed) {
-        ++waiting;
-        longest = ReorderMeter::kWatchSpan;
-      } else {
-        longest = std::max(longest, entry.second.resumed - watch.cycle);
+      uint64_t took = entry.second.resumed ? entry.second.resumed - watch.cycle : ReorderMeter::kWatchSpan;
+      if (!entry.second.resumed) ++waiting;
+      if (took >= longest) {
+        longest = took;
+        slowest = entry.first;
       }
     }
     std::string measured = grouped(longest) + " cycles over " + std::to_string(watch.gaps.size()) + " pairs";
+    if (slowest.first >= 0) measured += ", slowest " + std::to_string(slowest.first) + " to " + std::to_string(slowest.second);
     if (waiting) measured += ", " + std::to_string(waiting) + " not resumed";
     measured += " (reorder stall " + grouped(stall) + ")";
     add("recovery, link " + std::to_string(watch.link) + " cut", measured,
