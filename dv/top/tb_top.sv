@@ -222,6 +222,7 @@ module tb_top;
     forever begin
       @(core_cb);
       core_cycle++;
+      if (!powered_up) continue;
       if (core_cb.rst_n !== 1'b1) begin
         if (!(core_cb.s_axis_tready == 1'b0 && core_cb.m_axis_tvalid == 1'b0 &&
               core_cb.m_axis_tlast == 1'b0 && core_cb.m_axis_tdata == '0 &&
@@ -279,6 +280,7 @@ module tb_top;
   initial begin
     forever begin
       @(apb.cb);
+      if (!powered_up) continue;
       if (apb.cb.presetn !== 1'b1 && !(apb.cb.pready == 1'b0 && apb.cb.pslverr == 1'b0 &&
                                        apb.cb.prdata == '0)) begin
         fail_once(
@@ -1802,10 +1804,17 @@ module tb_top;
     apb.presetn = 1'b1;
     check_crc_examples();
 
-    // Both resets fall before the first clock edge
+    // Both clocks run with the resets high, and assertions off, before the resets fall together. A
+    // reset synchronizer that starts at 0 gives the flops behind it no falling edge in simulation,
+    // while silicon clears them at once.
+    $assertoff;
+    repeat (20) @(posedge clk);
     #0.2ns;
+    powered_up = 1'b1;
     rst_n = 1'b0;
     apb.presetn = 1'b0;
+    #0.01ns;
+    $asserton;
 
     // Power-up, APB first
     repeat (10) @(apb.cb);

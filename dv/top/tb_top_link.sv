@@ -261,7 +261,7 @@ module tb_top_link
     forever begin
       @(cb);
       cycle++;
-      take_tx_word(cb.tx_valid, cb.tx_start, cb.tx_data);
+      if (powered_up) take_tx_word(cb.tx_valid, cb.tx_start, cb.tx_data);
 
       // The link counts restart with the core
       if (rst_n !== 1'b1) begin

@@ -215,6 +215,9 @@ package tb_top_pkg;
     return {addr[15:2], 2'b00} == REG_ID || {addr[15:2], 2'b00} == REG_BRIDGE;
   endfunction
 
+  // Set as the power-up resets fall. The monitors ignore the random outputs of the clocks before.
+  bit powered_up = 1'b0;
+
   // Data cells taken from every link, for the cell stream checker
   logic [CELL_W-1:0] sent_data_cells[$];
 

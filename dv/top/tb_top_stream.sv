@@ -303,6 +303,11 @@ module tb_top_stream
     void'($value$plusargs("ready_percent=%d", ready_percent));
     forever begin
       @(cb);
+      if (!powered_up) begin
+        cb.s_axis_tvalid <= 1'b0;
+        cb.m_axis_tready <= 1'b0;
+        continue;
+      end
       if (cb.rst_n !== 1'b1 || rst_n !== 1'b1) core_reset();
       source_step();
       sink_step();
