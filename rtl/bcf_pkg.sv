@@ -391,6 +391,41 @@ package bcf_pkg;
     logic               last;
   } bcf_job_report_t;
 
+  // bcf_ing_buf to the multicast engine: a packet enqueued in the multicast queue of class tc, with
+  // the TUSER fields that its copies need
+  typedef struct packed {
+    logic [CLASS_W-1:0] tc;
+    logic [PORT_W-1:0]  port;
+    logic [GROUP_W-1:0] group;
+    logic [LEN_W-1:0]   len;
+  } bcf_mcast_enq_t;
+
+  // Multicast engine to the group table in bcf_ing_sched, answered in order
+  typedef struct packed {logic [GROUP_W-1:0] group;} bcf_group_req_t;
+
+  typedef struct packed {logic [NODES-1:0] mask;} bcf_group_rsp_t;
+
+  // Multicast engine to the dequeue engine: one job on the head packet of multicast queue tc. first
+  // opens the queue, send reads and delivers the packet's rows, free frees its buffers and moves the
+  // head past it. A job without send and with free is a release.
+  typedef struct packed {
+    logic [CLASS_W-1:0] tc;
+    logic               first;
+    logic               send;
+    logic               free;
+  } bcf_mcast_job_t;
+
+  // Multicast engine to the packer: where the rows of the next copy job go
+  localparam int unsigned COPY_CELLS_W = 6;
+
+  typedef struct packed {
+    logic [NODE_W-1:0] node;
+    logic [PORT_W-1:0] port;
+    logic [CLASS_W-1:0] tc;
+    logic [VCOUNT_W-1:0] vcount;
+    logic [COPY_CELLS_W-1:0] cells;
+  } bcf_mcast_copy_t;
+
   // bcf_regs mode sequencer to bcf_voq_ctl: flush every unicast VOQ of these classes
   typedef struct packed {logic [CLASSES-1:0] classes;} bcf_voq_flush_t;
 

@@ -7,6 +7,8 @@ rtl/ing/bcf_ing_buf.sv
 rtl/ing/bcf_ing_pick.sv
 rtl/ing/bcf_ing_issue.sv
 rtl/ing/bcf_ing_pack.sv
+rtl/ing/bcf_ing_mcast_bucket.sv
+rtl/ing/bcf_ing_mcast.sv
 rtl/ing/bcf_ing_sched.sv
 rtl/ing/bcf_voq_pkg.sv
 rtl/ing/bcf_voq_queue.sv

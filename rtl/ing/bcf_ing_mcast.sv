@@ -1,0 +1,505 @@
+// Multicast replication engine
+//
+// Each multicast packet leaves a descriptor (port, group, length) in the queue of its class here
+// when bcf_ing_buf enqueues it. A round robin over the classes whose token bucket is not negative
+// pops descriptors a few packets ahead and reads their group masks. The packet in hand then takes
+// one node of its mask per cycle in ascending order: a ready node gets a copy job, an unready one
+// is dropped and counted. The last copy job frees the buffers, and when no copy is left to do that
+// a release job does, so every packet is freed by exactly one job.
+module bcf_ing_mcast
+  import bcf_pkg::*;
+#(
+    parameter bcf_cfg_t CFG = BCF_CFG_FULL,
+    parameter type enq_t = bcf_mcast_enq_t,
+    parameter type group_req_t = bcf_group_req_t,
+    parameter type group_rsp_t = bcf_group_rsp_t,
+    parameter type job_t = bcf_mcast_job_t,
+    parameter type copy_t = bcf_mcast_copy_t,
+    parameter type flush_t = bcf_voq_flush_t,
+    parameter int unsigned DESC_DEPTH = 512,
+    parameter int unsigned ADMIT_SLACK = 16,
+    parameter int unsigned PREP_DEPTH = 4,
+    parameter int unsigned JOB_DEPTH = 2,
+    parameter int unsigned COPY_DEPTH = 16
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input bcf_csr_t csr,
+
+    input  logic               enq_valid,
+    input  enq_t               enq,
+    output logic [CLASSES-1:0] mcast_full,
+
+    input logic [NODES-1:0] ready_vec,
+
+    output logic       group_req_valid,
+    input  logic       group_req_ready,
+    output group_req_t group_req,
+    input  logic       group_rsp_valid,
+    input  group_rsp_t group_rsp,
+
+    output logic job_valid,
+    input  logic job_ready,
+    output job_t job,
+
+    output logic  copy_valid,
+    input  logic  copy_ready,
+    output copy_t copy,
+
+    input  logic   flush_valid,
+    input  flush_t flush,
+    output logic   flush_done,
+
+    output logic [31:0] dropped_count,
+    output logic [31:0] empty_count,
+    output logic        irq_drop
+);
+
+  localparam int unsigned PTR_W = $clog2(DESC_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned PREP_COUNT_W = $clog2(PREP_DEPTH + 1);
+  localparam int unsigned CELL_COUNT_W = COPY_CELLS_W;
+  localparam int unsigned STREAM_BYTES_W = LEN_W + 1;
+  localparam int unsigned DWORDS_W = LEN_W;
+  localparam int unsigned CELL_DWORDS = PAYLOAD_MAX / 4;
+  // 2,185 / 2^17 is just above 1/60, close enough that the product floors to the exact quotient
+  // for every dword count a packet can take.
+  localparam int unsigned SIXTIETH = 2185;
+  localparam int unsigned SIXTIETH_SHIFT = 17;
+
+  if ((DESC_DEPTH & (DESC_DEPTH - 1)) != 0) begin : g_bad_depth
+    $error("bcf_ing_mcast: DESC_DEPTH %0d is not a power of two", DESC_DEPTH);
+  end
+  if (ADMIT_SLACK >= DESC_DEPTH) begin : g_bad_slack
+    $error("bcf_ing_mcast: ADMIT_SLACK %0d leaves no descriptors", ADMIT_SLACK);
+  end
+
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [GROUP_W-1:0] group;
+    logic [LEN_W-1:0]   len;
+  } desc_t;
+
+  typedef struct packed {
+    logic [CLASS_W-1:0] tc;
+    logic [PORT_W-1:0]  port;
+    logic [LEN_W-1:0]   len;
+  } packet_t;
+
+  // Copy size: the segment header and the packet padded to a dword, in 240-byte cells
+  function automatic logic [DWORDS_W-1:0] stream_dwords(logic [LEN_W-1:0] len);
+    return DWORDS_W'(1) + DWORDS_W'(((LEN_W + 1)'(len) + (LEN_W + 1)'(3)) >> 2);
+  endfunction
+
+  function automatic logic [CELL_COUNT_W-1:0] stream_cells(logic [DWORDS_W-1:0] dwords);
+    logic [DWORDS_W+SIXTIETH_SHIFT-1:0] product;
+    product = (DWORDS_W + SIXTIETH_SHIFT)'(dwords + DWORDS_W'(CELL_DWORDS - 1))
+            * (DWORDS_W + SIXTIETH_SHIFT)'(SIXTIETH);
+    return CELL_COUNT_W'(product >> SIXTIETH_SHIFT);
+  endfunction
+
+  function automatic logic [CLASS_W-1:0] class_index(logic [CLASSES-1:0] one_hot);
+    logic [CLASS_W-1:0] index = '0;
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      index |= one_hot[tc] ? CLASS_W'(tc) : '0;
+    end
+    return index;
+  endfunction
+
+  function automatic logic [NODE_W-1:0] node_index(logic [NODES-1:0] one_hot);
+    logic [NODE_W-1:0] index = '0;
+    for (int node = 0; node < NODES; node++) begin
+      index |= one_hot[node] ? NODE_W'(node) : '0;
+    end
+    return index;
+  endfunction
+
+  // Descriptor queues, one region of the RAM per class
+  logic  [CLASSES-1:0][  PTR_W-1:0] desc_head;
+  logic  [CLASSES-1:0][  PTR_W-1:0] desc_tail;
+  logic  [CLASSES-1:0][COUNT_W-1:0] desc_count;
+  logic                             select;
+  logic  [CLASSES-1:0]              select_grant;
+  logic  [CLASS_W-1:0]              select_tc;
+  desc_t                            desc_in;
+  desc_t                            desc_out;
+
+  assign desc_in = '{port: enq.port, group: enq.group, len: enq.len};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_head  <= '0;
+      desc_tail  <= '0;
+      desc_count <= '0;
+    end else begin
+      for (int tc = 0; tc < CLASSES; tc++) begin
+        logic pushed;
+        logic popped;
+        pushed = enq_valid && enq.tc == CLASS_W'(tc);
+        popped = select && select_grant[tc];
+        if (pushed) begin
+          desc_tail[tc] <= desc_tail[tc] + 1'b1;
+        end
+        if (flush_valid && flush.classes[tc]) begin
+          desc_head[tc]  <= desc_tail[tc];
+          desc_count[tc] <= '0;
+        end else begin
+          if (popped) begin
+            desc_head[tc] <= desc_head[tc] + 1'b1;
+          end
+          desc_count[tc] <= desc_count[tc] + COUNT_W'(pushed) - COUNT_W'(popped);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      mcast_full[tc] = 32'(desc_count[tc]) >= DESC_DEPTH - ADMIT_SLACK;
+    end
+  end
+
+  bcf_ram_1r1w #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(CLASSES * DESC_DEPTH)
+  ) u_desc (
+      .clk  (clk),
+      .we   (enq_valid),
+      .waddr({enq.tc, desc_tail[enq.tc]}),
+      .wdata(desc_in),
+      .re   (select),
+      .raddr({select_tc, desc_head[select_tc]}),
+      .rdata(desc_out)
+  );
+
+  // Class choice
+  // A packet is chosen only while its class bucket is not negative and a place is free for it
+  // among the packets read ahead, so the mask answers never need a ready.
+  logic [     CLASSES-1:0] bucket_ok;
+  logic [     CLASSES-1:0] class_req;
+  logic [PREP_COUNT_W-1:0] ahead;
+  logic                    load;
+  logic                    lookup_valid;
+  logic [     CLASS_W-1:0] lookup_tc;
+  logic                    lookup_free;
+  logic                    flushing;
+
+  assign lookup_free = !lookup_valid || group_req_ready;
+
+  always_comb begin
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      class_req[tc] = desc_count[tc] != '0 && bucket_ok[tc];
+    end
+  end
+
+  assign select = csr.enable && !flushing && !flush_valid && lookup_free
+                && 32'(ahead) < PREP_DEPTH && |class_req;
+  assign select_tc = class_index(select_grant);
+
+  bcf_rr_arb #(
+      .N(CLASSES)
+  ) u_class_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (class_req),
+      .advance(select),
+      .grant  (select_grant)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead        <= '0;
+      lookup_valid <= 1'b0;
+    end else begin
+      ahead <= ahead + PREP_COUNT_W'(select) - PREP_COUNT_W'(load);
+      if (select) begin
+        lookup_valid <= 1'b1;
+      end else if (group_req_ready) begin
+        lookup_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select) begin
+      lookup_tc <= select_tc;
+    end
+  end
+
+  // Group mask lookup
+  // The descriptor stays in the RAM's read register until the request is taken, because no other
+  // read starts while the lookup waits.
+  packet_t packet_in;
+  logic    packet_valid;
+  packet_t packet;
+  logic    mask_valid;
+  logic    packet_room;
+  logic    mask_room;
+
+  assign group_req_valid = lookup_valid;
+  assign group_req.group = desc_out.group;
+  assign packet_in = '{tc: lookup_tc, port: desc_out.port, len: desc_out.len};
+
+  bcf_fifo #(
+      .data_t(packet_t),
+      .DEPTH (PREP_DEPTH)
+  ) u_packets (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (lookup_valid && group_req_ready),
+      .in_ready   (packet_room),
+      .in         (packet_in),
+      .out_valid  (packet_valid),
+      .out_ready  (load),
+      .out        (packet),
+      .count      (),
+      .almost_full()
+  );
+
+  group_rsp_t mask_out;
+
+  bcf_fifo #(
+      .data_t(group_rsp_t),
+      .DEPTH (PREP_DEPTH)
+  ) u_masks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (group_rsp_valid),
+      .in_ready   (mask_room),
+      .in         (group_rsp),
+      .out_valid  (mask_valid),
+      .out_ready  (load),
+      .out        (mask_out),
+      .count      (),
+      .almost_full()
+  );
+
+  // Packet in hand
+  logic                      current_valid;
+  logic [       CLASS_W-1:0] current_tc;
+  logic [        PORT_W-1:0] current_port;
+  logic [STREAM_BYTES_W-1:0] current_bytes;
+  logic [  CELL_COUNT_W-1:0] current_cells;
+  logic [         NODES-1:0] current_left;
+  logic                      current_freed;
+  logic                      current_started;
+  logic [      DWORDS_W-1:0] packet_dwords;
+
+  assign packet_dwords = stream_dwords(packet.len);
+
+  // One node of the mask per cycle
+  logic [ NODES-1:0] node_bit;
+  logic [ NODES-1:0] rest;
+  logic [NODE_W-1:0] node;
+  logic              node_ready;
+  logic              others_ready;
+  logic              group_empty;
+  logic              want_send;
+  logic              want_release;
+  logic              job_room;
+  logic              copy_room;
+  logic              step;
+  logic              send;
+  logic              release_job;
+  logic              free_now;
+  logic              drop;
+  logic              finish;
+
+  assign node_bit = current_left & (~current_left + 1'b1);
+  assign rest = current_left & ~node_bit;
+  assign node = node_index(node_bit);
+  assign node_ready = |(node_bit & ready_vec);
+  assign others_ready = |(rest & ready_vec);
+  assign group_empty = current_left == '0;
+
+  // A copy frees the buffers when no later node is ready now. An unready node with no ready node
+  // after it, or an empty mask, needs a release job instead, unless a copy has freed them already.
+  assign want_send = current_valid && !current_freed && !group_empty && node_ready;
+  assign want_release = current_valid && !current_freed
+                      && (group_empty || !node_ready && !others_ready);
+  assign step = current_valid
+              && (!(want_send || want_release) || job_room && (!want_send || copy_room));
+  assign send = step && want_send;
+  assign release_job = step && want_release;
+  assign free_now = release_job || send && !others_ready;
+  assign drop = step && !group_empty && (current_freed || !node_ready);
+  assign finish = step && (group_empty || rest == '0);
+  assign load = packet_valid && mask_valid && (!current_valid || finish);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_valid   <= 1'b0;
+      current_left    <= '0;
+      current_freed   <= 1'b0;
+      current_started <= 1'b0;
+    end else if (load) begin
+      current_valid   <= 1'b1;
+      current_left    <= mask_out.mask;
+      current_freed   <= 1'b0;
+      current_started <= 1'b0;
+    end else if (step) begin
+      current_valid   <= !finish;
+      current_left    <= rest;
+      current_freed   <= current_freed || free_now;
+      current_started <= current_started || send || release_job;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      current_tc    <= packet.tc;
+      current_port  <= packet.port;
+      current_bytes <= STREAM_BYTES_W'({packet_dwords, 2'b00});
+      current_cells <= stream_cells(packet_dwords);
+    end
+  end
+
+  // Multicast stream cell counts, one per destination and class
+  logic [NODES-1:0][CLASSES-1:0][VCOUNT_W-1:0] stream_vcount;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_vcount <= '0;
+    end else if (send) begin
+      stream_vcount[node][current_tc] <= stream_vcount[node][current_tc] + VCOUNT_W'(current_cells);
+    end
+  end
+
+  // Class buckets, charged with the payload bytes of every copy
+  for (genvar tc = 0; tc < CLASSES; tc++) begin : g_bucket
+    bcf_ing_mcast_bucket #(
+        .CHARGE_W(STREAM_BYTES_W)
+    ) u_bucket (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .rate        (csr.mcast_rate[tc]),
+        .charge_valid(send && current_tc == CLASS_W'(tc)),
+        .charge_bytes(current_bytes),
+        .ok          (bucket_ok[tc])
+    );
+  end
+
+  // Jobs for the dequeue engine and copies for the packer
+  job_t  job_in;
+  copy_t copy_in;
+
+  assign job_in = '{tc: current_tc, first: !current_started, send: send, free: free_now};
+  assign copy_in = '{
+          node: node,
+          port: current_port,
+          tc: current_tc,
+          vcount: stream_vcount[node][current_tc],
+          cells: current_cells
+      };
+
+  bcf_fifo #(
+      .data_t(job_t),
+      .DEPTH (JOB_DEPTH)
+  ) u_jobs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (send || release_job),
+      .in_ready   (job_room),
+      .in         (job_in),
+      .out_valid  (job_valid),
+      .out_ready  (job_ready),
+      .out        (job),
+      .count      (),
+      .almost_full()
+  );
+
+  bcf_fifo #(
+      .data_t(copy_t),
+      .DEPTH (COPY_DEPTH)
+  ) u_copies (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (send),
+      .in_ready   (copy_room),
+      .in         (copy_in),
+      .out_valid  (copy_valid),
+      .out_ready  (copy_ready),
+      .out        (copy),
+      .count      (),
+      .almost_full()
+  );
+
+  // Flush by a mode change
+  // The descriptors of the flushed classes go at once. We then stop choosing packets and report
+  // done when the packets already chosen have all left as jobs, so that bcf_ing_buf can take those
+  // jobs before it frees what is left in the queues.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushing   <= 1'b0;
+      flush_done <= 1'b0;
+    end else begin
+      flush_done <= 1'b0;
+      if (flush_valid) begin
+        flushing <= 1'b1;
+      end else if (flushing && ahead == '0 && !current_valid && !job_valid) begin
+        flushing   <= 1'b0;
+        flush_done <= 1'b1;
+      end
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_count <= '0;
+      empty_count   <= '0;
+      irq_drop      <= 1'b0;
+    end else begin
+      dropped_count <= dropped_count + 32'(drop);
+      empty_count   <= empty_count + 32'(release_job && group_empty);
+      irq_drop      <= drop || release_job && group_empty;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [PREP_COUNT_W:0] masks_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      masks_owed <= '0;
+    end else begin
+      masks_owed <= masks_owed + (PREP_COUNT_W + 1)'(group_req_valid && group_req_ready)
+                  - (PREP_COUNT_W + 1)'(group_rsp_valid);
+    end
+  end
+
+  no_enqueue_into_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_valid && enq_valid |-> !flush.classes[enq.tc]);
+  descriptor_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enq_valid |-> 32'(desc_count[enq.tc]) < DESC_DEPTH);
+  packet_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_valid && group_req_ready |-> packet_room);
+  mask_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) group_rsp_valid |-> mask_room);
+  mask_was_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) group_rsp_valid |-> masks_owed != '0);
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_req_valid && !group_req_ready |=> group_req_valid && $stable(
+      group_req
+  ));
+  freed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) free_now |-> !current_freed);
+  freed_at_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> current_freed || free_now);
+  copy_to_ready_node :
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> ready_vec[node]);
+  one_job_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(send && release_job));
+  copy_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    current_valid |-> current_cells >= 1 && 32'(current_cells) <= PKT_FULL_CELLS);
+  load_has_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> packet_valid && mask_valid);
+`endif
+
+endmodule
