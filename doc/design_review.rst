@@ -392,3 +392,48 @@ gave no outcome.
      - Minor
      - An access during the clear answers ERROR, and the clear ends before STATUS.INIT_DONE rises.
      - ``make test-top`` (GROUPS after power-up and after the core reset)
+
+Multicast
+---------
+
+Building the replication engine showed where the Multicast rules left the engine, the dequeue engine
+and the packer without an outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MC-1
+     - The group and the port of a multicast packet stop at bcf_ing_seg. Once the packet is queued nothing
+       tells which nodes get copies or which port they leave on.
+     - Serious
+     - bcf_ing_buf hands them over with the enqueue (``bcf_mcast_enq_t``). The engine keeps a descriptor
+       per queued packet, 512 per class, and a class holding 496 refuses new multicast packets at
+       admission. Copies leave on the packet's TUSER port.
+     - ``make test-ing_mcast`` (fill line, port of every copy), admission side not run yet
+   * - MC-2
+     - A group {3, 9} with node 9 ready when the copy to node 3 is issued: that copy keeps the buffers.
+       Node 9 then turns unready, its copy is dropped, and no job frees the packet.
+     - Serious
+     - A release job (no rows, frees the packet) follows whenever no copy was left to free it, and an
+       empty mask gets one too. Exactly one job per packet frees.
+     - ``make test-ing_mcast`` (ready bits flipping during packets, frees counted per packet)
+   * - MC-3
+     - A copy cut short when its node turns unready leaves a partial packet open at the egress. The next
+       copy on that stream starts with first_seg 0 but not where the partial packet ends, so the bad
+       segment header rule discards it too.
+     - Moderate
+     - The stream's vcount moves on by the whole copy when it is issued, so the egress sees a gap and
+       resynchronizes on the next copy's first_seg.
+     - ``make test-ing_mcast`` (vcount of every copy), the cut itself not run yet
+   * - MC-4
+     - A copy to the adapter's own node had no stated outcome at the egress.
+     - Minor
+     - It is sent like any other copy and accepted under the incarnation rules, which the status vectors
+       a node sends to itself satisfy. In mesh mode the own node is never ready and the copy is dropped.
+     - ``make test-ing_mcast`` (copy to the own node issued), the egress side not run yet

@@ -490,6 +490,109 @@ Copies take no credit. Each class is paced by a token bucket that gains MCAST_RA
 rate unit given under Registers), holds at most 4,096 bytes and is charged with the payload bytes of every
 copy cell. A class is served while its bucket is not negative.
 
+The replication engine (bcf_ing_mcast, inside bcf_ing_sched) serves one packet at a time. It takes the
+classes in turn among those that hold a packet and whose bucket is not negative, and it reads up to four
+packets and their masks ahead of the one being copied. The packet in hand takes one node of its mask per
+cycle. The ready bit of that node is sampled in that cycle. A ready node gets a copy, and an unready node is
+dropped (ING:0302). A copy is issued only while its queues toward bcf_ing_buf and the packer have room, so
+backpressure delays copies and never drops them. Copies of one packet all leave before the first copy of
+the next packet, and packets of one class are copied in the order they were queued.
+
+Each copy is charged to its class bucket when it is issued, with the bytes its cells carry, 4 + 4 x
+ceil(L/4) for a packet of L bytes. A dropped copy is not charged. The bucket starts at 0 after reset. Because
+a packet's copies are charged one by one, a bucket can go as far below zero as one packet's copies take,
+and the class then waits until the bucket has refilled. Over a long run every class that always holds
+packets gets its configured rate. For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that
+copies 1,500-byte packets to three nodes starts a new packet about every 564 cycles.
+
+A copy carries exactly one packet, as given under Data cell payload. Its cells carry the mcast flag, the
+packet's own port and class from TUSER, and the destination's sequence numbers. Their vcount counts the
+cells of the multicast stream {destination, class}, and every copy advances it by ceil((4 + 4 x
+ceil(L/4)) / 240) cells when it is issued. A copy is checked against the ready bit of its node before each
+row, like a unicast job, and it ends early at a row boundary once the bit has fallen (counted in ING:0033).
+Its stream's vcount still moves on by the whole copy, so the egress sees a gap at the next copy on that
+stream, discards the partial packet and takes the next copy from its first_seg.
+
+A copy to the adapter's own node is sent like any other copy. The fabric returns it, and the egress takes
+it as a cell from a source equal to its own node under the rules of Incarnations and restart. It is
+accepted once the node has received its own control cells (the status vectors that a node sends to every
+ready node, itself included, carry its incarnation), and before that it is dropped and counted in
+EGR:0001. In mesh mode no link reaches the own node, so its ready bit stays 0 and the copy is dropped and
+counted in ING:0302.
+
+Each class keeps the descriptors of at most 512 queued multicast packets. bcf_ing_buf hands the engine a
+descriptor (``bcf_mcast_enq_t``: class, port, group and length) in the cycle it reports the packet's
+enqueue, when the packet is already linked in its queue. While a class holds 496 or more descriptors, its
+bit of ``mcast_full`` is set and bcf_ing_buf refuses new multicast packets of that class at admission
+(ING:0008). The 16 places left cover the packets already admitted whose enqueue is still on its way.
+
+A mode change that flushes the multicast queues of some classes reaches the engine first. It drops the
+descriptors of those classes at once, stops choosing packets, and reports done when every packet it had
+already chosen has left as jobs. Those packets are copied normally, and bcf_ing_buf frees what is left
+in the queues only after that report.
+
+Multicast jobs
+^^^^^^^^^^^^^^
+
+The engine hands each copy to the dequeue engine of bcf_ing_buf as a job (``bcf_mcast_job_t``) and to the
+packer as a copy (``bcf_mcast_copy_t``). Both are valid/ready handshakes, and the two streams are in the same
+order.
+
+=========  =====  ================================================================================
+Field      Width  Meaning
+=========  =====  ================================================================================
+tc         3      Class, so the job works on multicast queue 8,192 + tc
+first      1      First job of a packet. The queue is opened and its head packet is taken
+send       1      The packet's rows are read and delivered to the packer
+free       1      The packet's buffers are freed and the queue head moves past the packet
+=========  =====  ================================================================================
+
+The jobs of one packet follow each other in the engine's stream, the first with ``first`` set and the last
+with ``free`` set, and no other job has ``free``. A packet therefore gets one of these sequences:
+
+==============================================  ================================================================
+Case                                            Jobs
+==============================================  ================================================================
+No later node of the mask is ready at a copy    the copies so far (free 0), and that copy with free 1
+A node turns unready after the copy before it   the copies so far (free 0), then a release (send 0, free 1)
+Empty mask, or no node ready at its turn        one release (first 1, send 0, free 1)
+==============================================  ================================================================
+
+bcf_ing_deq follows these rules for multicast jobs:
+
+* A job is taken only between unicast picks, never between two jobs of one pick. Jobs of one packet may
+  have unicast picks between them.
+* A job with ``first`` opens the queue and keeps its head (buffer, length and precedence of the packet).
+  Every later job of the packet starts again from that head.
+* A job with ``send`` reads the whole packet, one row a cycle, and delivers its rows like a unicast job
+  (``pkt_first`` on the first row, ``pkt_last`` and ``job_last`` on the last, ``queue`` 8,192 + tc). It is
+  never split by a cell budget.
+* A job without ``free`` neither frees a buffer nor moves the head. A job with ``free`` frees every buffer of
+  the packet exactly once (the queue's tail buffer under the same rule as for unicast) and closes the
+  queue with its head at the next packet.
+* A release walks the packet's link entries without reading the buffer and delivers no row.
+* A stop from the packer ends a copy at the row being read, and the last row delivered carries
+  ``job_last``. A copy with ``free`` then walks the rest of the packet without reading, to free it.
+
+The packer takes one copy for every job with ``send``, in order, when the job's first row arrives.
+
+=========  =====  ================================================================================
+Field      Width  Meaning
+=========  =====  ================================================================================
+node       6      Destination node, also the node whose ready bit is checked before each row
+port       4      Egress port at the destination, from the packet's TUSER
+tc         3      Class
+vcount     8      vcount of the copy's first cell. Cell i of the copy carries vcount + i
+cells      6      Cells of the whole copy, 1 to 39
+=========  =====  ================================================================================
+
+The packer starts the copy in a new cell with first_seg 0 and closes its last cell with the packet, so
+a copy takes exactly ``cells`` cells unless it is stopped. It sends no job report for multicast rows,
+because multicast queues have no credit. The group mask is read through a port of bcf_ing_sched's group
+table (``bcf_group_req_t`` with a valid/ready handshake, answered in order by ``bcf_group_rsp_t`` with a
+valid and no ready, one or more cycles after the request). The engine never has more than four reads
+outstanding. A GROUPS access from software goes first, and a read of the engine in the same cycle waits.
+
 Credit protocol
 ---------------
 
