@@ -102,6 +102,14 @@ module bcf_egr_credit
   logic [ACTIVE_STAMP_W-1:0] writeoff_units;
   logic [       GRANT_W-1:0] credit_cells;
 
+  // Stamps are coarse, so one unit more makes sure the full time has passed
+  logic [   GRANT_STAMP_W:0] timeout_sum;
+  logic [  ACTIVE_STAMP_W:0] writeoff_sum;
+
+  assign timeout_sum = (GRANT_STAMP_W + 1)'((20'(csr.reorder_timeout) + 20'd15) >> GRANT_SHIFT) + 1'b1;
+  assign writeoff_sum = (ACTIVE_STAMP_W + 1)'((21'(csr.writeoff_limit) + 21'd4095) >> ACTIVE_SHIFT)
+      + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now            <= '0;
@@ -111,8 +119,6 @@ module bcf_egr_credit
       writeoff_units <= '0;
       credit_cells   <= GRANT_W'(8);
     end else begin
-      logic [ GRANT_STAMP_W:0] timeout;
-      logic [ACTIVE_STAMP_W:0] writeoff;
       now <= now + 1'b1;
       if (bound_count + 1'b1 >= csr.control_bound) begin
         bound_count <= '0;
@@ -120,11 +126,8 @@ module bcf_egr_credit
       end else begin
         bound_count <= bound_count + 1'b1;
       end
-      // Stamps are coarse, so one unit more makes sure the full time has passed
-      timeout = (GRANT_STAMP_W + 1)'((20'(csr.reorder_timeout) + 20'd15) >> GRANT_SHIFT) + 1'b1;
-      writeoff = (ACTIVE_STAMP_W + 1)'((21'(csr.writeoff_limit) + 21'd4095) >> ACTIVE_SHIFT) + 1'b1;
-      timeout_units  <= timeout[GRANT_STAMP_W] ? '1 : timeout[GRANT_STAMP_W-1:0];
-      writeoff_units <= writeoff[ACTIVE_STAMP_W] ? '1 : writeoff[ACTIVE_STAMP_W-1:0];
+      timeout_units  <= timeout_sum[GRANT_STAMP_W] ? '1 : timeout_sum[GRANT_STAMP_W-1:0];
+      writeoff_units <= writeoff_sum[ACTIVE_STAMP_W] ? '1 : writeoff_sum[ACTIVE_STAMP_W-1:0];
       case (csr.credit)
         CREDIT_1K: credit_cells <= GRANT_W'(4);
         CREDIT_4K: credit_cells <= GRANT_W'(16);

@@ -106,7 +106,7 @@ module bcf_egr_credit_bank
     return sum >= (BUSY_W + 1)'(BUSY_LIMIT) ? BUSY_W'(BUSY_LIMIT) : sum[BUSY_W-1:0];
   endfunction
 
-  // Cells a grant would carry now, capped at cap, and whether the flow may take it
+  // Grant size, capped at cap, and whether the flow may take it. They read a few fields of the row.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [GRANT_W-1:0] grant_size(bcf_flow_row_t state, logic [GRANT_W-1:0] cap);
     logic [GRANT_W-1:0] slow_size;
@@ -685,17 +685,24 @@ module bcf_egr_credit_bank
 
   // Assertions
 `ifndef SYNTHESIS
+  // Only the consume slot counts consumed cells, and at most one message slot counts returns
+  logic [SLOTS-1:0] counting_consumed;
+  logic [SLOTS-1:0] counting_returned;
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      counting_consumed[s] = item_valid[s] && item[s].consumed != '0;
+      counting_returned[s] = item_valid[s] && item[s].returned != '0;
+    end
+  end
+
   no_item_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) !overflow);
   one_count_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({item_valid[SLOT_MSG_EVEN] && item[SLOT_MSG_EVEN].returned != '0,
-              item_valid[SLOT_MSG_ODD] && item[SLOT_MSG_ODD].returned != '0})
-    && (item[SLOT_CONTROL].consumed == '0 && item[SLOT_CONTROL].returned == '0
-        || !item_valid[SLOT_CONTROL])
-    && (item[SLOT_PACKET].consumed == '0 && item[SLOT_PACKET].returned == '0
-        || !item_valid[SLOT_PACKET])
-    && (item[SLOT_CONSUME].returned == '0 || !item_valid[SLOT_CONSUME]));
+    (counting_consumed & ~(SLOTS'(1) << SLOT_CONSUME)) == '0 && $onehot0(
+      counting_returned
+  ) && (counting_returned & ((SLOTS'(1) << SLOT_MSG_EVEN) | (SLOTS'(1) << SLOT_MSG_ODD))) ==
+      counting_returned);
   pick_without_hazard :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> ready && !hazard(
       ahead_valid, ahead_row, pick.flow[FLOW_W-1:BANK_W]

@@ -80,6 +80,46 @@ module bcf_egr_credit_ledger
   logic [PORTS-1:0][CLAIM_SUM_W-1:0] sum_claim;
   logic [PORTS-1:0]                  release_holder;
 
+  logic [PORTS-1:0][   ISSUED_W-1:0] bank_issued;
+  logic [PORTS-1:0][ CONSUMED_W-1:0] bank_consumed;
+  logic [PORTS-1:0][ CONSUMED_W-1:0] bank_late;
+  logic [PORTS-1:0][  RETURNS_W-1:0] bank_returned;
+  logic [PORTS-1:0][   WRITES_W-1:0] bank_written;
+  logic [PORTS-1:0][     HELD_W-1:0] bank_released;
+  logic [PORTS-1:0][   ISSUED_W-1:0] bank_back;
+  logic [PORTS-1:0][CLAIM_SUM_W-1:0] bank_claim;
+  logic [PORTS-1:0]                  bank_release;
+
+  always_comb begin
+    bank_issued   = '0;
+    bank_consumed = '0;
+    bank_late     = '0;
+    bank_returned = '0;
+    bank_written  = '0;
+    bank_released = '0;
+    bank_back     = '0;
+    bank_claim    = '0;
+    bank_release  = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (result_valid[b] && result[b].flow[CLASS_W+:PORT_W] == PORT_W'(p)) begin
+          bank_issued[p] = bank_issued[p] + ISSUED_W'(result[b].issued);
+          bank_consumed[p] = bank_consumed[p] + CONSUMED_W'(result[b].consumed);
+          bank_late[p] = bank_late[p] + CONSUMED_W'(result[b].late);
+          bank_returned[p] = bank_returned[p] + RETURNS_W'(result[b].returned);
+          bank_written[p] = bank_written[p] + WRITES_W'(result[b].written);
+          bank_released[p] = bank_released[p] + HELD_W'(result[b].held)
+              + (result[b].fresh ? HELD_W'(RESERVE_CELLS) : '0);
+          bank_back[p] = bank_back[p] + ISSUED_W'(result[b].given_back);
+          bank_claim[p] = bank_claim[p] + CLAIM_SUM_W'($signed(result[b].claim));
+          if (holder_valid[p] && result[b].flow == holder_flow[p] && !result[b].open) begin
+            bank_release[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_issued     <= '0;
@@ -92,51 +132,15 @@ module bcf_egr_credit_ledger
       sum_claim      <= '0;
       release_holder <= '0;
     end else begin
-      for (int p = 0; p < PORTS; p++) begin
-        logic [   ISSUED_W-1:0] issued;
-        logic [ CONSUMED_W-1:0] consumed;
-        logic [ CONSUMED_W-1:0] late;
-        logic [  RETURNS_W-1:0] returned;
-        logic [   WRITES_W-1:0] written;
-        logic [     HELD_W-1:0] released;
-        logic [   ISSUED_W-1:0] back;
-        logic [CLAIM_SUM_W-1:0] claim;
-        logic                   release_flow;
-        issued       = '0;
-        consumed     = '0;
-        late         = '0;
-        returned     = '0;
-        written      = '0;
-        released     = '0;
-        back         = '0;
-        claim        = '0;
-        release_flow = 1'b0;
-        for (int b = 0; b < BANKS; b++) begin
-          if (result_valid[b] && result[b].flow[CLASS_W+:PORT_W] == PORT_W'(p)) begin
-            issued = issued + ISSUED_W'(result[b].issued);
-            consumed = consumed + CONSUMED_W'(result[b].consumed);
-            late = late + CONSUMED_W'(result[b].late);
-            returned = returned + RETURNS_W'(result[b].returned);
-            written = written + WRITES_W'(result[b].written);
-            released = released + HELD_W'(result[b].held)
-                + (result[b].fresh ? HELD_W'(RESERVE_CELLS) : '0);
-            back = back + ISSUED_W'(result[b].given_back);
-            claim = claim + CLAIM_SUM_W'($signed(result[b].claim));
-            if (holder_valid[p] && result[b].flow == holder_flow[p] && !result[b].open) begin
-              release_flow = 1'b1;
-            end
-          end
-        end
-        sum_issued[p]     <= issued;
-        sum_consumed[p]   <= consumed;
-        sum_late[p]       <= late;
-        sum_returned[p]   <= returned;
-        sum_written[p]    <= written;
-        sum_released[p]   <= released;
-        sum_back[p]       <= back;
-        sum_claim[p]      <= claim;
-        release_holder[p] <= release_flow;
-      end
+      sum_issued     <= bank_issued;
+      sum_consumed   <= bank_consumed;
+      sum_late       <= bank_late;
+      sum_returned   <= bank_returned;
+      sum_written    <= bank_written;
+      sum_released   <= bank_released;
+      sum_back       <= bank_back;
+      sum_claim      <= bank_claim;
+      release_holder <= bank_release;
     end
   end
 
@@ -150,6 +154,35 @@ module bcf_egr_credit_ledger
   logic [PORTS-1:0][    USED_W-1:0] used;
   logic [PORTS-1:0][ PENDING_W-1:0] pending;
   logic [PORTS-1:0][  BUCKET_W-1:0] bucket;
+
+  logic [PORTS-1:0]                 picked;
+  logic [PORTS-1:0][    NEED_W-1:0] reserve_next;
+  logic [PORTS-1:0][  BUCKET_W-1:0] bucket_next;
+
+  // Freed cells refill the reserve before the share gains any room
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      logic        [  NEED_W:0] refill;
+      logic signed [BUCKET_W:0] level;
+      picked[p] = pick_fire && pick_port == PORT_W'(p);
+
+      refill = (NEED_W + 1)'(reserve[p]) - (picked[p] ? (NEED_W + 1)'(pick_drawn) : '0)
+          + (NEED_W + 1)'(sum_back[p]);
+      if (free_valid && free_port == PORT_W'(p) && refill < (NEED_W + 1)'(RESERVE_FULL)) begin
+        refill = refill + 1'b1;
+      end
+      reserve_next[p] = refill > (NEED_W + 1)'(RESERVE_FULL) ? RESERVE_FULL : NEED_W'(refill);
+
+      level = (BUCKET_W + 1)'($signed(bucket[p])) + (BUCKET_W + 1)'(csr.port_rate[p]);
+      if (level > (BUCKET_W + 1)'(BUCKET_TOP)) begin
+        level = (BUCKET_W + 1)'(BUCKET_TOP);
+      end
+      if (charge_valid && charge_port == PORT_W'(p)) begin
+        level = level - (BUCKET_W + 1)'(CELL_CHARGE);
+      end
+      bucket_next[p] = level < (BUCKET_W + 1)'(BUCKET_FLOOR) ? BUCKET_FLOOR : BUCKET_W'(level);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,12 +200,9 @@ module bcf_egr_credit_ledger
       holder_flow  <= '0;
       bucket       <= '0;
     end else begin
+      reserve <= reserve_next;
+      bucket  <= bucket_next;
       for (int p = 0; p < PORTS; p++) begin
-        logic                     picked;
-        logic        [  NEED_W:0] refill;
-        logic signed [BUCKET_W:0] level;
-        picked = pick_fire && pick_port == PORT_W'(p);
-
         issued[p] <= issued[p] + 32'(sum_issued[p]);
         consumed[p] <= consumed[p] + 32'(sum_consumed[p]);
         returned[p] <= returned[p] + 32'(sum_returned[p]);
@@ -183,32 +213,14 @@ module bcf_egr_credit_ledger
             - PORT_OUT_W'(sum_written[p]);
         used[p] <= used[p] + USED_W'(use_valid && use_port == PORT_W'(p))
             - USED_W'(free_valid && free_port == PORT_W'(p));
-        pending[p] <= pending[p] + (picked ? pick_held : '0) - sum_released[p];
+        pending[p] <= pending[p] + (picked[p] ? pick_held : '0) - sum_released[p];
         claims[p] <= claims[p] + CLAIMS_W'($signed(sum_claim[p]));
-
-        // Freed cells refill the reserve before the share gains any room
-        refill = (NEED_W + 1)'(reserve[p]) - (picked ? (NEED_W + 1)'(pick_drawn) : '0)
-            + (NEED_W + 1)'(sum_back[p]);
-        if (free_valid && free_port == PORT_W'(p) && refill < (NEED_W + 1)'(RESERVE_FULL)) begin
-          refill = refill + 1'b1;
-        end
-        reserve[p] <= refill > (NEED_W + 1)'(RESERVE_FULL) ? RESERVE_FULL : NEED_W'(refill);
-
-        if (picked && pick_drawn != '0 && !holder_valid[p]) begin
+        if (picked[p] && pick_drawn != '0 && !holder_valid[p]) begin
           holder_valid[p] <= 1'b1;
           holder_flow[p]  <= pick_flow;
         end else if (release_holder[p]) begin
           holder_valid[p] <= 1'b0;
         end
-
-        level = (BUCKET_W + 1)'($signed(bucket[p])) + (BUCKET_W + 1)'(csr.port_rate[p]);
-        if (level > (BUCKET_W + 1)'(BUCKET_TOP)) begin
-          level = (BUCKET_W + 1)'(BUCKET_TOP);
-        end
-        if (charge_valid && charge_port == PORT_W'(p)) begin
-          level = level - (BUCKET_W + 1)'(CELL_CHARGE);
-        end
-        bucket[p] <= level < (BUCKET_W + 1)'(BUCKET_FLOOR) ? BUCKET_FLOOR : BUCKET_W'(level);
       end
     end
   end
@@ -224,6 +236,22 @@ module bcf_egr_credit_ledger
   logic [ GROUPS-1:0][TOTAL_W-1:0] partial;
   logic [TOTAL_W-1:0]              total;
 
+  logic [  PORTS-1:0][TOTAL_W-1:0] committed_next;
+  logic [ GROUPS-1:0][TOTAL_W-1:0] partial_next;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      committed_next[p] = TOTAL_W'(used[p]) + TOTAL_W'(outstanding[p]) + TOTAL_W'(pending[p])
+          + TOTAL_W'(reserve[p]);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      partial_next[g] = '0;
+      for (int i = 0; i < GROUP; i++) begin
+        partial_next[g] = partial_next[g] + committed[g*GROUP+i];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed       <= '0;
@@ -232,21 +260,11 @@ module bcf_egr_credit_ledger
       total           <= '0;
       global_headroom <= '0;
     end else begin
+      committed <= committed_next;
       for (int p = 0; p < PORTS; p++) begin
-        logic [TOTAL_W-1:0] sum;
-        sum = TOTAL_W'(used[p]) + TOTAL_W'(outstanding[p]) + TOTAL_W'(pending[p])
-            + TOTAL_W'(reserve[p]);
-        committed[p] <= sum;
-        headroom[p]  <= HEAD_W'(TOTAL_W'(csr.port_share[p]) - sum);
+        headroom[p] <= HEAD_W'(TOTAL_W'(csr.port_share[p]) - committed_next[p]);
       end
-      for (int g = 0; g < GROUPS; g++) begin
-        logic [TOTAL_W-1:0] sum;
-        sum = '0;
-        for (int i = 0; i < GROUP; i++) begin
-          sum = sum + committed[g*GROUP+i];
-        end
-        partial[g] <= sum;
-      end
+      partial <= partial_next;
       total <= partial[0] + partial[1] + partial[2] + partial[3];
       global_headroom <= HEAD_W'(TOTAL_W'(CFG.store_cells) - TOTAL_W'(csr.mcast_share) - total);
     end

@@ -53,9 +53,12 @@ module bcf_egr_credit_sched
   localparam int unsigned RECENT = 3;
   localparam logic signed [HEAD_W+1:0] ROOM_CELLS = (HEAD_W + 2)'(RESERVE_CELLS);
 
+  // The reduced build keeps the first sources only, so their upper source bits are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [INDEX_W-1:0] index(logic [FLOW_W-1:0] flow);
     return INDEX_W'(flow);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Gate arithmetic is signed, since headroom goes below zero
   function automatic logic signed [HEAD_W+1:0] wide(logic [CLAIMS_W-1:0] value);
@@ -63,12 +66,24 @@ module bcf_egr_credit_sched
   endfunction
 
   // Mirror, one word per {port, class} with a bit per source
-  logic [GROUPS-1:0][SOURCES-1:0] request;
-  logic [GROUPS-1:0][SOURCES-1:0] open;
-  logic [GROUPS-1:0][SOURCES-1:0] room;
-  logic [   FLOWS-1:0]            waiting;
-  logic [  LOCAL_VOQ_W-1:0]           clear_group;
-  logic [ SOURCE_W-1:0]           clear_source;
+  logic [     GROUPS-1:0][    SOURCES-1:0] request;
+  logic [     GROUPS-1:0][    SOURCES-1:0] open;
+  logic [     GROUPS-1:0][    SOURCES-1:0] room;
+  logic [      FLOWS-1:0]                  waiting;
+  logic [LOCAL_VOQ_W-1:0]                  clear_group;
+  logic [   SOURCE_W-1:0]                  clear_source;
+
+  logic [      BANKS-1:0][     FLOW_W-1:0] write_flow;
+  logic [      BANKS-1:0][LOCAL_VOQ_W-1:0] write_group;
+  logic [      BANKS-1:0][   SOURCE_W-1:0] write_source;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      write_flow[b]   = flow_of(BANK_W'(b), mirror_row[b]);
+      write_group[b]  = write_flow[b][LOCAL_VOQ_W-1:0];
+      write_source[b] = SOURCE_W'(write_flow[b][FLOW_W-1:LOCAL_VOQ_W]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,17 +93,11 @@ module bcf_egr_credit_sched
       waiting <= '1;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        logic [  FLOW_W-1:0] flow;
-        logic [ LOCAL_VOQ_W-1:0] group;
-        logic [SOURCE_W-1:0] source;
-        flow   = flow_of(BANK_W'(b), mirror_row[b]);
-        group  = flow[LOCAL_VOQ_W-1:0];
-        source = SOURCE_W'(flow[FLOW_W-1:LOCAL_VOQ_W]);
         if (mirror_valid[b]) begin
-          request[group][source] <= mirror[b].request;
-          open[group][source]    <= mirror[b].open;
-          room[group][source]    <= mirror[b].room;
-          waiting[index(flow)]   <= mirror[b].waiting;
+          request[write_group[b]][write_source[b]] <= mirror[b].request;
+          open[write_group[b]][write_source[b]]    <= mirror[b].open;
+          room[write_group[b]][write_source[b]]    <= mirror[b].room;
+          waiting[index(write_flow[b])]            <= mirror[b].waiting;
         end
       end
       // The pick's clear comes last, so it wins over a bank write of the same cycle
@@ -124,37 +133,40 @@ module bcf_egr_credit_sched
   logic [PORTS-1:0][CLASSES-1:0] class_open;
   logic [PORTS-1:0]              port_ok;
 
+  logic [PORTS-1:0][CLASSES-1:0] class_ok_next;
+  logic [PORTS-1:0][CLASSES-1:0] class_open_next;
+  logic                          global_ok;
+
+  always_comb begin
+    global_ok = $signed(global_headroom) >= $signed(HEAD_W'(credit_cells) + HEAD_W'(RESERVE_CELLS));
+    for (int p = 0; p < PORTS; p++) begin
+      logic signed [HEAD_W+1:0] head;
+      logic                     basic;
+      logic                     draw;
+      logic                     fresh_ok;
+      head = (HEAD_W + 2)'($signed(headroom[p]));
+      basic = head >= wide(CLAIMS_W'(credit_cells));
+      draw = head >= 0 && head + wide(CLAIMS_W'(reserve[p])) >= wide(CLAIMS_W'(credit_cells));
+      fresh_ok = head - wide(claims[p]) >= ROOM_CELLS;
+      for (int c = 0; c < CLASSES; c++) begin
+        class_open_next[p][c] = any_open[p*CLASSES+c] && (basic || draw
+            && (!holder_valid[p] || holder_flow[p][CLASS_W-1:0] == CLASS_W'(c)));
+        class_ok_next[p][c] = class_open_next[p][c]
+            || basic && (any_room[p*CLASSES+c] || any_new[p*CLASSES+c] && fresh_ok);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_ok   <= '0;
       class_open <= '0;
       port_ok    <= '0;
     end else begin
+      class_ok   <= class_ok_next;
+      class_open <= class_open_next;
       for (int p = 0; p < PORTS; p++) begin
-        logic signed [ HEAD_W+1:0] head;
-        logic                      basic;
-        logic                      draw;
-        logic                      fresh_ok;
-        logic        [CLASSES-1:0] opens;
-        logic        [CLASSES-1:0] others;
-        head     = (HEAD_W + 2)'($signed(headroom[p]));
-        basic    = head >= wide(CLAIMS_W'(credit_cells));
-        draw     = head >= 0 && head + wide(CLAIMS_W'(reserve[p])) >= wide(CLAIMS_W'(credit_cells));
-        fresh_ok = head - wide(claims[p]) >= ROOM_CELLS;
-        for (int c = 0; c < CLASSES; c++) begin
-          logic [PORT_W+CLASS_W-1:0] g;
-          g = (PORT_W + CLASS_W)'(p * CLASSES + c);
-          opens[c] = any_open[g] && (basic || draw && (!holder_valid[p]
-              || holder_flow[p][CLASS_W-1:0] == CLASS_W'(c)));
-          others[c] = basic && (any_room[g] || any_new[g] && fresh_ok);
-        end
-        class_open[p] <= opens;
-        class_ok[p] <= opens | others;
-        port_ok[p] <= |(opens | others) && bucket_ok[p] && $signed(
-            global_headroom
-        ) >= $signed(
-            HEAD_W'(credit_cells) + HEAD_W'(RESERVE_CELLS)
-        );
+        port_ok[p] <= |class_ok_next[p] && bucket_ok[p] && global_ok;
       end
     end
   end
@@ -198,10 +210,10 @@ module bcf_egr_credit_sched
   localparam int unsigned FLIGHT = 6;
   localparam logic [DEFICIT_W-1:0] DEFICIT_CAP = DEFICIT_W'(2 * 255 * 16);
 
-  logic [FLIGHT-1:0]                  flight_valid;
-  logic [FLIGHT-1:0][LOCAL_VOQ_W-1:0] flight_group;
-  logic [CLASSES-1:0]                 c_flying;
-  logic                               c_idle;
+  logic [ FLIGHT-1:0]                  flight_valid;
+  logic [ FLIGHT-1:0][LOCAL_VOQ_W-1:0] flight_group;
+  logic [CLASSES-1:0]                  c_flying;
+  logic                                c_idle;
 
   always_comb begin
     c_flying = '0;
@@ -249,36 +261,42 @@ module bcf_egr_credit_sched
   endfunction
 
   // A class takes its quantum when its turn starts and pays for the picks actually made
-  logic c_shared;
+  logic                                           c_shared;
 
-  logic               c_valid;
-  logic [ PORT_W-1:0] c_port;
-  logic [CLASS_W-1:0] c_class;
-  logic               c_open;
+  logic                                           c_valid;
+  logic [ PORT_W-1:0]                             c_port;
+  logic [CLASS_W-1:0]                             c_class;
+  logic                                           c_open;
+
+  logic [  PORTS-1:0][CLASSES-1:0][DEFICIT_W-1:0] deficit_next;
+
+  always_comb begin
+    deficit_next = deficit;
+    if (c_take && !c_strict && !c_continue) begin
+      if (c_idle) begin
+        deficit_next[c_port_next][drr_class[c_port_next]] = '0;
+      end
+      deficit_next[c_port_next][c_class_next] = deficit_next[c_port_next][c_class_next] +
+          quantum(csr.class_weight[c_class_next]);
+      if (!deficit_next[c_port_next][c_class_next][DEFICIT_W-1]
+          && deficit_next[c_port_next][c_class_next] > DEFICIT_CAP) begin
+        deficit_next[c_port_next][c_class_next] = DEFICIT_CAP;
+      end
+    end
+    if (pick_fire && c_shared) begin
+      deficit_next[c_port][c_class] = deficit_next[c_port][c_class] - DEFICIT_W'(credit_cells);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drr_class <= '0;
       deficit   <= '0;
     end else begin
-      logic [PORTS-1:0][CLASSES-1:0][DEFICIT_W-1:0] next;
-      next = deficit;
+      deficit <= deficit_next;
       if (c_take && !c_strict && !c_continue) begin
-        if (c_idle) begin
-          next[c_port_next][drr_class[c_port_next]] = '0;
-        end
-        next[c_port_next][c_class_next] = next[c_port_next][c_class_next]
-            + quantum(csr.class_weight[c_class_next]);
-        if (!next[c_port_next][c_class_next][DEFICIT_W-1]
-            && next[c_port_next][c_class_next] > DEFICIT_CAP) begin
-          next[c_port_next][c_class_next] = DEFICIT_CAP;
-        end
         drr_class[c_port_next] <= c_class_next;
       end
-      if (pick_fire && c_shared) begin
-        next[c_port][c_class] = next[c_port][c_class] - DEFICIT_W'(credit_cells);
-      end
-      deficit <= next;
     end
   end
 
@@ -405,14 +423,15 @@ module bcf_egr_credit_sched
     end
   end
 
-  assign pick_fire = enable && c_valid && d_found
-      && global_now >= wide(CLAIMS_W'(credit_cells)) + ROOM_CELLS;
+  assign pick_fire = enable && c_valid && d_found && global_now >= wide(
+      CLAIMS_W'(credit_cells)
+  ) + ROOM_CELLS;
   assign pick_port = c_port;
   assign pick_flow = d_flow;
   assign pick_held = PENDING_W'(credit_cells) + (d_fresh ? PENDING_W'(RESERVE_CELLS) : '0);
   assign pick_drawn = d_drawn;
 
-  assign clear_group  = c_group;
+  assign clear_group = c_group;
   assign clear_source = d_source;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -457,8 +476,11 @@ module bcf_egr_credit_sched
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_fire && d_drawn != '0 && holder_valid[c_port] |-> holder_flow[c_port] == d_flow);
   pick_within_share :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_fire |-> head_now + wide(CLAIMS_W'(d_drawn)) >= wide(CLAIMS_W'(credit_cells)));
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> head_now + wide(
+      CLAIMS_W'(d_drawn)
+  ) >= wide(
+      CLAIMS_W'(credit_cells)
+  ));
 `endif
 
 endmodule
