@@ -11,7 +11,7 @@ module tb_egr_credit;
   localparam bcf_cfg_t CFG = BCF_CFG_FULL;
   localparam int FLOWS = CFG.flows;
   localparam int SOURCES = FLOWS / (PORTS * CLASSES);
-  localparam int RING = 4096;
+  localparam int RING = 65536;
   localparam int RELEASE_DELAY = 8;
   localparam int WINDOW = 200;
   localparam int RESERVE = PKT_MAX_CELLS;
@@ -19,9 +19,6 @@ module tb_egr_credit;
   localparam int EGR_GRANTS = 'h200;
   localparam int EGR_LOST = 'h201;
   localparam int EGR_BACKSTOP = 'h202;
-  localparam int EGR_EXTRA = 'h203;
-  localparam int EGR_EXCESS = 'h204;
-  localparam int EGR_RESTART = 'h205;
   localparam int SNAPSHOT = 'h8000;
   localparam int CELL_CHARGE_UNITS = (PAYLOAD_MAX << 16) / BEAT_BYTES;
 
@@ -41,7 +38,7 @@ module tb_egr_credit;
     int          node;
     logic [31:0] msg;
     up_kind_e    kind;
-    int          flow;
+    int flow;
     int          cells;
     int          gen;
     longint      sent;
@@ -91,6 +88,12 @@ module tb_egr_credit;
     int size_lo;
     int size_hi;
     int lose[$];
+    int lose_grants;
+    int data_extra;
+    int extra_from;
+    int late_cells;
+    longint first_grant;
+    longint closed_at;
 
     longint issued;
     longint consumed;
@@ -130,6 +133,9 @@ module tb_egr_credit;
       tc = flow % CLASSES;
       req_since = -1;
       last_grant = -1;
+      first_grant = -1;
+      closed_at = -1;
+      extra_from = 1;
     endfunction
   endclass
 
@@ -139,28 +145,28 @@ module tb_egr_credit;
 
   always #1 clk = ~clk;
 
-  bcf_csr_t             csr;
-  logic                 tbl_req_valid;
-  bcf_tbl_req_t         tbl_req;
-  logic                 tbl_rsp_valid;
-  bcf_tbl_rsp_t         tbl_rsp;
-  logic [IRQ_COUNT-1:0] irq_event;
-  logic                 credit_msg_valid;
-  logic                 credit_msg_ready;
-  bcf_msg_t             credit_msg;
-  logic                 consume_valid;
-  bcf_consume_t         consume;
-  logic                 free_valid;
-  bcf_cell_free_t       free;
-  logic                 pkt_event_valid;
-  bcf_pkt_event_t       pkt_event;
-  logic                 restart_valid;
-  bcf_restart_t         restart;
-  logic                 grant_msg_valid;
-  logic                 grant_msg_ready;
-  bcf_msg_t             grant_msg;
-  logic [FLOWS-1:0]     flow_waiting;
-  logic                 init_done;
+  bcf_csr_t                       csr;
+  logic                           tbl_req_valid;
+  bcf_tbl_req_t                   tbl_req;
+  logic                           tbl_rsp_valid;
+  bcf_tbl_rsp_t                   tbl_rsp;
+  logic           [IRQ_COUNT-1:0] irq_event;
+  logic                           credit_msg_valid;
+  logic                           credit_msg_ready;
+  bcf_msg_t                       credit_msg;
+  logic                           consume_valid;
+  bcf_consume_t                   consume;
+  logic                           free_valid;
+  bcf_cell_free_t                 free;
+  logic                           pkt_event_valid;
+  bcf_pkt_event_t                 pkt_event;
+  logic                           restart_valid;
+  bcf_restart_t                   restart;
+  logic                           grant_msg_valid;
+  logic                           grant_msg_ready;
+  bcf_msg_t                       grant_msg;
+  logic           [    FLOWS-1:0] flow_waiting;
+  logic                           init_done;
 
   bcf_egr_credit #(
       .CFG(CFG)
@@ -204,63 +210,64 @@ module tb_egr_credit;
   endfunction
 
   // Test knobs
-  int credit_cells;
-  int slow_threshold;
-  int ctl_min;
-  int ctl_max;
-  int data_min;
-  int data_max;
-  int grant_loss_pm;
-  int status_loss_pm;
-  int ready_pm;
-  int refresh;
-  int tx_gap[PORTS];
-  int max_open_allowed;
+  int            credit_cells;
+  int            slow_threshold;
+  int            ctl_min;
+  int            ctl_max;
+  int            data_min;
+  int            data_max;
+  int            grant_loss_pm;
+  int            status_loss_pm;
+  int            ready_pm;
+  int            refresh;
+  int            tx_gap           [PORTS];
+  int            max_open_allowed;
 
   // Model state
-  flow_c         flows        [int];
-  int            active       [$];
-  int            node_gen     [NODES];
-  longint        node_restart [NODES];
-  grant_flight_t grant_ring   [RING][$];
-  up_t           up_ring      [RING][$];
-  cell_t         data_ring    [RING][$];
-  up_t           up_fifo      [$];
-  cell_t         arrive_fifo  [$];
-  packet_t       packet_fifo  [$];
-  int            free_fifo    [$];
-  int            used         [PORTS];
-  longint        live         [PORTS];
-  longint        returning    [PORTS];
-  longint        applied_at   [$];
-  int            applied_port [$];
-  int            applied_cells[$];
-  int            to_free      [PORTS];
-  longint        tx_next      [PORTS];
-  table_t        table_queue  [$];
-  bcf_tbl_rsp_t  table_answers[$];
+  flow_c         flows            [int];
+  int            active           [    $];
+  int            node_gen         [NODES];
+  longint        node_restart     [NODES];
+  grant_flight_t grant_ring       [ RING] [$];
+  up_t           up_ring          [ RING] [$];
+  cell_t         data_ring        [ RING] [$];
+  up_t           up_fifo          [    $];
+  cell_t         arrive_fifo      [    $];
+  packet_t       packet_fifo      [    $];
+  int            free_fifo        [    $];
+  int            used             [PORTS];
+  longint        live             [PORTS];
+  longint        returning        [PORTS];
+  longint        applied_at       [    $];
+  int            applied_port     [    $];
+  int            applied_cells    [    $];
+  int            to_free          [PORTS];
+  longint        tx_next          [PORTS];
+  table_t        table_queue      [    $];
+  bcf_tbl_rsp_t  table_answers    [    $];
   bit            table_busy;
   int            send_at;
   int            make_at;
+  int            up_delays        [    $];
   int            restart_request;
   bit            traffic_on;
 
   // Statistics of one test
-  longint last_grant_any;
-  longint msg_stalls;
-  longint msg_offered;
-  longint max_up;
-  longint grants_seen;
-  longint grant_cells;
-  longint lost_cells;
-  longint lost_events_irq;
-  longint peak_live;
-  longint max_open;
-  longint max_wait;
-  longint waits;
-  longint extra_seen;
-  longint cut_seen;
-  int     size_counts[int];
+  longint        last_grant_any;
+  longint        msg_stalls;
+  longint        msg_offered;
+  longint        max_up;
+  longint        grants_seen;
+  longint        grant_cells;
+  longint        lost_cells;
+  longint        lost_events_irq;
+  longint        peak_live;
+  longint        max_open;
+  longint        max_wait;
+  longint        waits;
+  longint        extra_seen;
+  longint        cut_seen;
+  int            size_counts      [int];
 
   function automatic int backlog_of(flow_c fl);
     int b;
@@ -278,7 +285,7 @@ module tb_egr_credit;
     if (may_lose && delayed_loss(status_loss_pm)) begin
       return;
     end
-    delay = $urandom_range(ctl_max, ctl_min);
+    delay = up_delays.size() > 0 ? up_delays.pop_front() : $urandom_range(ctl_max, ctl_min);
     up_ring[(cycle+delay)%RING].push_back(m);
   endfunction
 
@@ -428,8 +435,13 @@ module tb_egr_credit;
     m = up_fifo.pop_front();
     // Lost-grant detection relies on reports being no later than this
     if (cycle - m.sent + ctl_max + 64 > longint'(csr.control_bound)) begin
-      fail($sformatf("a report took %0d cycles, the test overloads the control path (%0d queued, %0d of %0d stalled)",
-                     cycle - m.sent, up_fifo.size(), msg_stalls, msg_offered));
+      fail($sformatf(
+           "a report took %0d cycles, the test overloads the control path (%0d queued, %0d of %0d stalled)",
+           cycle - m.sent,
+           up_fifo.size(),
+           msg_stalls,
+           msg_offered
+           ));
     end
     if (m.kind == UP_RETURN) begin
       flows[m.flow].returned += m.cells;
@@ -494,11 +506,17 @@ module tb_egr_credit;
     end
     if (!size_ok) begin
       foreach (fl.seen[i]) begin
-        $display("  seen at %0d: status %0d backlog %0d known %0d", fl.seen[i].t, fl.seen[i].status,
-                 fl.seen[i].backlog, fl.seen[i].known);
+        $display("  seen at %0d: status %0d backlog %0d known %0d", fl.seen[i].t,
+                 fl.seen[i].status, fl.seen[i].backlog, fl.seen[i].known);
       end
-      fail($sformatf("flow %0d granted %0d cells, status %0d backlog %0d known %0d", f, n,
-                     fl.dut_status, fl.dut_backlog, fl.dut_known));
+      fail($sformatf(
+           "flow %0d granted %0d cells, status %0d backlog %0d known %0d",
+           f,
+           n,
+           fl.dut_status,
+           fl.dut_backlog,
+           fl.dut_known
+           ));
     end
 
     lower = out_lower(fl) - n;
@@ -508,11 +526,16 @@ module tb_egr_credit;
     if (!could_be_normal && lower > 0) begin
       extra_seen++;
       if (fl.last_grant >= 0 && cycle - fl.last_grant < longint'(csr.reorder_timeout) - WINDOW) begin
-        fail($sformatf("slow flow %0d granted again after %0d cycles with %0d outstanding", f,
-                       cycle - fl.last_grant, lower));
+        fail($sformatf(
+             "slow flow %0d granted again after %0d cycles with %0d outstanding",
+             f,
+             cycle - fl.last_grant,
+             lower
+             ));
       end
     end
     fl.last_grant = cycle;
+    if (fl.first_grant < 0) fl.first_grant = cycle;
 
     if (fl.req_since >= 0) begin
       longint wait_cycles;
@@ -522,15 +545,17 @@ module tb_egr_credit;
       fl.req_since = -1;
     end
 
-    if (delayed_loss(grant_loss_pm)) begin
+    if (fl.lose_grants > 0 || delayed_loss(grant_loss_pm)) begin
+      if (fl.lose_grants > 0) fl.lose_grants--;
       fl.lost += n;
       fl.ep_lost += n;
       lost_cells += n;
     end else begin
+      grant_flight_t flight;
+      flight = '{f, n, node_gen[fl.src]};
       fl.grant_flight += n;
       live[fl.port] += n;
-      grant_ring[(cycle+$urandom_range(ctl_max, ctl_min))%RING].push_back(
-          '{f, n, node_gen[fl.src]});
+      grant_ring[(cycle+$urandom_range(ctl_max, ctl_min))%RING].push_back(flight);
     end
   endfunction
 
@@ -572,6 +597,7 @@ module tb_egr_credit;
         packet_fifo.push_back('{fl.id, 1'b0});
         fl.open = 1'b0;
         fl.open_cells = 0;
+        fl.closed_at = cycle;
         if (cycle - fl.open_since > max_open) max_open = cycle - fl.open_since;
         complete(fl, size);
       end
@@ -665,9 +691,14 @@ module tb_egr_credit;
             fl.dlost++;
             live[fl.port]--;
           end else begin
+            cell_t  sent_cell;
+            longint due;
+            sent_cell = '{fl.id, seq, node_gen[fl.src]};
+            due = cycle + $urandom_range(data_max, data_min) +
+                (seq >= fl.extra_from ? fl.data_extra : 0);
+            if (due - cycle >= RING) fail("data delay beyond the model's ring");
             fl.data_flight++;
-            data_ring[(cycle+$urandom_range(data_max, data_min))%RING].push_back(
-                '{fl.id, seq, node_gen[fl.src]});
+            data_ring[due%RING].push_back(sent_cell);
           end
           source_update(fl);
           send_at = (send_at + k + 1) % active.size();
@@ -791,8 +822,13 @@ module tb_egr_credit;
       port_live = 0;
       for (int p = 0; p < PORTS; p++) begin
         if (longint'(used[p]) + live[p] > longint'(csr.port_share[p])) begin
-          fail($sformatf("port %0d: %0d used and %0d live credit over a share of %0d", p, used[p],
-                         live[p], csr.port_share[p]));
+          fail($sformatf(
+               "port %0d: %0d used and %0d live credit over a share of %0d",
+               p,
+               used[p],
+               live[p],
+               csr.port_share[p]
+               ));
         end
         total += longint'(used[p]) + live[p];
         port_live += live[p];
@@ -855,7 +891,8 @@ module tb_egr_credit;
     logic        error;
     logic [63:0] data;
     table_access(id, index, write, error, data);
-    if (!error || data != '0) fail($sformatf("table %0d index %0h write %0d took", id, index, write));
+    if (!error || data != '0)
+      fail($sformatf("table %0d index %0h write %0d took", id, index, write));
   endtask
 
   task automatic wait_cycles(int n);
@@ -928,6 +965,7 @@ module tb_egr_credit;
     end
     send_at = 0;
     make_at = 0;
+    up_delays.delete();
     restart_request = -1;
     grants_seen = 0;
     grant_cells = 0;
@@ -1012,9 +1050,10 @@ module tb_egr_credit;
           flow_c fl;
           fl = flows[active[i]];
           if (fl.pkts.size() > 0 || fl.balance > 0 || fl.seq_release < fl.seq_sent || fl.open) begin
-            $display("  flow %0d: %0d packets queued, balance %0d, status %0d, out %0d..%0d, open %0d",
-                     fl.id, fl.pkts.size(), fl.balance, fl.dut_status, out_lower(fl),
-                     out_upper(fl), fl.open);
+            $display(
+                "  flow %0d: %0d packets queued, balance %0d, status %0d, out %0d..%0d, open %0d",
+                fl.id, fl.pkts.size(), fl.balance, fl.dut_status, out_lower(fl), out_upper(fl),
+                fl.open);
           end
         end
         fail("traffic did not finish");
@@ -1038,15 +1077,16 @@ module tb_egr_credit;
 
   // End state: per-port counters from one snapshot, and every flow's row
   task automatic check_end(bit losses_written);
-    logic [63:0] data;
-    logic        error;
-    longint      value  [PORTS][8];
-    longint      expect_issued   [PORTS];
-    longint      expect_consumed [PORTS];
-    longint      expect_returned [PORTS];
-    longint      expect_lost     [PORTS];
-    bit          port_restarted  [PORTS];
-    longint      egr            [6];
+    logic   [63:0] data;
+    logic          error;
+    longint        value          [PORTS] [8];
+    longint        expect_issued  [PORTS];
+    longint        expect_consumed[PORTS];
+    longint        expect_returned[PORTS];
+    longint        expect_lost    [PORTS];
+    longint        expect_late    [PORTS];
+    bit            port_restarted [PORTS];
+    longint        egr            [    6];
 
     table_access(TABLE_PORT_CREDIT, 'hffff, 1'b1, error, data);
     if (error) fail("snapshot write refused");
@@ -1059,6 +1099,7 @@ module tb_egr_credit;
       expect_consumed[p] = 0;
       expect_returned[p] = 0;
       expect_lost[p] = 0;
+      expect_late[p] = 0;
       port_restarted[p] = 1'b0;
     end
     for (int i = 0; i < 6; i++) begin
@@ -1074,22 +1115,28 @@ module tb_egr_credit;
       expect_issued[fl.port] += fl.issued;
       expect_consumed[fl.port] += fl.consumed;
       expect_returned[fl.port] += fl.returned;
-      expect_lost[fl.port] += fl.lost + fl.dlost;
+      expect_lost[fl.port] += fl.lost + fl.dlost + fl.late_cells;
+      expect_late[fl.port] += fl.late_cells;
       port_restarted[fl.port] |= fl.restarted;
       table_read(TABLE_FLOW_STATE, fl.id, data);
       outstanding = longint'(data[31:22]);
       written = fl.ep_issued - fl.ep_consumed - fl.ep_returned - outstanding;
       if (written < 0 || written > fl.ep_lost + fl.dlost) begin
-        fail($sformatf("flow %0d wrote off %0d cells with %0d lost", fl.id, written,
-                       fl.ep_lost + fl.dlost));
+        fail($sformatf(
+             "flow %0d wrote off %0d cells with %0d lost", fl.id, written, fl.ep_lost + fl.dlost));
       end
       if (losses_written && outstanding != 0) begin
         fail($sformatf("flow %0d still has %0d cells outstanding", fl.id, outstanding));
       end
-      if (int'(data[21:12]) != int'((fl.ep_issued - (written - fl.dlost)) % 1024)
-          && int'(data[21:12]) != int'((fl.ep_issued - written) % 1024)) begin
-        fail($sformatf("flow %0d grant count %0d, issued %0d, written off %0d", fl.id,
-                       data[21:12], fl.ep_issued, written));
+      // Only the lost-grant rule takes cells off the grant count, the backstop does not
+      if ((fl.ep_issued - longint'(data[21:12])) % 1024 > written) begin
+        fail($sformatf(
+             "flow %0d grant count %0d, issued %0d, written off %0d",
+             fl.id,
+             data[21:12],
+             fl.ep_issued,
+             written
+             ));
       end
       if (int'(data[1:0]) != fl.dut_status) begin
         fail($sformatf("flow %0d status %0d, last reported %0d", fl.id, data[1:0], fl.dut_status));
@@ -1108,13 +1155,22 @@ module tb_egr_credit;
         fail($sformatf("port %0d snapshot breaks conservation", p));
       end
       if (value[p][0] != expect_issued[p]) begin
-        fail($sformatf("port %0d issued %0d, grants carried %0d", p, value[p][0], expect_issued[p]));
+        fail($sformatf("port %0d issued %0d, grants carried %0d", p, value[p][0], expect_issued[p]
+             ));
       end
       if (value[p][1] + value[p][5] != expect_consumed[p]) begin
-        fail($sformatf("port %0d consumed %0d and late %0d, cells %0d", p, value[p][1],
-                       value[p][5], expect_consumed[p]));
+        fail($sformatf(
+             "port %0d consumed %0d and late %0d, cells %0d",
+             p,
+             value[p][1],
+             value[p][5],
+             expect_consumed[p]
+             ));
       end
-      if (value[p][5] != 0) fail($sformatf("port %0d counted %0d late cells", p, value[p][5]));
+      if (value[p][5] != expect_late[p]) begin
+        fail($sformatf(
+             "port %0d counted %0d late cells, expected %0d", p, value[p][5], expect_late[p]));
+      end
       if (value[p][2] != expect_returned[p]) begin
         fail($sformatf("port %0d returned %0d of %0d", p, value[p][2], expect_returned[p]));
       end
@@ -1136,12 +1192,13 @@ module tb_egr_credit;
     end
     if (egr[0] != grants_seen) fail($sformatf("EGR grants %0d, seen %0d", egr[0], grants_seen));
     if (egr[4] != 0) fail($sformatf("EGR excess returns %0d", egr[4]));
-    if (lost_cells > 0 && losses_written && egr[1] == 0) fail("lost grants not counted");
+    if (lost_cells > 0 && losses_written && egr[1] + egr[2] == 0) fail("lost grants not counted");
     if (egr[1] + egr[2] > 0 && lost_events_irq == 0) fail("no IRQ_CREDIT_LOST");
     $display("  %-8s messages offered %0d cycles, stalled %0d, deepest queue %0d", test_name,
              msg_offered, msg_stalls, max_up);
-    $display("  %-8s %7d cycles, %6d grants, %7d cells, lost %0d/%0d events, backstop %0d, extra %0d",
-             test_name, cycle, grants_seen, grant_cells, lost_cells, egr[1], egr[2], egr[3]);
+    $display(
+        "  %-8s %7d cycles, %6d grants, %7d cells, lost %0d/%0d events, backstop %0d, extra %0d",
+        test_name, cycle, grants_seen, grant_cells, lost_cells, egr[1], egr[2], egr[3]);
   endtask
 
   // Directed: sizes by status, vector rules, table errors
@@ -1211,8 +1268,9 @@ module tb_egr_credit;
     end
     settle(600000, 1000);
     check_end(1'b1);
-    $display("  DR-1: 80 packets of 39 cells delivered, longest open packet %0d cycles, %0d cut grants",
-             max_open, cut_seen);
+    $display(
+        "  DR-1: 80 packets of 39 cells delivered, longest open packet %0d cycles, %0d cut grants",
+        max_open, cut_seen);
   endtask
 
   // SR-2: a 236-byte packet ahead of a 9,216-byte one, 4 KB credit, 512-cell share
@@ -1235,9 +1293,9 @@ module tb_egr_credit;
 
   // SR-3: a lost data cell of a slow flow, recovered by the extra grant and later the backstop
   task automatic test_sr3();
-    flow_c       fl;
-    longint      lost_at;
-    logic [63:0] data;
+    flow_c         fl;
+    longint        lost_at;
+    logic   [63:0] data;
     default_settings();
     csr.reorder_timeout = 16'd1500;
     csr.writeoff_limit = 20'd20000;
@@ -1311,8 +1369,8 @@ module tb_egr_credit;
     int     sources;
     longint latency_wait;
     default_settings();
-    ctl_min = 40;
-    ctl_max = 40;
+    ctl_min  = 40;
+    ctl_max  = 40;
     data_min = 40;
     data_max = 40;
     begin_test("bound");
@@ -1345,8 +1403,9 @@ module tb_egr_credit;
     settle(600000, 1000);
     check_end(1'b1);
     turn_bound = latency_bound + 16 * 16 + 16 * 8;
-    $display("  bound: longest wait %0d cycles unpaced (bound %0d), %0d cycles for 16 flows taking turns (bound %0d)",
-             latency_wait, latency_bound, max_wait, turn_bound);
+    $display(
+        "  bound: longest wait %0d cycles unpaced (bound %0d), %0d cycles for 16 flows taking turns (bound %0d)",
+        latency_wait, latency_bound, max_wait, turn_bound);
     if (latency_wait > latency_bound || max_wait > turn_bound) begin
       fail("a requesting flow waited past the bound");
     end
@@ -1387,13 +1446,101 @@ module tb_egr_credit;
     table_read(TABLE_EGR_COUNTERS, EGR_GRANTS, data);
   endtask
 
+  // A data cell held in the fabric until the backstop has written its credit off is late: counted
+  // apart, stored, and freed like any other
+  task automatic test_late_cell();
+    flow_c fl;
+    default_settings();
+    csr.writeoff_limit = 20'd6000;
+    begin_test("late cell");
+    fl = add_flow(5, 13, 6, 1, 1);
+    fl.sizes = '{1};
+    fl.extra_from = 0;
+    fl.data_extra = 30000;
+    fl.late_cells = 1;
+    settle(100000, 1000);
+    check_end(1'b1);
+  endtask
+
+  // CM-1: a slow and then a normal status, both with received count 0. The normal one arrives after
+  // the grant has reached the source and before the data cell, and finds nothing lost.
+  task automatic test_cm1();
+    flow_c        fl;
+    logic  [63:0] data;
+    default_settings();
+    slow_threshold = 2;
+    ctl_min = 20;
+    ctl_max = 20;
+    data_min = 400;
+    data_max = 400;
+    begin_test("CM-1");
+    up_delays = '{20, 300};
+    fl = add_flow(6, 4, 5, 2, 2);
+    fl.sizes = '{1};
+    settle(100000, 1000);
+    check_end(1'b1);
+    table_read(TABLE_EGR_COUNTERS, EGR_LOST, data);
+    if (data[31:0] != '0) fail("a late status wrote off a grant that was only slow");
+  endtask
+
+  // A flow without an open packet waits while the share is committed to an open packet's need
+  task automatic test_room();
+    flow_c open_flow;
+    flow_c fresh;
+    default_settings();
+    csr.credit = CREDIT_1K;
+    csr.port_share[5] = 13'd176;
+    begin_test("room");
+    open_flow = add_flow(1, 5, 0, 1, 1);
+    open_flow.sizes = '{39};
+    open_flow.data_extra = 3000;
+    while (!open_flow.open) wait_cycles(1);
+    fresh = add_flow(2, 5, 1, 1, 1);
+    fresh.sizes = '{39};
+    settle(200000, 1000);
+    check_end(1'b1);
+    $display("  room: open packet closed at %0d, the fresh flow's first grant at %0d",
+             open_flow.closed_at, fresh.first_grant);
+    if (fresh.first_grant < open_flow.closed_at) fail("fresh flow granted into a committed share");
+  endtask
+
+  // A lost grant that the backstop writes off before the report that shows the loss arrives
+  task automatic test_late_report();
+    flow_c        fl;
+    logic  [63:0] data;
+    default_settings();
+    csr.control_bound   = 16'd16000;
+    csr.writeoff_limit  = 20'd6000;
+    csr.reorder_timeout = 16'd1000;
+    begin_test("late report");
+    fl = add_flow(3, 11, 4, 4, 1);
+    fl.sizes = '{3};
+    fl.lose_grants = 1;
+    settle(200000, 2 * 16000 + 2 * 4096);
+    check_end(1'b1);
+    table_read(TABLE_EGR_COUNTERS, EGR_LOST, data);
+    if (data[31:0] != '0) fail("a loss already written off by the backstop was written off again");
+  endtask
+
   // Random traffic with losses, backpressure, a peer restart and a reset under traffic
   task automatic random_traffic(int flows_wanted, int packets);
     for (int i = 0; i < flows_wanted; i++) begin
       flow_c fl;
       // Every source sends 64 vector messages a refresh period, so the sources are kept few
-      fl = add_flow($urandom_range((SOURCES < 16 ? SOURCES : 16) - 1), $urandom_range(PORTS - 1),
-                    $urandom_range(CLASSES - 1), packets, $urandom_range(6, 1));
+      fl = add_flow(
+          $urandom_range(
+              (SOURCES < 16 ? SOURCES : 16) - 1
+          ),
+          $urandom_range(
+              PORTS - 1
+          ),
+          $urandom_range(
+              CLASSES - 1
+          ),
+          packets,
+          $urandom_range(
+              6, 1)
+      );
       fl.size_lo = 1;
       fl.size_hi = $urandom_range(1) ? 4 : 39;
     end
@@ -1407,7 +1554,8 @@ module tb_egr_credit;
     restart_request = node;
     for (int i = up_fifo.size() - 1; i >= 1; i--) begin
       if (up_fifo[i].node == node) begin
-        if (up_fifo[i].kind == UP_RETURN) returning[flows[up_fifo[i].flow].port] -= up_fifo[i].cells;
+        if (up_fifo[i].kind == UP_RETURN)
+          returning[flows[up_fifo[i].flow].port] -= up_fifo[i].cells;
         up_fifo.delete(i);
       end
     end
@@ -1437,7 +1585,7 @@ module tb_egr_credit;
         fl.dut_status = 0;
         fl.dut_known = 1'b0;
         fl.seen.delete();
-        fl.req_since = -1;
+        fl.req_since  = -1;
         fl.last_grant = -1;
         // The egress frees what it held of the old incarnation and discards the open packet
         for (int s = fl.seq_release; s < fl.seq_sent; s++) begin
@@ -1530,6 +1678,10 @@ module tb_egr_credit;
     test_sr4();
     test_bound();
     test_classes();
+    test_room();
+    test_late_report();
+    test_late_cell();
+    test_cm1();
     test_random(0);
     $display("PASS tb_egr_credit, %0d cycles", cycle);
     $finish;
