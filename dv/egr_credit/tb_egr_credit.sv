@@ -81,6 +81,9 @@ module tb_egr_credit;
     int received;
     int reported;
     int reported_u;
+    int accepted;
+    int grants;
+    int slow_grants;
     int to_make;
     int queue_limit;
     int sizes[$];
@@ -199,6 +202,7 @@ module tb_egr_credit;
 
   longint cycle = 0;
   string  test_name = "start";
+  string  only;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -301,8 +305,8 @@ module tb_egr_credit;
     return m;
   endfunction
 
-  // Source rules: status on a change, and on every change of u while slow. An empty VOQ gives
-  // its balance back.
+  // Source rules: status on a change, on every change of u while slow, and once a normal VOQ has
+  // accepted grants that cover the backlog it last reported. An empty VOQ gives its balance back.
   function automatic void source_update(flow_c fl);
     int  b;
     int  u;
@@ -329,9 +333,11 @@ module tb_egr_credit;
     end
     u = b > fl.balance ? b - fl.balance : 0;
     status = u == 0 ? 0 : u < slow_threshold ? 1 : 2;
-    if (status != fl.reported || status == 1 && u != fl.reported_u) begin
+    if (status != fl.reported || status == 1 && u != fl.reported_u
+        || status == 2 && fl.accepted >= (fl.reported_u > 511 ? 511 : fl.reported_u)) begin
       fl.reported = status;
       fl.reported_u = u;
+      fl.accepted = 0;
       m = '{fl.src, status_word(fl, status, u), UP_STATUS, fl.id, 0, node_gen[fl.src], cycle};
       send_up(m, 1'b1);
     end
@@ -486,6 +492,8 @@ module tb_egr_credit;
     if (!flows.exists(f)) fail($sformatf("grant to flow %0d that never reported", f));
     fl = flows[f];
     fl.issued += n;
+    fl.grants++;
+    if (fl.dut_status == 1) fl.slow_grants++;
 
     // Grants still on their way out when the source restarted went to the old incarnation
     if (cycle < node_restart[fl.src] + ctl_min) begin
@@ -624,6 +632,7 @@ module tb_egr_credit;
       if (g.gen == node_gen[fl.src]) begin
         fl.grant_flight -= g.cells;
         fl.balance += g.cells;
+        fl.accepted += g.cells;
         fl.received = (fl.received + g.cells) % 1024;
         source_update(fl);
       end
@@ -1416,8 +1425,6 @@ module tb_egr_credit;
     longint cells_by_class[CLASSES];
     logic [63:0] data;
     default_settings();
-    // The bucket is charged as cells arrive, so grants run ahead by a round trip. A share that
-    // such a burst does not fill leaves the choice to the class weights.
     csr.class_weight[1] = 8'd1;
     csr.class_weight[2] = 8'd3;
     csr.port_share[7] = 13'd6000;
@@ -1522,6 +1529,221 @@ module tb_egr_credit;
     if (data[31:0] != '0) fail("a loss already written off by the backstop was written off again");
   endtask
 
+  // Isolation: 8 sources with deep VOQs oversubscribe a 100 Gb/s port while two other ports run
+  // unpaced. The cells of each source that reach the egress in every 50,000-cycle window stay within
+  // 3% of one eighth: of the port rate when the egress keeps up, and of what the port took in that
+  // window when a slower egress holds the port at its share.
+  task automatic isolation_run(string name, int gap, int share, bit held);
+    localparam int SPAN = 50000;
+    localparam int STEP = 1000;
+    localparam int SAMPLES = 250;
+    flow_c  hot         [8];
+    longint count       [SAMPLES+1][8];
+    longint given       [SAMPLES+1][8];
+    real    rated;
+    real    given_low;
+    real    given_high;
+    real    total_low;
+    real    total_high;
+    real    low;
+    real    high;
+    default_settings();
+    csr.port_rate[3] = 16'd14222;
+    csr.port_share[3] = 13'(share);
+    tx_gap[3] = gap;
+    max_open_allowed = 400000;
+    begin_test(name);
+    for (int s = 0; s < 8; s++) begin
+      hot[s] = add_flow(s, 3, 2, 100000, 40);
+      hot[s].size_lo = 1;
+      hot[s].size_hi = 39;
+    end
+    for (int s = 8; s < 12; s++) begin
+      flow_c other;
+      other = add_flow(s, s % 2, 2, 100000, 12);
+      other.size_lo = 1;
+      other.size_hi = 39;
+    end
+    wait_cycles(30000);
+    for (int i = 0; i <= SAMPLES; i++) begin
+      for (int s = 0; s < 8; s++) begin
+        count[i][s] = hot[s].consumed;
+        given[i][s] = hot[s].issued;
+      end
+      if (i < SAMPLES) wait_cycles(STEP);
+    end
+    rated = real'(SPAN) * 14222.0 / 65536.0 * real'(BEAT_BYTES) / real'(PAYLOAD_MAX) / 8.0;
+    low = 1.0e9;
+    high = 0.0;
+    given_low = 1.0e9;
+    given_high = 0.0;
+    total_low = 1.0e9;
+    total_high = 0.0;
+    for (int i = 0; i + SPAN / STEP <= SAMPLES; i++) begin
+      real eighth;
+      real total;
+      total = 0.0;
+      for (int s = 0; s < 8; s++) total += real'(count[i+SPAN/STEP][s] - count[i][s]);
+      if (total < total_low) total_low = total;
+      if (total > total_high) total_high = total;
+      eighth = held ? total / 8.0 : rated;
+      for (int s = 0; s < 8; s++) begin
+        real share_of;
+        share_of = real'(count[i+SPAN/STEP][s] - count[i][s]) / eighth;
+        if (share_of < low) low = share_of;
+        if (share_of > high) high = share_of;
+        share_of = real'(given[i+SPAN/STEP][s] - given[i][s]) / eighth;
+        if (share_of < given_low) given_low = share_of;
+        if (share_of > given_high) given_high = share_of;
+      end
+    end
+    $display("  %s: port took %0.0f to %0.0f cells a window, granted per source %0.3f to %0.3f of an eighth",
+             name, total_low, total_high, given_low, given_high);
+    $display("  %s: per source and 50,000-cycle window %0.3f to %0.3f of one eighth (%s)", name, low,
+             high, held ? "of the cells the port took" : $sformatf("%0.1f cells", rated));
+    for (int s = 0; s < 8; s++) begin
+      $display("    source %0d: %0d cells in %0d cycles, %0d cells in %0d grants, %0d while slow", s,
+               count[SAMPLES][s] - count[0][s], SAMPLES * STEP, hot[s].issued, hot[s].grants,
+               hot[s].slow_grants);
+    end
+    if (low < 0.97 || high > 1.03) fail("a source left 3% of its eighth of the port");
+    foreach (active[i]) flows[active[i]].to_make = 0;
+    tx_gap[3] = 2;
+    settle(600000, 1000);
+    check_end(1'b1);
+  endtask
+
+  task automatic test_isolation();
+    isolation_run("isolation", 8, 2048, 1'b0);
+  endtask
+
+  // The same with an egress slower than the port rate, which holds the port at its share
+  task automatic test_isolation_held();
+    isolation_run("isolation held", 12, 2048, 1'b1);
+  endtask
+
+  // Lost grants of a busy flow. Unlimited, the flow may be granted more than 511 cells per copy of
+  // its grant count, and then a loss waits for a quieter report. It must be found by the lost-grant
+  // rule and never written off wrongly. Held to a small FLOW_LIMIT, the flow runs at its full rate
+  // with fewer cells per copy, the loss is written off while it runs and the flow is granted again.
+  task automatic test_busy_loss();
+    flow_c       fl;
+    logic [63:0] data;
+    longint      lost_at;
+    longint      written_at;
+    longint      issued_then;
+    default_settings();
+    begin_test("busy loss");
+    fl = add_flow(4, 10, 5, 600, 30);
+    fl.sizes = '{39};
+    wait_cycles(8000);
+    fl.lose_grants = 1;
+    while (fl.lose_grants > 0) wait_cycles(1);
+    lost_at = cycle;
+    issued_then = fl.issued;
+    written_at = -1;
+    while (fl.to_make > 0) begin
+      wait_cycles(1000);
+      table_read(TABLE_EGR_COUNTERS, EGR_LOST, data);
+      if (data[31:0] != '0 && written_at < 0) written_at = cycle;
+    end
+    $display("  busy loss: %0d cells granted per 4,096 cycles, loss written off %s", 
+             (fl.issued - issued_then) * 4096 / (cycle - lost_at),
+             written_at < 0 ? "after the flow went quiet" : $sformatf("at %0d while it ran", written_at));
+    settle(400000, 3 * 2048 + 2 * 4096);
+    check_end(1'b1);
+    table_read(TABLE_EGR_COUNTERS, EGR_LOST, data);
+    if (data[31:0] == '0) fail("the busy flow's loss was not found once it was quiet");
+    table_read(TABLE_EGR_COUNTERS, EGR_BACKSTOP, data);
+    if (data[31:0] != '0) fail("the busy flow's loss was left to the backstop");
+
+    default_settings();
+    csr.flow_limit = 10'd64;
+    begin_test("full rate loss");
+    fl = add_flow(4, 10, 5, 400, 30);
+    fl.sizes = '{39};
+    wait_cycles(8000);
+    fl.lose_grants = 2;
+    while (fl.lose_grants > 0) wait_cycles(1);
+    lost_at = cycle;
+    written_at = -1;
+    while (written_at < 0) begin
+      wait_cycles(200);
+      table_read(TABLE_EGR_COUNTERS, EGR_LOST, data);
+      if (data[31:0] != '0) written_at = cycle;
+      if (fl.to_make == 0) fail("the loss was not written off while the flow ran at full rate");
+    end
+    issued_then = fl.issued;
+    while (fl.issued == issued_then && fl.to_make > 0) wait_cycles(1);
+    if (fl.issued == issued_then) fail("the flow was not granted again after the write-off");
+    $display("  busy loss: written off %0d cycles after the loss, granted again %0d cycles later",
+             written_at - lost_at, cycle - written_at);
+    settle(400000, 3 * 2048 + 2 * 4096);
+    check_end(1'b1);
+    table_read(TABLE_EGR_COUNTERS, EGR_BACKSTOP, data);
+    if (data[31:0] != '0) fail("the full-rate flow's loss was left to the backstop");
+  endtask
+
+  // SR-6: a strict class takes every grant of its port while a lower class holds a partial
+  // 39-cell packet. flow_waiting stays low while the packet waits for credit, so the idle time
+  // that bcf_egr_reasm counts never reaches a limit far below the starvation.
+  task automatic test_strict_idle();
+    localparam longint STARVE = 150000;
+    localparam longint LIMIT = 20000;
+    flow_c  low;
+    longint start;
+    longint idle;
+    longint longest;
+    longint issued_then;
+    int     seen_cells;
+    // One 4-cell grant per 491 cycles, so the strict flows report before the lower flow's second
+    default_settings();
+    csr.credit = CREDIT_1K;
+    csr.port_rate[4] = 16'd1000;
+    csr.class_strict = 8'h80;
+    tx_gap[4] = 8;
+    max_open_allowed = 400000;
+    begin_test("strict idle");
+    low = add_flow(1, 4, 0, 1, 1);
+    low.sizes = '{39};
+    while (low.issued == 0) wait_cycles(1);
+    for (int s = 2; s < 10; s++) begin
+      flow_c high;
+      high = add_flow(s, 4, 7, 100000, 12);
+      high.sizes = '{39};
+    end
+    while (!low.open) wait_cycles(1);
+    wait_cycles(3000);
+    issued_then = low.issued;
+    start = cycle;
+    idle = 0;
+    longest = 0;
+    seen_cells = low.open_cells;
+    while (cycle - start < STARVE) begin
+      @(posedge clk);
+      if (!low.open) fail("the lower class finished its packet, so nothing was starved");
+      if (low.open_cells != seen_cells) begin
+        seen_cells = low.open_cells;
+        idle = 0;
+      end else if (flow_waiting[low.id]) begin
+        idle++;
+        if (idle > longest) longest = idle;
+      end
+    end
+    if (low.issued != issued_then) fail("the strict class did not take every grant");
+    $display("  strict idle: %0d cycles starved with %0d of 39 cells, longest counted idle time %0d",
+             STARVE, seen_cells, longest);
+    if (longest >= LIMIT) fail("a packet waiting for credit counted idle time");
+    foreach (active[i]) begin
+      if (flows[active[i]].tc == 7) flows[active[i]].to_make = 0;
+    end
+    csr.port_rate[4] = 16'hffff;
+    tx_gap[4] = 2;
+    settle(600000, 1000);
+    check_end(1'b1);
+    if (low.delivered != 1) fail("the starved packet was not delivered");
+  endtask
+
   // Random traffic with losses, backpressure, a peer restart and a reset under traffic
   task automatic random_traffic(int flows_wanted, int packets);
     for (int i = 0; i < flows_wanted; i++) begin
@@ -1575,6 +1797,7 @@ module tb_egr_credit;
         fl.received = 0;
         fl.reported = 0;
         fl.reported_u = 0;
+        fl.accepted = 0;
         fl.pkts.delete();
         fl.head_sent = 0;
         fl.restarted = 1'b1;
@@ -1670,19 +1893,25 @@ module tb_egr_credit;
     default_settings();
     clear_model();
     wait_cycles(3);
-    test_basic();
-    test_dr10();
-    test_dr1();
-    test_sr2();
-    test_sr3();
-    test_sr4();
-    test_bound();
-    test_classes();
-    test_room();
-    test_late_report();
-    test_late_cell();
-    test_cm1();
-    test_random(0);
+    // +test=NAME runs one test, for debugging
+    if (!$value$plusargs("test=%s", only)) only = "";
+    if (only == "" || only == "basic") test_basic();
+    if (only == "" || only == "dr10") test_dr10();
+    if (only == "" || only == "dr1") test_dr1();
+    if (only == "" || only == "sr2") test_sr2();
+    if (only == "" || only == "sr3") test_sr3();
+    if (only == "" || only == "sr4") test_sr4();
+    if (only == "" || only == "bound") test_bound();
+    if (only == "" || only == "classes") test_classes();
+    if (only == "" || only == "room") test_room();
+    if (only == "" || only == "late_report") test_late_report();
+    if (only == "" || only == "late_cell") test_late_cell();
+    if (only == "" || only == "cm1") test_cm1();
+    if (only == "" || only == "isolation") test_isolation();
+    if (only == "isolation_held") test_isolation_held();
+    if (only == "" || only == "busy_loss") test_busy_loss();
+    if (only == "" || only == "strict_idle") test_strict_idle();
+    if (only == "" || only == "random") test_random(0);
     $display("PASS tb_egr_credit, %0d cycles", cycle);
     $finish;
   end

@@ -15,3 +15,9 @@ $(EGR_CREDIT_BUILD)/Vtb_egr_credit: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $
 
 test-egr_credit: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13
+
+# Isolation with the port held at its share by a slower egress, a known issue: sources are far from equal
+.PHONY: test-egr_credit-held
+KNOWN_ISSUE_TESTS += test-egr_credit-held
+test-egr_credit-held: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
+	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +test=isolation_held

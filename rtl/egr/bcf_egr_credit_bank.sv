@@ -58,7 +58,6 @@ module bcf_egr_credit_bank
   localparam int unsigned GAP_W = $clog2(SCAN_GAP);
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK);
   localparam logic [NEED_W-1:0] NEED_OPEN = NEED_W'(OPEN_NEED);
-  localparam logic [CLAIM_W-1:0] CLAIM_RESERVE = CLAIM_W'(RESERVE_CELLS);
 
   typedef enum logic [1:0] {
     OP_ITEM  = 2'd0,
@@ -106,7 +105,8 @@ module bcf_egr_credit_bank
     return sum >= (BUSY_W + 1)'(BUSY_LIMIT) ? BUSY_W'(BUSY_LIMIT) : sum[BUSY_W-1:0];
   endfunction
 
-  // Grant size, capped at cap, and whether the flow may take it. They read a few fields of the row.
+  // Grant size, capped at cap, whether the flow may take it, and its claim. They read a few fields
+  // of the row.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [GRANT_W-1:0] grant_size(bcf_flow_row_t state, logic [GRANT_W-1:0] cap);
     logic [GRANT_W-1:0] slow_size;
@@ -120,17 +120,31 @@ module bcf_egr_credit_bank
     return state.status == STATUS_NORMAL ? cap : slow_size;
   endfunction
 
+  // A normal flow stops once the cells granted since its latest report cover that report's
+  // backlog. Without a known backlog the status only tells us it was at least SLOW_THRESHOLD.
   function automatic logic grant_allowed(bcf_flow_row_t state, logic aged, logic [GRANT_W-1:0] size,
-                                         logic [OUT_W-1:0] limit);
-    logic [OUT_W:0] total;
-    total = {1'b0, state.outstanding} + (OUT_W + 1)'(size);
+                                         logic [OUT_W-1:0] limit, logic [BACKLOG_W-1:0] threshold);
+    logic [  OUT_W:0] total;
+    logic [GCOUNT_W:0] in_flight;
+    logic [GCOUNT_W:0] covered;
+    total     = {1'b0, state.outstanding} + (OUT_W + 1)'(size);
+    in_flight = {1'b0, state.issued - state.reported};
+    covered   = (GCOUNT_W + 1)'(state.known ? state.backlog : threshold);
     if (state.status == STATUS_NORMAL) begin
-      return total <= {1'b0, limit};
+      return total <= {1'b0, limit} && in_flight < covered;
     end
     if (state.status == STATUS_SLOW) begin
       return !total[OUT_W] && (state.outstanding == '0 || aged);
     end
     return 1'b0;
+  endfunction
+
+  // Cells the flow holds against the port beyond its outstanding credit: what its open packet may
+  // still need, or the maximum-size packet set aside for its first cell
+  function automatic logic [CLAIM_W-1:0] claim_of(bcf_flow_row_t state);
+    logic [OUT_W-1:0] base;
+    base = state.open ? OUT_W'(state.need) : state.room ? OUT_W'(RESERVE_CELLS) : '0;
+    return base > state.outstanding ? CLAIM_W'(base - state.outstanding) : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -415,14 +429,14 @@ module bcf_egr_credit_bank
     used       = '0;
     taken      = '0;
     need_used  = '0;
-    s1_next    = '0;
-    s1_next.op = s1_op;
-    is_item    = s1_op.kind == OP_ITEM;
+    s1_next       = '0;
+    s1_next.op    = s1_op;
+    s1_next.claim = -claim_of(s1_row);
+    is_item       = s1_op.kind == OP_ITEM;
 
     if (is_item && s1_op.item.restart) begin
       s1_next.written   = WRITTEN_W'(state.outstanding);
       s1_next.restarted = state.outstanding != '0;
-      s1_next.claim     = -(state.room ? CLAIM_RESERVE : '0) - CLAIM_W'(state.need);
       state             = '0;
       state.epoch       = epoch;
     end
@@ -448,15 +462,11 @@ module bcf_egr_credit_bank
       s1_next.late = s1_op.item.consumed - used;
       state.outstanding = state.outstanding - OUT_W'(used);
       state.active_stamp = active_time;
-      if (state.room) begin
-        state.room    = 1'b0;
-        s1_next.claim = s1_next.claim - CLAIM_RESERVE;
-      end
+      state.room = 1'b0;
       if (state.open) begin
         need_used = MERGE_W'(state.need) < s1_op.item.consumed ?
             state.need : NEED_W'(s1_op.item.consumed);
         state.need = state.need - need_used;
-        s1_next.claim = s1_next.claim - CLAIM_W'(need_used);
       end
     end
 
@@ -526,22 +536,20 @@ module bcf_egr_credit_bank
       s2_next.written   = s2.written + WRITTEN_W'(behind);
       s2_next.lost      = 1'b1;
     end
+    if (s2.op.kind == OP_ITEM && s2.op.item.report) begin
+      state.reported = s2.op.item.received;
+    end
 
     was_open = state.open;
     if (s2.op.kind == OP_ITEM && s2.op.item.packet) begin
       if (s2.op.item.closed) begin
-        s2_next.claim = s2_next.claim - CLAIM_W'(state.need);
         state.need    = '0;
         state.open    = 1'b0;
       end
       if (s2.op.item.opened && !(was_open && !s2.op.item.closed)) begin
         state.open = 1'b1;
-        if (state.room) begin
-          state.room    = 1'b0;
-          s2_next.claim = s2_next.claim - CLAIM_RESERVE;
-        end
-        state.need    = NEED_OPEN;
-        s2_next.claim = s2_next.claim + CLAIM_W'(OPEN_NEED);
+        state.room = 1'b0;
+        state.need = NEED_OPEN;
       end
     end
 
@@ -583,7 +591,7 @@ module bcf_egr_credit_bank
     s3_next.row = s3.op.row;
 
     size = grant_size(state, s3.op.pick.cells);
-    allowed = grant_allowed(state, state.aged, size, csr.flow_limit);
+    allowed = grant_allowed(state, state.aged, size, csr.flow_limit, csr.slow_threshold);
     free_part = s3.op.pick.cells - s3.op.pick.drawn;
 
     // The reserve pays only for what the open packet still needs beyond its outstanding cells
@@ -607,19 +615,16 @@ module bcf_egr_credit_bank
       state.grant_stamp  = grant_time;
       state.active_stamp = active_time;
       state.aged         = 1'b0;
-      if (!state.open && !state.room) begin
+      if (!state.open) begin
         state.room = 1'b1;
-        claim      = claim + CLAIM_RESERVE;
       end
     end
 
     if (state.outstanding == '0) begin
       state.aged = 1'b0;
-      if (state.room) begin
-        state.room = 1'b0;
-        claim      = claim - CLAIM_RESERVE;
-      end
+      state.room = 1'b0;
     end
+    claim = claim + claim_of(state);
 
     s3_next.state             = state;
     s3_next.result.flow       = row_flow(s3.op.row);
@@ -678,7 +683,8 @@ module bcf_egr_credit_bank
 
   assign mirror_valid = s4_valid && s4.kind != OP_PEEK && !younger;
   assign mirror_row = s4.row;
-  assign mirror.request = grant_allowed(s4.state, s4.state.aged, next_size, csr.flow_limit);
+  assign mirror.request = grant_allowed(s4.state, s4.state.aged, next_size, csr.flow_limit,
+                                        csr.slow_threshold);
   assign mirror.open = s4.state.open;
   assign mirror.room = s4.state.room;
   assign mirror.waiting = s4.state.outstanding != '0 || s4.state.status == STATUS_OFF;

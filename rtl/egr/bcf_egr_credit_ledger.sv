@@ -16,8 +16,6 @@ module bcf_egr_credit_ledger
 
     input logic              use_valid,
     input logic [PORT_W-1:0] use_port,
-    input logic              charge_valid,
-    input logic [PORT_W-1:0] charge_port,
     input logic              free_valid,
     input logic [PORT_W-1:0] free_port,
 
@@ -26,6 +24,7 @@ module bcf_egr_credit_ledger
     input logic [   FLOW_W-1:0] pick_flow,
     input logic [PENDING_W-1:0] pick_held,
     input logic [  GRANT_W-1:0] pick_drawn,
+    input logic [  GRANT_W-1:0] credit_cells,
 
     input logic               [BANKS-1:0] result_valid,
     input bcf_credit_result_t [BANKS-1:0] result,
@@ -51,6 +50,7 @@ module bcf_egr_credit_ledger
   localparam int unsigned WRITES_W = WRITTEN_W + 3;
   localparam int unsigned HELD_W = PENDING_W;
   localparam int unsigned CLAIM_SUM_W = CLAIM_W + 3;
+  localparam int unsigned REFUND_W = GRANT_W + 3;
   localparam int unsigned GROUP = 4;
   localparam int unsigned GROUPS = PORTS / GROUP;
   localparam logic [NEED_W-1:0] RESERVE_FULL = NEED_W'(RESERVE_CELLS);
@@ -78,6 +78,7 @@ module bcf_egr_credit_ledger
   logic [PORTS-1:0][     HELD_W-1:0] sum_released;
   logic [PORTS-1:0][   ISSUED_W-1:0] sum_back;
   logic [PORTS-1:0][CLAIM_SUM_W-1:0] sum_claim;
+  logic [PORTS-1:0][   REFUND_W-1:0] sum_refund;
   logic [PORTS-1:0]                  release_holder;
 
   logic [PORTS-1:0][   ISSUED_W-1:0] bank_issued;
@@ -88,6 +89,7 @@ module bcf_egr_credit_ledger
   logic [PORTS-1:0][     HELD_W-1:0] bank_released;
   logic [PORTS-1:0][   ISSUED_W-1:0] bank_back;
   logic [PORTS-1:0][CLAIM_SUM_W-1:0] bank_claim;
+  logic [PORTS-1:0][   REFUND_W-1:0] bank_refund;
   logic [PORTS-1:0]                  bank_release;
 
   always_comb begin
@@ -99,6 +101,7 @@ module bcf_egr_credit_ledger
     bank_released = '0;
     bank_back     = '0;
     bank_claim    = '0;
+    bank_refund   = '0;
     bank_release  = '0;
     for (int p = 0; p < PORTS; p++) begin
       for (int b = 0; b < BANKS; b++) begin
@@ -112,6 +115,9 @@ module bcf_egr_credit_ledger
               + (result[b].fresh ? HELD_W'(RESERVE_CELLS) : '0);
           bank_back[p] = bank_back[p] + ISSUED_W'(result[b].given_back);
           bank_claim[p] = bank_claim[p] + CLAIM_SUM_W'($signed(result[b].claim));
+          if (result[b].grant) begin
+            bank_refund[p] = bank_refund[p] + REFUND_W'(result[b].held - result[b].issued);
+          end
           if (holder_valid[p] && result[b].flow == holder_flow[p] && !result[b].open) begin
             bank_release[p] = 1'b1;
           end
@@ -130,6 +136,7 @@ module bcf_egr_credit_ledger
       sum_released   <= '0;
       sum_back       <= '0;
       sum_claim      <= '0;
+      sum_refund     <= '0;
       release_holder <= '0;
     end else begin
       sum_issued     <= bank_issued;
@@ -140,6 +147,7 @@ module bcf_egr_credit_ledger
       sum_released   <= bank_released;
       sum_back       <= bank_back;
       sum_claim      <= bank_claim;
+      sum_refund     <= bank_refund;
       release_holder <= bank_release;
     end
   end
@@ -173,12 +181,14 @@ module bcf_egr_credit_ledger
       end
       reserve_next[p] = refill > (NEED_W + 1)'(RESERVE_FULL) ? RESERVE_FULL : NEED_W'(refill);
 
-      level = (BUCKET_W + 1)'($signed(bucket[p])) + (BUCKET_W + 1)'(csr.port_rate[p]);
+      // Charge the pick's full size, and refund what its bank did not issue
+      level = (BUCKET_W + 1)'($signed(bucket[p])) + (BUCKET_W + 1)'(csr.port_rate[p])
+          + (BUCKET_W + 1)'(sum_refund[p]) * (BUCKET_W + 1)'(CELL_CHARGE);
       if (level > (BUCKET_W + 1)'(BUCKET_TOP)) begin
         level = (BUCKET_W + 1)'(BUCKET_TOP);
       end
-      if (charge_valid && charge_port == PORT_W'(p)) begin
-        level = level - (BUCKET_W + 1)'(CELL_CHARGE);
+      if (picked[p]) begin
+        level = level - (BUCKET_W + 1)'(credit_cells) * (BUCKET_W + 1)'(CELL_CHARGE);
       end
       bucket_next[p] = level < (BUCKET_W + 1)'(BUCKET_FLOOR) ? BUCKET_FLOOR : BUCKET_W'(level);
     end

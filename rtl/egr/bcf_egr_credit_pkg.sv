@@ -79,6 +79,7 @@ package bcf_egr_credit_pkg;
     logic [BACKLOG_W-1:0]      backlog;
     logic [OUT_W-1:0]          outstanding;
     logic [GCOUNT_W-1:0]       issued;
+    logic [GCOUNT_W-1:0]       reported;
     logic [GCOUNT_W-1:0]       copy_old;
     logic [GCOUNT_W-1:0]       copy_new;
     logic [EPOCH_W-1:0]        epoch;

@@ -1,5 +1,5 @@
 // Credit scheduler of bcf_egr_credit: ports in turn, classes by strict priority and DRR, flows
-// round-robin with open packets first.
+// round-robin, with open packets served alone only while the store gate refuses the others.
 // We keep four mirror bits per flow in flops, written by the bank pipelines. A pick takes four
 // cycles: per {port, class} summaries of the mirror, per port eligibility against the store gate,
 // the port and class choice, and the flow choice from the live mirror with the gate checked again.
@@ -137,22 +137,34 @@ module bcf_egr_credit_sched
   logic [PORTS-1:0][CLASSES-1:0] class_open_next;
   logic                          global_ok;
 
+  // Waiting flow of each port, see stage D
+  logic [PORTS-1:0]              waiting_valid;
+  logic [PORTS-1:0][ FLOW_W-1:0] waiting_flow;
+
   always_comb begin
     global_ok = $signed(global_headroom) >= $signed(HEAD_W'(credit_cells) + HEAD_W'(RESERVE_CELLS));
     for (int p = 0; p < PORTS; p++) begin
+      logic signed [HEAD_W+1:0] whole;
       logic signed [HEAD_W+1:0] head;
+      logic signed [HEAD_W+1:0] free_room;
       logic                     basic;
       logic                     draw;
       logic                     fresh_ok;
-      head = (HEAD_W + 2)'($signed(headroom[p]));
+      logic                     waiting_ok;
+      whole = (HEAD_W + 2)'($signed(headroom[p]));
+      head = whole - (waiting_valid[p] ? ROOM_CELLS : '0);
+      free_room = head > 0 ? head : '0;
       basic = head >= wide(CLAIMS_W'(credit_cells));
-      draw = head >= 0 && head + wide(CLAIMS_W'(reserve[p])) >= wide(CLAIMS_W'(credit_cells));
+      draw = whole >= 0 && free_room + wide(CLAIMS_W'(reserve[p])) >= wide(CLAIMS_W'(credit_cells));
       fresh_ok = head - wide(claims[p]) >= ROOM_CELLS;
+      waiting_ok = waiting_valid[p] && whole >= wide(CLAIMS_W'(credit_cells))
+          && whole - wide(claims[p]) >= ROOM_CELLS;
       for (int c = 0; c < CLASSES; c++) begin
         class_open_next[p][c] = any_open[p*CLASSES+c] && (basic || draw
             && (!holder_valid[p] || holder_flow[p][CLASS_W-1:0] == CLASS_W'(c)));
         class_ok_next[p][c] = class_open_next[p][c]
-            || basic && (any_room[p*CLASSES+c] || any_new[p*CLASSES+c] && fresh_ok);
+            || basic && (any_room[p*CLASSES+c] || any_new[p*CLASSES+c] && fresh_ok)
+            || waiting_ok && waiting_flow[p][CLASS_W-1:0] == CLASS_W'(c);
       end
     end
   end
@@ -322,11 +334,15 @@ module bcf_egr_credit_sched
   logic        [  PORT_W-1:0]                              recent_port;
   logic        [  RECENT-1:0][PENDING_W-1:0]               recent_net;
   logic signed [  HEAD_W+1:0]                              head_now;
+  logic signed [  HEAD_W+1:0]                              head_other;
+  logic signed [  HEAD_W+1:0]                              room_other;
   logic signed [  HEAD_W+1:0]                              global_now;
   logic                                                    basic_now;
   logic                                                    draw_now;
   logic                                                    fresh_now;
+  logic                                                    waiting_now;
   logic        [ SOURCES-1:0]                              candidates;
+  logic        [ SOURCES-1:0]                              eligible;
   logic        [ SOURCES-1:0]                              upper;
   logic        [   PORTS-1:0][  CLASSES-1:0][SOURCE_W-1:0] pointer;
   logic                                                    d_found;
@@ -346,10 +362,15 @@ module bcf_egr_credit_sched
         global_now = global_now - wide(CLAIMS_W'(recent_net[r]));
       end
     end
-    basic_now = head_now >= wide(CLAIMS_W'(credit_cells));
+    // Every grant but the waiting flow's own leaves the waiting flow's claim untouched
+    head_other = head_now - (waiting_valid[c_port] ? ROOM_CELLS : '0);
+    room_other = head_other > 0 ? head_other : '0;
+    basic_now = head_other >= wide(CLAIMS_W'(credit_cells));
     draw_now = head_now >= 0
-        && head_now + wide(CLAIMS_W'(reserve[c_port])) >= wide(CLAIMS_W'(credit_cells));
-    fresh_now = head_now - wide(claims[c_port]) >= ROOM_CELLS;
+        && room_other + wide(CLAIMS_W'(reserve[c_port])) >= wide(CLAIMS_W'(credit_cells));
+    fresh_now = head_other - wide(claims[c_port]) >= ROOM_CELLS;
+    waiting_now = head_now >= wide(CLAIMS_W'(credit_cells))
+        && head_now - wide(claims[c_port]) >= ROOM_CELLS;
   end
 
   logic [LOCAL_VOQ_W-1:0] c_group;
@@ -380,15 +401,59 @@ module bcf_egr_credit_sched
     end
   end
 
+  // While the gate takes flows without an open packet, every requesting flow is in one round robin.
+  // Open packets are served alone only when it refuses them, so that a flow whose cells end on packet
+  // boundaries is not starved.
+  // The port's waiting flow goes first once the room it claims is there.
+  logic [SOURCES-1:0] waiting_mask;
+  logic               waiting_pick;
+  logic               open_only;
+
   always_comb begin
-    if (c_open) begin
+    waiting_mask = '0;
+    if (waiting_valid[c_port] && waiting_flow[c_port][LOCAL_VOQ_W-1:0] == c_group) begin
+      waiting_mask[SOURCE_W'(waiting_flow[c_port][FLOW_W-1:LOCAL_VOQ_W])] = 1'b1;
+    end
+    waiting_pick = waiting_now && |(waiting_mask & request[c_group] & ~conflict);
+    open_only = 1'b0;
+    if (waiting_pick) begin
+      candidates = waiting_mask;
+    end else if (basic_now && fresh_now) begin
+      candidates = request[c_group] & ~waiting_mask;
+    end else if (c_open) begin
+      open_only  = 1'b1;
       candidates = request[c_group] & open[c_group]
           & (basic_now ? '1 : draw_now ? holder_mask : '0);
     end else begin
-      candidates = basic_now ? request[c_group] & ~open[c_group]
-          & (fresh_now ? '1 : room[c_group]) : '0;
+      candidates = basic_now ? request[c_group] & ~open[c_group] & room[c_group] : '0;
     end
+    eligible   = candidates;
     candidates = candidates & ~conflict;
+  end
+
+  // A flow whose row is busy at its turn makes the pick wait up to three tries rather than lose the
+  // turn, since a lost turn is never paid back. The try after that takes the next flow.
+  localparam int unsigned DEFER_TRIES = 3;
+
+  logic [PORTS-1:0][1:0] deferred;
+  logic                  defer;
+
+  always_comb begin
+    logic [SOURCE_W-1:0] at;
+    logic [SOURCE_W-1:0] first;
+    at    = pointer[c_port][c_class];
+    first = '0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (eligible[s]) begin
+        first = SOURCE_W'(s);
+      end
+    end
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (eligible[s] && SOURCE_W'(s) >= at) begin
+        first = SOURCE_W'(s);
+      end
+    end
+    defer = |eligible && conflict[first] && 32'(deferred[c_port]) < DEFER_TRIES;
   end
 
   // Round-robin from the group pointer
@@ -418,12 +483,64 @@ module bcf_egr_credit_sched
     d_flow  = {NODE_W'(d_source), c_group};
     d_fresh = !open[c_group][d_source] && !room[c_group][d_source];
     d_drawn = '0;
-    if (c_open && !basic_now) begin
-      d_drawn = GRANT_W'(wide(CLAIMS_W'(credit_cells)) - head_now);
+    if (open_only && !basic_now) begin
+      d_drawn = GRANT_W'(wide(CLAIMS_W'(credit_cells)) - room_other);
     end
   end
 
-  assign pick_fire = enable && c_valid && d_found && global_now >= wide(
+  // Waiting flow. When the gate refuses flows without an open packet, the first of them in turn
+  // becomes its port's waiting flow, if the port has none, and its claim lets room build up for it.
+  // It stops waiting once it is granted, opens a packet, or stops asking.
+  logic [ SOURCES-1:0] refused;
+  logic                refused_found;
+  logic [SOURCE_W-1:0] refused_source;
+  logic                waiting_set;
+
+  always_comb begin
+    logic [SOURCE_W-1:0] at;
+    refused        = request[c_group] & ~open[c_group] & ~room[c_group] & ~conflict;
+    refused_found  = 1'b0;
+    refused_source = '0;
+    at             = pointer[c_port][c_class];
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (refused[s]) begin
+        refused_found  = 1'b1;
+        refused_source = SOURCE_W'(s);
+      end
+    end
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (refused[s] && SOURCE_W'(s) >= at) begin
+        refused_source = SOURCE_W'(s);
+      end
+    end
+    waiting_set = enable && c_valid && !waiting_valid[c_port] && !(basic_now && fresh_now)
+        && refused_found;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_valid <= '0;
+      waiting_flow  <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (mirror_valid[b] && write_flow[b] == waiting_flow[p]
+              && (!mirror[b].request || mirror[b].open || mirror[b].room)) begin
+            waiting_valid[p] <= 1'b0;
+          end
+        end
+      end
+      if (pick_fire && waiting_pick) begin
+        waiting_valid[c_port] <= 1'b0;
+      end
+      if (waiting_set) begin
+        waiting_valid[c_port] <= 1'b1;
+        waiting_flow[c_port]  <= {NODE_W'(refused_source), c_group};
+      end
+    end
+  end
+
+  assign pick_fire = enable && c_valid && d_found && !defer && global_now >= wide(
       CLAIMS_W'(credit_cells)
   ) + ROOM_CELLS;
   assign pick_port = c_port;
@@ -443,7 +560,11 @@ module bcf_egr_credit_sched
       flight_valid <= '0;
       flight_group <= '0;
       pick_valid   <= 1'b0;
+      deferred     <= '0;
     end else begin
+      if (enable && c_valid) begin
+        deferred[c_port] <= defer ? deferred[c_port] + 1'b1 : '0;
+      end
       pick_valid   <= pick_fire;
       recent_valid <= {recent_valid[RECENT-2:0], pick_fire};
       recent_port  <= c_port;
@@ -475,6 +596,8 @@ module bcf_egr_credit_sched
   draw_only_by_holder :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_fire && d_drawn != '0 && holder_valid[c_port] |-> holder_flow[c_port] == d_flow);
+  waiting_pick_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire && waiting_pick |-> waiting_now);
   pick_within_share :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> head_now + wide(
       CLAIMS_W'(d_drawn)
