@@ -24,7 +24,7 @@ First review
      - Serious
      - Flows with an open packet are credited first. A flow without one is credited only while the share
        still holds a maximum-size packet after the open packets' needs.
-          - ``make test-egr_credit`` (80 packets of 39 cells on a 512-cell share, none discarded)
+     - ``make test-egr_credit`` (80 packets of 39 cells on a 512-cell share, none discarded)
    * - DR-2
      - A job report and an enqueue for one VOQ in the same cycle each read the other's stale fields, so the
        VOQ turns eligible with credit it no longer has.
@@ -79,7 +79,7 @@ First review
      - Fixed 8-cell grants to one-packet VOQs reserve 15,000 to 30,000 cells of an 8,192-cell store.
      - Serious
      - A slow flow gets one grant at a time of its uncovered backlog, capped at the credit size.
-          - ``make model``, ``make test-egr_credit`` (one-cell grants to 128 one-packet VOQs, peak live credit
+     - ``make model``, ``make test-egr_credit`` (one-cell grants to 128 one-packet VOQs, peak live credit
        127 cells); 128-byte uniform run on the RTL not run yet
    * - DR-11
      - Packed cells are read about 2.7 times each, so store reads need 1.3 per cycle against 1.
@@ -159,7 +159,7 @@ Second review
      - Serious
      - Each port keeps a reserve of one maximum-size packet that one chosen open packet draws on, refilled
        first from freed cells.
-          - ``make test-egr_credit`` (144 packets on a 512-cell share, no deadlock)
+     - ``make test-egr_credit`` (144 packets on a 512-cell share, no deadlock)
    * - SR-3
      - A slow flow's only grant is lost with its data cell on a cut link, and nothing but the backstop
        write-off frees the flow.
@@ -185,7 +185,101 @@ Second review
        idle limit and is discarded with no fault.
      - Serious
      - Idle time counts only while the flow has credit outstanding or its VOQ reports off.
-     - Not run yet (bcf_egr_reasm test)
+     - ``make test-egr_credit`` (strict idle, flow_waiting stays low over 150,000 starved cycles); the
+       discard itself in bcf_egr_reasm not run yet
+
+Credit scheduler
+----------------
+
+Reading bcf_egr_credit against the credit protocol, and measuring it in its testbench, turned up these
+cases. Each is settled in the specification and covered as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CS-1
+     - Eight sources oversubscribe a 100 Gb/s port with a 2,048-cell share. A grant bucket charged when
+       cells arrive stays positive for a round trip, the share fills in one burst, the bucket then needs
+       17,700 cycles to recover while the store drains, and the port idles for a round trip each time.
+     - Serious
+     - The bucket is charged 240 bytes per cell at issue. The pick is charged its full size and the part
+       that its bank does not issue is given back.
+     - ``make test-egr_credit`` (isolation, every source 0.984 to 1.012 of one eighth of the port rate in
+       every 50,000-cycle window)
+   * - CS-2
+     - Open packets were served first whenever one was waiting, so in the isolation case a source whose
+       cells ended on packet boundaries fell behind the others.
+     - Serious
+     - All requesting flows of a port and class share one round robin while the gate takes flows without
+       an open packet. Open packets are served alone only when it refuses them.
+     - ``make test-egr_credit`` (isolation)
+   * - CS-3
+     - In the same isolation case a flow whose state row was busy with one of its own events at its turn
+       was passed over and never paid back, so a source's grants in one 50,000-cycle window ranged from
+       0.94 to 1.04 of an eighth.
+     - Serious
+     - The pick waits up to three tries for the flow at the head of the round robin instead of passing it
+       over.
+     - ``make test-egr_credit`` (isolation)
+   * - CS-4
+     - The store gate counted an open packet's whole need on top of the outstanding credit of its flow, so
+       every grant to an open packet took room from the flows without one. Held at its share by a slow
+       egress, a port then granted only open packets.
+     - Serious
+     - A flow claims what its open packet still needs beyond its outstanding credit, or a maximum-size
+       packet less its outstanding credit while room is set aside for it. The port's waiting flow claims a
+       maximum-size packet against the other grants until it is granted.
+     - ``make test-egr_credit-held`` (port held at its share by a slower egress), a known issue: the
+       sources still get between 0 and 8 eighths in one window
+   * - CS-5
+     - A normal flow was granted up to FLOW_LIMIT whatever backlog it reported, which ties up store space
+       for credit that comes back unused. A normal status from a vector has no backlog at all.
+     - Minor
+     - Grants stop once the cells in flight since the latest report cover its backlog, and SLOW_THRESHOLD
+       stands in for an unknown backlog.
+     - ``make test-egr_credit`` (basic, 130 cells granted where 720 were before)
+   * - CS-6
+     - The packet events from bcf_egr_reasm carry no length, so the egress cannot count an open packet's
+       need from its remaining bytes.
+     - Minor
+     - Every open packet is counted as a maximum-size one, 72 cells at opening less its arrived cells.
+     - ``make test-egr_credit`` (DR-1, SR-2, room)
+   * - CS-7
+     - A grant that draws on the reserve could not be both the credit size and within the packet's need.
+     - Minor
+     - The grant is cut to the free room plus what the packet still needs, and can be smaller than the
+       credit size.
+     - ``make test-egr_credit`` (DR-1, random)
+   * - CS-8
+     - A single VOQ at 400 Gb/s is granted more than 511 cells within one copy of its grant count, so the
+       10-bit received count cannot tell its lost grants from grants in flight.
+     - Serious
+     - A saturating count of the cells granted since each copy. A busy flow's loss waits for a quieter
+       report, and the specification states the rate up to which the rule works while a flow runs.
+     - ``make test-egr_credit`` (busy loss: nothing written off at full rate, the loss found once quiet,
+       and a flow at full rate under a 64-cell FLOW_LIMIT written off and granted again)
+   * - CS-9
+     - A grant waits in bcf_ctl for a node that is not ready and arrives after CONTROL_BOUND. The egress has
+       written it off, and its cells then arrive as late cells.
+     - Serious
+     - A stated delivery bound of CONTROL_BOUND / 2 per message, split between the adapters and the fabric,
+       and the CONTROL_BOUND that a fabric delay needs. bcf_ctl drops and counts a message that it could not
+       send in time.
+     - The age drop is tested by ``make test-ctl`` with the fabric units. The bound end to end is not run
+       yet.
+   * - CS-10
+     - A slow flow whose data cell was lost keeps that cell outstanding and gets one grant per
+       REORDER_TIMEOUT while it keeps asking. Its own grants keep it active, so the backstop does not clear
+       the cell until the flow has been quiet for WRITEOFF_LIMIT.
+     - Minor
+     - None yet. The specification states the behaviour.
+     - ``make test-egr_credit`` (SR-3 shows the first extra grant, not the throttling)
 
 Model counterexamples
 ---------------------

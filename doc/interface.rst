@@ -544,7 +544,7 @@ Grants
    * - Flow status at the egress
      - Grant size in cells
      - When a grant may be issued
-      * - normal
+   * - normal
      - credit size
      - while outstanding plus size stays within FLOW_LIMIT and the grant cells in flight do not yet cover
        the reported backlog
@@ -559,28 +559,43 @@ Grants
      -
 
 The grant cells in flight of a flow are the cells it was issued minus the received count of its latest
-report, modulo 1,024. A normal flow is served while they are below the uncovered backlog of that report,
-so a flow that reports 20 cells with 2 KB credit gets three grants (24 cells) and then waits for the next
-report. Granting up to FLOW_LIMIT regardless of the backlog would tie up store space for credit that comes
+report, modulo 1,024. The latest report is the latest status message or vector entry, whichever came
+last. A normal flow is served while they are below the uncovered backlog of that report, so a flow that
+reports 20 cells with 2 KB credit gets three grants (24 cells) and then waits for the next report. When a
+vector entry made the flow normal and its backlog is unknown, SLOW_THRESHOLD takes the place of the
+backlog. Granting up to FLOW_LIMIT regardless of the backlog would tie up store space for credit that comes
 back unused.
 
 The timeout rule in the slow rows gives a slow flow one more grant from free cells when its last grant has
 not come back in time. The older grant stays outstanding until it is consumed, returned or written off.
 This way a data cell lost on a cut link cannot hold a slow VOQ until the backstop write-off. A grant of
-this kind is counted as an extra grant.
+this kind is counted as an extra grant. Note that the credit of a lost data cell stays outstanding, so
+while the flow keeps asking it gets one grant per REORDER_TIMEOUT. Its grants and cells keep the flow
+active, so the backstop clears that cell only once the flow has gone quiet for WRITEOFF_LIMIT cycles.
 
 The scheduler serves ports, then classes, then flows:
 
 * Ports take turns among those with a requesting flow, a store gate that allows the grant and a grant
   bucket that is not negative. The grant bucket gains PORT_RATE per cycle, holds at most 16 beats and is
-  charged with 240 bytes per cell when a grant is issued. Charging at issue keeps a port from receiving
-  its whole share in one burst once a bucket charged only at consumption turns positive.
+  charged with 240 bytes (1.875 beats) per cell when a grant is issued. Cells that are returned, written
+  off or never consumed are not given back to the bucket.
 * Within a port, classes set in CLASS_STRICT come first, highest class number first. The other classes
   share by deficit round robin with a quantum of CLASS_WEIGHT x 16 cells (a weight of 0 counts as 1).
 * Within a port and class, flows share by deficit round robin with a quantum of the credit size. Only
   when the store gate refuses flows without an open packet (see below) are the flows with an open packet
   served alone, in turn. Giving open packets priority at all times would starve a flow whose cells happen to
   end on packet boundaries.
+
+The bucket is charged at issue and not when the cells arrive, because a bucket charged at consumption
+cannot see the grants in flight. Take the isolation case, 8 sources sending 50 Gb/s each to a 100 Gb/s
+port with a 2,048-cell share. Charged at consumption, the bucket stays positive for a whole round trip
+while grants go out at up to one per cycle, so the share fills in one burst. The cells of that burst then
+drive the bucket about 3,840 beats below zero, which takes 17,700 cycles to earn back. By then the store
+has drained, and the port idles for another round trip until the next burst arrives. Such a port loses
+about one round trip in every 17,700 cycles (11% with a 2,000-cycle round trip), so no source gets its
+eighth. Charged at issue, grants go out at the port rate in turn, each source gets one grant in eight,
+and the port holds only its rate times the round trip in the store, which leaves the rest of the store to
+the other ports.
 
 At most one grant is issued per cycle. The source adds each grant it accepts to its balance and its
 received count. A grant for a VOQ that is closed by a mode change, flushed, or of a class that is not
@@ -592,9 +607,11 @@ Store gate and open packets
 Packets wait in the egress store until they are complete, so credit must never leave a port full of partial
 packets. A packet is open from the arrival of its first cell until its last cell or its discard. Its need
 is the cells it may still take. Jobs end at 128-byte row boundaries, so in the worst case (one-cell grants)
-every cell carries a single row, and a cell can be shared with the previous packet's tail. The need is
-therefore counted as ceil(remaining bytes / 128) + 1, and a maximum-size packet is counted as 73 cells, not
-the 39 it takes when cells are full. For each port we keep:
+every cell carries a single row, and a cell can be shared with the previous packet's tail. A
+maximum-size packet is therefore counted as 73 cells, not the 39 it takes when cells are full. The packet
+events of bcf_egr_reasm carry no length, so every open packet is counted as a maximum-size one. Its need
+is 72 cells when it opens, less one for every cell of its flow that arrives while it is open, and 0 once it
+completes or is discarded. For each port we keep:
 
 * used, the store cells holding unicast cells of the port,
 * outstanding, the cells granted to the port's flows and not yet consumed, returned or written off,
@@ -609,20 +626,30 @@ already counted. Beyond this:
 * While the gate refuses flows without an open packet, the flows with an open packet of the port and
   class are served alone, in turn.
 * The reserve belongs to one open packet at a time, the first that needs it, until that packet completes or
-  is discarded. That packet may draw on the reserve up to its need. Freed cells refill the reserve first.
+  is discarded. That packet may draw on the reserve up to its need. A grant that draws on the reserve is
+  cut to the free room plus what the packet still needs beyond its outstanding credit, so it can be
+  smaller than the credit size. Freed cells refill the reserve first.
 * A flow without an open packet is granted only if the share, after the needs of the open packets and the
   reserve, still holds a maximum-size packet (73 cells). That room stays set aside for the flow until its
   first cell arrives, or until its outstanding credit falls to 0 through a return or a write-off. Without
   the second condition, room set aside for flows whose grants came back unused is never released and the
   port stops granting.
+* A flow without an open packet that the gate refuses at the head of its class becomes the port's waiting
+  flow, if the port has none. It keeps its place and claims a maximum-size packet (73 cells, less its own
+  outstanding) against every other grant of the port until it is granted, or until it opens a packet or
+  stops requesting. Meanwhile the flows with an open packet are served only from the room beyond that claim
+  or from the reserve. Without the claim, a port held at its share by a slow egress serves its open packets
+  from every freed cell, and each of them opens the next packet in the cell that ends the last one, so a
+  flow whose grant happened to end on a packet boundary never gets room again.
 
 Received counts and lost grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Grants carry no sequence number. The egress keeps, per flow, a 10-bit grant count of the cells it issued and
-a copy of that count taken CONTROL_BOUND to 2 x CONTROL_BOUND cycles ago. CONTROL_BOUND must exceed the
-longest time from the issue of a grant until a report that the source sent after receiving it reaches the
-egress. When a status message or vector entry with received count r arrives for a flow:
+Grants carry no sequence number. The egress keeps, per flow, a 10-bit grant count of the cells it issued,
+a copy of that count taken CONTROL_BOUND to 2 x CONTROL_BOUND cycles ago, and the cells granted since that
+copy was taken, saturating at 512. CONTROL_BOUND must be at least the longest delivery time of a grant plus
+the longest delivery time of a report (see Control delivery bound below). When a status message or vector
+entry with received count r arrives for a flow:
 
 * let d = (old copy - r) modulo 1,024,
 * if d is 1 to 511, d is not more than the flow's outstanding, and fewer than 512 cells were granted to the
@@ -633,6 +660,35 @@ egress. When a status message or vector entry with received count r arrives for 
 A grant that is merely slow is never written off by this rule, because every grant issued before the copy
 has either reached the source or been lost by the time the report is sent. When the loss is 512 cells or
 more, or the flow is busy, the rule waits for a quieter report or leaves the loss to the backstop.
+
+The 512-cell limit keeps the 10-bit count unambiguous, and it decides which flows the rule can serve while
+they run. A flow is busy when it is granted 512 cells within the copy's age, which is up to 2 x
+CONTROL_BOUND. At a CONTROL_BOUND of 4,096 that is about 54 Gb/s, and at 5,120 about 43 Gb/s, so a single
+VOQ at 400 Gb/s is always busy. Its lost grants are found when it slows down, and until then they hold
+part of its FLOW_LIMIT. A flow held to a smaller FLOW_LIMIT, or one of eight sources sharing a 100 Gb/s
+port, runs at its full rate below the limit, and its loss is written off while it runs.
+
+Control delivery bound
+~~~~~~~~~~~~~~~~~~~~~~
+
+The delivery time of a control message runs from the cycle its unit hands it to bcf_ctl (for a grant, the
+cycle it is issued) until the cycle the receiving unit at the far end applies it. Lost-grant detection
+needs every message that is not dropped to be delivered within CONTROL_BOUND / 2 cycles. The two adapters
+and the fabric share that time:
+
+* The sending adapter puts the message's cell on a link within 640 cycles, GATHER_WAIT included, unless the
+  peer holds the control class under XOFF. bcf_ctl drops and counts a message that it could not send in
+  time instead of sending it late.
+* The fabric delivers the cell within its own delay bound, up to 1,200 cycles in the fabric element models.
+* The receiving adapter applies the message within 720 cycles of the cell's last word. Its bcf_ctl takes
+  one control cell at a time from the 12 links and hands on one grant and one other message per cycle, so
+  its worst case is a full cell of 60 messages on every link at once.
+
+CONTROL_BOUND must therefore be at least 2 x (1,360 + the fabric delay bound). The reset value of 4,096
+covers a fabric delay of up to 688 cycles, and a fabric with delays of up to 1,200 cycles needs 5,120. A
+late grant would be written off as lost while its cells are on their way, and those cells would then
+arrive as late cells. A dropped grant is found lost instead, and a dropped report is repaired by the next
+vector. Control held under XOFF for longer than the bound can still make grants late.
 
 Returns, write-off and late cells
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
