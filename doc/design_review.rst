@@ -257,13 +257,15 @@ cases. Each is settled in the specification and covered as shown.
        credit size.
      - ``make test-egr_credit`` (DR-1, random)
    * - CS-8
-     - A single VOQ at 400 Gb/s is granted more than 511 cells within one copy of its grant count, so the
-       10-bit received count cannot tell its lost grants from grants in flight.
+     - A flow at full rate loses a grant. With 512 cells or more granted since the copy the 10-bit count is
+       ambiguous, and below that the report already counts grants issued after the copy, so the loss is
+       not found while the flow runs and holds part of its FLOW_LIMIT.
      - Serious
-     - A saturating count of the cells granted since each copy. A busy flow's loss waits for a quieter
-       report, and the specification states the rate up to which the rule works while a flow runs.
-     - ``make test-egr_credit`` (busy loss: nothing written off at full rate, the loss found once quiet,
-       and a flow at full rate under a 64-cell FLOW_LIMIT written off and granted again)
+     - A saturating count of the cells granted since each copy keeps a busy flow from wrong write-offs.
+       Finding the loss while the flow runs is not solved, and the specification states the limit.
+     - ``make test-egr_credit`` (busy loss: found by the rule once the flow is quiet, no late cell);
+       ``make test-egr_credit-fullrate``, a known issue (a flow under a 64-cell FLOW_LIMIT keeps its lost
+       grant while it runs)
    * - CS-9
      - A grant waits in bcf_ctl for a node that is not ready and arrives after CONTROL_BOUND. The egress has
        written it off, and its cells then arrive as late cells.

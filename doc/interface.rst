@@ -661,12 +661,12 @@ A grant that is merely slow is never written off by this rule, because every gra
 has either reached the source or been lost by the time the report is sent. When the loss is 512 cells or
 more, or the flow is busy, the rule waits for a quieter report or leaves the loss to the backstop.
 
-The 512-cell limit keeps the 10-bit count unambiguous, and it decides which flows the rule can serve while
-they run. A flow is busy when it is granted 512 cells within the copy's age, which is up to 2 x
-CONTROL_BOUND. At a CONTROL_BOUND of 4,096 that is about 54 Gb/s, and at 5,120 about 43 Gb/s, so a single
-VOQ at 400 Gb/s is always busy. Its lost grants are found when it slows down, and until then they hold
-part of its FLOW_LIMIT. A flow held to a smaller FLOW_LIMIT, or one of eight sources sharing a 100 Gb/s
-port, runs at its full rate below the limit, and its loss is written off while it runs.
+The 512-cell limit keeps the 10-bit count unambiguous. A flow is busy when it is granted 512 cells within
+the copy's age, which is up to 2 x CONTROL_BOUND, that is about 54 Gb/s at a CONTROL_BOUND of 4,096 and 43
+Gb/s at 5,120. Note also that d is the loss less the cells the source has received of grants issued after
+the copy. A flow that keeps running has received such grants by the time it reports, so its loss is found
+only from a report sent once it has been quiet for about CONTROL_BOUND. Until then the lost cells stay
+outstanding and hold part of its FLOW_LIMIT, so a flow at full rate keeps a lost grant while it runs.
 
 Control delivery bound
 ~~~~~~~~~~~~~~~~~~~~~~

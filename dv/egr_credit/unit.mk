@@ -21,3 +21,9 @@ test-egr_credit: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 KNOWN_ISSUE_TESTS += test-egr_credit-held
 test-egr_credit-held: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +test=isolation_held
+
+# A lost grant of a flow at full rate, written off while it runs: a known issue of the lost-grant rule
+.PHONY: test-egr_credit-fullrate
+KNOWN_ISSUE_TESTS += test-egr_credit-fullrate
+test-egr_credit-fullrate: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
+	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +test=full_rate_loss
