@@ -255,7 +255,8 @@ cases. Each is settled in the specification and covered as shown.
      - Minor
      - The grant is cut to the free room plus what the packet still needs, and can be smaller than the
        credit size.
-     - ``make test-egr_credit`` (DR-1, random)
+     - ``make test-egr_credit`` accepts a smaller grant only while the port is in its reserve. No case
+       makes one since claims count beyond outstanding credit (DR-1 showed 38 before, 0 now).
    * - CS-8
      - A flow at full rate loses a grant. With 512 cells or more granted since the copy the 10-bit count is
        ambiguous, and below that the report already counts grants issued after the copy, so the loss is
