@@ -313,3 +313,11 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        NODE_CFG has been written.
      - ``make test-link`` (1,700 cycles before NODE_CFG with the element sending: no word sent, link down,
        every counter at 0)
+   * - FU-10
+     - 64 adapters start together and send their refresh vectors at once. Their control rotations are in
+       step, so about 66 control cells for node 1 take link 1, hold a data cell for 1,000 cycles and force a
+       reorder skip.
+     - Minor
+     - Spray starts its control rotation at link (node number modulo 12) after reset.
+     - ``make test-spray`` (node 17 places its first control cell on link 5); ``make tb-refresh-incast``
+       not run here

@@ -812,12 +812,14 @@ the lowest link number), taken from the first of three groups that is not empty:
 XOFF stops a link's transmitter but not its queue, so a queue under XOFF takes cells only when no other link
 has room for them. The cell adds its length in bytes (16 x words) to its link's deficit. Control cells take
 their candidates in turn, those without XOFF for control first, and add their bytes to the deficits too, so
-the links are level in bytes of both kinds. While a link is down or out of the mask its deficit follows the
-smallest deficit among the links that are set in the mask and up. A link that becomes a candidate again
-therefore starts level with the least loaded link, and it neither takes a run of cells nor waits for the
-others to catch up. A link that comes up is used from the second cycle after ``up`` rises. A cell with no candidate is dropped and counted. For data cells that happens only when
-no link in the mask and up reaches the destination, or when the links changed while the cell was on its way,
-because the queues are sized so that they never run full.
+the links are level in bytes of both kinds. After reset the turn starts at link (node number modulo 12), so
+that nodes started together do not send their control cells for one destination over one plane. While a link
+is down or out of the mask its deficit follows the smallest deficit among the links that are set in the mask
+and up. A link that becomes a candidate again therefore starts level with the least loaded link, and it
+neither takes a run of cells nor waits for the others to catch up. A link that comes up is used from the
+second cycle after ``up`` rises. A cell with no candidate is dropped and counted. For data cells that
+happens only when no link in the mask and up reaches the destination, or when the links changed while the
+cell was on its way, because the queues are sized so that they never run full.
 
 In mesh mode every link reaches the one peer at its far end, so the links form one group per peer and a
 peer's cells are spread over its group only. Spray then keeps the deficits level within each group and

@@ -337,6 +337,7 @@ module tb_spray;
     end
     board[id].delivered = 1;
     delivered[int'(ctl)]++;
+
     if (!ctl && board[id].dst != hold_node) other_delivered++;
     link_bytes[link] += 16 * longint'(frame.words);
     if (ctl) link_ctl_cells[link]++;
@@ -500,6 +501,16 @@ module tb_spray;
   bit hold_watch = 0;
   int unsigned shared_on_xoff = 0;
   int unsigned hold_peak = 0;
+  int first_ctl_link = -1;
+
+  // Link of the first control cell placed after a reset
+  always @(posedge clk) begin
+    if (rst_n && dut.ctl_write_valid && first_ctl_link < 0) begin
+      for (int link = 0; link < LINKS; link++) begin
+        if (dut.ctl_write_target[link]) first_ctl_link = link;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     bcf_cell_hdr_t header;
@@ -827,12 +838,14 @@ module tb_spray;
     csr.mode = MODE_FABRIC;
     set_links('1, '1);
 
-    // Reset with cells inside, then traffic again
+    // Reset with cells inside, then traffic again, as node 17 whose control rotation starts at link 5
     data_pct = 60;
     ctl_pct  = 5;
     run(500);
     @(negedge clk);
     rst_n = 1'b0;
+    csr.node = 6'd17;
+    first_ctl_link = -1;
     board.delete();
     accepted  = '{0, 0};
     delivered = '{0, 0};
@@ -841,6 +854,8 @@ module tb_spray;
     rst_n = 1'b1;
     run(3000);
     settle("reset");
+    $display("Control rotation of node 17 started at link %0d", first_ctl_link);
+    if (first_ctl_link != 5) fail("control rotation does not start at the node's own link");
 
     $display("Ready vector checked exactly on %0d quiet cycles", ready_checks);
     if (ready_checks == 0) fail("ready vector never checked on an empty spray");

@@ -263,14 +263,52 @@ module bcf_spray
       .ctl_bytes (BYTES_W'(ctl_pick_cell.words) << $clog2(WORD_BYTES))
   );
 
+  // Control rotation, turned by our node number modulo LINKS. Nodes that start together and send
+  // the same control cells would otherwise all pick the same link toward one destination.
+  logic [LINK_W-1:0] ctl_offset;
+  logic [ LINKS-1:0] ctl_request_turned;
+  logic [ LINKS-1:0] ctl_target_turned;
+
+  function automatic logic [LINK_W-1:0] link_of_node(logic [NODE_W-1:0] node);
+    logic [NODE_W-1:0] rest;
+    rest = node;
+    for (int step = 0; step < NODES / LINKS; step++) begin
+      if (32'(rest) >= LINKS) begin
+        rest = rest - NODE_W'(LINKS);
+      end
+    end
+    return LINK_W'(rest);
+  endfunction
+
+  function automatic logic [LINK_W-1:0] turn(int unsigned index, logic [LINK_W-1:0] offset);
+    return 32'(index) + 32'(offset) >= LINKS ? LINK_W'(32'(index) + 32'(offset) - LINKS)
+                                             : LINK_W'(32'(index) + 32'(offset));
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_offset <= '0;
+    end else begin
+      ctl_offset <= link_of_node(csr.node);
+    end
+  end
+
+  always_comb begin
+    ctl_target = '0;
+    for (int index = 0; index < LINKS; index++) begin
+      ctl_request_turned[index] = ctl_request[turn(index, ctl_offset)];
+      ctl_target[turn(index, ctl_offset)] = ctl_target_turned[index];
+    end
+  end
+
   bcf_rr_arb #(
       .N(LINKS)
   ) u_ctl_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (ctl_request),
+      .req    (ctl_request_turned),
       .advance(ctl_pick_valid),
-      .grant  (ctl_target)
+      .grant  (ctl_target_turned)
   );
 
   // Write stage: the CRC goes into the header on the way into the queue
