@@ -846,12 +846,13 @@ has fallen. The data queues are sized from two bounds on the cells between that 
 
 On top of these come at most three cells that the bit the scheduler read had not yet counted. A cell that
 passed the check therefore finds a link without XOFF that holds at most 2 + 3 + 5 = 10 cells, below the fill
-line. The other destinations' cells stop at the fill line, so the late cells of a destination whose bit fell
-fill its link to at most 11 + 3 + 17 = 31 cells. A data cell thus always finds room, and a long XOFF on the
-only link toward one node keeps that node's cells in its queue while the other nodes' cells go on at their
-own rate. The bounds hold for one destination's late cells per link. When several destinations whose bits
-fell share a link and every other link they reach is past the fill line, their late cells can together
-overflow it, and the cell is dropped and counted.
+line, unless that link went under XOFF meanwhile, in which case the cell takes room past the fill line. The
+other destinations' cells stop at the fill line, so the late cells of a destination whose bit fell fill its
+link to at most 11 + 3 + 17 = 31 cells. A data cell thus always finds room, and a long XOFF on the only link
+toward one node keeps that node's cells in its queue while the other nodes' cells go on at their own rate.
+The bounds hold for one destination's late cells per link. When several destinations whose bits fell share a
+link and every other link they reach is past the fill line, their late cells can together overflow it, and
+the cell is dropped and counted.
 
 Links
 -----
