@@ -295,7 +295,7 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        only, and a link that moves to another group starts at that group's smallest deficit. Deficits
        that drifted apart can no longer leave a cell without a link, because the lowest candidate takes
        it when no candidate beats all others.
-     - ``make test-spray`` (two peers of six links and three of four, each group within 256 bytes; links
+     - ``make test-spray`` (two peers of six links and three of four, each group within two cells; links
        coming and going and peers moving in mesh mode without loss)
    * - FU-8
      - A mode change kept each link's reachability until its next link-control word, although the
