@@ -715,6 +715,39 @@ module tb_ing_mcast;
     wait_idle("rates");
     check_counters("rates");
 
+    // Copy rate of the engine with every sink ready, one-node and all-node groups of 64 bytes
+    clear_model();
+    reset_dut();
+    repeat (4) @(posedge clk);
+    group_pool.delete();
+    for (int group = 0; group < 64; group++) begin
+      groups[group] = 64'h1 << group;
+      group_pool.push_back(group);
+    end
+    groups[64] = '1;
+    len_max = 64;
+    enq_fill = 48;
+    job_percent = 100;
+    copy_percent = 100;
+    group_percent = 100;
+    group_delay_max = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      longint start_copies;
+      longint start_cycle;
+      if (pass == 1) group_pool = '{64};
+      enq_percent = 100;
+      repeat (2000) @(posedge clk);
+      start_copies = copies_seen;
+      start_cycle  = cycle;
+      repeat (20000) @(posedge clk);
+      $display("[%0d] copy rate, %s groups: %0.3f copies per cycle", cycle,
+               pass == 0 ? string'("one-node") : string'("64-node"),
+               real'(copies_seen - start_copies) / real'(cycle - start_cycle));
+      enq_percent = 0;
+      wait_idle("copy rate");
+    end
+    check_counters("copy rate");
+
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
     $display("PASS tb_ing_mcast");
     clock_on = 1'b0;
