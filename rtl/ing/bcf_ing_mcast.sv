@@ -59,6 +59,7 @@ module bcf_ing_mcast
   localparam int unsigned COUNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned PREP_COUNT_W = $clog2(PREP_DEPTH + 1);
   localparam int unsigned CELL_COUNT_W = COPY_CELLS_W;
+  localparam int unsigned COPY_COUNT_W = $clog2(COPY_DEPTH + 1);
   localparam int unsigned STREAM_BYTES_W = LEN_W + 1;
   localparam int unsigned DWORDS_W = LEN_W;
   localparam int unsigned CELL_DWORDS = PAYLOAD_MAX / 4;
@@ -354,14 +355,47 @@ module bcf_ing_mcast
     end
   end
 
+  // Copy stage
+  // A copy is stamped and charged a cycle after its node is chosen, which keeps the stream count
+  // read and the bucket update off the node search. Back-to-back copies of one stream still chain,
+  // because the count is read and written back in the same stage.
+  logic                      stage_valid;
+  logic [        NODE_W-1:0] stage_node;
+  logic [        PORT_W-1:0] stage_port;
+  logic [       CLASS_W-1:0] stage_tc;
+  logic [  CELL_COUNT_W-1:0] stage_cells;
+  logic [STREAM_BYTES_W-1:0] stage_bytes;
+  logic [  COPY_COUNT_W-1:0] copies_queued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= send;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send) begin
+      stage_node  <= node;
+      stage_port  <= current_port;
+      stage_tc    <= current_tc;
+      stage_cells <= current_cells;
+      stage_bytes <= current_bytes;
+    end
+  end
+
+  assign copy_room = 32'(copies_queued) + 32'(stage_valid) < COPY_DEPTH;
+
   // Multicast stream cell counts, one per destination and class
   logic [NODES-1:0][CLASSES-1:0][VCOUNT_W-1:0] stream_vcount;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_vcount <= '0;
-    end else if (send) begin
-      stream_vcount[node][current_tc] <= stream_vcount[node][current_tc] + VCOUNT_W'(current_cells);
+    end else if (stage_valid) begin
+      stream_vcount[stage_node][stage_tc] <= stream_vcount[stage_node][stage_tc]
+                                           + VCOUNT_W'(stage_cells);
     end
   end
 
@@ -373,8 +407,8 @@ module bcf_ing_mcast
         .clk         (clk),
         .rst_n       (rst_n),
         .rate        (csr.mcast_rate[tc]),
-        .charge_valid(send && current_tc == CLASS_W'(tc)),
-        .charge_bytes(current_bytes),
+        .charge_valid(stage_valid && stage_tc == CLASS_W'(tc)),
+        .charge_bytes(stage_bytes),
         .ok          (bucket_ok[tc])
     );
   end
@@ -382,14 +416,15 @@ module bcf_ing_mcast
   // Jobs for the dequeue engine and copies for the packer
   job_t  job_in;
   copy_t copy_in;
+  logic  copy_in_ready;
 
   assign job_in = '{tc: current_tc, first: !current_started, send: send, free: free_now};
   assign copy_in = '{
-          node: node,
-          port: current_port,
-          tc: current_tc,
-          vcount: stream_vcount[node][current_tc],
-          cells: current_cells
+          node: stage_node,
+          port: stage_port,
+          tc: stage_tc,
+          vcount: stream_vcount[stage_node][stage_tc],
+          cells: stage_cells
       };
 
   bcf_fifo #(
@@ -414,13 +449,13 @@ module bcf_ing_mcast
   ) u_copies (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (send),
-      .in_ready   (copy_room),
+      .in_valid   (stage_valid),
+      .in_ready   (copy_in_ready),
       .in         (copy_in),
       .out_valid  (copy_valid),
       .out_ready  (copy_ready),
       .out        (copy),
-      .count      (),
+      .count      (copies_queued),
       .almost_full()
   );
 
@@ -491,6 +526,8 @@ module bcf_ing_mcast
   assert property (@(posedge clk) disable iff (!rst_n) free_now |-> !current_freed);
   freed_at_finish :
   assert property (@(posedge clk) disable iff (!rst_n) finish |-> current_freed || free_now);
+  copy_queue_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> copy_in_ready);
   copy_to_ready_node :
   assert property (@(posedge clk) disable iff (!rst_n) send |-> ready_vec[node]);
   one_job_a_cycle :
