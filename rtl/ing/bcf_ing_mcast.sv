@@ -306,8 +306,20 @@ module bcf_ing_mcast
   logic              drop;
   logic              finish;
 
-  assign node_bit = current_left & (~current_left + 1'b1);
-  assign rest = current_left & ~node_bit;
+  // Lowest set bit by a prefix OR of log depth, because this is the loop that closes every cycle
+  logic [ NODES-1:0] lower_any;
+
+  always_comb begin
+    logic [NODES-1:0] prefix;
+    prefix = current_left;
+    for (int shift = 1; shift < NODES; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    lower_any = prefix << 1;
+  end
+
+  assign node_bit = current_left & ~lower_any;
+  assign rest = current_left & lower_any;
   assign node = node_index(node_bit);
   assign node_ready = |(node_bit & ready_vec);
   assign others_ready = |(rest & ready_vec);
