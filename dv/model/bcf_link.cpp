@@ -96,7 +96,14 @@ void Adapter::Impl::update_ready() {
       vector |= link.reach;
   }
   if (cfg.voqs < kVoqs) vector &= (uint64_t{1} << (cfg.voqs / kLocalVoqs)) - 1;
+  uint64_t risen = vector & ~ready;
   ready = vector;
+
+  // A node whose ready bit rises gets a status vector, which carries the changes kept while it was unready
+  for (; risen; risen &= risen - 1) {
+    int node = __builtin_ctzll(risen);
+    if (node_in_range(node)) send_vector(node);
+  }
 }
 
 // While a link is down or out of the mask its deficit follows the smallest deficit of the usable links, so

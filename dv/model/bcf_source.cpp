@@ -131,7 +131,11 @@ void Adapter::Impl::voq_changed(int index) {
   Status status = voq_status(voq, &uncovered);
   bool covered = status == Status::normal && voq.reported == Status::normal && voq.granted_since_status > 0 &&
                  voq.granted_since_status >= voq.reported_uncovered;
-  if (status != voq.reported || (status == Status::slow && uncovered != voq.reported_uncovered) || covered) {
+  // Nothing goes to an unready node. The change is kept and reaches it in the vector sent when its ready bit
+  // rises.
+  bool node_ready = (ready >> node) & 1;
+  if (node_ready &&
+      (status != voq.reported || (status == Status::slow && uncovered != voq.reported_uncovered) || covered)) {
     voq.reported = status;
     voq.reported_uncovered = std::min(uncovered, 511);
     voq.granted_since_status = 0;
@@ -153,6 +157,12 @@ void Adapter::Impl::return_balance(int index, int cells) {
   int local = index % kLocalVoqs;
   voq.balance -= cells;
   count(ING_RETURNED, cells);
+  if (!((ready >> (index / kLocalVoqs)) & 1)) {
+    // The egress writes these cells off by its backstop
+    count(ING_RETURNS_UNREADY, static_cast<uint64_t>(cells));
+    count(ING_MESSAGES_UNREADY, static_cast<uint64_t>((cells + 510) / 511));
+    return;
+  }
   while (cells > 0) {
     int part = std::min(cells, 511);
     message(index / kLocalVoqs, make_return(local / kClasses, local % kClasses, part));
@@ -176,6 +186,7 @@ void Adapter::Impl::grant_received(int src, int port, int tc, int cells) {
 }
 
 void Adapter::Impl::send_vector(int node) {
+  if (!((ready >> node) & 1)) return;
   for (int index = 0; index < kLocalVoqs / 2; ++index) {
     VectorEntry entries[2];
     for (int half = 0; half < 2; ++half) {
