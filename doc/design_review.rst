@@ -228,6 +228,14 @@ The top-level runs of the reference model in the harness found these faults in t
      - A vector entry that reports a VOQ as normal counts as a status message with a backlog of
        SLOW_THRESHOLD, and the grant table states that value for a normal flow known only from a vector.
      - ``make tb-isolation``
+   * - HR-4
+     - Control messages were gated by the ready bit, which falls whenever every link toward a node holds
+       three data cells, and a node got a status vector at every rise of it. In the uniform run at 95% load
+       the DUT dropped 23 million messages unsent and delivered 5% of its offered load.
+     - Serious
+     - Control messages, the status vectors included, follow a separate reach bit (a usable link reaches
+       the node). The ready bit still gates admission, jobs and multicast copies.
+     - ``make tb-uniform``
 
 Model counterexamples
 ---------------------

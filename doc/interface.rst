@@ -498,9 +498,9 @@ cells.
 
 bcf_ctl keeps up to 60 waiting messages per destination node, beside a cell's worth already being sent. It
 sends a control cell when 60 messages have gathered or the oldest has waited GATHER_WAIT cycles, and only
-while the node's ready bit is set. A message for a node that already holds 60 waits while the node is
-ready, since that node is about to be served. If the node is not ready, the message is dropped and
-counted. Vectors and lost-grant detection
+while the node's reach bit (see Spray) is set. A message for a node that already holds 60 waits while the
+node is reachable, since that node is about to be served. If the node is not reachable, the message is
+dropped and counted. Vectors and lost-grant detection
 repair what such a loss leaves behind, and a lost return is left to the backstop write-off.
 
 A message is never sent late. When the oldest waiting message of a node has waited 512 cycles without
@@ -538,20 +538,20 @@ example when a thousand VOQs change together. A change that is undone before its
 sent. For example, a VOQ that turns on and is covered by a grant
 before its status message leaves sends neither message.
 
-Nothing is sent toward a node whose ready bit is 0. The ready vector decides rather than the known-peer
-vector, because bcf_ctl only sends cells to ready nodes, so a message for an unready node would wait in its
-gather buffer and, once 60 wait there, be dropped. Status changes of VOQs toward an unready node are kept
-and the node gets a status vector when its ready bit rises. A status, return or vector message that is
-already waiting in bcf_voq_ctl when the ready bit falls is discarded and counted, and the cells of a
+Nothing is sent toward a node whose reach bit is 0. The reach vector decides rather than the known-peer
+vector, because bcf_ctl only sends cells to reachable nodes, so a message for an unreachable node would wait
+in its gather buffer and, once 60 wait there, be dropped. Status changes of VOQs toward an unreachable node
+are kept and the node gets a status vector when its reach bit rises. A status, return or vector message that
+is already waiting in bcf_voq_ctl when the reach bit falls is discarded and counted, and the cells of a
 discarded return are left to the backstop write-off. At most two messages for a node can be handed over
-after its ready bit falls, so bcf_ctl drops none of ours while ready bits are steady.
+after its reach bit falls, so bcf_ctl drops none of ours while reach bits are steady.
 
 The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
 
-* every REFRESH_PERIOD cycles to every node whose ready bit is set,
-* to every ready node at once when one of its own links goes down,
+* every REFRESH_PERIOD cycles to every node whose reach bit is set,
+* to every reachable node at once when one of its own links goes down,
 * to a peer as soon as it learns that peer's incarnation, at first contact or at a restart,
-* to a node whose ready bit rises.
+* to a node whose reach bit rises.
 
 Entries for a class that is not active report off.
 
@@ -862,8 +862,13 @@ ahead of data cells at each cell boundary, and a due link-control word goes ahea
 
 The ready bit of destination d, ``ready_vec[d]``, is 1 when some link that is set in the mask, up, reaches d
 and is not XOFF for data holds at most 2 data cells. It counts the cells that spray accepted up to two
-cycles before. It also gates unicast admission, multicast copies and the sending of gathered control
-messages, and it can be read in READY_LO and READY_HI.
+cycles before. It also gates unicast admission and multicast copies, and it can be read in READY_LO and
+READY_HI.
+
+Control messages follow the reach bit instead, ``reach_vec[d]``, which is 1 when some link that is set in
+the mask and up reaches d. The ready bit falls whenever every link toward d holds three data cells, which
+happens many times a second at full load, and control messages gated by it were held until they aged out,
+while a vector for every rise of it flooded the links.
 
 bcf_ing_sched checks the bit before every cell of a job and ends the job at the next row boundary once it
 has fallen. The data queues are sized from two bounds on the cells between that check and spray's input:
@@ -949,8 +954,8 @@ group themselves per peer. A link that goes down loses its reachability, and bot
 mode changes, so it is learned again from the next word.
 
 When a link goes down, the cells in its TX queues are dropped and counted. The cell in transmission
-finishes. The link's reachability is cleared, the ready vector follows, and the node sends status vectors to
-every ready node.
+finishes. The link's reachability is cleared, the ready and reach vectors follow, and the node sends status
+vectors to every reachable node.
 
 Mesh mode
 ~~~~~~~~~
@@ -1448,8 +1453,8 @@ Index    Owner           Content
 0x0203   bcf_voq_ctl     Balance cells cleared at peer restarts
 0x0204   bcf_voq_ctl     Status messages sent
 0x0205   bcf_voq_ctl     Vector messages sent
-0x020D   bcf_voq_ctl     Messages discarded: node not ready
-0x020E   bcf_voq_ctl     Return cells discarded: node not ready
+0x020D   bcf_voq_ctl     Messages discarded: node not reachable
+0x020E   bcf_voq_ctl     Return cells discarded: node not reachable
 0x0300   bcf_ing_sched   Unicast data cells sent
 0x0301   bcf_ing_sched   Multicast data cells sent
 0x0302   bcf_ing_sched   Multicast copies dropped: unready node

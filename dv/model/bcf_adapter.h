@@ -288,6 +288,7 @@ struct Adapter::Impl {
   std::array<Link, kLinks> links;
   int ctl_pointer = 0;
   uint64_t ready = 0;
+  uint64_t reachable = 0;
 
   // Reorder, store and reassembly
   std::array<std::unique_ptr<Window>, kNodes> windows;

@@ -9,7 +9,7 @@ namespace bcf {
 // Gather buffers, one per destination node
 void Adapter::Impl::message(int node, uint32_t word) {
   GatherBuffer& buffer = gather[node];
-  if (buffer.messages.size() >= kMessagesPerCell && !((ready >> node) & 1)) {
+  if (buffer.messages.size() >= kMessagesPerCell && !((reachable >> node) & 1)) {
     count(CTL_GATHER_FULL);
     return;
   }
@@ -36,7 +36,7 @@ void Adapter::Impl::gather_scan() {
     if (!((gather_mask >> node) & 1)) continue;
     GatherBuffer& buffer = gather[node];
     bool due = buffer.messages.size() >= kMessagesPerCell || now >= buffer.messages.front().first + cfg.gather_wait;
-    if (!due || !((ready >> node) & 1)) continue;
+    if (!due || !((reachable >> node) & 1)) continue;
 
     Cell cell;
     int messages = std::min<int>(kMessagesPerCell, static_cast<int>(buffer.messages.size()));
@@ -86,20 +86,28 @@ void Adapter::Impl::gather_scan() {
   }
 }
 
-// Node d is ready when a usable link to it, not XOFF for data, holds at most two data cells
+// Node d is ready when a usable link to it, not XOFF for data, holds at most two data cells, and reachable
+// when any usable link reaches it. Control messages follow reachability, since a ready bit that follows the
+// data queues would hold them back whenever the data links are busy.
 void Adapter::Impl::update_ready() {
   uint64_t vector = 0;
+  uint64_t reach = 0;
   for (int l = 0; l < kLinks; ++l) {
     const Link& link = links[l];
-    if (((cfg.link_mask >> l) & 1) && link.up && !link.xoff_data &&
-        static_cast<int>(link.data_queue.size()) <= cfg.ready_cells)
-      vector |= link.reach;
+    if (!((cfg.link_mask >> l) & 1) || !link.up) continue;
+    reach |= link.reach;
+    if (!link.xoff_data && static_cast<int>(link.data_queue.size()) <= cfg.ready_cells) vector |= link.reach;
   }
-  if (cfg.voqs < kVoqs) vector &= (uint64_t{1} << (cfg.voqs / kLocalVoqs)) - 1;
-  uint64_t risen = vector & ~ready;
+  if (cfg.voqs < kVoqs) {
+    uint64_t built = (uint64_t{1} << (cfg.voqs / kLocalVoqs)) - 1;
+    vector &= built;
+    reach &= built;
+  }
   ready = vector;
+  uint64_t risen = reach & ~reachable;
+  reachable = reach;
 
-  // A node whose ready bit rises gets a status vector, which carries the changes kept while it was unready
+  // A node that becomes reachable gets a status vector, which carries the changes kept meanwhile
   for (; risen; risen &= risen - 1) {
     int node = __builtin_ctzll(risen);
     if (node_in_range(node)) send_vector(node);
@@ -195,7 +203,7 @@ void Adapter::Impl::set_link_state(int l, bool up, bool xoff_data, bool xoff_ctl
     link.ctl_queue.clear();
     update_ready();
     for (int node = 0; node < kNodes; ++node) {
-      if (((ready >> node) & 1) && node_in_range(node)) send_vector(node);
+      if (((reachable >> node) & 1) && node_in_range(node)) send_vector(node);
     }
   } else if (!was_up && up) {
     link_ctr[l][LINK_UP_EVENTS]++;

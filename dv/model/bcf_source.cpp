@@ -131,9 +131,9 @@ void Adapter::Impl::voq_changed(int index) {
   Status status = voq_status(voq, &uncovered);
   bool covered = status == Status::normal && voq.reported == Status::normal && voq.granted_since_status > 0 &&
                  voq.granted_since_status >= voq.reported_uncovered;
-  // Nothing goes to an unready node. The change is kept and reaches it in the vector sent when its ready bit
-  // rises.
-  bool node_ready = (ready >> node) & 1;
+  // Nothing goes to an unreachable node. The change is kept and reaches it in the vector sent when it becomes
+  // reachable again.
+  bool node_ready = (reachable >> node) & 1;
   if (node_ready &&
       (status != voq.reported || (status == Status::slow && uncovered != voq.reported_uncovered) || covered)) {
     voq.reported = status;
@@ -157,7 +157,7 @@ void Adapter::Impl::return_balance(int index, int cells) {
   int local = index % kLocalVoqs;
   voq.balance -= cells;
   count(ING_RETURNED, cells);
-  if (!((ready >> (index / kLocalVoqs)) & 1)) {
+  if (!((reachable >> (index / kLocalVoqs)) & 1)) {
     // The egress writes these cells off by its backstop
     count(ING_RETURNS_UNREADY, static_cast<uint64_t>(cells));
     count(ING_MESSAGES_UNREADY, static_cast<uint64_t>((cells + 510) / 511));
@@ -186,7 +186,7 @@ void Adapter::Impl::grant_received(int src, int port, int tc, int cells) {
 }
 
 void Adapter::Impl::send_vector(int node) {
-  if (!((ready >> node) & 1)) return;
+  if (!((reachable >> node) & 1)) return;
   for (int index = 0; index < kLocalVoqs / 2; ++index) {
     VectorEntry entries[2];
     for (int half = 0; half < 2; ++half) {
@@ -224,7 +224,7 @@ void Adapter::Impl::refresh_scan() {
   if (now < next_refresh) return;
   next_refresh = now + std::max<uint32_t>(1, cfg.refresh_period);
   for (int node = 0; node < kNodes; ++node) {
-    if (((ready >> node) & 1) && node_in_range(node)) send_vector(node);
+    if (((reachable >> node) & 1) && node_in_range(node)) send_vector(node);
   }
 }
 
