@@ -51,10 +51,10 @@ tb-smoke: obj/bcf_tb
 	obj/bcf_tb --dut=model $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-model.log; status=$$?; \
 		[ $$status -eq 0 ] || [ $$status -eq 3 ]
 
-# The same run on the RTL top; it does not pass yet and is listed among the known issues
+# The same run on the RTL top
 ifeq ($(TB_RTL),1)
 .PHONY: tb-smoke-rtl
-KNOWN_ISSUE_TESTS += tb-smoke-rtl
+TESTS += tb-smoke-rtl
 
 tb-smoke-rtl: obj/bcf_tb
 	obj/bcf_tb --dut=rtl $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-rtl.log; status=$$?; \
