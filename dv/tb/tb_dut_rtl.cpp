@@ -270,6 +270,12 @@ class RtlDut : public Dut {
   bool final_done() const override { return ops_.empty() && !in_transfer_; }
 
   void final_checks(bcf::Scoreboard* scoreboard, std::ostream& console) override {
+    // A DUT that stopped early never made its end-of-run reads, so there are no slots to check
+    if (!final_started_ || !final_done()) {
+      for (const std::string& problem : problems_) scoreboard->error("DUT " + problem);
+      scoreboard->error("DUT end-of-run register reads were not made");
+      return;
+    }
     check_credit(credit_slot_, "at the end");
     for (const std::string& problem : problems_) scoreboard->error("DUT " + problem);
 
@@ -315,6 +321,7 @@ class RtlDut : public Dut {
   bool reset(uint64_t, int) override { return false; }
 
   bool counter(const std::string& name, uint64_t* value) const override {
+    if (!final_started_ || !final_done()) return false;
     unsigned link = 0;
     unsigned k = 0;
     unsigned index = 0;
