@@ -551,7 +551,8 @@ The source also sends status vectors (64 messages covering all 128 local VOQs) t
 * every REFRESH_PERIOD cycles to every node whose reach bit is set,
 * to every reachable node at once when one of its own links goes down,
 * to a peer as soon as it learns that peer's incarnation, at first contact or at a restart,
-* to a node whose reach bit rises.
+* to a known peer whose reach bit rises (a node not known yet gets its vector at first contact, because a
+  cell that does not carry its incarnation is dropped there).
 
 Entries for a class that is not active report off.
 

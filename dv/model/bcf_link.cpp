@@ -107,10 +107,11 @@ void Adapter::Impl::update_ready() {
   uint64_t risen = reach & ~reachable;
   reachable = reach;
 
-  // A node that becomes reachable gets a status vector, which carries the changes kept meanwhile
+  // A known peer that becomes reachable gets a status vector, which carries the changes kept meanwhile. A
+  // node not known yet gets its vector at first contact, since a cell without its incarnation is dropped.
   for (; risen; risen &= risen - 1) {
     int node = __builtin_ctzll(risen);
-    if (node_in_range(node)) send_vector(node);
+    if (node_in_range(node) && peers[node].known) send_vector(node);
   }
 }
 
