@@ -59,6 +59,15 @@ TESTS += tb-smoke-rtl
 tb-smoke-rtl: obj/bcf_tb
 	obj/bcf_tb --dut=rtl $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-rtl.log; status=$$?; \
 		[ $$status -eq 0 ] || [ $$status -eq 3 ]
+
+# The directed cases that still fail on the RTL top: a spray assertion under control-only load (sequence
+# wrap, strict class) and a single VOQ that waits for refresh vectors (cell boundary)
+TB_DIRECTED_RTL_ISSUES := tb-seq-wrap-rtl tb-cell-boundary-rtl tb-strict-idle-rtl
+.PHONY: $(TB_DIRECTED_RTL_ISSUES)
+KNOWN_ISSUE_TESTS += $(TB_DIRECTED_RTL_ISSUES)
+
+$(TB_DIRECTED_RTL_ISSUES): tb-%-rtl: obj/bcf_tb
+	$(MAKE) tb-$* TB_DUT=rtl
 endif
 
 TB_DUT ?= model
