@@ -22,6 +22,8 @@ enum Counter : int {
   ING_RESTART_CLEARED,
   ING_STATUS_SENT,
   ING_VECTORS_SENT,
+  ING_MESSAGES_UNREADY,
+  ING_RETURNS_UNREADY,
   ING_DATA_CELLS,
   SPRAY_DATA_NO_CANDIDATE,
   SPRAY_CTL_NO_CANDIDATE,
@@ -286,6 +288,7 @@ struct Adapter::Impl {
   std::array<Link, kLinks> links;
   int ctl_pointer = 0;
   uint64_t ready = 0;
+  uint64_t reachable = 0;
 
   // Reorder, store and reassembly
   std::array<std::unique_ptr<Window>, kNodes> windows;
