@@ -11,8 +11,9 @@ VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -W
 RUN_FLAGS ?= +verilator+rand+reset+2
 COMMON_F ?= -f rtl/common.f
 
-# Unit tops checked by lint and elab, with the file lists they need
+# File lists for a unit top linted or elaborated alone
 UNIT_LISTS := -f rtl/common.f $(foreach list,ing fab egr top,$(if $(wildcard rtl/$(list).f),-f rtl/$(list).f))
+# Unit tops that the unit makefiles name, for lint-<top> and elab-<top>
 UNIT_TOPS ?=
 
 TESTS :=
@@ -24,40 +25,83 @@ MUTANT_UNITS :=
 -include model/model.mk
 include syn/syn.mk
 
-.PHONY: all lint elab test checks mutants clean prebuild
+.PHONY: all lint elab test checks mutants clean prebuild lint-bcf_pkg lint-top-full lint-top-pnr lint-ram-macros elab-top-glue elab-top-pnr
 
 all: lint test elab
 
-# Lint: Verilator -Wall and slang on every unit top and the package
-lint: $(addprefix lint-,$(UNIT_TOPS) bcf_pkg)
+# Lint: Verilator -Wall and slang on the package and on both shipped builds of bcf_top, which
+# instantiates every module of the file lists. The RAM wrappers are also linted with their macros.
+TOP_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
+RAM_MODELS := $(wildcard syn/models/*.sv)
+
+lint: lint-bcf_pkg lint-top-full lint-top-pnr lint-ram-macros
 
 lint-bcf_pkg:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt rtl/bcf_pkg.sv
 	$(SLANG) -q rtl/bcf_pkg.sv --ignore-unknown-modules
 
+lint-top-full:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt $(TOP_LISTS) --top-module bcf_top
+	$(SLANG) -q $(TOP_LISTS) --top bcf_top
+
+lint-top-pnr:
+	$(VERILATOR) --lint-only -Wall -DBCF_PNR rtl/lint.vlt $(TOP_LISTS) --top-module bcf_top
+	$(SLANG) -q -DBCF_PNR $(TOP_LISTS) --top bcf_top
+
+lint-ram-macros:
+	$(VERILATOR) --lint-only -Wall -GMACRO=1 rtl/lint.vlt -f rtl/common.f $(RAM_MODELS) --top-module bcf_ram_sp
+	$(VERILATOR) --lint-only -Wall -GMACRO=1 rtl/lint.vlt -f rtl/common.f $(RAM_MODELS) --top-module bcf_ram_1r1w
+	$(SLANG) -q -DBCF_RAM_MACROS $(TOP_LISTS) $(RAM_MODELS) --top bcf_top
+
+# A single unit top, for a designer's own use
 lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt $(UNIT_LISTS) --top-module $*
 	$(SLANG) -q $(UNIT_LISTS) --top $*
 
-# Elab: Yosys reads each unit top, no latch, loop, undriven or multiply driven net
-elab: $(addprefix elab-,$(UNIT_TOPS))
+# Elab: Yosys reads the whole design, and finds no latch, combinational loop, undriven or multiply
+# driven net. Checking the full build flat takes Yosys longer than the whole CI budget, so the full
+# build is checked unit by unit (every unit's default configuration is the full one) and the top
+# level with the units as black boxes, side by side. Loops that cross units are found in the flat
+# reduced build, which differs from the full build only in table depths.
+ELAB_CHECK := check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+ELAB_UNITS := bcf_regs bcf_ing_seg bcf_ing_buf bcf_voq_ctl bcf_ing_sched bcf_spray bcf_link bcf_ctl \
+  bcf_egr_reord bcf_egr_reasm bcf_egr_credit
+ELAB_JOBS ?= 3
 
+elab:
+	$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-top-pnr elab-top-glue $(addprefix elab-,$(ELAB_UNITS))
+
+ELAB_GLUE_READ := read_slang -D SYNTHESIS --best-effort-hierarchy $(TOP_LISTS) --top bcf_top; \
+  blackbox $(foreach unit,$(ELAB_UNITS),$(unit)$$*)
+ELAB_PNR_READ := read_slang -D SYNTHESIS -D BCF_PNR $(TOP_LISTS) --top bcf_top
+
+elab-top-glue:
+	@mkdir -p build/elab
+	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-glue.log -p '$(ELAB_GLUE_READ); hierarchy -top bcf_top; proc; $(ELAB_CHECK)'
+
+elab-top-pnr:
+	@mkdir -p build/elab
+	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-pnr.log -p '$(ELAB_PNR_READ); hierarchy -top bcf_top; proc; flatten; $(ELAB_CHECK)'
+
+# A single unit top, for a designer's own use
 elab-%:
 	@mkdir -p build/elab
-	TMPDIR=/tmp $(YOSYS) -q -l build/elab/$*.log -p 'read_slang -D SYNTHESIS $(UNIT_LISTS) --top $*; hierarchy -top $*; proc; flatten; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr'
+	TMPDIR=/tmp $(YOSYS) -q -l build/elab/$*.log -p 'read_slang -D SYNTHESIS $(UNIT_LISTS) --top $*; hierarchy -top $*; proc; flatten; $(ELAB_CHECK)'
 
 test: $(TESTS)
 
 # Shared objects that several checks link, built once before they run side by side
 prebuild: $(MODEL_LIB)
 
-# List of CI checks, one make target a line
+# List of CI checks, one make target a line, the longest first. A check written name@other reuses
+# what the other check built and starts after it; known issues are written known:name.
+CHECK_AFTER_tb-smoke-rtl := tb-smoke
 checks:
-	@echo lint
 	@echo elab
-	@for t in $(TESTS); do echo $$t; done
-	@for t in $(KNOWN_ISSUE_TESTS); do echo known:$$t; done
+	@for t in $(filter tb-smoke,$(TESTS)) $(filter-out tb-smoke,$(TESTS)); do echo $$t; done
+	@echo lint
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
+	@$(foreach t,$(KNOWN_ISSUE_TESTS),echo known:$(t)$(if $(CHECK_AFTER_$(t)),@$(CHECK_AFTER_$(t)));)
 
 # Mutants: the committed table in dv/mutants/mutants.tsv, applied to copies
 mutants:
