@@ -86,7 +86,7 @@ First review
      - Packed cells are read about 2.7 times each, so store reads need 1.3 per cycle against 1.
      - Serious
      - Four store banks with two reads and one write per cycle.
-          - ``make test-egr_reord`` and ``make test-egr_reasm`` (two reads per cycle); isolation run not run yet
+     - ``make test-egr_reord`` and ``make test-egr_reasm`` (two reads per cycle); isolation run not run yet
    * - DR-12
      - A job ending inside a row made the next job read the row again.
      - Serious
@@ -153,7 +153,7 @@ Second review
      - Serious
      - The scheduler checks ready before every cell and ends the job early. Ready asks for room for the
        cells that can still be on their way, and such cells may enter a queue whose link is under XOFF.
-          - ``make test-ing_sched`` (job ended when ready falls), ``make test-spray`` (17 cells of one job toward a
+     - ``make test-ing_sched`` (job ended when ready falls), ``make test-spray`` (17 cells of one job toward a
        node whose only link is under XOFF, none dropped)
    * - SR-2
      - Packets opened after the first cell of a grant had no reservation, so 21 large packets could hold a
@@ -181,7 +181,7 @@ Second review
      - Serious
      - Each node accepts only the newest incarnation of a peer or its successor. Only control cells declare
        a restart, and anything else is dropped and counted.
-          - ``make model``, ``make test-ctl`` (incarnation rules), ``make test-egr_reord`` (wrong incarnation)
+     - ``make model``, ``make test-ctl`` (incarnation rules), ``make test-egr_reord`` (wrong incarnation)
    * - SR-6
      - A strict-priority class takes every grant of a port, and a lower class's partial packet passes its
        idle limit and is discarded with no fault.

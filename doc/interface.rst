@@ -1234,7 +1234,7 @@ the tables are listed under Tables and counters.
      - see Incarnations and restart
      - CTL:000D, CTL:000E, ING:0203, EGR:000B, EGR:0106, EGR:0205
      - IRQ_PEER_RESTART
-      * - Data cell with a wrong incarnation, for another node, or from a source out of range (when several
+   * - Data cell with a wrong incarnation, for another node, or from a source out of range (when several
        apply, only the first of other node, out of range, incarnation is counted)
      - the cell, no credit consumed
      - EGR:0001 to EGR:0003
@@ -1939,13 +1939,13 @@ Targets
      - Ingress takes one beat per cycle, and delivery is at least 99% of offered load over 200,000 cycles
        after warm-up.
    * - Isolation, 8 sources oversubscribe one 100 Gb/s port 4:1 with equal weights, other ports at full load
-          - Each source gets within 3% of one eighth in every 50,000-cycle window, taken as a relative error
+     - Each source gets within 3% of one eighth in every 50,000-cycle window, taken as a relative error
        (a share between 0.97/8 and 1.03/8 of the port's delivered bytes). Other ports lose nothing and run
        at 99% or more.
    * - Fabric delay random between 200 and 1,200 cycles
      - Every packet leaves in order, and the 99.9th-percentile reorder wait is at most 1,064 cycles.
    * - Link cut at full load
-          - Only packets with a cell on the cut link are lost, and every VOQ resumes within REORDER_TIMEOUT plus
+     - Only packets with a cell on the cut link are lost, and every VOQ resumes within REORDER_TIMEOUT plus
        1,000 cycles. The time is measured from the cut to the first delivery after the last gap of every
        source and destination pair that was sending, so link-down detection (up to three keepalive
        intervals) is part of the budget. The reset value of the keepalive interval (64 cycles) keeps detection
