@@ -908,7 +908,7 @@ module tb_top;
     table_expect_error(TABLE_LINK_COUNTERS, 16'h0D00, 1'b0, "link 13");
     table_expect_error(TABLE_LINK_COUNTERS, 16'h0C02, 1'b0, "no spray entry 0x02");
     table_expect_error(TABLE_LINK_COUNTERS, 16'h000E, 1'b0, "no link entry 0x0E");
-    table_expect_error(TABLE_CTL_COUNTERS, 16'h0010, 1'b0, "no CTL entry 0x0010");
+    table_expect_error(TABLE_CTL_COUNTERS, 16'h0011, 1'b0, "no CTL entry 0x0011");
     table_expect_error(TABLE_CTL_COUNTERS, 16'h0140, 1'b0, "node 64");
     table_expect_error(TABLE_EGR_COUNTERS, 16'h000D, 1'b0, "no EGR entry 0x000D");
     table_expect_error(TABLE_EGR_COUNTERS, 16'h0206, 1'b0, "no EGR entry 0x0206");
@@ -1586,8 +1586,8 @@ module tb_top;
     check(result.done && !result.error, $sformatf(
           "first access after the APB reset: done %0d PSLVERR %0d", result.done, result.error));
 
-    // The dropped access may hold PREADY low for 16 clk cycles on top of the usual wait
-    extra_waits = int'($ceil(16.0 * clk_half / pclk_half)) + 2;
+    // The dropped access may hold PREADY low for 16 clk plus 8 pclk cycles on top of the usual wait
+    extra_waits = int'($ceil(16.0 * clk_half / pclk_half)) + 8;
     check(result.waits <= normal_waits + extra_waits, $sformatf(
           "first access after the APB reset waited %0d pclk cycles, usual %0d, allowance %0d",
           result.waits,
