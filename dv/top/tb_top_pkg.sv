@@ -206,7 +206,9 @@ package tb_top_pkg;
 
   function automatic string register_name(input logic [15:0] addr);
     foreach (register_map[i]) begin
-      if (register_map[i].addr == {addr[15:2], 2'b00}) return register_map[i].name;
+      if (register_map[i].addr != {addr[15:2], 2'b00}) continue;
+      if (addr[1:0] != 2'b00) return $sformatf("%s (paddr 0x%04h)", register_map[i].name, addr);
+      return register_map[i].name;
     end
     return $sformatf("0x%04h", addr);
   endfunction
