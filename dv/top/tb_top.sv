@@ -1003,6 +1003,7 @@ module tb_top;
   task automatic test_traffic_counters();
     longint unsigned first;
     longint unsigned second;
+    longint unsigned lcw_sent;
     logic [63:0] data;
     int unsigned delivered;
     int unsigned sent;
@@ -1018,8 +1019,8 @@ module tb_top;
     read_counter(TABLE_EGR_COUNTERS, EGR_PACKETS_SENT, first);
     check(first >= delivered && first > 0, $sformatf(
           "EGR:0100 is %0d, %0d packets were delivered", first, delivered));
-    read_counter(TABLE_LINK_COUNTERS, link_index(0, LINK_LCW_SENT), first);
-    check(first > 0, "LINK:0002 is 0 with the link running");
+    read_counter(TABLE_LINK_COUNTERS, link_index(0, LINK_LCW_SENT), lcw_sent);
+    check(lcw_sent > 0, "LINK:0002 is 0 with the link running");
     read_counter(TABLE_ING_COUNTERS, ING_UNICAST_CELLS, first);
     check(first > 0, "ING:0300 is 0 after data cells were sent");
     table_read(TABLE_CTL_COUNTERS, CTL_PEER_INC + 16'(OWN_NODE), data);
@@ -1031,7 +1032,8 @@ module tb_top;
           ));
     core_wait(500);
     read_counter(TABLE_LINK_COUNTERS, link_index(0, LINK_LCW_SENT), second);
-    check(second > first, $sformatf("LINK:0002 went from %0d to %0d in 500 cycles", first, second));
+    check(second > lcw_sent, $sformatf(
+          "LINK:0002 went from %0d to %0d in 500 cycles", lcw_sent, second));
     for (int index = ING_DROP_FIRST; index <= ING_DROP_LAST; index++) begin
       read_counter(TABLE_ING_COUNTERS, 16'(index), first);
       check(first == 0, $sformatf("ING:%04h is %0d under light traffic", index, first));
@@ -1502,7 +1504,9 @@ module tb_top;
             "MODE_CTRL 0x%08h after a drain that could not finish, expected FLUSHED", value));
     end
     if ((value & MODE_CTRL_FLUSHED) != 0) begin
-      check(data != 0, "MODE_CTRL.FLUSHED set but ING:0100 is 0");
+      check(data != 0, $sformatf(
+            "MODE_CTRL.FLUSHED set but ING:0100 is 0, with %0d bytes queued in classes 4 to 7 of ports 0 to 3 at the request",
+            backlog));
     end
     apb.read(REG_IRQ_CAUSE, value);
     check(value[IRQ_MODE_DONE], $sformatf("IRQ_CAUSE 0x%03h after a flushed mode change", value));
