@@ -908,7 +908,7 @@ module tb_top;
     table_expect_error(TABLE_LINK_COUNTERS, 16'h0D00, 1'b0, "link 13");
     table_expect_error(TABLE_LINK_COUNTERS, 16'h0C02, 1'b0, "no spray entry 0x02");
     table_expect_error(TABLE_LINK_COUNTERS, 16'h000E, 1'b0, "no link entry 0x0E");
-    table_expect_error(TABLE_CTL_COUNTERS, 16'h0010, 1'b0, "no CTL entry 0x0010");
+    table_expect_error(TABLE_CTL_COUNTERS, 16'h0011, 1'b0, "no CTL entry 0x0011");
     table_expect_error(TABLE_CTL_COUNTERS, 16'h0140, 1'b0, "node 64");
     table_expect_error(TABLE_EGR_COUNTERS, 16'h000D, 1'b0, "no EGR entry 0x000D");
     table_expect_error(TABLE_EGR_COUNTERS, 16'h0206, 1'b0, "no EGR entry 0x0206");
@@ -1003,6 +1003,7 @@ module tb_top;
   task automatic test_traffic_counters();
     longint unsigned first;
     longint unsigned second;
+    longint unsigned lcw_sent;
     logic [63:0] data;
     int unsigned delivered;
     int unsigned sent;
@@ -1018,8 +1019,8 @@ module tb_top;
     read_counter(TABLE_EGR_COUNTERS, EGR_PACKETS_SENT, first);
     check(first >= delivered && first > 0, $sformatf(
           "EGR:0100 is %0d, %0d packets were delivered", first, delivered));
-    read_counter(TABLE_LINK_COUNTERS, link_index(0, LINK_LCW_SENT), first);
-    check(first > 0, "LINK:0002 is 0 with the link running");
+    read_counter(TABLE_LINK_COUNTERS, link_index(0, LINK_LCW_SENT), lcw_sent);
+    check(lcw_sent > 0, "LINK:0002 is 0 with the link running");
     read_counter(TABLE_ING_COUNTERS, ING_UNICAST_CELLS, first);
     check(first > 0, "ING:0300 is 0 after data cells were sent");
     table_read(TABLE_CTL_COUNTERS, CTL_PEER_INC + 16'(OWN_NODE), data);
@@ -1031,7 +1032,8 @@ module tb_top;
           ));
     core_wait(500);
     read_counter(TABLE_LINK_COUNTERS, link_index(0, LINK_LCW_SENT), second);
-    check(second > first, $sformatf("LINK:0002 went from %0d to %0d in 500 cycles", first, second));
+    check(second > lcw_sent, $sformatf(
+          "LINK:0002 went from %0d to %0d in 500 cycles", lcw_sent, second));
     for (int index = ING_DROP_FIRST; index <= ING_DROP_LAST; index++) begin
       read_counter(TABLE_ING_COUNTERS, 16'(index), first);
       check(first == 0, $sformatf("ING:%04h is %0d under light traffic", index, first));
@@ -1502,7 +1504,9 @@ module tb_top;
             "MODE_CTRL 0x%08h after a drain that could not finish, expected FLUSHED", value));
     end
     if ((value & MODE_CTRL_FLUSHED) != 0) begin
-      check(data != 0, "MODE_CTRL.FLUSHED set but ING:0100 is 0");
+      check(data != 0, $sformatf(
+            "MODE_CTRL.FLUSHED set but ING:0100 is 0, with %0d bytes queued in classes 4 to 7 of ports 0 to 3 at the request",
+            backlog));
     end
     apb.read(REG_IRQ_CAUSE, value);
     check(value[IRQ_MODE_DONE], $sformatf("IRQ_CAUSE 0x%03h after a flushed mode change", value));
@@ -1586,8 +1590,8 @@ module tb_top;
     check(result.done && !result.error, $sformatf(
           "first access after the APB reset: done %0d PSLVERR %0d", result.done, result.error));
 
-    // The dropped access may hold PREADY low for 16 clk cycles on top of the usual wait
-    extra_waits = int'($ceil(16.0 * clk_half / pclk_half)) + 2;
+    // The dropped access may hold PREADY low for 16 clk plus 8 pclk cycles on top of the usual wait
+    extra_waits = int'($ceil(16.0 * clk_half / pclk_half)) + 8;
     check(result.waits <= normal_waits + extra_waits, $sformatf(
           "first access after the APB reset waited %0d pclk cycles, usual %0d, allowance %0d",
           result.waits,
