@@ -1023,9 +1023,11 @@ cycles before. It also gates unicast admission and multicast copies, and it can 
 READY_HI.
 
 Control messages follow the reach bit instead, ``reach_vec[d]``, which is 1 when some link that is set in
-the mask and up reaches d. The ready bit falls whenever every link toward d holds three data cells, which
-happens many times a second at full load, and control messages gated by it were held until they aged out,
-while a vector for every rise of it flooded the links.
+the mask and up reaches d. It is registered like the ready bit and counts a link from the second cycle after
+``up`` rises, when the link becomes a candidate, so a control cell sent on a set reach bit is dropped only
+when the links change while it is on its way. The ready bit falls whenever every link toward d holds three
+data cells, which happens many times a second at full load, and control messages gated by it were held until
+they aged out, while a vector for every rise of it flooded the links.
 
 bcf_ing_sched checks the bit before every cell of a job and ends the job at the next row boundary once it
 has fallen. The data queues are sized from two bounds on the cells between that check and spray's input:

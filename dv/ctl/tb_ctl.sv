@@ -17,7 +17,7 @@ module tb_ctl;
   bcf_msg_t status_msg;
   logic grant_msg_valid, grant_msg_ready;
   bcf_msg_t grant_msg;
-  logic [NODES-1:0] ready_vec;
+  logic [NODES-1:0] reach_vec;
   logic ctl_cell_valid, ctl_cell_ready;
   bcf_cell_t ctl_cell;
   logic [LINKS-1:0] rx_ctl_valid, rx_ctl_ready;
@@ -45,7 +45,7 @@ module tb_ctl;
       .grant_msg_valid (grant_msg_valid),
       .grant_msg_ready (grant_msg_ready),
       .grant_msg       (grant_msg),
-      .ready_vec       (ready_vec),
+      .reach_vec       (reach_vec),
       .ctl_cell_valid  (ctl_cell_valid),
       .ctl_cell_ready  (ctl_cell_ready),
       .ctl_cell        (ctl_cell),
@@ -84,7 +84,7 @@ module tb_ctl;
     end
   endtask
 
-  // Transmit model: messages in order per node, some dropped while unready or aged
+  // Transmit model: messages in order per node, some dropped while unreachable or aged
   typedef struct {
     logic [MSG_W-1:0] msg;
     int unsigned      taken;
@@ -124,9 +124,9 @@ module tb_ctl;
   endfunction
 
   // Drive inputs on the falling edge, sample on the rising edge
-  logic phase_unready;
+  logic phase_unreachable;
   logic stimulus_on;
-  int unsigned last_ready[NODES];
+  int unsigned last_reach[NODES];
   logic status_taken = 1'b0;
   logic grant_taken = 1'b0;
 
@@ -149,9 +149,9 @@ module tb_ctl;
       end
       // Long stalls now and then, so that the next cell is built while one waits
       ctl_cell_ready <= cycle % 300 < 240 ? $urandom_range(3) != 0 : 1'b0;
-      foreach (last_ready[node]) if (ready_vec[node]) last_ready[node] = cycle;
+      foreach (last_reach[node]) if (reach_vec[node]) last_reach[node] = cycle;
       if (cycle % 2000 == 0) begin
-        ready_vec <= phase_unready ? {{(NODES - 8) {1'b1}}, 8'($urandom)} : '1;
+        reach_vec <= phase_unreachable ? {{(NODES - 8) {1'b1}}, 8'($urandom)} : '1;
       end
     end
   end
@@ -161,7 +161,7 @@ module tb_ctl;
     if (rst_n) begin
       cycle <= cycle + 1;
       foreach (sent_queue[node]) begin
-        if (!phase_unready && dut.u_tx.count[node] != 0 && cycle - first_wait[node] > 600) begin
+        if (!phase_unreachable && dut.u_tx.count[node] != 0 && cycle - first_wait[node] > 600) begin
           fail($sformatf("node %0d waited past the gather bound", node));
           first_wait[node] = cycle;
         end
@@ -197,13 +197,13 @@ module tb_ctl;
       fail($sformatf("bad control cell header %h words %0d", header, sent.words));
       return;
     end
-    // The node was ready when the cell was chosen, a few cycles back
-    if (cycle - last_ready[header.dst] > 8)
-      fail($sformatf("cell sent to unready node %0d", header.dst));
+    // The node was reachable when the cell was chosen, a few cycles back
+    if (cycle - last_reach[header.dst] > 8)
+      fail($sformatf("cell sent to unreachable node %0d", header.dst));
     for (int index = 0; index < int'(messages); index++) begin
       logic [MSG_W-1:0] seen;
       seen = sent.data[WORD_W+MSG_W*index+:MSG_W];
-      // Messages lost to an unready full node are skipped in the expected order
+      // Messages lost to an unreachable full node are skipped in the expected order
       while (sent_queue[header.dst].size() != 0 && sent_queue[header.dst][0].msg != seen) begin
         void'(sent_queue[header.dst].pop_front());
         dropped++;
@@ -401,7 +401,7 @@ module tb_ctl;
     grant_msg_valid = 1'b0;
     status_msg = '0;
     grant_msg = '0;
-    ready_vec = '1;
+    reach_vec = '1;
     ctl_cell_ready = 1'b1;
     rx_ctl_valid = '0;
     rx_ctl = '0;
@@ -409,17 +409,17 @@ module tb_ctl;
     credit_msg_ready = 1'b1;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
-    phase_unready = 1'b0;
+    phase_unreachable = 1'b0;
     stimulus_on = 1'b1;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (CYCLES / 2) @(negedge clk);
-    phase_unready = 1'b1;
+    phase_unreachable = 1'b1;
     repeat (CYCLES / 2) @(negedge clk);
     stimulus_on = 1'b0;
-    phase_unready = 1'b0;
-    ready_vec = '1;
+    phase_unreachable = 1'b0;
+    reach_vec = '1;
     foreach (first_wait[node]) first_wait[node] = cycle;
     repeat (2000) @(negedge clk);
 
@@ -455,9 +455,9 @@ module tb_ctl;
     if (restarts_seen != restarts_expected) begin
       fail($sformatf("%0d restarts, expected %0d", restarts_seen, restarts_expected));
     end
-    if (dropped == 0 || delivered < offered / 2) fail("unready phase did not exercise drops");
-    if (aged == 0) fail("no message aged out while its node was unready");
-    $display("tx: %0d messages offered, %0d delivered, %0d dropped while unready (%0d aged), %0d cells",
+    if (dropped == 0 || delivered < offered / 2) fail("unreachable phase did not exercise drops");
+    if (aged == 0) fail("no message aged out while its node was unreachable");
+    $display("tx: %0d messages offered, %0d delivered, %0d dropped while unreachable (%0d aged), %0d cells",
              offered, delivered, dropped, aged, tx_cells);
     $display("tx: oldest message sent %0d cycles after it was taken, bound %0d", oldest_sent,
              SEND_BOUND);

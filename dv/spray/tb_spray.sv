@@ -35,6 +35,7 @@ module tb_spray;
   logic data_cell_valid, data_cell_ready, ctl_cell_valid, ctl_cell_ready;
   bcf_cell_t data_cell, ctl_cell;
   logic [NODES-1:0] ready_vec;
+  logic [NODES-1:0] reach_vec;
   bcf_link_state_t [LINKS-1:0] link_state;
   logic [LINKS-1:0] tx_data_valid, tx_data_ready, tx_ctl_valid, tx_ctl_ready;
   bcf_cell_t [LINKS-1:0] tx_data, tx_ctl;
@@ -54,6 +55,7 @@ module tb_spray;
       .ctl_cell_ready (ctl_cell_ready),
       .ctl_cell       (ctl_cell),
       .ready_vec      (ready_vec),
+      .reach_vec      (reach_vec),
       .link_state     (link_state),
       .tx_data_valid  (tx_data_valid),
       .tx_data_ready  (tx_data_ready),
@@ -391,6 +393,49 @@ module tb_spray;
     state_before <= link_state;
     mask_before  <= csr.link_mask;
   end
+
+  // Reach vector: set exactly for the nodes that a link in the mask and up reaches, whatever the
+  // queues hold and whatever XOFF says. Ready bits down on a link without XOFF mean full queues. A link is counted from the second cycle after it comes up,
+  // so the exact check waits for mask, up and reach to hold still for a few cycles.
+  int unsigned steady = 0;
+  longint unsigned reach_checks = 0;
+  longint unsigned reach_unready_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic [NODES-1:0] reached;
+      logic [NODES-1:0] reached_open;
+      reached = '0;
+      reached_open = '0;
+      for (int link = 0; link < LINKS; link++) begin
+        if (mask_before[link] && state_before[link].up) begin
+          reached |= state_before[link].reach;
+          if (!state_before[link].xoff_data) reached_open |= state_before[link].reach;
+        end
+      end
+      if ((reach_vec & ~reached) != '0) fail("reach bit set for a node no link in the mask reaches");
+      if (steady > 4) begin
+        if (reach_vec != reached) begin
+          fail($sformatf("reach vector %h, expected %h on steady links", reach_vec, reached));
+        end
+        reach_checks++;
+        reach_unready_checks += $countones(reached_open & ~ready_vec);
+      end
+      steady = mask_before != csr.link_mask || state_changed(state_before, link_state) ? 0 : steady + 1;
+    end else begin
+      steady = 0;
+      if (reach_vec != '0) fail("reach vector set in reset");
+    end
+  end
+
+  function automatic bit state_changed(input bcf_link_state_t [LINKS-1:0] old_state,
+                                       input bcf_link_state_t [LINKS-1:0] new_state);
+    for (int link = 0; link < LINKS; link++) begin
+      if (old_state[link].up != new_state[link].up || old_state[link].reach != new_state[link].reach)
+        return 1;
+    end
+    return 0;
+  endfunction
 
   // Table reads
   task automatic read_counter(input int unsigned index, output logic [31:0] value);
@@ -859,6 +904,10 @@ module tb_spray;
 
     $display("Ready vector checked exactly on %0d quiet cycles", ready_checks);
     if (ready_checks == 0) fail("ready vector never checked on an empty spray");
+    $display("Reach vector checked on %0d steady cycles, %0d times with full queues",
+             reach_checks, reach_unready_checks);
+    if (reach_checks == 0) fail("reach vector never checked on steady links");
+    if (reach_unready_checks == 0) fail("reach vector never checked with full queues");
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);

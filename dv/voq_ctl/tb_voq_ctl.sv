@@ -23,8 +23,8 @@ module tb_voq_ctl;
   localparam int COUNTER_UNDERFLOW = 9;
   localparam int COUNTER_STATUS_DEFERRED = 10;
   localparam int COUNTER_ELIG_DEFERRED = 11;
-  localparam int COUNTER_UNREADY_DROPPED = 13;
-  localparam int COUNTER_UNREADY_RETURN = 14;
+  localparam int COUNTER_UNREACHED_MSG = 13;
+  localparam int COUNTER_UNREACHED_CELLS = 14;
   localparam int COUNTERS = 15;
   localparam int COUNTER_BASE = 'h200;
 
@@ -65,7 +65,7 @@ module tb_voq_ctl;
   logic                            restart_done_valid;
   bcf_restart_t                    restart_done;
   logic                            link_down_event;
-  logic            [    NODES-1:0] ready_vec;
+  logic            [    NODES-1:0] reach_vec;
   logic                            flush_valid;
   logic                            flush_ready;
   bcf_voq_flush_t                  flush;
@@ -100,7 +100,7 @@ module tb_voq_ctl;
       .restart_done_valid(restart_done_valid),
       .restart_done      (restart_done),
       .link_down_event   (link_down_event),
-      .ready_vec         (ready_vec),
+      .reach_vec         (reach_vec),
       .flush_valid       (flush_valid),
       .flush_ready       (flush_ready),
       .flush             (flush),
@@ -400,9 +400,9 @@ module tb_voq_ctl;
     end
   endfunction
 
-  // Nodes that never turn ready, and messages that reached an unready node
+  // Nodes that never become reachable, and messages that reached an unreachable node
   bit     absent           [NODES];
-  longint unready_messages;
+  longint unreachable_messages;
 
   function automatic void msg_accept(bcf_msg_t m);
     bcf_msg_status_t status_msg;
@@ -416,7 +416,7 @@ module tb_voq_ctl;
     vector_msg = bcf_msg_vector_t'(m.msg);
     msg_events++;
     if (absent[m.node]) fail($sformatf("message %08x sent to absent node %0d", m.msg, m.node));
-    if (!ready_vec[m.node]) unready_messages++;
+    if (!reach_vec[m.node]) unreachable_messages++;
     if (vector_msg.vector) begin
       v_even = (int'(m.node) << (PORT_W + CLASS_W)) | (int'(vector_msg.index) << 1);
       v_odd  = v_even + 1;
@@ -786,7 +786,7 @@ module tb_voq_ctl;
     end
   end
 
-  // Returns discarded because their node fell unready are credit the egress writes off
+  // Returns discarded because their node fell unreachable are credit the egress writes off
   always @(posedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < 8; b++) begin
@@ -1424,32 +1424,32 @@ module tb_voq_ctl;
     checkpoint("refresh", 1'b0, 1'b1);
   endtask
 
-  // Absent nodes never turn ready and get nothing. A node that falls unready for a while gets
+  // Absent nodes never become reachable and get nothing. A node that falls unreachable for a while gets
   // a vector when it comes back, which corrects the statuses it missed.
-  task automatic test_unready_nodes();
+  task automatic test_unreachable_nodes();
     longint vectors0;
     longint back;
     int     node;
     int     dropped0;
     for (int n = 40; n < NODES; n++) begin
       absent[n]           = 1'b1;
-      ready_vec[n]        = 1'b0;
+      reach_vec[n]        = 1'b0;
       block_enq_node[n]   = 1'b1;
       block_grant_node[n] = 1'b1;
       block_pick_node[n]  = 1'b1;
     end
     csr.refresh_period = 16'd2000;
     vectors0 = vectors_total;
-    unready_messages = 0;
-    dropped0 = counter_value(COUNTER_UNREADY_DROPPED);
+    unreachable_messages = 0;
+    dropped0 = counter_value(COUNTER_UNREACHED_MSG);
     run_random("absent nodes", 1024, 12000, 60, 60, 60, 80, 80);
-    $display("absent nodes: %0d vector messages to the 40 ready nodes", vectors_total - vectors0);
-    if (vectors_total - vectors0 < 40 * 64) fail("refresh vectors did not reach the ready nodes");
-    // Node 7 falls unready while its grants still arrive, then comes back
+    $display("absent nodes: %0d vector messages to the 40 reachable nodes", vectors_total - vectors0);
+    if (vectors_total - vectors0 < 40 * 64) fail("refresh vectors did not reach the reachable nodes");
+    // Node 7 falls unreachable while its grants still arrive, then comes back
     node = 7;
     for (int i = 0; i < 128; i++) voq_set.push_back(node * 128 + i);
     wait_cycles(2000);
-    ready_vec[node]      = 1'b0;
+    reach_vec[node]      = 1'b0;
     block_enq_node[node]  = 1'b1;
     block_pick_node[node] = 1'b1;
     wait_cycles(4000);
@@ -1457,21 +1457,21 @@ module tb_voq_ctl;
     wait_cycles(2000);
     vectors0 = vectors_total;
     back = cycle;
-    ready_vec[node] = 1'b1;
+    reach_vec[node] = 1'b1;
     block_enq_node[node]  = 1'b0;
     block_pick_node[node] = 1'b0;
     while (vectors_total - vectors0 < 64) begin
       @(posedge clk);
-      if (cycle > back + 4000) fail("no vector for a node that turned ready");
+      if (cycle > back + 4000) fail("no vector for a node that became reachable");
     end
-    $display("unready nodes: vector to the returning node after %0d cycles, %0d messages after a ready bit fell, %0d discarded",
-             cycle - back, unready_messages, counter_value(COUNTER_UNREADY_DROPPED) - dropped0);
-    if (unready_messages > 2) fail($sformatf("%0d messages reached an unready node", unready_messages));
+    $display("unreachable nodes: vector to the returning node after %0d cycles, %0d messages after a reach bit fell, %0d discarded",
+             cycle - back, unreachable_messages, counter_value(COUNTER_UNREACHED_MSG) - dropped0);
+    if (unreachable_messages > 2) fail($sformatf("%0d messages reached an unreachable node", unreachable_messages));
     csr.refresh_period = '0;
-    checkpoint("unready nodes", 1'b1, 1'b0);
+    checkpoint("unreachable nodes", 1'b1, 1'b0);
     for (int n = 40; n < NODES; n++) begin
       absent[n]           = 1'b0;
-      ready_vec[n]        = 1'b1;
+      reach_vec[n]        = 1'b1;
       block_enq_node[n]   = 1'b0;
       block_grant_node[n] = 1'b0;
       block_pick_node[n]  = 1'b0;
@@ -1599,13 +1599,13 @@ module tb_voq_ctl;
     small_mode      = 1'b0;
     offers          = 0;
     link_down_event = 1'b0;
-    ready_vec       = '1;
+    reach_vec       = '1;
     restart_valid   = 1'b0;
     base_csr();
     clear_blocks();
     model_reset();
     for (int n = 0; n < NODES; n++) absent[n] = 1'b0;
-    unready_messages = 0;
+    unreachable_messages = 0;
     enq_min       = 60;
     enq_max       = 2000;
     job_min       = 2;
@@ -1632,7 +1632,7 @@ module tb_voq_ctl;
     test_flush(8'b1010_0010);
     test_aging();
     test_refresh();
-    test_unready_nodes();
+    test_unreachable_nodes();
     test_all_on();
     test_reset();
     test_four_classes();

@@ -24,7 +24,7 @@ module bcf_ctl
     output logic grant_msg_ready,
     input  msg_t grant_msg,
 
-    input logic [NODES-1:0] ready_vec,
+    input logic [NODES-1:0] reach_vec,
 
     output logic  ctl_cell_valid,
     input  logic  ctl_cell_ready,
@@ -110,7 +110,7 @@ module bcf_ctl
       .grant_msg_valid (grant_msg_valid),
       .grant_msg_ready (grant_msg_ready),
       .grant_msg       (grant_msg),
-      .ready_vec       (ready_vec),
+      .reach_vec       (reach_vec),
       .peer_inc        (peer_inc),
       .ctl_cell_valid  (ctl_cell_valid),
       .ctl_cell_ready  (ctl_cell_ready),

@@ -2,7 +2,7 @@
 //
 // Outgoing messages are written into a ring of 32 rows of four messages per node, spread over four lane
 // RAMs so that one row (one cell word) is read per cycle. A node is due when it holds a cell's worth of
-// messages or its oldest message has waited csr.gather_wait cycles, and only ready nodes are served. One
+// messages or its oldest message has waited csr.gather_wait cycles, and only reachable nodes are served. One
 // emitter reads the due node's rows into a cell as long as its messages, then hands it to spray. A node
 // whose oldest message has waited AGE_LIMIT cycles unsent loses its waiting messages, which are counted.
 module bcf_ctl_tx
@@ -25,7 +25,7 @@ module bcf_ctl_tx
     output logic grant_msg_ready,
     input  msg_t grant_msg,
 
-    input logic [NODES-1:0] ready_vec,
+    input logic [NODES-1:0] reach_vec,
 
     // A restarted peer's waiting messages are discarded
     input logic                         restart_valid,
@@ -84,8 +84,8 @@ module bcf_ctl_tx
   assign in_node = in_msg.node;
   assign in_full = count[in_node] == FULL_COUNT;
   assign discard = restart_valid && restart_node == in_node;
-  // A full node that is not ready would stall every other node behind it, so its message is dropped
-  assign in_drop = in_valid && (in_full && !ready_vec[in_node] || discard);
+  // A full unreachable node would stall every other node behind it, so its message is dropped
+  assign in_drop = in_valid && (in_full && !reach_vec[in_node] || discard);
   assign in_write = in_valid && !in_full && !discard;
 
   assign grant_msg_ready = take_grant && (in_write || in_drop);
@@ -237,7 +237,7 @@ module bcf_ctl_tx
   logic [NODES-1:0] due_q;
 
   for (genvar node = 0; node < NODES; node++) begin : g_due
-    assign due[node] = count[node] != 0 && ready_vec[node] && (count[node] == FULL_COUNT || expired[node]);
+    assign due[node] = count[node] != 0 && reach_vec[node] && (count[node] == FULL_COUNT || expired[node]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,7 +272,7 @@ module bcf_ctl_tx
   ) u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (due_q & ready_vec),
+      .req    (due_q & reach_vec),
       .advance(start),
       .grant  (grant)
   );

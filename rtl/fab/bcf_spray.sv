@@ -34,6 +34,7 @@ module bcf_spray
     input  cell_t ctl_cell,
 
     output logic [NODES-1:0] ready_vec,
+    output logic [NODES-1:0] reach_vec,
 
     input state_t [LINKS-1:0] link_state,
 
@@ -455,6 +456,26 @@ module bcf_spray
       ready_vec <= '0;
     end else begin
       ready_vec <= ready_next;
+    end
+  end
+
+  // Reach vector
+  // Built from the same active links as the candidates, so that a control cell sent on a set bit
+  // finds a link. It ignores queue fill and XOFF.
+  logic [NODES-1:0] reach_next;
+
+  always_comb begin
+    reach_next = '0;
+    for (int link = 0; link < LINKS; link++) begin
+      reach_next |= active[link] ? link_state[link].reach : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_vec <= '0;
+    end else begin
+      reach_vec <= reach_next;
     end
   end
 

@@ -20,7 +20,7 @@ module bcf_voq_bank
     input logic                   rst_n,
     input bcf_csr_t               csr,
     input logic     [STAMP_W-1:0] tick,
-    input logic     [  NODES-1:0] ready_vec,
+    input logic     [  NODES-1:0] reach_vec,
 
     input  logic          [ITEM_SLOTS-1:0] item_valid,
     input  bcf_voq_item_t [ITEM_SLOTS-1:0] item,
@@ -365,7 +365,7 @@ module bcf_voq_bank
 
     is_event = s2_op.kind == OP_EVENT;
     returnable = (s2_op.kind == OP_WALK || s2_op.kind == OP_RETRY || s2_op.kind == OP_RESEND)
-        && ready_vec[s2_node];
+        && reach_vec[s2_node];
     backlog_sum = $signed({2'b00, current.backlog}) + (is_event ? s2_backlog_delta : '0);
     rounded_sum = backlog_sum + (BYTES_W + 2)'(CELL_ROUNDING);
     balance_sum = $signed({2'b00, current.balance}) + (is_event ? s2_balance_delta : '0);
@@ -586,9 +586,9 @@ module bcf_voq_bank
     // A restarted peer knows nothing of us, and a slow VOQ also reports each new backlog
     status_base = s5.kind == OP_RESTART ? STATUS_OFF : resolved.reported;
     backlog_base = s5.kind == OP_RESTART ? '0 : resolved.reported_backlog;
-    // Nothing is sent toward a node that is not ready. The vector sent when its ready bit rises
+    // Nothing is sent toward a node that is not reachable. The vector sent when its reach bit rises
     // brings it up to date.
-    want_status = s5_valid && !is_peek && !s5.vector && ready_vec[s5_node]
+    want_status = s5_valid && !is_peek && !s5.vector && reach_vec[s5_node]
         && (s5_status != status_base || s5_status == STATUS_SLOW && s5_uncovered != backlog_base);
     // While statuses wait for a resend, new ones queue behind them, so every status of the bank
     // leaves in order and a resend cannot be starved of FIFO room
@@ -623,7 +623,7 @@ module bcf_voq_bank
     // A balance left with no backlog, or expired and no longer offered, goes back through a
     // retry. An op taken from a queue owns that entry, so it may queue its row again.
     return_owed = (s5.state.backlog == '0 || s5.state.expired) && s5.state.balance != '0
-        && written.offer == '0 && written.fence == '0 && ready_vec[s5_node];
+        && written.offer == '0 && written.fence == '0 && reach_vec[s5_node];
     resend_want = want_status && !status_fire;
     retry_want = s5_valid && !is_peek && (want_elig && !elig_in_ready || return_owed);
     resend_in_valid = resend_want && (!resolved.resend_queued || s5.kind == OP_RESEND);
@@ -728,8 +728,8 @@ module bcf_voq_bank
   resend_status_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     s5_valid && s5.kind == OP_RESEND && want_status |-> status_in_ready);
-  no_message_to_unready_node :
-  assert property (@(posedge clk) disable iff (!rst_n) status_fire |-> ready_vec[s5_node]);
+  no_message_to_unreachable_node :
+  assert property (@(posedge clk) disable iff (!rst_n) status_fire |-> reach_vec[s5_node]);
   backlog_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> backlog_sum < $signed(
       (BYTES_W + 2)'(1) <<< BYTES_W

@@ -2,8 +2,8 @@
 // Enqueues, job reports and grants are combined per VOQ and sent to one of eight
 // bcf_voq_bank pipelines, chosen by a hash of the VOQ number. bcf_voq_walk steps all banks
 // through their rows in lockstep for aging, status vectors and flushes, and bcf_voq_restart
-// borrows the same scan slots for peer restarts and for vectors to nodes that turn ready.
-// bcf_voq_merge hands the banks' offers and messages on, sending nothing to unready nodes.
+// borrows the same scan slots for peer restarts and for vectors to nodes that become reachable.
+// bcf_voq_merge hands the banks' offers and messages on, sending nothing to unreachable nodes.
 module bcf_voq_ctl
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -50,7 +50,7 @@ module bcf_voq_ctl
     output restart_t restart_done,
 
     input logic             link_down_event,
-    input logic [NODES-1:0] ready_vec,
+    input logic [NODES-1:0] reach_vec,
 
     input  logic   flush_valid,
     output logic   flush_ready,
@@ -90,8 +90,8 @@ module bcf_voq_ctl
     COUNT_STATUS_DEFERRED = 10,
     COUNT_ELIG_DEFERRED   = 11,
     COUNT_ELIG_SENT       = 12,
-    COUNT_UNREADY_DROPPED = 13,
-    COUNT_UNREADY_RETURN  = 14,
+    COUNT_UNREACHED_MSG   = 13,
+    COUNT_UNREACHED_CELLS = 14,
     COUNTERS              = 15
   } counter_e;
 
@@ -283,7 +283,7 @@ module bcf_voq_ctl
       .csr             (csr),
       .init_done       (init_done),
       .link_down_event (link_down_event),
-      .ready_vec       (ready_vec),
+      .reach_vec       (reach_vec),
       .step_request    (step_request),
       .step_kind       (step_kind),
       .step_row        (step_row),
@@ -313,7 +313,7 @@ module bcf_voq_ctl
       .init_done         (init_done),
       .restart_valid     (restart_valid),
       .restart           (restart),
-      .ready_vec         (ready_vec),
+      .reach_vec         (reach_vec),
       .grants_drained    (!slot_grant_pending && !(|bank_grant_queued)),
       .step_request      (step_request),
       .step_kind         (step_kind),
@@ -378,7 +378,7 @@ module bcf_voq_ctl
         .rst_n          (rst_n),
         .csr            (csr),
         .tick           (now[TICK_SHIFT+:STAMP_W]),
-        .ready_vec      (ready_vec),
+        .reach_vec      (reach_vec),
         .item_valid     (item_valid),
         .item           (slot_item_q),
         .accept_grant   (bank_accept[b]),
@@ -413,7 +413,7 @@ module bcf_voq_ctl
     );
   end
 
-  // Messages toward nodes that went unready while queued
+  // Messages toward nodes that became unreachable while queued
   logic [BANKS-1:0] status_discard;
   logic [BANKS-1:0] return_discard;
   logic             vector_discard;
@@ -425,7 +425,7 @@ module bcf_voq_ctl
   ) u_merge (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ready_vec        (ready_vec),
+      .reach_vec        (reach_vec),
       .bank_elig_valid  (bank_elig_valid),
       .bank_elig_ready  (bank_elig_ready),
       .bank_elig        (bank_elig),
@@ -465,7 +465,7 @@ module bcf_voq_ctl
   assign sent        = msg_out_valid && msg_out_ready;
   assign sent_return = bcf_msg_return_t'(msg_out.msg);
 
-  // Return cells discarded toward unready nodes are left to the egress write-off
+  // Return cells discarded toward unreachable nodes are left to the egress write-off
   logic [31:0] discarded_cells;
   // Only the cells of a discarded return are counted
   /* verilator lint_off UNUSEDSIGNAL */
@@ -507,9 +507,9 @@ module bcf_voq_ctl
     counter_add[COUNT_STATUS_DEFERRED] = 32'($countones(bank_status_deferred));
     counter_add[COUNT_ELIG_DEFERRED] = 32'($countones(bank_elig_deferred));
     counter_add[COUNT_ELIG_SENT] = 32'(elig_valid && elig_ready);
-    counter_add[COUNT_UNREADY_DROPPED] = 32'($countones(status_discard)) +
+    counter_add[COUNT_UNREACHED_MSG] = 32'($countones(status_discard)) +
         32'($countones(return_discard)) + 32'(vector_discard);
-    counter_add[COUNT_UNREADY_RETURN] = discarded_cells;
+    counter_add[COUNT_UNREACHED_CELLS] = discarded_cells;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -14,7 +14,7 @@ module bcf_voq_merge
     input logic clk,
     input logic rst_n,
 
-    input logic [NODES-1:0] ready_vec,
+    input logic [NODES-1:0] reach_vec,
 
     input  logic  [BANKS-1:0] bank_elig_valid,
     output logic  [BANKS-1:0] bank_elig_ready,
@@ -110,20 +110,20 @@ module bcf_voq_merge
   assign vector_out = vector_valid;
   assign vector_msg.node = vector_group.node;
   assign vector_msg.msg = vector_group.msgs[vector_word];
-  assign vector_discard = vector_group_valid && !ready_vec[vector_group.node];
+  assign vector_discard = vector_group_valid && !reach_vec[vector_group.node];
   assign vector_group_take = vector_discard
       || vector_msg_take && vector_word == 2'(VECTOR_GROUP - 1);
 
-  // Heads toward nodes that are not ready
+  // Heads toward nodes that are not reachable
   logic [BANKS-1:0] status_live;
   logic [BANKS-1:0] return_live;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      status_live[b]    = bank_status_valid[b] && ready_vec[bank_status[b].node];
-      return_live[b]    = bank_return_valid[b] && ready_vec[bank_return[b].node];
-      status_discard[b] = bank_status_valid[b] && !ready_vec[bank_status[b].node];
-      return_discard[b] = bank_return_valid[b] && !ready_vec[bank_return[b].node];
+      status_live[b]    = bank_status_valid[b] && reach_vec[bank_status[b].node];
+      return_live[b]    = bank_return_valid[b] && reach_vec[bank_return[b].node];
+      status_discard[b] = bank_status_valid[b] && !reach_vec[bank_status[b].node];
+      return_discard[b] = bank_return_valid[b] && !reach_vec[bank_return[b].node];
     end
   end
 
@@ -288,9 +288,9 @@ module bcf_voq_merge
   ) && $onehot0(
       {bank_status_ready & ~status_discard, bank_return_ready & ~return_discard}
   ));
-  only_ready_nodes :
+  only_reachable_nodes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    msg_in_valid && msg_in_ready |-> ready_vec[msg_in.node]);
+    msg_in_valid && msg_in_ready |-> reach_vec[msg_in.node]);
   // While the picker takes eligs, one bank elig moves on every cycle, whichever bank holds it
   elig_every_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) elig_ready |=> elig_in_ready);

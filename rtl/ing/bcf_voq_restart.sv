@@ -1,8 +1,8 @@
 // Peer sequencer of bcf_voq_ctl. A restart of a peer waits for the grants already taken to
 // land, steps the peer's 16 rows with restart ops that clear them and send the vector, then
-// lets every offer queued before the last op leave before it reports done. A node whose ready
+// lets every offer queued before the last op leave before it reports done. A node whose reach
 // bit rises gets the same 16 row steps as plain vector ops, because statuses toward it were
-// held back while it was not ready.
+// held back while it was not reachable.
 module bcf_voq_restart
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -22,7 +22,7 @@ module bcf_voq_restart
     /* verilator lint_off UNUSEDSIGNAL */
     input restart_t             restart,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [NODES-1:0] ready_vec,
+    input logic     [NODES-1:0] reach_vec,
     input logic                 grants_drained,
 
     output logic                    step_request,
@@ -68,7 +68,7 @@ module bcf_voq_restart
   restart_state_e              restart_state;
   logic           [ NODES-1:0] restart_pending;
   logic           [ NODES-1:0] vector_owed;
-  logic           [ NODES-1:0] ready_q;
+  logic           [ NODES-1:0] reach_q;
   logic           [ NODES-1:0] in_table;
   logic                        restart_any;
   logic                        vector_any;
@@ -123,12 +123,12 @@ module bcf_voq_restart
     end
   end
 
-  // Ready edges
+  // Reach edges
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= '1;
+      reach_q <= '1;
     end else begin
-      ready_q <= ready_vec;
+      reach_q <= reach_vec;
     end
   end
 
@@ -213,7 +213,7 @@ module bcf_voq_restart
       if (restart_valid) begin
         restart_pending[restart.node] <= 1'b1;
       end
-      vector_owed <= vector_owed & ~vector_clear | ready_vec & ~ready_q & in_table;
+      vector_owed <= vector_owed & ~vector_clear | reach_vec & ~reach_q & in_table;
     end
   end
 

@@ -1,7 +1,7 @@
 // Scan slots of bcf_voq_ctl: the walk over every row, vector and flush passes, and the row
 // steps that the peer sequencer asks for. Every bank gets the same scan op in the same cycle.
 // The walk steps every fourth cycle at least, and a sequencer step takes one of the other
-// even cycles. Vector entries are only built for rows whose node is ready.
+// even cycles. Vector entries are only built for rows whose node is reachable.
 module bcf_voq_walk
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -18,7 +18,7 @@ module bcf_voq_walk
     input logic     init_done,
 
     input logic             link_down_event,
-    input logic [NODES-1:0] ready_vec,
+    input logic [NODES-1:0] reach_vec,
 
     input  logic                    step_request,
     input  bcf_voq_op_e             step_kind,
@@ -89,11 +89,11 @@ module bcf_voq_walk
     if (step_taken) begin
       scan_next.kind   = step_kind;
       scan_next.row    = step_row;
-      scan_next.vector = ready_vec[step_row[ROW_W-1-:NODE_W]];
+      scan_next.vector = reach_vec[step_row[ROW_W-1-:NODE_W]];
     end else begin
       scan_next.kind   = OP_WALK;
       scan_next.row    = walk_scan_row;
-      scan_next.vector = vector_active && ready_vec[walk_scan_row[ROW_W-1-:NODE_W]];
+      scan_next.vector = vector_active && reach_vec[walk_scan_row[ROW_W-1-:NODE_W]];
       scan_next.flush  = flush_active ? flush_classes : '0;
     end
   end

@@ -156,6 +156,7 @@ module bcf_top
 
   // Ingress wiring
   logic            [         NODES-1:0]             ready_vec;
+  logic            [         NODES-1:0]             reach_vec;
   logic                                             adm_req_valid;
   bcf_adm_req_t                                     adm_req;
   logic                                             adm_rsp_valid;
@@ -380,7 +381,7 @@ module bcf_top
       .restart_done_valid(),
       .restart_done      (),
       .link_down_event   (link_down_event),
-      .ready_vec         (ready_vec),
+      .reach_vec         (reach_vec),
       .flush_valid       (flush_valid),
       .flush_ready       (flush_ready),
       .flush             (flush),
@@ -449,6 +450,7 @@ module bcf_top
       .ctl_cell_ready (ctl_cell_ready),
       .ctl_cell       (ctl_cell),
       .ready_vec      (ready_vec),
+      .reach_vec      (reach_vec),
       .link_state     (link_state),
       .tx_data_valid  (link_tx_data_valid),
       .tx_data_ready  (link_tx_data_ready),
@@ -531,7 +533,7 @@ module bcf_top
       .grant_msg_valid (grant_msg_valid),
       .grant_msg_ready (grant_msg_ready),
       .grant_msg       (grant_msg),
-      .ready_vec       (ready_vec),
+      .reach_vec       (reach_vec),
       .ctl_cell_valid  (ctl_cell_valid),
       .ctl_cell_ready  (ctl_cell_ready),
       .ctl_cell        (ctl_cell),
