@@ -430,7 +430,7 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - Serious
      - bcf_ctl drops and counts a node's waiting messages once the oldest has waited 512 cycles unsent, so
        a message is sent within its share of the control delivery bound or not at all.
-     - ``make test-ctl`` (nodes unready for 2,000 cycles at a time, every message sent within 712 cycles of
+     - ``make test-ctl`` (nodes unreachable for 2,000 cycles at a time, every message sent within 712 cycles of
        being taken or counted as dropped, the oldest after 523)
    * - FU-7
      - Mesh mode with two peers of six links each and uneven load. Every choice for one peer pulled the
@@ -506,11 +506,12 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - The unit had no ready vector. Refresh vectors and statuses went to absent nodes, whose gather
        buffers in bcf_ctl filled and dropped messages.
      - Serious
-     - bcf_voq_ctl takes the ready vector. Vectors, statuses and returns are built only for ready nodes,
-       messages that were waiting when a node fell unready are discarded and counted, and a node whose
-       ready bit rises gets a status vector.
-     - ``make test-voq_ctl`` (unready nodes: 24 absent nodes get nothing, a node back from an unready spell
-       gets its vector and the egress view matches the model)
+     - bcf_voq_ctl takes a per-node vector from spray, first the ready vector and since HR-4 the reach
+       vector. Vectors, statuses and returns are built only for reachable nodes, messages that were waiting
+       when a node fell unreachable are discarded and counted, and a known peer whose reach bit rises gets
+       a status vector.
+     - ``make test-voq_ctl`` (unreachable nodes: 24 absent nodes get nothing, a node back from an
+       unreachable spell gets its vector and the egress view matches the model)
    * - VR-4
      - bcf_voq_ctl.sv held the walk, the peer sequencer, the intake and the table port in over 700 lines of
        logic, past the split the RTL rules ask for.

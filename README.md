@@ -45,36 +45,49 @@ protocol models are described in `doc/models.rst`.
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every unit top and the package |
-| `make elab` | Yosys reads every unit top and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | every unit testbench, the model self-test and a short harness run on the model |
+| `make lint` | Verilator `-Wall` and slang on the package, on the full build of bcf_top, which holds every unit, and on the RAM wrappers with their macros |
+| `make elab` | Yosys reads every unit of the full build, the top level with the units as black boxes and the flat reduced build, and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | every unit testbench, the model self-test, the harness smoke runs on the model and on the RTL top, and the directed top-level cases |
 | `make model` | the two rumur models (outside CI) |
 | `make obj/bcf_tb` | the C++ harness, with the Verilated top when `rtl/top/bcf_top.sv` is present |
 | `.ci/run` | what CI runs; it ends with `N passed, N failed` |
 
-`obj/bcf_tb` takes the options of the requirements' command lines. Mesh mode, multicast, `--system` above 1
-and `--reset-at` are refused with a message, because those features are not built yet.
+`obj/bcf_tb` takes the options of the requirements' command lines. Mesh mode and multicast are refused with a
+message, and so is `--system=4` with `--dut=rtl`, because the four-instance wrapper of the RTL top is not
+built. `--system=4 --reset-at=N` runs on four model adapters.
+
+| Command | What it runs |
+| --- | --- |
+| `make tb-smoke`, `make tb-smoke-rtl` | a short uniform run on the model and on the RTL top (in `make test`) |
+| `make tb-link-break tb-control-loss tb-all-voqs tb-cell-boundary tb-seq-wrap tb-strict-idle` | the directed top-level cases on the model (in `make test`); `TB_DUT=rtl` runs them on the RTL top |
+| `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top |
+| `make synth`, `make synth SYN_CONFIG=pnr` | Yosys and OpenSTA at the slow ASAP7 corner, full size or the reduced build |
 
 The reduced configuration `BCF_CFG_PNR` (512 VOQs, 2,048 buffers, same field widths) is selected by
 defining `BCF_PNR`. It is meant for `make pnr`, which does not exist yet.
 
 ## Features that work today
 
-Each unit below runs in its own testbench against a model written from the specification.
+Unicast packets cross the RTL top in fabric mode with every packet checked against the reference model
+(`make tb-smoke-rtl`). Each unit below also runs in its own testbench against a model written from the
+specification.
 
 | Unit | Test | Shown there |
 | --- | --- | --- |
 | bcf_ing_seg, bcf_ing_buf | `make test-ing_buf` | one beat per cycle accepted at 16 sizes from 64 to 9,216 bytes, one buffer read per cycle through queue changes, every bank pattern with no conflict, every unicast row read once |
-| bcf_voq_ctl | `make test-voq_ctl` | events on one VOQ in every order and spacing with per-VOQ credit conservation, 2.98 events per cycle without loss, all 8,192 VOQs at once |
-| bcf_ing_sched | `make test-ing_sched` | cell packing checked cell by cell, 446.5 Gb/s from a single VOQ of 9,216-byte packets, jobs ended when the destination falls unready |
-| bcf_spray | `make test-spray` | byte balance within two cells, control rotation, no loss under XOFF for cells already on their way |
-| bcf_link | `make test-link` | back-to-back cells of every length at one word per cycle, CRC against zlib, XOFF both ways, cut cells, keepalive loss and return |
-| bcf_ctl | `make test-ctl` | gathering per node, parsing, incarnation rules |
-| bcf_egr_reord | `make test-egr_reord` | in-order release at one cell per cycle, two losses skipped within one timeout, sequence wrap with a missing cell |
-| bcf_egr_credit | `make test-egr_credit` | the DR-1 and second-review store deadlock cases, one-cell grants to one-packet VOQs, a lost cell replaced after the reorder timeout, reordered grants kept, a requesting flow served within 47 cycles unpaced |
-| bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit, discards, one egress beat per cycle |
-| wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib |
+| bcf_voq_ctl | `make test-voq_ctl` | events on one VOQ in every order and spacing with per-VOQ credit conservation, 2.99 events per cycle without loss, one offer per one-packet job, status delay within the specification's bound, nothing sent to unready nodes, all 8,192 VOQs at once |
+| bcf_ing_sched | `make test-ing_sched` | cell packing checked cell by cell, 446.6 Gb/s from a single VOQ of 9,216-byte packets, jobs ended when the destination falls unready, counters at ING 0x0300, the group table written and read back |
+| bcf_ing_mcast | `make test-ing_mcast` | the multicast replication engine alone: class token buckets, one group read per packet, one copy or counted drop per cycle in node order, exactly one freeing job per packet, multicast stream vcounts (not yet connected, see below) |
+| bcf_spray | `make test-spray` | bytes level within two cells, the input never waits, XOFF for 20,000 cycles on one node's only link leaves the other nodes' rate unchanged, rejoin at the smallest deficit, mesh groups kept level by themselves |
+| bcf_link | `make test-link` | back-to-back cells of every length at one word per cycle, CRC against zlib, XOFF both ways, cut cells, keepalive loss and return, nothing sent or taken before NODE_CFG, no cell started while ENABLE is 0 |
+| bcf_ctl | `make test-ctl` | gathering per node, parsing, incarnation rules, zero in unused header fields, messages unsent after 512 cycles dropped and counted |
+| bcf_egr_reord | `make test-egr_reord` | in-order release at one cell per cycle, two losses skipped within one timeout, sequence wrap with a missing cell, segment maps of padded packets |
+| bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit at lengths 65, 66, 67, 1,499 and 9,215, a packet ending on a cell boundary next to a 39-cell packet, discards, one egress beat per cycle |
+| bcf_egr_credit | `make test-egr_credit` | the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells |
+| bcf_regs, bcf_top | `make test-top` (a known issue, see below) | reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, the mode sequencer's drain, flush request and refusals while busy |
+| wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
 | reference model | `make test-model` | per-packet verdicts through a 12-plane fabric stand-in |
+| harness | `make tb-link-break` and the other directed cases | a link cut mid-cell, lost control cells, all 8,192 VOQs at once, cell boundaries next to 39-cell packets, sequence wrap with a lost cell, a partial packet behind a strict class, each with every loss tied to a fault |
 
 ## Measured results
 
@@ -82,33 +95,39 @@ Each unit below runs in its own testbench against a model written from the speci
 | --- | --- | --- | --- |
 | Ingress beats accepted per cycle (unit) | 1 | 1.000 | `make test-ing_buf` |
 | Buffer reads per cycle through VOQ changes (unit) | 1 | 1.000 | `make test-ing_buf` |
-| Single VOQ throughput, 9,216-byte packets (unit) | 400 Gb/s | 446.5 Gb/s | `make test-ing_sched` |
+| Single VOQ throughput, 9,216-byte packets (unit) | 400 Gb/s | 446.6 Gb/s | `make test-ing_sched` |
+| Offers to the picker per cycle, one-packet jobs (unit) | 0.98 | 0.993 | `make test-voq_ctl` |
 | Reorder release per cycle (unit) | 1 cell | 1.000 | `make test-egr_reord` |
-| Spray byte spread over 12 links (unit) | within two cells (512 bytes) | 208 bytes | `make test-spray` |
+| Spray byte spread over 12 links (unit) | within two cells (512 bytes) | 240 bytes | `make test-spray` |
+| Per-source share of a 100 Gb/s port, 8 sources, every 50,000-cycle window (unit) | within 3% of one eighth | 0.984 to 1.012 | `make test-egr_credit` |
+| Multicast class rate against MCAST_RATE (unit) | within 2% | within 0.04% | `make test-ing_mcast` |
 
-The throughput, isolation, reordering and recovery targets of the requirements are measured by
-`obj/bcf_tb` on the RTL top. They are not met yet, see below.
+RESULTS_RTL
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| The RTL top loses packets in the harness (`make tb-smoke-rtl`, a known-issue check in CI) | The egress parser steps from one segment header to the next by the packet length, but the packer pads every packet to a 4-byte boundary as the specification says. Every packet whose length is not a multiple of 4 is discarded as a bad segment header. This is data loss and blocks a release. |
-| bcf_voq_ctl sends refresh vectors to nodes that are not ready | The unit has no ready vector input, so the gather buffers of absent nodes overflow and their messages are dropped and counted. No packet is lost by it. |
-| bcf_ing_sched counters | They sit at ING 0x0030 to 0x0035, not at the specification's 0x0300 to 0x0303. |
-| None of the top-level targets is measured on the RTL | Throughput, isolation, the reorder wait and recovery need the RTL top to pass first. |
-| The reference model does not yet follow two settled rules | A normal VOQ's status message once its accepted grants cover the reported backlog, and a backlog of 511 read as "511 or more". Until then the model's single VOQ reaches far less than 400 Gb/s and its flows wait for vectors. |
-| Model runs (`obj/bcf_tb --dut=model`) miss targets | Isolation (hotspot, 8 sources) is more than 3% off one eighth, the recovery run exceeds REORDER_TIMEOUT plus 1,000 cycles, and the 99.9th-percentile reorder wait is above 1,064 cycles in the uniform run. |
-| 128-byte packets over all VOQs with 10 links | Ten links carry one 128-byte packet per 10-word cell only just, so the run drops packets as unready (the limit the design review states for this case). |
-| Idle limit under strict priority | The rule that a partial packet waiting for credit keeps its cells is built, but its directed test (a higher strict class taking every grant) has not been written. |
-| Spray rejoin | A link that rejoins starts at the deficit of the link chosen last, not at the minimum over the candidates. |
-| Spray holds data cells when every reaching queue is full | A long XOFF on every link toward one node also delays the data cells behind them for other nodes. |
-| bcf_voq_ctl eligibility rate | With one packet per job, the picker gets at most 0.5 jobs per cycle, below the small-packet worst case. Status messages can be deferred to the next walk lap under small-packet load. Vectors go to every node, since the unit has no ready vector. |
-| Multicast, mesh mode, mode changes, `--system=4`, `--reset-at` | Not built. A mode change request applies the shadow values at once, without drain or flush. |
-| No coverage, formal, synthesis or layout results | `make coverage`, `make formal`, `make synth` and `make pnr` do not exist yet. |
-| The register and reset testbench of the top (`make test-top`) runs as a known issue | It landed together with the top, before its result on the integrated design was known. |
-| bcf_egr_credit's mutants are not in CI yet | Its nine rows are drawn; their run had not finished when this landed. |
-| CI takes longer than ten minutes | Lint and elaboration of every unit and the Verilator build of the full top dominate. |
+| Grants are written off although they arrived (`make tb-uniform TB_DUT=rtl` at the earlier RTL) | Grants took 3,500 to 5,300 cycles from issue to the source's bcf_voq_ctl, more than CONTROL_BOUND (4,096 at reset), so the egress wrote off grants that had arrived, and a flow whose report then ran ahead of its grant count was not granted again. Packets were left undelivered. This is data loss and blocks a release. The credit unit's reading of the control delivery bound asks for CONTROL_BOUND of at least 5,120 with the harness's fabric delay. |
+| Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | One source got nothing for 100,000 cycles (worst window 100% off one eighth). The RTL does not yet take grants to flows served alone off their deficit, and its waiting-flow claim is a flat 73 cells. With the port held at its share by a slower egress, sources are far from equal (`make test-egr_credit-held`, a known-issue check). |
+| Recovery on the RTL (`make tb-hotspot TB_DUT=rtl`) | Every VOQ resumed only after 3,748 cycles against REORDER_TIMEOUT plus 1,000 (3,048). On the model it ranges from 2,717 to 9,243 cycles between versions, because a source that loses several cells while the cut is being detected waits one timeout for each gap. |
+| Reorder wait on the model (`make tb-uniform`) | The 99.9th percentile is 1,198 cycles against 1,064. The excess over the fabric's spread is queueing at 95% load. |
+| Isolation on the model (`make tb-isolation`) | The worst 50,000-cycle window is 6.7% off one eighth. With packets up to 9,216 bytes, packet granularity alone gives about 2% standard deviation per window. |
+| Single VOQ and 128-byte traffic on the RTL | At the earlier RTL a single VOQ delivered 0.9 Gb/s and 128-byte uniform traffic collapsed with 12 and with 10 links, because bcf_voq_ctl does not yet count a vector that reports a VOQ as normal as a status message (a rule settled by the harness runs). The model reaches 430.6 Gb/s from a single VOQ (`make tb-single-voq`). |
+| Three directed cases fail on the RTL (`tb-seq-wrap-rtl`, `tb-cell-boundary-rtl`, `tb-strict-idle-rtl`, known-issue checks) | A spray assertion fires under control-only load, and a single VOQ waits for refresh vectors. |
+| Control messages at one small-packet job per cycle | A one-packet job makes two status messages (on at the enqueue, off at the grant), and bcf_ctl takes one message per cycle shared with grants. In the unit test at full load 97% of the turn-on statuses were still on their way when the grant arrived. |
+| Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
+| A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | The lost-grant rule compares a report with a copy at least CONTROL_BOUND old, so a loss is found only once the flow pauses. |
+| Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
+| Several ready bits falling on one shared link | Their late cells can overflow that link's data queue. The cell is dropped and counted and spray's placement assertion fires. Found by reasoning, no test. |
+| Multicast | The replication engine is built and tested alone. bcf_ing_buf does not yet hand it the packet's group and port, the dequeue engine has no multicast job port, the packer no copy port, and the egress keeps no multicast contexts, so the harness refuses multicast. |
+| Mesh mode | Built in bcf_spray and bcf_link, not in the harness or the reference model, which refuse it. |
+| Mode changes | Admission is not closed for the affected queues, a class change always waits DRAIN_TIMEOUT because no unit reports class occupancy, and bcf_ing_buf has no flush, so packets of flushed VOQs stay queued and are sent late and ING:0100 stays 0. This is the one remaining failure of `make test-top`, which runs as a known-issue check. |
+| `--system=4` on the RTL | The four-instance wrapper of the RTL top is not built. The reset run passes on model adapters (`make tb-system-reset`). |
+| Lint of the reduced build (`make lint-top-pnr`, a known-issue check) | Verilator `-Wall` reports upper address and row bits left unread in bcf_ing_buf, bcf_ing_ptr and bcf_egr_credit_sched at 512 VOQs. |
+| bcf_egr_credit's mutants | They were not rerun after the last changes to the unit and are not in CI. |
+| The rumur pipeline model | It predates bcf_voq_ctl's deferred settle and retry queues. |
+| No coverage, formal or layout results | `make coverage`, `make formal` and `make pnr` do not exist yet. |
 
 ## Tools
 
