@@ -5,6 +5,8 @@ STA ?= sta
 FLOW_HOME ?= /opt/orfs/flow
 SYN_CONFIG ?= full
 SYN_PERIOD := 2222
+# ABC script of the stock flow; the speed script is slow on the largest units
+SYN_ABC_SCRIPT ?= $(FLOW_HOME)/scripts/abc_speed.script
 
 SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
 SYN_OUT := build/syn/$(SYN_CONFIG)
@@ -37,7 +39,7 @@ $(SYN_OUT)/netlist-%.v: $(SYN_RTL) syn/synth.tcl $(SYN_STD_LIBS)
 	SYN_OUT=$(SYN_OUT) SYN_GROUP=$* SYN_UNITS="$(or $(SYN_UNITS_$*),$*)" SYN_DEFINES="$(SYN_DEFINES)" \
 	  SYN_LISTS="$(SYN_LISTS)" SYN_PERIOD=$(SYN_PERIOD) SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB)" \
 	  SYN_DFF_LIB=$(SYN_DFF_LIB) SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
-	  SYN_ABC_SCRIPT=$(FLOW_HOME)/scripts/abc_speed.script TMPDIR=/tmp \
+	  SYN_ABC_SCRIPT=$(SYN_ABC_SCRIPT) TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(SYN_OUT)/yosys-$*.log -c syn/synth.tcl > /dev/null
 
 $(SYN_OUT)/bcf_top.v: $(SYN_GROUPS:%=$(SYN_OUT)/netlist-%.v)
