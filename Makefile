@@ -34,7 +34,10 @@ all: lint test elab
 TOP_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 RAM_MODELS := $(wildcard syn/models/*.sv)
 
-lint: lint-bcf_pkg lint-top-full lint-ram-macros
+# Units not yet instantiated in bcf_top are linted and elaborated as their own tops
+UNITS_OUTSIDE_TOP := bcf_ing_mcast
+
+lint: lint-bcf_pkg lint-top-full lint-ram-macros $(addprefix lint-,$(UNITS_OUTSIDE_TOP))
 
 # The reduced build leaves the upper bits of some row and address widths unread, which -Wall
 # reports, so its lint runs as a known issue until those units mark the bits
@@ -73,7 +76,7 @@ ELAB_UNITS := bcf_regs bcf_ing_seg bcf_ing_buf bcf_voq_ctl bcf_ing_sched bcf_spr
 ELAB_JOBS ?= 3
 
 elab:
-	$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-top-pnr elab-top-glue $(addprefix elab-,$(ELAB_UNITS))
+	$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-top-pnr elab-top-glue $(addprefix elab-,$(ELAB_UNITS) $(UNITS_OUTSIDE_TOP))
 
 ELAB_GLUE_READ := read_slang -D SYNTHESIS --best-effort-hierarchy $(TOP_LISTS) --top bcf_top; \
   blackbox $(foreach unit,$(ELAB_UNITS),$(unit)$$*)
