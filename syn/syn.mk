@@ -29,7 +29,7 @@ $(SYN_LIB_DIR)/%.lib: $(SYN_PLATFORM)/lib/NLDM/%.lib.gz
 	gunzip -c $< > $@
 
 # Units are synthesized in groups, side by side, each run holding the others as black boxes
-SYN_JOBS ?= 4
+SYN_JOBS ?= 3
 SYN_GROUPS := ing_buf voq_ctl ing_sched spray link egr_reord egr_reasm egr_credit misc
 SYN_UNITS_misc := regs ing_seg ctl top
 
