@@ -45,7 +45,7 @@ protocol models are described in `doc/models.rst`.
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the package, on the full build of bcf_top, which holds every unit, and on the RAM wrappers with their macros |
+| `make lint` | Verilator `-Wall` and slang on the package, on the full build of bcf_top, on bcf_ing_mcast (not yet in the top) and on the RAM wrappers with their macros; the reduced build is linted by `make lint-top-pnr` |
 | `make elab` | Yosys reads every unit of the full build, the top level with the units as black boxes and the flat reduced build, and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench, the model self-test, the harness smoke runs on the model and on the RTL top, and the directed top-level cases |
 | `make model` | the two rumur models (outside CI) |
@@ -102,19 +102,30 @@ specification.
 | Per-source share of a 100 Gb/s port, 8 sources, every 50,000-cycle window (unit) | within 3% of one eighth | 0.984 to 1.012 | `make test-egr_credit` |
 | Multicast class rate against MCAST_RATE (unit) | within 2% | within 0.04% | `make test-ing_mcast` |
 
-RESULTS_RTL
+The requirements' runs on the RTL top (64 nodes, fabric delay 200 to 1,200 cycles, 200,000 cycles after
+warm-up). Every packet's verdict comes from the reference model, and the runs below had no mismatch.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Delivered over offered into and out of the DUT, uniform 64 to 9,216 bytes at 95% load, 12 links | at least 0.99 | 1.0048 in, 1.0052 out | `make tb-uniform TB_DUT=rtl` |
+| The same with links 4 and 9 down | at least 0.99 | 1.0059 in, 1.0054 out | `make tb-uniform-2down TB_DUT=rtl` |
+| Cycles with TVALID high and TREADY low, both runs | 0 (one beat per cycle) | 0 | `make tb-uniform TB_DUT=rtl` |
+| Reorder wait, 99.9th percentile | at most 1,064 cycles | 1,118 (12 links), 1,274 (10 links), missed | `make tb-uniform TB_DUT=rtl` |
+| Isolation, 8 sources on one 100 Gb/s port, worst source in a 50,000-cycle window | within 3% of one eighth | 100% off, missed | `make tb-hotspot TB_DUT=rtl` |
+| Other ports during the hotspot run | at least 0.99 | 0.9982 | `make tb-hotspot TB_DUT=rtl` |
+| Recovery after link 3 is cut at full load | within 3,048 cycles | 3,665 cycles, missed | `make tb-hotspot TB_DUT=rtl` |
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| Grants are written off although they arrived (`make tb-uniform TB_DUT=rtl` at the earlier RTL) | Grants took 3,500 to 5,300 cycles from issue to the source's bcf_voq_ctl, more than CONTROL_BOUND (4,096 at reset), so the egress wrote off grants that had arrived, and a flow whose report then ran ahead of its grant count was not granted again. Packets were left undelivered. This is data loss and blocks a release. The credit unit's reading of the control delivery bound asks for CONTROL_BOUND of at least 5,120 with the harness's fabric delay. |
-| Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | One source got nothing for 100,000 cycles (worst window 100% off one eighth). The RTL does not yet take grants to flows served alone off their deficit, and its waiting-flow claim is a flat 73 cells. With the port held at its share by a slower egress, sources are far from equal (`make test-egr_credit-held`, a known-issue check). |
-| Recovery on the RTL (`make tb-hotspot TB_DUT=rtl`) | Every VOQ resumed only after 3,748 cycles against REORDER_TIMEOUT plus 1,000 (3,048). On the model it ranges from 2,717 to 9,243 cycles between versions, because a source that loses several cells while the cut is being detected waits one timeout for each gap. |
-| Reorder wait on the model (`make tb-uniform`) | The 99.9th percentile is 1,198 cycles against 1,064. The excess over the fabric's spread is queueing at 95% load. |
+| Grants can be written off although they arrived | On an earlier RTL, grants took 3,500 to 5,300 cycles from issue to the source's bcf_voq_ctl, more than CONTROL_BOUND (4,096 at reset), so the egress wrote off grants that had arrived, and a flow whose report then ran ahead of its grant count was not granted again, leaving packets undelivered. The latest uniform run shows no lost grant (EGR:0201 at 0), but the control delivery bound of the specification asks for a CONTROL_BOUND of at least 5,120 with the harness's fabric delay, so the case stays open and blocks a release. |
+| Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | A source gets nothing for a whole window (worst window 100% off one eighth). The RTL does not yet take grants to flows served alone off their deficit, and its waiting-flow claim is a flat 73 cells. With the port held at its share by a slower egress, sources are far from equal (`make test-egr_credit-held`, a known-issue check). |
+| Recovery on the RTL (`make tb-hotspot TB_DUT=rtl`) | Every VOQ resumed only after 3,665 cycles against REORDER_TIMEOUT plus 1,000 (3,048). On the model it ranges from 2,717 to 9,243 cycles between versions, because a source that loses several cells while the cut is being detected waits one timeout for each gap. |
+| Reorder wait (`make tb-uniform`, with and without `TB_DUT=rtl`) | The 99.9th percentile is 1,118 cycles on the RTL and 1,198 on the model against 1,064. The excess over the fabric's spread is queueing at 95% load. |
 | Isolation on the model (`make tb-isolation`) | The worst 50,000-cycle window is 6.7% off one eighth. With packets up to 9,216 bytes, packet granularity alone gives about 2% standard deviation per window. |
-| Single VOQ and 128-byte traffic on the RTL | At the earlier RTL a single VOQ delivered 0.9 Gb/s and 128-byte uniform traffic collapsed with 12 and with 10 links, because bcf_voq_ctl does not yet count a vector that reports a VOQ as normal as a status message (a rule settled by the harness runs). The model reaches 430.6 Gb/s from a single VOQ (`make tb-single-voq`). |
-| Three directed cases fail on the RTL (`tb-seq-wrap-rtl`, `tb-cell-boundary-rtl`, `tb-strict-idle-rtl`, known-issue checks) | A spray assertion fires under control-only load, and a single VOQ waits for refresh vectors. |
+| Single VOQ and 128-byte traffic on the RTL | A single VOQ (`make tb-single-voq TB_DUT=rtl`) stops the run at cycle 13,017 on spray's spread_bounded assertion, the same fault as the failing directed cases below, and on an earlier RTL it delivered 0.9 Gb/s because bcf_voq_ctl does not yet count a vector that reports a VOQ as normal as a status message. 128-byte uniform traffic at 95% load (`obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=128-128 --seed=11`) delivers 0.446 of offered into the DUT with 12 links and 0.454 with 10 links, with about 91,000 packets not delivered. The model reaches 430.6 Gb/s from a single VOQ (`make tb-single-voq`). This is data loss and blocks a release. |
+| Three directed cases fail on the RTL (`tb-seq-wrap-rtl`, `tb-cell-boundary-rtl`, `tb-strict-idle-rtl`, known-issue checks) | Spray's spread_bounded assertion fires when the DUT sends mostly control cells, and a single VOQ waits for refresh vectors. |
 | Control messages at one small-packet job per cycle | A one-packet job makes two status messages (on at the enqueue, off at the grant), and bcf_ctl takes one message per cycle shared with grants. In the unit test at full load 97% of the turn-on statuses were still on their way when the grant arrived. |
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | The lost-grant rule compares a report with a copy at least CONTROL_BOUND old, so a loss is found only once the flow pauses. |
@@ -127,7 +138,9 @@ RESULTS_RTL
 | Lint of the reduced build (`make lint-top-pnr`, a known-issue check) | Verilator `-Wall` reports upper address and row bits left unread in bcf_ing_buf, bcf_ing_ptr and bcf_egr_credit_sched at 512 VOQs. |
 | bcf_egr_credit's mutants | They were not rerun after the last changes to the unit and are not in CI. |
 | The rumur pipeline model | It predates bcf_voq_ctl's deferred settle and retry queues. |
+| No synthesis figures | `make synth` exists, but no run has finished yet on this machine, so there are no cell, area or slack figures, and the two single-cycle loops (the link RAM output feeding its read address, the spray choice) are not yet shown to close. |
 | No coverage, formal or layout results | `make coverage`, `make formal` and `make pnr` do not exist yet. |
+| CI takes longer than ten minutes | The Verilated build of the full top, which every harness check waits for, and the elaboration of every unit at full size dominate. |
 
 ## Tools
 
