@@ -140,7 +140,8 @@ warm-up). Every packet's verdict comes from the reference model, and the runs be
 | The rumur pipeline model | It predates bcf_voq_ctl's deferred settle and retry queues. |
 | No synthesis figures | `make synth` exists, but no run has finished yet on this machine, so there are no cell, area or slack figures, and the two single-cycle loops (the link RAM output feeding its read address, the spray choice) are not yet shown to close. |
 | No coverage, formal or layout results | `make coverage`, `make formal` and `make pnr` do not exist yet. |
-| CI takes longer than ten minutes | The Verilated build of the full top, which every harness check waits for, and the elaboration of every unit at full size dominate. |
+| CI takes longer than ten minutes | In the `.ci/run` made for this landing, `tb-smoke` took 740 s because it waits for the Verilated build of the full top, and `mutants` 646 s. `make elab` had not finished after 35 minutes: the elaboration of bcf_spray, whose 12 data queues of 31 cells now sit in flops, and of the flat reduced top run for over half an hour each, so the elab result of this landing is not known. |
+| bcf_spray's data queues | The 12 queues of 31 cells of 2,048 bits are built as flop rings in bcf_fifo, about 764 Kbit of flops. They belong behind the RAM wrapper. |
 
 ## Tools
 
