@@ -530,6 +530,18 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - None in bcf_voq_ctl. Granting slow flows only while the grants since their report do not cover the
        reported backlog, as for normal flows, would make the off message unnecessary.
      - Not run at the top level (found by reasoning and by the small-packet unit test)
+   * - VR-6
+     - A single VOQ toward a model adapter stays normal. bcf_voq_ctl sent a status only when the status
+       changed or a slow backlog changed, so once the grants covered the backlog of the last report (or
+       SLOW_THRESHOLD cells after a vector reported the VOQ normal) the egress stopped granting and the VOQ
+       waited for the next refresh vector. The single-VOQ run on the RTL top delivered 0.9 Gb/s.
+     - Serious
+     - Each row counts the grants of a normal VOQ down from the backlog it last reported, starting from
+       SLOW_THRESHOLD after a vector, and the VOQ sends a status when the count reaches zero and it is
+       still normal, as the specification states under Status at the source.
+     - ``make test-voq_ctl`` (normal reports: a report after grants of 16 and 14 cells cover 30, none
+       after 16, one after SLOW_THRESHOLD cells following a vector and none a cell earlier, and at every
+       checkpoint no normal VOQ whose grants cover its last report), ``make tb-single-voq TB_DUT=rtl``
 
 Registers and resets
 --------------------

@@ -209,6 +209,8 @@ module tb_voq_ctl;
   bcf_status_e view_status      [VOQS];
   int          view_backlog     [VOQS];
   bit          view_vector      [VOQS];
+  int          view_granted     [VOQS];
+  longint      view_cycle       [VOQS];
   int          requesting_pos   [VOQS];
   int          requesting_list  [VOQS];
   int          requesting_count;
@@ -227,6 +229,17 @@ module tb_voq_ctl;
       requesting_pos[v] = -1;
       requesting_count--;
     end
+  endfunction
+
+  // The egress takes a normal vector entry as a backlog of SLOW_THRESHOLD
+  function automatic int reported_backlog(int v);
+    return view_vector[v] ? int'(csr.slow_threshold) : view_backlog[v];
+  endfunction
+
+  // A normal VOQ whose grants since its last report cover that report must report again
+  function automatic bit owes_status(int v);
+    return view_status[v] == STATUS_NORMAL && view_granted[v] > 0
+        && view_granted[v] >= reported_backlog(v);
   endfunction
 
   // Traffic controls
@@ -328,6 +341,8 @@ module tb_voq_ctl;
       view_status[v]    = STATUS_OFF;
       view_backlog[v]   = 0;
       view_vector[v]    = 1'b0;
+      view_granted[v]   = 0;
+      view_cycle[v]     = -1;
       requesting_pos[v] = -1;
       block_pick_voq[v] = 1'b0;
       turn_on_cycle[v]  = -1;
@@ -356,6 +371,7 @@ module tb_voq_ctl;
     granted[v] += cells;
     received[v] = (received[v] + cells) % 1024;
     ring_push(v, received[v]);
+    view_granted[v] += cells;
     touch(v);
     grant_events++;
     // A VOQ covered before its status left has nothing left to report
@@ -426,8 +442,10 @@ module tb_voq_ctl;
         fail("bad vector status");
       view_set(v_even, vector_msg.even.status);
       view_set(v_odd, vector_msg.odd.status);
-      view_vector[v_even] = 1'b1;
-      view_vector[v_odd]  = 1'b1;
+      view_vector[v_even]  = 1'b1;
+      view_vector[v_odd]   = 1'b1;
+      view_granted[v_even] = 0;
+      view_granted[v_odd]  = 0;
       vectors_total++;
       if (collect_vectors) begin
         bcf_status_e s;
@@ -482,6 +500,8 @@ module tb_voq_ctl;
         view_set(v, status_msg.status);
         view_backlog[v] = int'(status_msg.backlog);
         view_vector[v]  = 1'b0;
+        view_granted[v] = 0;
+        view_cycle[v]   = cycle;
       end
       MSG_RETURN: begin
         if (return_msg.cells == 0) fail("empty return");
@@ -996,6 +1016,10 @@ module tb_voq_ctl;
           fail($sformatf(
                "egress has backlog %0d for slow VOQ %0d, model %0d", view_backlog[v], v, unc));
         end
+        if (s == STATUS_NORMAL && owes_status(v)) begin
+          fail($sformatf("normal VOQ %0d accepted %0d cells against a reported backlog of %0d",
+                         v, view_granted[v], reported_backlog(v)));
+        end
       end
     end
     if (check_vectors) begin
@@ -1127,6 +1151,67 @@ module tb_voq_ctl;
       end
     end
     checkpoint("same VOQ events", 1'b1, 1'b0);
+  endtask
+
+  // A normal VOQ reports again once its grants cover the backlog of its last status message, or
+  // SLOW_THRESHOLD cells after a vector that reported it normal
+  task automatic expect_report(int v, longint after, int backlog_cells, string what);
+    wait_cycles(200);
+    if (view_cycle[v] <= after || view_status[v] != STATUS_NORMAL
+        || view_backlog[v] != backlog_cells) begin
+      fail($sformatf("%s: VOQ %0d last status at %0d (%0d, backlog %0d), expected normal with %0d after %0d",
+                     what, v, view_cycle[v], view_status[v], view_backlog[v], backlog_cells, after));
+    end
+  endtask
+
+  task automatic expect_no_report(int v, longint after, string what);
+    wait_cycles(200);
+    if (view_cycle[v] > after) begin
+      fail($sformatf("%s: VOQ %0d reported at %0d with backlog %0d", what, v, view_cycle[v],
+                     view_backlog[v]));
+    end
+  endtask
+
+  task automatic test_normal_reports();
+    int     v;
+    longint mark;
+    v = 'h0a5b;
+    voq_set.delete();
+    set_rates(0, 0, 0, 100, 100);
+    // 30 cells, then 30 more with no status, since the VOQ stays normal
+    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX});
+    expect_report(v, cycle, 30, "turn-on");
+    mark = cycle;
+    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX});
+    expect_no_report(v, mark, "normal VOQ growing");
+    // Grants of 16 and 14 cells cover the 30 reported
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 16});
+    expect_no_report(v, mark, "16 of 30 cells granted");
+    mark = cycle;
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 14});
+    expect_report(v, mark, 30, "30 of 30 cells granted");
+    // A vector reports the VOQ normal, and SLOW_THRESHOLD cells later it reports again
+    mark = cycle;
+    @(posedge clk);
+    link_down_event <= 1'b1;
+    @(posedge clk);
+    link_down_event <= 1'b0;
+    while (!view_vector[v]) begin
+      @(posedge clk);
+      if (cycle > mark + 3 * LAP) fail("no vector for the normal VOQ");
+    end
+    mark = cycle;
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, int'(csr.slow_threshold) - 1});
+    expect_no_report(v, mark, "vector, one cell short of SLOW_THRESHOLD");
+    mark = cycle;
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 1});
+    expect_report(v, mark, 30 - int'(csr.slow_threshold), "vector, SLOW_THRESHOLD granted");
+    // Cover the rest and let the picker drain it
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 16});
+    direct_queue.push_back('{cycle + 4, DIRECT_GRANT, v, 30 - int'(csr.slow_threshold) - 16});
+    wait_cycles(100);
+    if (view_status[v] != STATUS_OFF) fail("covered VOQ did not turn off");
+    checkpoint("normal reports", 1'b1, 1'b0);
   endtask
 
   // Random traffic over a set of VOQs
@@ -1297,7 +1382,8 @@ module tb_voq_ctl;
       received[v0+i] = 0;
       ring_push(v0 + i, 0);
       view_set(v0 + i, STATUS_OFF);
-      view_vector[v0+i] = 1'b0;
+      view_vector[v0+i]  = 1'b0;
+      view_granted[v0+i] = 0;
       touch(v0 + i);
     end
     @(posedge clk);
@@ -1622,6 +1708,7 @@ module tb_voq_ctl;
     wait_init();
 
     test_same_row();
+    test_normal_reports();
     run_random("random", 512, 30000, 50, 60, 60, 70, 70);
     checkpoint("random", 1'b1, 1'b1);
     run_random("heavy backpressure", 512, 20000, 50, 60, 60, 25, 25);

@@ -77,12 +77,13 @@ module bcf_voq_bank
   } op_t;
 
   typedef struct packed {
-    bcf_voq_op_e      kind;
-    logic [ROW_W-1:0] row;
-    logic             vector;
-    logic             report;
-    logic             quiet;
-    bcf_voq_row_t     state;
+    bcf_voq_op_e          kind;
+    logic [ROW_W-1:0]     row;
+    logic                 vector;
+    logic                 report;
+    logic                 quiet;
+    logic [BALANCE_W-1:0] granted;
+    bcf_voq_row_t         state;
   } stage_t;
 
   typedef struct packed {
@@ -473,6 +474,7 @@ module bcf_voq_bank
     s3.vector  <= s2_op.vector;
     s3.report  <= s2_op.kind == OP_EVENT && s2_op.item.report;
     s3.quiet   <= quiet;
+    s3.granted <= is_event && s2_op.item.grant ? s2_op.item.granted : '0;
     s3.state   <= updated;
     s3_rounded <= rounded;
   end
@@ -532,6 +534,8 @@ module bcf_voq_bank
   bcf_status_e                     status_base;
   logic            [BACKLOG_W-1:0] backlog_base;
   logic                            want_status;
+  logic            [BACKLOG_W-1:0] countdown;
+  logic                            covered;
   logic                            status_fire;
   logic                            status_in_ready;
   logic                            settle_base;
@@ -586,10 +590,23 @@ module bcf_voq_bank
     // A restarted peer knows nothing of us, and a slow VOQ also reports each new backlog
     status_base = s5.kind == OP_RESTART ? STATUS_OFF : resolved.reported;
     backlog_base = s5.kind == OP_RESTART ? '0 : resolved.reported_backlog;
+
+    // A normal VOQ counts its grants down from the backlog it last reported and reports again once
+    // they cover it, because the egress grants no further than that backlog
+    if (status_base != STATUS_NORMAL) begin
+      countdown = backlog_base;
+    end else if (s5.granted >= BALANCE_W'(backlog_base)) begin
+      countdown = '0;
+    end else begin
+      countdown = backlog_base - BACKLOG_W'(s5.granted);
+    end
+    covered = status_base == STATUS_NORMAL && s5_status == STATUS_NORMAL && countdown == '0;
+
     // Nothing is sent toward a node that is not reachable. The vector sent when its reach bit rises
     // brings it up to date.
     want_status = s5_valid && !is_peek && !s5.vector && reach_vec[s5_node]
-        && (s5_status != status_base || s5_status == STATUS_SLOW && s5_uncovered != backlog_base);
+        && (s5_status != status_base || s5_status == STATUS_SLOW && s5_uncovered != backlog_base
+        || covered);
     // While statuses wait for a resend, new ones queue behind them, so every status of the bank
     // leaves in order and a resend cannot be starved of FIFO room
     status_fire = want_status && status_in_ready && (resend_count == '0 || s5.kind == OP_RESEND);
@@ -614,7 +631,12 @@ module bcf_voq_bank
     // Taking an offer back fences the row, because a job may already run on it
     written = resolved;
     written.reported = s5.vector || status_fire ? s5_status : status_base;
-    written.reported_backlog = s5.vector || status_fire ? s5_uncovered : backlog_base;
+    // The egress takes a vector's normal entry as a backlog of SLOW_THRESHOLD
+    if (s5.vector) begin
+      written.reported_backlog = s5_status == STATUS_NORMAL ? csr.slow_threshold : s5_uncovered;
+    end else begin
+      written.reported_backlog = status_fire ? s5_uncovered : countdown;
+    end
     written.offer = elig_fire ? allowance_final : offer_base;
     written.settle = settle_base && !elig_fire;
     written.fence    = restart_fence || elig_fire && allowance_final == '0 && offer_base != '0
