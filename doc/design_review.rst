@@ -542,6 +542,17 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - ``make test-voq_ctl`` (normal reports: a report after grants of 16 and 14 cells cover 30, none
        after 16, one after SLOW_THRESHOLD cells following a vector and none a cell earlier, and at every
        checkpoint no normal VOQ whose grants cover its last report), ``make tb-single-voq TB_DUT=rtl``
+   * - VR-7
+     - The control delivery bound asks for a CONTROL_BOUND of at least 2 x (1,360 + 1,200) = 5,120 cycles
+       with the fabric delay of the targets, but the register reset to 4,096. The harness runs at reset
+       values, and on an earlier RTL whose grants reached bcf_voq_ctl 3,500 to 5,300 cycles after issue
+       the egress wrote off 248 grants that had arrived, and flows whose reports then ran ahead of their
+       grant counts were never granted again.
+     - Serious
+     - CONTROL_BOUND resets to 5,120, which covers fabric delays of up to 1,200 cycles. A longer delay
+       bound needs a larger value.
+     - ``make test-top`` (reset value of 0x0060), ``make tb-uniform TB_DUT=rtl`` (EGR:0201 lost-grant
+       write-offs stay 0)
 
 Registers and resets
 --------------------

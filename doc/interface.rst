@@ -802,9 +802,9 @@ has either reached the source or been lost by the time the report is sent. When 
 more, or the flow is busy, the rule waits for a quieter report or leaves the loss to the backstop.
 
 The 512-cell limit keeps the 10-bit count unambiguous. A flow is busy when it is granted 512 cells within
-the copy's age, which is up to 2 x CONTROL_BOUND, that is about 54 Gb/s at a CONTROL_BOUND of 4,096 and 43
-Gb/s at 5,120. Note also that d is the loss less the cells the source has received of grants issued after
-the copy. A flow that keeps running has received such grants by the time it reports, so its loss is found
+the copy's age, which is up to 2 x CONTROL_BOUND, that is about 43 Gb/s at the reset value of 5,120. Note
+also that d is the loss less the cells the source has received of grants issued after the copy. A flow
+that keeps running has received such grants by the time it reports, so its loss is found
 only from a report sent once it has been quiet for about CONTROL_BOUND. Until then the lost cells stay
 outstanding and hold part of its FLOW_LIMIT, so a flow at full rate keeps a lost grant while it runs.
 
@@ -824,9 +824,9 @@ and the fabric share that time:
   one control cell at a time from the 12 links and hands on one grant and one other message per cycle, so
   its worst case is a full cell of 60 messages on every link at once.
 
-CONTROL_BOUND must therefore be at least 2 x (1,360 + the fabric delay bound). The reset value of 4,096
-covers a fabric delay of up to 688 cycles, and a fabric with delays of up to 1,200 cycles needs 5,120. A
-late grant would be written off as lost while its cells are on their way, and those cells would then
+CONTROL_BOUND must therefore be at least 2 x (1,360 + the fabric delay bound). The reset value of 5,120
+covers the fabric delay of up to 1,200 cycles that the targets assume, and a fabric with a longer delay
+bound needs a larger value. A late grant would be written off as lost while its cells are on their way, and those cells would then
 arrive as late cells. A dropped grant is found lost instead, and a dropped report is repaired by the next
 vector. Control held under XOFF for longer than the bound can still make grants late.
 
@@ -1436,7 +1436,7 @@ Register map
    * - 0x0060
      - CONTROL_BOUND
      - RW
-     - [15:0] ``control_bound``, cycles (4,096)
+     - [15:0] ``control_bound``, cycles (5,120)
    * - 0x0064
      - FLOW_LIMIT
      - RW
