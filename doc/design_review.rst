@@ -619,3 +619,26 @@ and the packer without an outcome.
      - It is sent like any other copy and accepted under the incarnation rules, which the status vectors
        a node sends to itself satisfy. In mesh mode the own node is never ready and the copy is dropped.
      - ``make test-ing_mcast`` (copy to the own node issued), the egress side not run yet
+
+Ingress buffer
+--------------
+
+Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turned up these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IB-1
+     - At 512 VOQs and 2,048 buffers the link RAM and the cap flags are addressed by fewer bits than a
+       buffer number or a pointer row carries, so the reduced build leaves the upper bits unread and its
+       lint fails.
+     - Minor
+     - The cap flag port and its write row take the width of the bank's own rows. The link RAM addresses
+       keep the full buffer number and are asserted to lie inside the buffer count.
+     - ``make lint-top-pnr``, ``make test-ing_buf`` (both sizes)

@@ -59,6 +59,7 @@ module bcf_ing_buf
   localparam int unsigned FREE_COUNT_W = $clog2(BANK_ROWS + 1);
   localparam int unsigned QUEUES = CFG.voqs + CFG.classes + 1;
   localparam int unsigned PTR_ROWS = (QUEUES + PTR_BANKS - 1) / PTR_BANKS;
+  localparam int unsigned PTR_ADDR_W = $clog2(PTR_ROWS);
   localparam int unsigned CLOSE_DEPTH = 4;
   localparam int unsigned CLOSE_COUNT_W = $clog2(CLOSE_DEPTH + 1);
   localparam int unsigned OPEN_DEPTH = 4;
@@ -397,7 +398,7 @@ module bcf_ing_buf
         .opened      (opened[bank]),
         .closed_valid(closed_valid[bank]),
         .closed_tag  (closed_tag[bank]),
-        .cap_row     (ptr_row(adm_index)),
+        .cap_row     (PTR_ADDR_W'(ptr_row(adm_index))),
         .cap_flag    (cap_flag[bank])
     );
 
@@ -613,6 +614,10 @@ module bcf_ing_buf
   read_and_write_use_different_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_valid && write_fire |-> read_bank != write_bank);
+  link_write_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) link_we |-> 32'(link_waddr) < BUFFERS);
+  link_read_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) link_re |-> 32'(link_raddr) < BUFFERS);
   one_link_write_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({link_hold_valid, ptr_link_we}));
   one_free_per_bank :

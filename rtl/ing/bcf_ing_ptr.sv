@@ -12,7 +12,8 @@ module bcf_ing_ptr
     parameter int unsigned OPEN_DEPTH = 4,
     parameter int unsigned CLOSE_DEPTH = 4,
     localparam int unsigned OPEN_COUNT_W = $clog2(OPEN_DEPTH + 1),
-    localparam int unsigned CLOSE_COUNT_W = $clog2(CLOSE_DEPTH + 1)
+    localparam int unsigned CLOSE_COUNT_W = $clog2(CLOSE_DEPTH + 1),
+    localparam int unsigned ADDR_W = $clog2(ROWS)
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -38,7 +39,7 @@ module bcf_ing_ptr
     output logic                        closed_valid,
     output logic            [TAG_W-1:0] closed_tag,
 
-    input  logic [PTR_ROW_W-1:0] cap_row,
+    input  logic [ADDR_W-1:0] cap_row,
     output logic                 cap_flag
 );
 
@@ -47,8 +48,6 @@ module bcf_ing_ptr
     OP_OPEN  = 2'd1,
     OP_CLOSE = 2'd2
   } op_e;
-
-  localparam int unsigned ADDR_W = $clog2(ROWS);
 
   // Waiting opens and closes
   logic              open_ready;
@@ -226,7 +225,7 @@ module bcf_ing_ptr
 
   // Occupancy flags. The cap flag follows a cycle later to keep its compare off the RAM path.
   logic                 cap_valid;
-  logic [PTR_ROW_W-1:0] cap_write_row;
+  logic [   ADDR_W-1:0] cap_write_row;
   logic [  COUNT_W-1:0] cap_count;
   logic                 cap_filled;
 
@@ -241,18 +240,18 @@ module bcf_ing_ptr
       end
       cap_valid <= write_valid;
       if (cap_valid) begin
-        over_cap[ADDR_W'(cap_write_row)] <= cap_filled && cap_count > COUNT_W'(voq_cap);
+        over_cap[cap_write_row] <= cap_filled && cap_count > COUNT_W'(voq_cap);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    cap_write_row <= write_row;
+    cap_write_row <= ADDR_W'(write_row);
     cap_count     <= updated.count;
     cap_filled    <= filled_next;
   end
 
-  assign cap_flag = over_cap[ADDR_W'(cap_row)];
+  assign cap_flag = over_cap[cap_row];
 
   // Answers to the dequeue engine
   always_ff @(posedge clk or negedge rst_n) begin
