@@ -467,6 +467,17 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - Spray starts its control rotation at link (node number modulo 12) after reset.
      - ``make test-spray`` (node 17 places its first control cell on link 5); ``make tb-refresh-incast``
        not run here
+   * - FU-11
+     - A node that sends only control cells after reset (the egress side of a single heavy flow, or a
+       source still waiting for grants) stops the top-level run on spray's spread_bounded assertion. The
+       floor and ceiling of the deficits applied only once a data cell had been placed, so the control
+       bytes carried every count away from the last choice without limit. With uneven reach the counts
+       could drift more than half the modulus apart and be compared the wrong way.
+     - Minor
+     - In fabric mode the floor and ceiling hold for every link from reset on, around zero until the
+       first data cell.
+     - ``make test-spray`` (6,000 cycles of control cells alone from reset, with a third of the links
+       reaching every node and the others half of them)
 
 Review of bcf_voq_ctl
 ---------------------

@@ -630,7 +630,21 @@ module tb_spray;
     @(negedge clk);
     rst_n = 1'b1;
 
-    // Balance from reset, every link up and reaching every node
+    // Control cells alone from reset, with half the links reaching half the nodes, so that the
+    // links take uneven control loads before the first data cell
+    set_links('1, '1);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) begin
+      link_state[link].reach = link % 3 == 0 ? '1 : {32'h0, 32'hffff_ffff};
+    end
+    topology_change();
+    ctl_pct = 100;
+    run(6000);
+    settle("control only");
+    $display("Control only: %0d to %0d control cells per link", link_ctl_cells[1],
+             link_ctl_cells[0]);
+
+    // Balance, every link up and reaching every node
     set_links('1, '1);
     clear_bytes();
     data_pct = 55;

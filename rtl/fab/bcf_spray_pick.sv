@@ -119,13 +119,15 @@ module bcf_spray_pick
     end
   end
 
-  // Links that share a destination with the last choice
+  // Links that share a destination with the last choice. In fabric mode that is every link from
+  // reset on, because control cells placed before the first data cell would otherwise carry the
+  // counts away from the floor and ceiling without limit.
   logic [N-1:0] last_winner;
   logic [N-1:0] zone;
 
   always_comb begin
     for (int link = 0; link < N; link++) begin
-      zone[link] = |(scope[link] & last_winner);
+      zone[link] = !mesh || |(scope[link] & last_winner);
     end
   end
 
