@@ -25,7 +25,7 @@ MUTANT_UNITS :=
 -include model/model.mk
 include syn/syn.mk
 
-.PHONY: all lint elab test checks mutants clean prebuild lint-bcf_pkg lint-top-full lint-top-pnr lint-ram-macros elab-top-glue elab-top-pnr
+.PHONY: all lint elab test checks mutants clean prebuild lint-bcf_pkg lint-top-full lint-top-pnr lint-ram-macros elab-top-full elab-top-pnr
 
 all: lint test elab
 
@@ -66,29 +66,24 @@ lint-%:
 	$(SLANG) -q $(UNIT_LISTS) --top $*
 
 # Elab: Yosys reads the whole design, and finds no latch, combinational loop, undriven or multiply
-# driven net. Checking the full build flat takes Yosys longer than the whole CI budget, so the full
-# build is checked unit by unit (every unit's default configuration is the full one) and the top
-# level with the units as black boxes, side by side. Loops that cross units are found in the flat
-# reduced build, which differs from the full build only in table depths.
+# driven net. The full build is read once with its hierarchy kept, which checks every module at full
+# size. Loops that cross module boundaries are found in the flat reduced build, which differs from the
+# full build only in table depths.
 ELAB_CHECK := check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
-ELAB_UNITS := bcf_regs bcf_ing_seg bcf_ing_buf bcf_voq_ctl bcf_ing_sched bcf_spray bcf_link bcf_ctl \
-  bcf_egr_reord bcf_egr_reasm bcf_egr_credit
 ELAB_JOBS ?= 3
 
 elab:
-	$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-top-pnr elab-top-glue $(addprefix elab-,$(ELAB_UNITS) $(UNITS_OUTSIDE_TOP))
+	$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-top-full elab-top-pnr $(addprefix elab-,$(UNITS_OUTSIDE_TOP))
 
-ELAB_GLUE_READ := read_slang -D SYNTHESIS --best-effort-hierarchy $(TOP_LISTS) --top bcf_top; \
-  blackbox $(foreach unit,$(ELAB_UNITS),$(unit)$$*)
-ELAB_PNR_READ := read_slang -D SYNTHESIS -D BCF_PNR $(TOP_LISTS) --top bcf_top
-
-elab-top-glue:
+elab-top-full:
 	@mkdir -p build/elab
-	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-glue.log -p '$(ELAB_GLUE_READ); hierarchy -top bcf_top; proc; $(ELAB_CHECK)'
+	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-full.log -p 'read_slang -D SYNTHESIS --best-effort-hierarchy \
+	  $(TOP_LISTS) --top bcf_top; hierarchy -top bcf_top; proc; $(ELAB_CHECK)'
 
 elab-top-pnr:
 	@mkdir -p build/elab
-	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-pnr.log -p '$(ELAB_PNR_READ); hierarchy -top bcf_top; proc; flatten; $(ELAB_CHECK)'
+	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-pnr.log -p 'read_slang -D SYNTHESIS -D BCF_PNR $(TOP_LISTS) \
+	  --top bcf_top; hierarchy -top bcf_top; proc; flatten; $(ELAB_CHECK)'
 
 # A single unit top, for a designer's own use
 elab-%:
@@ -100,15 +95,31 @@ test: $(TESTS)
 # Shared objects that several checks link, built once before they run side by side
 prebuild: $(MODEL_LIB)
 
-# List of CI checks, one make target a line, the longest first. A check written name@other reuses
-# what the other check built and starts after it; known issues are written known:name.
-CHECK_AFTER_tb-smoke-rtl := tb-smoke
+# One build of the harness with the Verilated top, which every run on the RTL top shares. Where the
+# harness has no model-only build, the runs on the model share it too.
+ifndef TB_MODEL_BIN
+.PHONY: tb-build-rtl
+tb-build-rtl: obj/bcf_tb
+CI_HARNESS_RUNS := tb-%
+else
+CI_HARNESS_RUNS := tb-%-rtl
+endif
+
+# List of CI checks, one make target a line, the longest first. A check written name@other starts
+# after the other check and reuses what it built; known issues are written known:name. Runs on the RTL
+# top wait for the harness build, and a variant of a unit test (test-x-name) for the unit test's build.
+ci_after = $(firstword $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
+  $(foreach test,$(TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
+ci_check = $(1)$(if $(call ci_after,$(1)),@$(call ci_after,$(1)))
+CI_FIRST := tb-smoke-rtl test-egr_credit test-egr_reasm test-egr_reord
 checks:
+	@echo tb-build-rtl
 	@echo elab
-	@for t in $(filter tb-smoke,$(TESTS)) $(filter-out tb-smoke,$(TESTS)); do echo $$t; done
-	@echo lint
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
-	@$(foreach t,$(KNOWN_ISSUE_TESTS),echo known:$(t)$(if $(CHECK_AFTER_$(t)),@$(CHECK_AFTER_$(t)));)
+	@$(foreach t,$(filter known:test-top,$(KNOWN_ISSUE_TESTS:%=known:%)),echo $(t);)
+	@$(foreach t,$(filter $(CI_FIRST),$(TESTS)) $(filter-out $(CI_FIRST),$(TESTS)),echo $(call ci_check,$(t));)
+	@echo lint
+	@$(foreach t,$(filter-out test-top,$(KNOWN_ISSUE_TESTS)),echo known:$(call ci_check,$(t));)
 
 # Mutants: the committed table in dv/mutants/mutants.tsv, applied to copies
 mutants:
