@@ -43,12 +43,28 @@ obj/bcf_tb: $(TB_OBJS) $(MODEL_LIB) $(TB_VLIBS) $(TB_FLAVOUR)
 	@mkdir -p $(@D)
 	$(TB_CXX) $(TB_CXXFLAGS) $(TB_OBJS) $(MODEL_LIB) $(TB_VLIBS) $(TB_LDLIBS) -o $@
 
+# The same harness without the RTL top, for the runs on the model, so that they do not wait for the
+# Verilated build
+TB_MODEL_BIN := $(TB_BUILD)/bcf_tb_model
+TB_MODEL_OBJS := $(patsubst dv/tb/%.cpp,$(TB_BUILD)/model-obj/%.o,$(TB_SRCS))
+
+$(TB_BUILD)/model-obj/%.o: dv/tb/%.cpp $(TB_HDRS)
+	@mkdir -p $(@D)
+	$(TB_CXX) $(TB_CXXFLAGS) -Idv/model -Idv/tb -c $< -o $@
+
+$(TB_MODEL_BIN): $(TB_MODEL_OBJS) $(MODEL_LIB)
+	$(TB_CXX) $(TB_CXXFLAGS) $(TB_MODEL_OBJS) $(MODEL_LIB) $(TB_LDLIBS) -o $@
+
+# One build of the RTL harness, which every run on the RTL top reuses
+.PHONY: tb-build-rtl
+tb-build-rtl: obj/bcf_tb
+
 # A short uniform run of each DUT the harness was built with. Exit code 3 (a target missed, no mismatch)
 # passes here, because the targets are judged on the runs of the requirements.
 TB_SMOKE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=10000 --cycles=20000 --seed=1
 
-tb-smoke: obj/bcf_tb
-	obj/bcf_tb --dut=model $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-model.log; status=$$?; \
+tb-smoke: $(TB_MODEL_BIN)
+	$(TB_MODEL_BIN) --dut=model $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-model.log; status=$$?; \
 		[ $$status -eq 0 ] || [ $$status -eq 3 ]
 
 # The same run on the RTL top
@@ -71,7 +87,8 @@ $(TB_DIRECTED_RTL_ISSUES): tb-%-rtl: obj/bcf_tb
 endif
 
 TB_DUT ?= model
-TB_RUN = obj/bcf_tb --dut=$(TB_DUT)
+TB_BIN = $(if $(filter rtl,$(TB_DUT)),obj/bcf_tb,$(TB_MODEL_BIN))
+TB_RUN = $(TB_BIN) --dut=$(TB_DUT)
 
 # Directed top-level cases, short enough for make test. Each fault or traffic kind checks that its case
 # happened, and the scoreboard ties every lost packet to a logged fault.
@@ -81,29 +98,29 @@ TB_SHORT := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 -
 TESTS += $(TB_DIRECTED)
 
 # A link dropping mid-cell, and a missing word, an early rx_start and rx_pcs_ok low inside a cell
-tb-link-break: obj/bcf_tb
+tb-link-break: $(TB_BIN)
 	$(TB_RUN) $(TB_SHORT) --fault=gap:5@10000,early:6@15000,pcs:7@20000,cutcell:3@25000 \
 		--log=$(TB_BUILD)/$@-$(TB_DUT).log
 
 # A control cell lost each way on two links, carrying grants and status messages
-tb-control-loss: obj/bcf_tb
+tb-control-loss: $(TB_BIN)
 	$(TB_RUN) $(TB_SHORT) --fault=ctldrop:2@10000,ctldrop:8@20000 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
-tb-all-voqs: obj/bcf_tb
+tb-all-voqs: $(TB_BIN)
 	$(TB_RUN) --traffic=allvoqs --delay=100-600 --warmup=0 --cycles=40000 --seed=3 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
 # Packets ending exactly at a cell boundary next to 9,216-byte packets of 39 cells, both ways
-tb-cell-boundary: obj/bcf_tb
+tb-cell-boundary: $(TB_BIN)
 	$(TB_RUN) --nodes=16 --traffic=boundary --delay=100-600 --warmup=5000 --cycles=60000 --seed=3 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
 # The cell of sequence 4,095 from node 1 lost, so the window skips it across the wrap
-tb-seq-wrap: obj/bcf_tb
+tb-seq-wrap: $(TB_BIN)
 	$(TB_RUN) --nodes=16 --traffic=single,into=1,port=3 --warmup=5000 --cycles=40000 --fault=seqdrop:1@4095 \
 		--seed=3 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
 # A 9,216-byte class 0 packet, open with one grant, waits 190,000 cycles behind a strict class 7 and is
 # not discarded as idle (IDLE_LIMIT 20,000)
-tb-strict-idle: obj/bcf_tb
+tb-strict-idle: $(TB_BIN)
 	$(TB_RUN) --nodes=16 --credit=1024 --traffic=strictidle --delay=100-100 --warmup=0 --cycles=160000 --seed=3 \
 		--log=$(TB_BUILD)/$@-$(TB_DUT).log
 
@@ -112,7 +129,7 @@ tb-strict-idle: obj/bcf_tb
 .PHONY: tb-refresh-incast
 KNOWN_ISSUE_TESTS += tb-refresh-incast
 
-tb-refresh-incast: obj/bcf_tb
+tb-refresh-incast: $(TB_BIN)
 	$(TB_RUN) --traffic=single,node=1,port=0 --sync-refresh=1 --warmup=0 --cycles=20000 --seed=1 \
 		--log=$(TB_BUILD)/$@-$(TB_DUT).log
 
@@ -123,26 +140,26 @@ TB_LONG_RUNS := tb-uniform tb-uniform-2down tb-mesh tb-hotspot tb-isolation tb-s
 
 tb-runs: $(TB_LONG_RUNS)
 
-tb-uniform: obj/bcf_tb
+tb-uniform: $(TB_BIN)
 	$(TB_RUN) --mode=fabric --links=0xfff --tcs=8 --credit=2048 --traffic=uniform,load=0.95 --seed=11 \
 		--log=$(TB_BUILD)/$@-$(TB_DUT).log
 
-tb-uniform-2down: obj/bcf_tb
+tb-uniform-2down: $(TB_BIN)
 	$(TB_RUN) --mode=fabric --links=0xfff --tcs=8 --credit=2048 --traffic=uniform,load=0.95 --seed=11 \
 		--fault=linkdown:4@0,linkdown:9@0 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
-tb-mesh: obj/bcf_tb
+tb-mesh: $(TB_BIN)
 	$(TB_RUN) --mode=mesh --peers=2 --tcs=4 --traffic=mix:64-9216 --seed=4 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
-tb-hotspot: obj/bcf_tb
+tb-hotspot: $(TB_BIN)
 	$(TB_RUN) --traffic=hotspot,port=5,srcs=8 --fault=linkdown:3@150000,crc:7@1e-4 --seed=2 \
 		--log=$(TB_BUILD)/$@-$(TB_DUT).log
 
-tb-isolation: obj/bcf_tb
+tb-isolation: $(TB_BIN)
 	$(TB_RUN) --traffic=hotspot,port=5,srcs=8 --seed=2 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
-tb-single-voq: obj/bcf_tb
+tb-single-voq: $(TB_BIN)
 	$(TB_RUN) --traffic=single,node=1,port=0 --seed=1 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
-tb-system-reset: obj/bcf_tb
+tb-system-reset: $(TB_BIN)
 	$(TB_RUN) --system=4 --traffic=uniform --reset-at=80000 --log=$(TB_BUILD)/$@-$(TB_DUT).log
