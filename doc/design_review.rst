@@ -467,6 +467,17 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - Spray starts its control rotation at link (node number modulo 12) after reset.
      - ``make test-spray`` (node 17 places its first control cell on link 5); ``make tb-refresh-incast``
        not run here
+   * - FU-11
+     - A node that sends only control cells after reset (the egress side of a single heavy flow, or a
+       source still waiting for grants) stops the top-level run on spray's spread_bounded assertion. The
+       floor and ceiling of the deficits applied only once a data cell had been placed, so the control
+       bytes carried every count away from the last choice without limit. With uneven reach the counts
+       could drift more than half the modulus apart and be compared the wrong way.
+     - Minor
+     - In fabric mode the floor and ceiling hold for every link from reset on, around zero until the
+       first data cell.
+     - ``make test-spray`` (6,000 cycles of control cells alone from reset, with a third of the links
+       reaching every node and the others half of them)
 
 Review of bcf_voq_ctl
 ---------------------
@@ -642,3 +653,26 @@ and the packer without an outcome.
      - It is sent like any other copy and accepted under the incarnation rules, which the status vectors
        a node sends to itself satisfy. In mesh mode the own node is never ready and the copy is dropped.
      - ``make test-ing_mcast`` (copy to the own node issued), the egress side not run yet
+
+Ingress buffer
+--------------
+
+Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turned up these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IB-1
+     - At 512 VOQs and 2,048 buffers the link RAM and the cap flags are addressed by fewer bits than a
+       buffer number or a pointer row carries, so the reduced build leaves the upper bits unread and its
+       lint fails.
+     - Minor
+     - The cap flag port and its write row take the width of the bank's own rows. The link RAM addresses
+       keep the full buffer number and are asserted to lie inside the buffer count.
+     - ``make lint-top-pnr``, ``make test-ing_buf`` (both sizes)
