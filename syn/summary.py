@@ -7,6 +7,9 @@ from collections import defaultdict
 from pathlib import Path
 
 MACRO = re.compile(r"^fake(ram|regfile)")
+# Yosys log lines start with a time stamp
+STAMP = re.compile(r"^\[\d+\.\d+\] ")
+NUMBER = r"[\d.]+(?:E[+-]\d+)?"
 
 
 def fail(message):
@@ -29,7 +32,7 @@ def read_stat(paths):
     module = None
     lines = []
     for path in paths:
-        lines += path.read_text().splitlines()
+        lines += [STAMP.sub("", line) for line in path.read_text().splitlines()]
     for line in lines:
         if line.startswith("=== design hierarchy"):
             module = None
@@ -42,8 +45,8 @@ def read_stat(paths):
         if module is None:
             continue
         unit = units[unit_of(module)]
-        cells = re.match(r"^\s+(\d+)\s+[\d.]+ cells$", line)
-        kind = re.match(r"^\s+(\d+)\s+[\d.]+\s+(\S+)$", line)
+        cells = re.match(rf"^\s+(\d+)\s+{NUMBER} cells$", line)
+        kind = re.match(rf"^\s+(\d+)\s+{NUMBER}\s+(\S+)$", line)
         area = re.match(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$", line)
         if cells:
             unit["cells"] += int(cells.group(1))
@@ -69,8 +72,8 @@ def sections(path):
             parts[name] = []
         elif name is not None:
             parts[name].append(line)
-    for needed in ("constraint checks", "worst setup slack", "unit paths", "loop ing_deq", "loop spray_pick",
-                   "crossings", "end"):
+    for needed in ("constraint checks", "as mapped", "worst setup slack", "unit paths", "failing paths",
+                   "loop ing_deq", "loop spray_pick", "crossings", "end"):
         if needed not in parts:
             fail(f"{path}: section '{needed}' missing")
     return parts
@@ -79,9 +82,9 @@ def sections(path):
 def json_checks(lines, where):
     """Every JSON document in lines, as the list of its checks."""
     for line in lines:
-        if line.startswith("Error"):
+        if line.startswith(("Error", "[ERROR")):
             fail(f"{where}: {line}")
-    text = "\n".join(line for line in lines if not line.startswith("Warning")).strip()
+    text = "\n".join(line for line in lines if not line.startswith(("Warning", "[WARNING", "[INFO"))).strip()
     if not text:
         return []
     decoder = json.JSONDecoder()
@@ -116,6 +119,25 @@ def describe(check):
     }
 
 
+UNIT_INSTANCE = re.compile(r"^(?:g_\w+\[\d+\]\.)?u_(\w+)$")
+
+
+def unit_of_instance(name):
+    """Unit of a unit instance (u_spray, g_link[3].u_link) or of a cell or pin inside one; the rest is top."""
+    match = UNIT_INSTANCE.match(name.split("/", 1)[0])
+    if match and ("/" in name or name.count(".") <= 1):
+        return match.group(1)
+    return "top"
+
+
+def worst(lines, name):
+    found = re.search(r"^worst slack (max )?(-?[\d.]+)", "\n".join(lines), re.MULTILINE)
+    total = re.search(r"^tns (max )?(-?[\d.]+)", "\n".join(lines), re.MULTILINE)
+    if not found or not total:
+        fail(f"{name}: worst slack or total negative slack not reported")
+    return float(found.group(2)), float(total.group(2))
+
+
 def unit_paths(lines):
     paths = {}
     name = None
@@ -142,20 +164,26 @@ def main():
     units = read_stat([out / f"stat-{group}.txt" for group in groups])
     parts = sections(out / "sta.log")
 
-    slack = re.search(r"^worst slack (max )?(-?[\d.]+)", "\n".join(parts["worst setup slack"]), re.MULTILINE)
-    tns = re.search(r"^tns (max )?(-?[\d.]+)", "\n".join(parts["worst setup slack"]), re.MULTILINE)
-    if not slack or not tns:
-        fail("worst slack or total negative slack not reported")
+    mapped_slack, mapped_tns = worst(parts["as mapped"], "as mapped")
+    slack, tns = worst(parts["worst setup slack"], "after repair_design")
 
     paths = unit_paths(parts["unit paths"])
     by_unit = defaultdict(list)
     for instance, found in paths.items():
-        match = re.search(r"u_(\w+)$", instance)
-        unit = "top" if instance == "top" else match.group(1) if match else fail(f"unit instance {instance}")
-        by_unit[unit].extend(found)
+        by_unit[unit_of_instance(instance)].extend(found)
     for unit in units:
         if unit not in by_unit:
             fail(f"no timing section for unit {unit}")
+
+    failing = [describe(check) for check in json_checks(parts["failing paths"], "failing paths")]
+    failing_by_unit = defaultdict(list)
+    for path in failing:
+        failing_by_unit[unit_of_instance(path["end"])].append(path)
+    for name, found in failing_by_unit.items():
+        with (out / f"failing-{name}.txt").open("w") as handle:
+            handle.write("slack_ps\tlevels\tstart\tend\n")
+            for path in sorted(found, key=lambda path: path["slack"]):
+                handle.write(f"{path['slack']:.0f}\t{path['levels']}\t{path['start']}\t{path['end']}\n")
 
     print(f"Synthesis of bcf_top ({target})")
     print(f"{'unit':<12} {'cells':>9} {'area um2':>12} {'worst ps':>9}  RAM macros")
@@ -170,8 +198,14 @@ def main():
         print(f"{name + count:<12} {unit['cells']:>9} {unit['area']:>12.0f} {worst:>9}  {macros}")
         total_cells += unit["cells"]
         total_area += unit["area"]
-    print(f"{'total':<12} {total_cells:>9} {total_area:>12.0f} {float(slack.group(2)):>9.0f}  "
-          f"TNS {float(tns.group(2)):.0f} ps")
+    print(f"{'total':<12} {total_cells:>9} {total_area:>12.0f} {slack:>9.0f}  TNS {tns:.0f} ps")
+    print(f"Worst slack as mapped, before repair_design: {mapped_slack:.0f} ps, TNS {mapped_tns:.0f} ps")
+
+    print(f"\nEndpoints with negative slack: {len(failing)}" + (" (report limit reached)" if len(failing) >= 5000 else ""))
+    for name in sorted(failing_by_unit):
+        found = failing_by_unit[name]
+        print(f"{name:<12} {len(found):>6} endpoints, worst {min(path['slack'] for path in found):.0f} ps, "
+              f"listed in {out}/failing-{name}.txt")
 
     print("\nWorst setup paths by unit (slack ps, logic levels, start -> end)")
     for name in sorted(by_unit):
@@ -187,12 +221,14 @@ def main():
         verdict = "closes" if path["slack"] >= 0 else "FAILS"
         print(f"{loop[5:]:<12} {path['slack']:>7.0f} {path['levels']:>3}  {path['start']} -> {path['end']}  {verdict}")
 
+    # The APB handshake and the buses it holds end in bcf_regs, and the reset synchronizers sit in the glue
     print("\nClock crossings (clk and pclk, groups lifted)")
     crossings = [line.split() for line in parts["crossings"] if line.startswith("crossing ")]
-    outside = [line for line in crossings if not line[3].startswith("u_regs/")]
-    print(f"{len(crossings)} endpoints, {len(outside)} outside bcf_regs")
+    outside = [line for line in crossings
+               if not line[3].startswith("u_regs/") and not re.match(r"u_\w+_rst\.", line[3])]
+    print(f"{len(crossings)} endpoints, {len(outside)} outside bcf_regs and the reset synchronizers")
     for line in outside:
-        print(f"  outside bcf_regs: {' '.join(line[1:])}")
+        print(f"  crossing outside the synchronizers: {' '.join(line[1:])}")
 
     memories = []
     for group in groups:

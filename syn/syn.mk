@@ -1,12 +1,13 @@
-# Synthesis and static timing of bcf_top on ASAP7 (Yosys, OpenSTA)
+# Synthesis and static timing of bcf_top on ASAP7 (Yosys, OpenROAD)
 #   make synth                  full size
 #   make synth SYN_CONFIG=pnr   the reduced build of make pnr (512 VOQs, 2,048 buffers)
-STA ?= sta
+OPENROAD ?= openroad
 FLOW_HOME ?= /opt/orfs/flow
 SYN_CONFIG ?= full
 SYN_PERIOD := 2222
-# ABC script of the stock flow; the speed script is slow on the largest units
-SYN_ABC_SCRIPT ?= $(FLOW_HOME)/scripts/abc_speed.script
+# One round of delay-driven mapping and sizing. The stock flow's speed script repeats its mapping five
+# times and takes longer than the rest of synthesis on the largest units.
+SYN_ABC_SCRIPT ?= syn/abc_map.script
 
 SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
 SYN_OUT := build/syn/$(SYN_CONFIG)
@@ -28,19 +29,20 @@ $(SYN_LIB_DIR)/%.lib: $(SYN_PLATFORM)/lib/NLDM/%.lib.gz
 	@mkdir -p $(@D)
 	gunzip -c $< > $@
 
-# Units are synthesized in groups, side by side, each run holding the others as black boxes
-SYN_JOBS ?= 3
+# Units are synthesized in groups, each run holding the others as black boxes. A run takes 1 to 2.5 GB,
+# so they go one at a time unless the machine is free.
+SYN_JOBS ?= 1
 SYN_GROUPS := ing_buf voq_ctl ing_sched spray link egr_reord egr_reasm egr_credit misc
 SYN_UNITS_misc := regs ing_seg ctl top
 
-$(SYN_OUT)/netlist-%.v: $(SYN_RTL) syn/synth.tcl $(SYN_STD_LIBS)
+$(SYN_OUT)/netlist-%.v: $(SYN_RTL) syn/synth.tcl $(SYN_ABC_SCRIPT) $(SYN_STD_LIBS)
 	@mkdir -p $(@D)
 	@test -n "$(SYN_STD_GZ)" || { echo "FAIL: no ASAP7 Liberty files under $(SYN_PLATFORM)"; exit 1; }
 	SYN_OUT=$(SYN_OUT) SYN_GROUP=$* SYN_UNITS="$(or $(SYN_UNITS_$*),$*)" SYN_DEFINES="$(SYN_DEFINES)" \
 	  SYN_LISTS="$(SYN_LISTS)" SYN_PERIOD=$(SYN_PERIOD) SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB)" \
 	  SYN_DFF_LIB=$(SYN_DFF_LIB) SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	  SYN_ABC_SCRIPT=$(SYN_ABC_SCRIPT) TMPDIR=/tmp \
-	  $(YOSYS) -q -l $(SYN_OUT)/yosys-$*.log -c syn/synth.tcl > /dev/null
+	  $(YOSYS) -q -t -l $(SYN_OUT)/yosys-$*.log -c syn/synth.tcl > /dev/null
 
 $(SYN_OUT)/bcf_top.v: $(SYN_GROUPS:%=$(SYN_OUT)/netlist-%.v)
 	cat $^ > $@
@@ -49,6 +51,7 @@ synth-netlist:
 	$(MAKE) -j $(SYN_JOBS) $(SYN_OUT)/bcf_top.v
 
 synth: synth-netlist syn/sta.tcl syn/bcf_top.sdc syn/summary.py
-	SYN_OUT=$(SYN_OUT) SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB) $(SYN_MACRO_LIBS)" \
-	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_OUT)/sta.log 2>&1 || { tail -n 20 $(SYN_OUT)/sta.log; exit 1; }
+	SYN_OUT=$(SYN_OUT) SYN_PLATFORM=$(SYN_PLATFORM) SYN_MACROS="$(SYN_MACROS)" \
+	  SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB) $(SYN_MACRO_LIBS)" \
+	  $(OPENROAD) -no_init -no_splash -exit syn/sta.tcl > $(SYN_OUT)/sta.log 2>&1 || { tail -n 20 $(SYN_OUT)/sta.log; exit 1; }
 	$(PYTHON) syn/summary.py $(SYN_OUT) "$(SYN_GROUPS)" make synth SYN_CONFIG=$(SYN_CONFIG)
