@@ -49,6 +49,21 @@ def run(row):
     return "survived", log
 
 
+def interleaved(rows):
+    """Rows taken one test at a time, so that mutants of one testbench do not build side by side and
+    each build finds the files that an earlier mutant of its testbench left in ccache."""
+    by_test = {}
+    for row in rows:
+        by_test.setdefault(row["test"], []).append(row)
+    queues = sorted(by_test.values(), key=len, reverse=True)
+    order = []
+    while any(queues):
+        for queue in queues:
+            if queue:
+                order.append(queue.pop(0))
+    return order
+
+
 def main():
     units = set(sys.argv[1:])
     with TABLE.open() as handle:
@@ -59,7 +74,8 @@ def main():
     bad = 0
     workers = max(1, (os.cpu_count() or 2) // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(run, rows))
+        outcomes = dict(zip((row["id"] for row in interleaved(rows)), pool.map(run, interleaved(rows))))
+    outcomes = [outcomes[row["id"]] for row in rows]
     for row, (outcome, _) in zip(rows, outcomes):
         waived = outcome == "survived" and row["waiver"]
         if outcome != "killed" and not waived:
