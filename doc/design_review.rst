@@ -574,6 +574,22 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
      - The outputs, ``irq`` included, stay low until NODE_CFG is written. Causes are still recorded and
        show on ``irq`` once it is written.
      - ``make test-top`` (outputs checked every cycle before NODE_CFG)
+   * - RR-5
+     - A class-count change closes classes 4 to 7 with packets queued in them. The specification dropped
+       every grant for a closed VOQ, so a VOQ whose balance did not cover its backlog could not drain,
+       and every such change ran into DRAIN_TIMEOUT and a flush.
+     - Serious
+     - Closed VOQs take grants during the drain, as bcf_voq_ctl already did. Only grants for flushed
+       VOQs (until their next enqueue) and for disabled classes are dropped, and they are left out of
+       the received count, so the egress writes them off and its conservation holds.
+     - Not run (a drain that ends without a flush needs the class occupancy of bcf_ing_buf)
+   * - RR-6
+     - bcf_voq_ctl answers ING 0x0206 to 0x020C, which the ING table did not list, so software saw seven
+       undocumented counters where the specification promised ERROR. The register header also lacked
+       ING 0x020D, 0x020E and CTL 0x0010.
+     - Minor
+     - The ING table lists the seven counters, and the header has every index of the tables.
+     - Not run (found by reading each unit's table port against the tables)
 
 Multicast
 ---------

@@ -738,8 +738,8 @@ and the port holds only its rate times the round trip in the store, which leaves
 the other ports.
 
 At most one grant is issued per cycle. The source adds each grant it accepts to its balance and its
-received count. A grant for a VOQ that is closed by a mode change, flushed, or of a class that is not
-active is dropped and counted, and it is not added to the received count, so the egress will find it lost.
+received count. A grant for a VOQ that is flushed by a mode change, or of a class that is not active,
+is dropped and counted, and it is not added to the received count, so the egress will find it lost.
 
 Store gate and open packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1146,7 +1146,8 @@ sequencer then runs these steps, with MODE_CTRL.BUSY set throughout:
 
 1. Close. Admission closes for the affected queues, and their packets are dropped as closed. Spray stops
    using links that leave the mask.
-2. Drain. The sequencer waits until the affected VOQs and TX queues are empty.
+2. Drain. The sequencer waits until the affected VOQs and TX queues are empty. Closed VOQs still take
+   grants, since they drain only with credit.
 3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, what is left is discarded and counted, the
    balances of flushed VOQs are returned, and MODE_CTRL.FLUSHED is set.
 4. Apply. All new values take effect together in one cycle.
@@ -1163,7 +1164,7 @@ mode                        every queue and every TX queue, and reachability is 
 ==========================  ======================================================================================
 
 The class count only concerns the ingress. The egress keeps serving all 8 classes. A grant that arrives for
-a closed, flushed or disabled VOQ is dropped and counted. REORDER_TIMEOUT and every other register take
+a flushed or disabled VOQ is dropped and counted. REORDER_TIMEOUT and every other register take
 effect at once, without the sequencer.
 
 Errors
@@ -1192,7 +1193,7 @@ the tables are listed under Tables and counters.
      - the packet
      - ING:0303
      - IRQ_DROP
-   * - Grant for a closed, flushed or disabled VOQ
+   * - Grant for a flushed or disabled VOQ
      - the grant
      - ING:0201
      - IRQ_DROP
@@ -1608,11 +1609,18 @@ Index    Owner           Content
 0x0100   bcf_ing_buf     Packets flushed by a mode change
 0x0101   bcf_ing_buf     Gauge: free buffers in [15:0], used buffers in [47:32], same cycle
 0x0200   bcf_voq_ctl     Grant cells accepted
-0x0201   bcf_voq_ctl     Grants dropped: VOQ closed, flushed or disabled
+0x0201   bcf_voq_ctl     Grants dropped: VOQ flushed or disabled
 0x0202   bcf_voq_ctl     Cells returned
 0x0203   bcf_voq_ctl     Balance cells cleared at peer restarts
 0x0204   bcf_voq_ctl     Status messages sent
 0x0205   bcf_voq_ctl     Vector messages sent
+0x0206   bcf_voq_ctl     Grants dropped: not a grant, or VOQ outside the build
+0x0207   bcf_voq_ctl     Events dropped: queue outside the build, or a bank's event queue full
+0x0208   bcf_voq_ctl     Events that would take a balance below 0 (balance held at 0)
+0x0209   bcf_voq_ctl     Events that would take a backlog below 0 (backlog held at 0)
+0x020A   bcf_voq_ctl     Status messages deferred to the resend queue
+0x020B   bcf_voq_ctl     Eligibility events deferred to the retry queue
+0x020C   bcf_voq_ctl     Eligibility events sent to bcf_ing_sched
 0x020D   bcf_voq_ctl     Messages discarded: node not reachable
 0x020E   bcf_voq_ctl     Return cells discarded: node not reachable
 0x0300   bcf_ing_sched   Unicast data cells sent

@@ -205,6 +205,15 @@
 #define BCF_ING_RESTART_CLEARED_CELLS   0x0203u
 #define BCF_ING_STATUS_SENT             0x0204u
 #define BCF_ING_VECTORS_SENT            0x0205u
+#define BCF_ING_GRANTS_UNKNOWN          0x0206u
+#define BCF_ING_EVENTS_DROPPED          0x0207u
+#define BCF_ING_BALANCE_OVERDRAWS       0x0208u
+#define BCF_ING_BACKLOG_UNDERFLOWS      0x0209u
+#define BCF_ING_STATUS_DEFERRED         0x020Au
+#define BCF_ING_ELIG_DEFERRED           0x020Bu
+#define BCF_ING_ELIG_SENT               0x020Cu
+#define BCF_ING_MSGS_UNREACHED          0x020Du
+#define BCF_ING_RETURN_CELLS_UNREACHED  0x020Eu
 #define BCF_ING_UNICAST_CELLS           0x0300u
 #define BCF_ING_MCAST_CELLS             0x0301u
 #define BCF_ING_MCAST_COPIES_DROPPED    0x0302u
@@ -278,6 +287,7 @@
 #define BCF_CTL_PEER_RESTARTS           0x000Du
 #define BCF_CTL_RESTART_DISCARDS        0x000Eu
 #define BCF_CTL_DROP_DISABLED           0x000Fu
+#define BCF_CTL_DROP_UNSENT             0x0010u
 #define BCF_CTL_PEER_INC(node)          (0x0100u + (node))
 #define BCF_CTL_PEER_INC_VALUE(e)       ((unsigned)((e) & 0x3u))
 #define BCF_CTL_PEER_INC_KNOWN(e)       ((unsigned)(((e) >> 2) & 0x1u))
