@@ -590,6 +590,15 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
      - Minor
      - The ING table lists the seven counters, and the header has every index of the tables.
      - Not run (found by reading each unit's table port against the tables)
+   * - RR-7
+     - The mode sequencer flushed bcf_voq_ctl while the multicast engine could still hand a copy job of a
+       flushed class to bcf_ing_buf. Freeing the multicast queue at the same time would let that job read
+       freed buffers.
+     - Serious
+     - The flushes of bcf_voq_ctl and of the multicast engine go out together, and bcf_ing_buf is flushed
+       only after both have reported done. Admission stays closed through the apply cycle, so a disabled
+       class never reopens for a cycle.
+     - ``make test-top`` (flushed class-count change); the multicast side not run yet
 
 Multicast
 ---------

@@ -1142,16 +1142,19 @@ Mode changes
 ------------
 
 Software writes new values into MODE_SHADOW and LINK_MASK_SHADOW and sets MODE_CTRL.REQUEST. The mode
-sequencer then runs these steps, with MODE_CTRL.BUSY set throughout:
+sequencer in bcf_regs then runs these steps, with MODE_CTRL.BUSY set throughout:
 
-1. Close. Admission closes for the affected queues, and their packets are dropped as closed. Spray stops
-   using links that leave the mask.
-2. Drain. The sequencer waits until the affected VOQs and TX queues are empty. Closed VOQs still take
-   grants, since they drain only with credit.
-3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, what is left is discarded and counted, the
-   balances of flushed VOQs are returned, and MODE_CTRL.FLUSHED is set.
+1. Close. Admission closes for the classes of the affected queues from the cycle after the REQUEST write,
+   and their packets are dropped as closed (ING:0005). Spray stops using links that leave the mask.
+2. Drain. The sequencer waits until bcf_ing_buf holds no buffer of an affected class and the TX queues of
+   the affected links are empty. Closed VOQs still take grants, since they drain only with credit.
+3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, MODE_CTRL.FLUSHED is set and what is left is
+   discarded and counted. The TX queues of the affected links are emptied (LINK:0C0E). bcf_voq_ctl clears
+   the backlog of the affected VOQs and returns their balances, and the multicast engine drops its
+   descriptors of the affected classes. Once both have finished, bcf_ing_buf frees every packet still
+   queued in those classes (ING:0100).
 4. Apply. All new values take effect together in one cycle.
-5. Reopen. Admission reopens, BUSY clears and IRQ_MODE_DONE is raised.
+5. Reopen. Admission reopens in the next cycle, BUSY clears and IRQ_MODE_DONE is raised once.
 
 ==========================  ======================================================================================
 Change                      Affected
@@ -1163,9 +1166,16 @@ link_mask                   TX queues of links that leave the mask
 mode                        every queue and every TX queue, and reachability is learned again
 ==========================  ======================================================================================
 
+A request that affects nothing goes straight to the apply step, so BUSY is set for one cycle. A change of
+mode keeps every link in use during the drain, because the VOQs drain through them and the credit protocol
+needs its control cells. Its TX queues count as drained at the first cycle in which all of them are empty
+together.
+
 The class count only concerns the ingress. The egress keeps serving all 8 classes. A grant that arrives for
-a flushed or disabled VOQ is dropped and counted. REORDER_TIMEOUT and every other register take
-effect at once, without the sequencer.
+a flushed or disabled VOQ is dropped and counted (ING:0201) and is not added to the received count, so the
+egress writes it off as lost and its credit stays accounted for. A VOQ counts as flushed from the flush
+until its next enqueue. REORDER_TIMEOUT and every other register take effect at once, without the
+sequencer.
 
 Errors
 ------

@@ -3,16 +3,22 @@
 // bcf_ing_pick chooses a credited VOQ whose destination is ready, bcf_ing_issue works the pick's
 // allowance as dequeue jobs for bcf_ing_buf, and bcf_ing_pack turns the returned rows into cells
 // for bcf_spray and reports what each pick took to bcf_voq_ctl. A VOQ stays out of the picker
-// from its pick until bcf_voq_ctl answers the report with a settling eligibility event. The
-// multicast group table lives here too. Software reads and writes it through the table port, and
-// it is cleared after reset, before the unit reports itself initialized.
+// from its pick until bcf_voq_ctl answers the report with a settling eligibility event.
+// bcf_ing_mcast turns queued multicast packets into copy jobs on the second job port of
+// bcf_ing_buf and copies for the packer, reading its masks from the group table here. Software
+// shares that table's read port and goes first. The table is cleared after reset, before the unit
+// reports itself initialized.
 module bcf_ing_sched
   import bcf_pkg::*;
 #(
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     parameter type elig_t = bcf_elig_t,
     parameter type enq_t = bcf_enq_t,
+    parameter type mcast_enq_t = bcf_mcast_enq_t,
     parameter type job_t = bcf_job_t,
+    parameter type mcast_job_t = bcf_mcast_job_t,
+    parameter type copy_t = bcf_mcast_copy_t,
+    parameter type flush_t = bcf_voq_flush_t,
     parameter type row_t = bcf_row_t,
     parameter type report_t = bcf_job_report_t,
     parameter type cell_t = bcf_cell_t,
@@ -29,7 +35,7 @@ module bcf_ing_sched
     output logic  elig_ready,
     input  elig_t elig,
 
-    // Multicast enqueues have no user until replication is built
+    // Unicast enqueues are bcf_voq_ctl's. The port stays until the unit testbench drops it.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic enq_valid,
     input enq_t enq,
@@ -41,6 +47,16 @@ module bcf_ing_sched
     input  logic job_ready,
     output job_t job,
     output logic job_stop,
+
+    input  logic                     mcast_enq_valid,
+    input  mcast_enq_t               mcast_enq,
+    output logic       [CLASSES-1:0] mcast_full,
+    output logic                     mcast_job_valid,
+    input  logic                     mcast_job_ready,
+    output mcast_job_t               mcast_job,
+    input  logic                     mcast_flush_valid,
+    input  flush_t                   mcast_flush,
+    output logic                     mcast_flush_done,
 
     input  logic row_valid,
     output logic row_ready,
@@ -80,8 +96,8 @@ module bcf_ing_sched
 
   assign elig_ready = init_done;
 
-  // Multicast class queues have their slot in the picker but no requests until replication is
-  // built, so their request vector is held at zero here.
+  // Multicast jobs bypass the picker, which keeps unicast at one pick per cycle, so its
+  // multicast slot never requests.
   bcf_ing_pick #(
       .CFG   (CFG),
       .elig_t(elig_t)
@@ -134,6 +150,52 @@ module bcf_ing_sched
       .cancel        (cancel)
   );
 
+  // Multicast replication
+  logic                  group_req_valid;
+  logic                  group_req_ready;
+  bcf_group_req_t        group_req;
+  logic                  group_rsp_valid;
+  bcf_group_rsp_t        group_rsp;
+  logic                  copy_valid;
+  logic                  copy_ready;
+  copy_t                 copy;
+  logic           [31:0] mcast_dropped;
+  logic           [31:0] mcast_empty;
+  logic                  mcast_irq_drop;
+
+  bcf_ing_mcast #(
+      .CFG    (CFG),
+      .enq_t  (mcast_enq_t),
+      .job_t  (mcast_job_t),
+      .copy_t (copy_t),
+      .flush_t(flush_t)
+  ) u_mcast (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr            (csr),
+      .enq_valid      (mcast_enq_valid),
+      .enq            (mcast_enq),
+      .mcast_full     (mcast_full),
+      .ready_vec      (ready_vec),
+      .group_req_valid(group_req_valid),
+      .group_req_ready(group_req_ready),
+      .group_req      (group_req),
+      .group_rsp_valid(group_rsp_valid),
+      .group_rsp      (group_rsp),
+      .job_valid      (mcast_job_valid),
+      .job_ready      (mcast_job_ready),
+      .job            (mcast_job),
+      .copy_valid     (copy_valid),
+      .copy_ready     (copy_ready),
+      .copy           (copy),
+      .flush_valid    (mcast_flush_valid),
+      .flush          (mcast_flush),
+      .flush_done     (mcast_flush_done),
+      .dropped_count  (mcast_dropped),
+      .empty_count    (mcast_empty),
+      .irq_drop       (mcast_irq_drop)
+  );
+
   // Packer
   bcf_ing_pack #(
       .CFG      (CFG),
@@ -170,6 +232,13 @@ module bcf_ing_sched
       .peer_inc        (peer_inc)
   );
 
+  // The packer has no copy port yet, so copies are held in the engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  copy_t copy_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign copy_ready  = 1'b0;
+  assign copy_unused = copy_valid ? copy : '0;
+
   // Diagnostic counters, read in TABLE_ING_COUNTERS from COUNTER_BASE on
   typedef enum int unsigned {
     COUNT_CELLS   = 0,
@@ -181,10 +250,17 @@ module bcf_ing_sched
     COUNT_TOTAL   = 6
   } counter_e;
 
-  logic [COUNT_TOTAL-1:0]       count_event;
-  logic [COUNT_TOTAL-1:0][31:0] counter;
+  logic          [COUNT_TOTAL-1:0]       count_event;
+  logic          [COUNT_TOTAL-1:0][31:0] counter;
+  logic                                  cell_sent;
+  bcf_cell_hdr_t                         cell_header;
+  logic          [           31:0]       unicast_cells;
+  logic          [           31:0]       mcast_cells;
 
-  assign count_event[COUNT_CELLS]   = data_cell_valid && data_cell_ready;
+  assign cell_sent = data_cell_valid && data_cell_ready;
+  assign cell_header = bcf_cell_hdr_t'(data_cell.data[WORD_W-1:0]);
+
+  assign count_event[COUNT_CELLS]   = cell_sent;
   assign count_event[COUNT_PICKS]   = pick_valid && pick_ready;
   assign count_event[COUNT_JOBS]    = job_valid && job_ready;
   assign count_event[COUNT_STOPS]   = job_stop;
@@ -193,11 +269,15 @@ module bcf_ing_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counter <= '0;
+      counter       <= '0;
+      unicast_cells <= '0;
+      mcast_cells   <= '0;
     end else begin
       for (int index = 0; index < COUNT_TOTAL; index++) begin
         counter[index] <= counter[index] + 32'(count_event[index]);
       end
+      unicast_cells <= unicast_cells + 32'(cell_sent && !cell_header.mcast);
+      mcast_cells   <= mcast_cells + 32'(cell_sent && cell_header.mcast);
     end
   end
 
@@ -208,6 +288,7 @@ module bcf_ing_sched
   logic [GROUP_ADDR_W-1:0] clear_index;
   logic                    group_write;
   logic                    group_read;
+  logic                    engine_read;
   logic [            63:0] group_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,6 +301,21 @@ module bcf_ing_sched
     end
   end
 
+  // Software's read goes first and the engine's read waits a cycle. Read data holds only until
+  // the next read, so the engine's answer is flagged in the cycle after its read, when it takes it.
+  assign group_req_ready = !groups_clearing && !group_read;
+  assign engine_read = group_req_valid && group_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_rsp_valid <= 1'b0;
+    end else begin
+      group_rsp_valid <= engine_read;
+    end
+  end
+
+  assign group_rsp.mask = group_rdata[NODES-1:0];
+
   bcf_ram_1r1w #(
       .WIDTH(64),
       .DEPTH(GROUPS)
@@ -228,8 +324,8 @@ module bcf_ing_sched
       .we   (groups_clearing || group_write),
       .waddr(groups_clearing ? clear_index : tbl_req.index[GROUP_ADDR_W-1:0]),
       .wdata(groups_clearing ? '0 : tbl_req.wdata),
-      .re   (group_read),
-      .raddr(tbl_req.index[GROUP_ADDR_W-1:0]),
+      .re   (group_read || engine_read),
+      .raddr(group_read ? tbl_req.index[GROUP_ADDR_W-1:0] : group_req.group[GROUP_ADDR_W-1:0]),
       .rdata(group_rdata)
   );
 
@@ -237,6 +333,8 @@ module bcf_ing_sched
   // Counters are read-only, so a write answers with an error. The group table answers with an
   // error while it is being cleared, because the clear owns its write port until then.
   localparam logic [15:0] ING_UNICAST_CELLS = 16'h0300;
+  localparam logic [15:0] ING_MCAST_CELLS = 16'h0301;
+  localparam logic [15:0] ING_MCAST_DROPPED = 16'h0302;
   localparam logic [15:0] ING_MCAST_EMPTY_GROUP = 16'h0303;
 
   logic        counter_hit;
@@ -248,6 +346,7 @@ module bcf_ing_sched
   logic        answer_error;
   logic        answer_group;
   logic [63:0] answer_data;
+  logic [31:0] spec_count;
 
   assign table_offset = tbl_req.index - COUNTER_BASE;
   assign counter_hit = tbl_req_valid && tbl_req.table_id == TABLE_ING_COUNTERS
@@ -259,7 +358,15 @@ module bcf_ing_sched
   assign group_write = group_ok && tbl_req.write;
   assign group_read = group_ok && !tbl_req.write;
 
-  // Multicast is not replicated yet, so its three counters read 0
+  always_comb begin
+    unique case (tbl_req.index[1:0])
+      ING_UNICAST_CELLS[1:0]: spec_count = unicast_cells;
+      ING_MCAST_CELLS[1:0]:   spec_count = mcast_cells;
+      ING_MCAST_DROPPED[1:0]: spec_count = mcast_dropped;
+      default:                spec_count = mcast_empty;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_valid  <= 1'b0;
@@ -274,8 +381,8 @@ module bcf_ing_sched
       answer_group <= group_read;
       if (counter_hit && !tbl_req.write) begin
         answer_data <= 64'(counter[table_offset[2:0]]);
-      end else if (spec_hit && !tbl_req.write && tbl_req.index == ING_UNICAST_CELLS) begin
-        answer_data <= 64'(counter[COUNT_CELLS]);
+      end else if (spec_hit && !tbl_req.write) begin
+        answer_data <= 64'(spec_count);
       end else begin
         answer_data <= '0;
       end
@@ -288,7 +395,10 @@ module bcf_ing_sched
     end
   end
 
-  assign irq_event = '0;
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_DROP] = mcast_irq_drop;
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -300,6 +410,8 @@ module bcf_ing_sched
   ));
   no_group_write_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) groups_clearing |-> !group_write);
+  one_group_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(group_read && engine_read));
 `endif
 
 endmodule

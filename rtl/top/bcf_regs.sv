@@ -48,10 +48,19 @@ module bcf_regs
     // Mode sequencer
     input  logic   [CLASSES-1:0] classes_empty,
     input  logic   [  LINKS-1:0] tx_queues_empty,
-    output logic                 flush_valid,
-    input  logic                 flush_ready,
-    output flush_t               flush,
-    input  logic                 flush_done
+    output logic   [CLASSES-1:0] mode_closed,
+    output logic                 voq_flush_valid,
+    input  logic                 voq_flush_ready,
+    output flush_t               voq_flush,
+    input  logic                 voq_flush_done,
+    output logic                 mcast_flush_valid,
+    output flush_t               mcast_flush,
+    input  logic                 mcast_flush_done,
+    output logic                 buf_flush_valid,
+    input  logic                 buf_flush_ready,
+    output flush_t               buf_flush,
+    input  logic                 buf_flush_done,
+    output logic   [  LINKS-1:0] link_flush
 );
 
   // Crossing
@@ -186,6 +195,7 @@ module bcf_regs
   logic     [          3:0] mode_shadow;
   logic     [    LINKS-1:0] link_mask_shadow;
   logic                     mode_flushed;
+  logic                     flush_start;
   logic     [IRQ_COUNT-1:0] irq_cause;
   logic     [IRQ_COUNT-1:0] irq_enable;
   logic     [          7:0] table_id;
@@ -424,7 +434,7 @@ module bcf_regs
       if (mode_close) begin
         settings.link_mask <= settings.link_mask & link_mask_shadow;
       end
-      if (flush_valid && flush_ready) begin
+      if (flush_start) begin
         mode_flushed <= 1'b1;
       end
       if (mode_apply) begin
@@ -437,13 +447,17 @@ module bcf_regs
   end
 
   // Mode sequencer
-  // A mode change drains the VOQs of the classes it disables (every class for a change of mode) and the
-  // TX queues of links that leave the mask. What is still queued after DRAIN_TIMEOUT cycles is flushed.
+  // A mode change drains the queues of the classes it disables (every class for a change of mode) and
+  // the TX queues of links that leave the mask. What is still queued after DRAIN_TIMEOUT cycles is
+  // flushed. bcf_voq_ctl and the multicast engine go first, and bcf_ing_buf frees the packets only
+  // once both are done, because until then a pick or a copy job of a flushed class may still come.
   typedef enum logic [2:0] {
     SEQ_IDLE,
     SEQ_DRAIN,
     SEQ_FLUSH,
     SEQ_FLUSH_WAIT,
+    SEQ_FLUSH_BUF,
+    SEQ_FLUSH_BUF_WAIT,
     SEQ_APPLY
   } seq_state_e;
 
@@ -455,12 +469,15 @@ module bcf_regs
   logic       [  LINKS-1:0] drain_links;
   logic       [       31:0] drain_count;
   logic                     drained;
+  logic                     voq_flushed;
+  logic                     mcast_flushed;
 
   assign mode_busy = seq_state != SEQ_IDLE;
   assign mode_request = do_write && address == MODE_CTRL && write_data[0];
   assign mode_close = mode_request && (|request_classes || |request_links);
   assign mode_apply = seq_state == SEQ_APPLY;
   assign drained = (drain_classes & ~classes_empty) == '0 && (drain_links & ~tx_queues_empty) == '0;
+  assign flush_start = seq_state == SEQ_DRAIN && !drained && drain_count >= drain_timeout;
 
   always_comb begin
     request_classes = '0;
@@ -473,16 +490,34 @@ module bcf_regs
     end
   end
 
-  assign flush_valid   = seq_state == SEQ_FLUSH;
-  assign flush.classes = drain_classes;
+  // Admission stays closed through the apply cycle, so disabled classes never reopen
+  assign mode_closed = mode_busy ? drain_classes : '0;
+  assign voq_flush_valid = seq_state == SEQ_FLUSH;
+  assign voq_flush.classes = drain_classes;
+  assign mcast_flush.classes = drain_classes;
+  assign buf_flush_valid = seq_state == SEQ_FLUSH_BUF;
+  assign buf_flush.classes = drain_classes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_state     <= SEQ_IDLE;
-      drain_classes <= '0;
-      drain_links   <= '0;
-      drain_count   <= '0;
+      seq_state         <= SEQ_IDLE;
+      drain_classes     <= '0;
+      drain_links       <= '0;
+      drain_count       <= '0;
+      voq_flushed       <= 1'b0;
+      mcast_flushed     <= 1'b0;
+      mcast_flush_valid <= 1'b0;
+      link_flush        <= '0;
     end else begin
+      mcast_flush_valid <= flush_start && |drain_classes;
+      link_flush        <= flush_start ? drain_links : '0;
+      if (voq_flush_done) begin
+        voq_flushed <= 1'b1;
+      end
+      if (mcast_flush_done) begin
+        mcast_flushed <= 1'b1;
+      end
+
       unique case (seq_state)
         SEQ_IDLE: begin
           if (mode_request) begin
@@ -493,20 +528,32 @@ module bcf_regs
           end
         end
         SEQ_DRAIN: begin
-          drain_count <= drain_count + 1'b1;
+          drain_count   <= drain_count + 1'b1;
+          voq_flushed   <= 1'b0;
+          mcast_flushed <= 1'b0;
           if (drained) begin
             seq_state <= SEQ_APPLY;
-          end else if (drain_count >= drain_timeout) begin
+          end else if (flush_start) begin
             seq_state <= |drain_classes ? SEQ_FLUSH : SEQ_APPLY;
           end
         end
         SEQ_FLUSH: begin
-          if (flush_ready) begin
+          if (voq_flush_ready) begin
             seq_state <= SEQ_FLUSH_WAIT;
           end
         end
         SEQ_FLUSH_WAIT: begin
-          if (flush_done) begin
+          if ((voq_flushed || voq_flush_done) && (mcast_flushed || mcast_flush_done)) begin
+            seq_state <= SEQ_FLUSH_BUF;
+          end
+        end
+        SEQ_FLUSH_BUF: begin
+          if (buf_flush_ready) begin
+            seq_state <= SEQ_FLUSH_BUF_WAIT;
+          end
+        end
+        SEQ_FLUSH_BUF_WAIT: begin
+          if (buf_flush_done) begin
             seq_state <= SEQ_APPLY;
           end
         end
@@ -590,10 +637,23 @@ module bcf_regs
   assert property (@(posedge clk) disable iff (!rst_n) done |=> ack);
   request_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mode_request |-> !mode_busy);
-  flush_held :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_valid && !flush_ready |=> flush_valid);
-  flush_answered_in_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_done |-> seq_state == SEQ_FLUSH_WAIT);
+  voq_flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    voq_flush_valid && !voq_flush_ready |=> voq_flush_valid);
+  buf_flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buf_flush_valid && !buf_flush_ready |=> buf_flush_valid);
+  voq_flush_answered_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) voq_flush_done |-> seq_state == SEQ_FLUSH_WAIT);
+  mcast_flush_answered_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mcast_flush_done |-> seq_state inside {SEQ_FLUSH, SEQ_FLUSH_WAIT});
+  buf_flush_answered_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buf_flush_done |-> seq_state == SEQ_FLUSH_BUF_WAIT);
+  buffers_flushed_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buf_flush_valid |-> voq_flushed && mcast_flushed);
 `endif
 
 endmodule

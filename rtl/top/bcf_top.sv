@@ -166,6 +166,12 @@ module bcf_top
   bcf_beat_t                                        beat;
   logic                                             enq_valid;
   bcf_enq_t                                         enq;
+  logic                                             mcast_enq_valid;
+  bcf_mcast_enq_t                                   mcast_enq;
+  logic            [       CLASSES-1:0]             mcast_full;
+  logic                                             mcast_job_valid;
+  logic                                             mcast_job_ready;
+  bcf_mcast_job_t                                   mcast_job;
   logic                                             job_valid;
   logic                                             job_ready;
   bcf_job_t                                         job;
@@ -250,13 +256,39 @@ module bcf_top
   end
 
   // Mode changes
-  // No unit reports the occupancy of a class yet, so a change that disables classes always waits for
-  // DRAIN_TIMEOUT and flushes bcf_voq_ctl. bcf_ing_buf has no flush, so the packets stay queued.
-  logic           flush_valid;
-  logic           flush_ready;
-  bcf_voq_flush_t flush;
-  logic           flush_done;
-  logic           regs_irq;
+  // bcf_ing_buf has no close, flush or class occupancy yet and spray no queue flush, so a change that
+  // disables classes always waits for DRAIN_TIMEOUT, and its buffer flush is answered here at once.
+  logic           [CLASSES-1:0] mode_closed;
+  logic           [CLASSES-1:0] classes_empty;
+  logic                         voq_flush_valid;
+  logic                         voq_flush_ready;
+  bcf_voq_flush_t               voq_flush;
+  logic                         voq_flush_done;
+  logic                         mcast_flush_valid;
+  bcf_voq_flush_t               mcast_flush;
+  logic                         mcast_flush_done;
+  logic                         buf_flush_valid;
+  logic                         buf_flush_ready;
+  bcf_voq_flush_t               buf_flush;
+  logic                         buf_flush_done;
+  logic           [  LINKS-1:0] link_flush;
+  logic                         regs_irq;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         mode_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign classes_empty   = '0;
+  assign buf_flush_ready = 1'b1;
+  assign mode_unused     = |{mode_closed, buf_flush, link_flush};
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      buf_flush_done <= 1'b0;
+    end else begin
+      buf_flush_done <= buf_flush_valid;
+    end
+  end
 
   // Causes still collect before NODE_CFG, but the line stays low until the node runs
   assign irq = regs_irq && running;
@@ -266,42 +298,61 @@ module bcf_top
   bcf_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .pclk           (pclk),
-      .presetn        (apb_rst_n),
-      .bridge_rst_n   (bridge_rst_n),
-      .paddr          (paddr),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .pwdata         (pwdata),
-      .pstrb          (pstrb),
-      .pprot          (pprot),
-      .pready         (pready),
-      .prdata         (prdata),
-      .pslverr        (pslverr),
-      .csr            (csr),
-      .irq            (regs_irq),
-      .irq_event      (irq_event),
-      .init_done      (init_done),
-      .link_up        (link_up),
-      .link_xoff_data (link_xoff_data),
-      .link_xoff_ctl  (link_xoff_ctl),
-      .ready_vec      (ready_vec),
-      .tbl_req_valid  (tbl_req_valid),
-      .tbl_req        (tbl_req),
-      .tbl_rsp_valid  (tbl_rsp_valid),
-      .tbl_rsp        (tbl_rsp),
-      .classes_empty  ('0),
-      .tx_queues_empty(~(link_tx_data_valid | link_tx_ctl_valid)),
-      .flush_valid    (flush_valid),
-      .flush_ready    (flush_ready),
-      .flush          (flush),
-      .flush_done     (flush_done)
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .pclk             (pclk),
+      .presetn          (apb_rst_n),
+      .bridge_rst_n     (bridge_rst_n),
+      .paddr            (paddr),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .pready           (pready),
+      .prdata           (prdata),
+      .pslverr          (pslverr),
+      .csr              (csr),
+      .irq              (regs_irq),
+      .irq_event        (irq_event),
+      .init_done        (init_done),
+      .link_up          (link_up),
+      .link_xoff_data   (link_xoff_data),
+      .link_xoff_ctl    (link_xoff_ctl),
+      .ready_vec        (ready_vec),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req          (tbl_req),
+      .tbl_rsp_valid    (tbl_rsp_valid),
+      .tbl_rsp          (tbl_rsp),
+      .classes_empty    (classes_empty),
+      .tx_queues_empty  (~(link_tx_data_valid | link_tx_ctl_valid)),
+      .mode_closed      (mode_closed),
+      .voq_flush_valid  (voq_flush_valid),
+      .voq_flush_ready  (voq_flush_ready),
+      .voq_flush        (voq_flush),
+      .voq_flush_done   (voq_flush_done),
+      .mcast_flush_valid(mcast_flush_valid),
+      .mcast_flush      (mcast_flush),
+      .mcast_flush_done (mcast_flush_done),
+      .buf_flush_valid  (buf_flush_valid),
+      .buf_flush_ready  (buf_flush_ready),
+      .buf_flush        (buf_flush),
+      .buf_flush_done   (buf_flush_done),
+      .link_flush       (link_flush)
   );
 
   // Ingress
+  // bcf_ing_buf has no multicast ports yet, so nothing is enqueued for the engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mcast_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mcast_enq_valid = 1'b0;
+  assign mcast_enq       = '0;
+  assign mcast_job_ready = 1'b0;
+  assign mcast_unused    = |{mcast_full, mcast_job_valid, mcast_job};
+
   bcf_ing_seg #(
       .CFG(CFG)
   ) u_ing_seg (
@@ -382,10 +433,10 @@ module bcf_top
       .restart_done      (),
       .link_down_event   (link_down_event),
       .reach_vec         (reach_vec),
-      .flush_valid       (flush_valid),
-      .flush_ready       (flush_ready),
-      .flush             (flush),
-      .flush_done        (flush_done),
+      .flush_valid       (voq_flush_valid),
+      .flush_ready       (voq_flush_ready),
+      .flush             (voq_flush),
+      .flush_done        (voq_flush_done),
       .elig_valid        (elig_valid),
       .elig_ready        (elig_ready),
       .elig              (elig),
@@ -397,36 +448,45 @@ module bcf_top
   bcf_ing_sched #(
       .CFG(CFG)
   ) u_ing_sched (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .csr             (unit_csr),
-      .elig_valid      (elig_valid),
-      .elig_ready      (elig_ready),
-      .elig            (elig),
-      .enq_valid       (enq_valid),
-      .enq             (enq),
-      .ready_vec       (ready_vec),
-      .job_valid       (job_valid),
-      .job_ready       (job_ready),
-      .job             (job),
-      .job_stop        (job_stop),
-      .row_valid       (row_valid),
-      .row_ready       (row_ready),
-      .row             (row),
-      .job_report_valid(job_report_valid),
-      .job_report      (job_report),
-      .data_cell_valid (data_cell_valid),
-      .data_cell_ready (data_cell_ready),
-      .data_cell       (data_cell),
-      .restart_valid   (restart_valid),
-      .restart         (restart),
-      .peer_inc        (peer_inc),
-      .tbl_req_valid   (tbl_req_valid),
-      .tbl_req         (tbl_req),
-      .tbl_rsp_valid   (unit_rsp_valid[UNIT_SCHED]),
-      .tbl_rsp         (unit_rsp[UNIT_SCHED]),
-      .irq_event       (unit_irq[UNIT_SCHED]),
-      .init_done       (sched_init_done)
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .csr              (unit_csr),
+      .elig_valid       (elig_valid),
+      .elig_ready       (elig_ready),
+      .elig             (elig),
+      .enq_valid        (enq_valid),
+      .enq              (enq),
+      .ready_vec        (ready_vec),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job              (job),
+      .job_stop         (job_stop),
+      .mcast_enq_valid  (mcast_enq_valid),
+      .mcast_enq        (mcast_enq),
+      .mcast_full       (mcast_full),
+      .mcast_job_valid  (mcast_job_valid),
+      .mcast_job_ready  (mcast_job_ready),
+      .mcast_job        (mcast_job),
+      .mcast_flush_valid(mcast_flush_valid),
+      .mcast_flush      (mcast_flush),
+      .mcast_flush_done (mcast_flush_done),
+      .row_valid        (row_valid),
+      .row_ready        (row_ready),
+      .row              (row),
+      .job_report_valid (job_report_valid),
+      .job_report       (job_report),
+      .data_cell_valid  (data_cell_valid),
+      .data_cell_ready  (data_cell_ready),
+      .data_cell        (data_cell),
+      .restart_valid    (restart_valid),
+      .restart          (restart),
+      .peer_inc         (peer_inc),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req          (tbl_req),
+      .tbl_rsp_valid    (unit_rsp_valid[UNIT_SCHED]),
+      .tbl_rsp          (unit_rsp[UNIT_SCHED]),
+      .irq_event        (unit_irq[UNIT_SCHED]),
+      .init_done        (sched_init_done)
   );
 
   // Fabric side
