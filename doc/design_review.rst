@@ -642,3 +642,44 @@ Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turne
      - The cap flag port and its write row take the width of the bank's own rows. The link RAM addresses
        keep the full buffer number and are asserted to lie inside the buffer count.
      - ``make lint-top-pnr``, ``make test-ing_buf`` (both sizes)
+   * - IB-2
+     - ENABLE is cleared with packets queued in classes 4 to 7, then classes8 goes from 1 to 0. After
+       DRAIN_TIMEOUT the VOQ balances are returned, but the packets stay linked in their queues, ING:0100
+       stays 0, and once the classes come back the old packets leave behind new ones on new credit.
+     - Serious
+     - bcf_ing_buf takes the sequencer's flush request. A walk through the pointer pipeline empties every
+       queue of the flushed classes, counts its packets in ING:0100 and parks its chain, and a later pass
+       hands the chains to the dequeue engine to be freed.
+     - ``make test-ing_buf`` (flush phases, every buffer freed once, counts against the model),
+       ``make test-top`` once bcf_top wires the request
+   * - IB-3
+     - A flush that waited for the dequeue engine to free each chain, or for every open pick to close,
+       hangs with ENABLE at 0: the packer cannot send, the pick in progress cannot end, and the chains
+       queue up behind it.
+     - Serious
+     - Chains are parked in their pointer rows and handed out after ``flush_done``. A queue held open by a
+       pick is tried in at most three passes and is otherwise left unflushed, which the specification
+       states.
+     - ``make test-ing_buf`` (a pick stalled through the whole flush, and one released after the first
+       pass)
+   * - IB-4
+     - A change of class count always waits the whole DRAIN_TIMEOUT, because no unit reports that a
+       class holds nothing.
+     - Minor
+     - bcf_ing_buf reports ``classes_empty`` per class: no buffer held and no admitted packet on its
+       way in.
+     - ``make test-ing_buf`` (classes holding packets read not empty, flushed classes read empty)
+   * - IB-5
+     - Admission did not close for a mode change, so packets of a class being drained kept arriving and
+       the closed counter ING:0005 stayed 0.
+     - Moderate
+     - bcf_ing_seg takes two close masks per class, for the VOQs and for the multicast queues, and drops
+       a packet of a closed queue as reason 4.
+     - ``make test-ing_buf`` (closed packets counted in the flush phases)
+   * - IB-6
+     - A flush of the queues of classes while packets of those classes are still being written would
+       pass their queues before their enqueue and leave them queued.
+     - Moderate
+     - bcf_ing_buf counts the admitted packets of each class until their last beat and starts the walk
+       only when none of the flushed classes is on its way in.
+     - ``make test-ing_buf`` (flush requested right after the close, with traffic)

@@ -1166,6 +1166,86 @@ The class count only concerns the ingress. The egress keeps serving all 8 classe
 a closed, flushed or disabled VOQ is dropped and counted. REORDER_TIMEOUT and every other register take
 effect at once, without the sequencer.
 
+Close, drain and flush at the ingress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer closes queues at bcf_ing_seg with two class masks, one for the unicast VOQs and one for the
+multicast queues, so a change of class count sets bits 4 to 7 of both and a change of mode sets all of
+them. A packet whose queue is closed at its first beat is dropped as closed (reason 4, ING:0005). Packets
+admitted before the close are still written and enqueued, and they belong to the drain.
+
+bcf_ing_buf tells the sequencer, for each class, when it holds no buffer of that class and no admitted
+packet of the class is still on its way in (``classes_empty``). The bit counts the VOQs and the multicast
+queue of the class together, and a buffer being freed in the background still counts. A drain of classes
+ends as soon as every affected class reads empty, so it waits for DRAIN_TIMEOUT only when packets are
+held, for example while ENABLE is 0.
+
+The flush request names classes (``bcf_voq_flush_t``). bcf_ing_buf first waits until no admitted packet of
+those classes is on its way in. It then steps through the VOQs of the classes, node by node, and after them
+through their multicast queues, one queue per cycle in which the queue's pointer bank has nothing else
+to do. A queue that holds packets is emptied at once, and its packets, a partly sent head packet
+included, are added to ING:0100. Its chain of buffers is parked in the queue's pointer row, so the queue
+can take new packets right away. A queue that a pick holds open is passed over, and the walk is repeated
+while a pass has met an open queue, three passes at most. The pick reads what it was granted, and the
+next pass flushes the rest. ``flush_done`` is raised for one cycle after the last pass. With 8,192 VOQs a
+pass over four classes takes about 4,100 cycles.
+
+A pick can stay open for as long as its rows cannot leave, for example while ENABLE is 0 or every link
+is under XOFF. Its queue is then left as it is after the third pass, and its packets are sent once the
+rows move again, later than the change. The flush never waits for a pick beyond those passes, so a
+stalled fabric cannot hold up a mode change.
+
+After ``flush_done`` a last pass hands the parked chains to the dequeue engine, which frees each one
+between picks in the way it frees cut packets. The buffers count as used, and against their class, until
+they are free, so ``classes_empty`` rises only then. This pass waits for the dequeue engine, and the next
+flush request is taken only when it has ended.
+
+The queues must be closed before the flush is requested, because a packet admitted after its queue has
+been passed stays queued. The multicast queues of a class may be flushed only once the replication
+engine has reported its own flush done (see Multicast), so bcf_top sends the request to bcf_ing_buf
+after that report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 8 18 36
+
+   * - Unit
+     - Port
+     - Dir
+     - Type
+     - Meaning
+   * - bcf_ing_seg
+     - ``close_voq``
+     - in
+     - ``[CLASSES-1:0]``
+     - Unicast VOQs of class c are closed while bit c is set
+   * - bcf_ing_seg
+     - ``close_mcast``
+     - in
+     - ``[CLASSES-1:0]``
+     - The multicast queue of class c is closed while bit c is set
+   * - bcf_ing_buf
+     - ``flush_valid``, ``flush_ready``
+     - in, out
+     - 1 each
+     - Flush request, taken when both are high. Ready is low from a request until the parked chains
+       have all been handed out
+   * - bcf_ing_buf
+     - ``flush``
+     - in
+     - ``bcf_voq_flush_t``
+     - Classes whose VOQs and multicast queues are flushed
+   * - bcf_ing_buf
+     - ``flush_done``
+     - out
+     - 1
+     - One-cycle pulse after the last marking pass
+   * - bcf_ing_buf
+     - ``classes_empty``
+     - out
+     - ``[CLASSES-1:0]``
+     - Bit c is set while no buffer of class c is held and no admitted packet of class c is on its way in
+
 Errors
 ------
 
@@ -1305,6 +1385,10 @@ Where two events meet on one address or resource, the outcome is as follows.
      - The new value applies from the next cycle to everything, the cells already waiting included.
    * - A GROUPS write while the group is being replicated
      - Each packet uses the mask it read, old or new, for all of its copies.
+   * - A mode-change flush of a queue that a pick holds open
+     - The pick reads the rows it was granted, and the next pass of the flush takes what is left once the
+       pick has closed the queue. A pick still open after the third pass keeps its queue unflushed. Every
+       packet is either sent or counted in ING:0100, never both.
    * - A grant and a flush for one VOQ
      - The order is free. Either the grant is applied and returned by the flush, or it is dropped and
        counted. Conservation holds both ways.

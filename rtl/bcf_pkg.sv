@@ -346,6 +346,8 @@ package bcf_pkg;
     logic [CLASS_W-1:0] tc;
     logic [DP_W-1:0]    dp;
     logic [LEN_W-1:0]   len;
+    logic [PORT_W-1:0]  port;
+    logic [GROUP_W-1:0] group;
   } bcf_beat_t;
 
   // bcf_ing_buf to bcf_voq_ctl and bcf_ing_sched: a packet enqueued

@@ -21,10 +21,12 @@ module tb_ing_buf;
   localparam int unsigned SEG_BAD_PORT = 'h0002;
   localparam int unsigned SEG_BAD_CLASS = 'h0003;
   localparam int unsigned SEG_UNREADY = 'h0004;
+  localparam int unsigned SEG_CLOSED = 'h0005;
   localparam int unsigned SEG_BAD_KEEP = 'h0006;
   localparam int unsigned SEG_BAD_LENGTH = 'h0007;
   localparam int unsigned SEG_REFUSED = 'h0008;
   localparam int unsigned SEG_CUT = 'h0009;
+  localparam int unsigned BUF_FLUSHED = 'h0100;
   localparam int unsigned BUF_GAUGE = 'h0101;
 
   // Internal counts of bcf_ing_buf, read through the hierarchy
@@ -38,6 +40,7 @@ module tb_ing_buf;
     FATE_PORT,
     FATE_CLASS,
     FATE_UNREADY,
+    FATE_CLOSED,
     FATE_KEEP,
     FATE_LENGTH,
     FATE_ABORT_KEEP,
@@ -63,6 +66,11 @@ module tb_ing_buf;
   logic [KEEP_W-1:0] s_axis_tkeep;
   bcf_in_user_t s_axis_tuser;
   logic [NODES-1:0] ready_vec;
+  logic [CLASSES-1:0] close_voq, close_mcast, mcast_full, classes_empty;
+  logic mcast_enq_valid;
+  bcf_mcast_enq_t mcast_enq;
+  logic flush_valid, flush_ready, flush_done;
+  bcf_voq_flush_t flush;
   logic adm_req_valid, adm_rsp_valid;
   bcf_adm_req_t adm_req;
   bcf_adm_rsp_t adm_rsp;
@@ -93,6 +101,8 @@ module tb_ing_buf;
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
       .ready_vec    (ready_vec),
+      .close_voq    (close_voq),
+      .close_mcast  (close_mcast),
       .adm_req_valid(adm_req_valid),
       .adm_req      (adm_req),
       .adm_rsp_valid(adm_rsp_valid),
@@ -121,6 +131,9 @@ module tb_ing_buf;
       .beat          (beat),
       .enq_valid     (enq_valid),
       .enq           (enq),
+      .mcast_enq_valid(mcast_enq_valid),
+      .mcast_enq     (mcast_enq),
+      .mcast_full    (mcast_full),
       .job_valid     (job_valid),
       .job_ready     (job_ready),
       .job           (job),
@@ -129,6 +142,11 @@ module tb_ing_buf;
       .row_ready     (row_ready),
       .row           (row),
       .cut_valid     (cut_valid),
+      .flush_valid   (flush_valid),
+      .flush_ready   (flush_ready),
+      .flush         (flush),
+      .flush_done    (flush_done),
+      .classes_empty (classes_empty),
       .tbl_req_valid (tbl_req_valid),
       .tbl_req       (tbl_req),
       .tbl_rsp_valid (buf_rsp_valid),
@@ -227,8 +245,10 @@ module tb_ing_buf;
       return FATE_PORT;
     if (int'(p.user.tc) >= classes) return FATE_CLASS;
     if (!p.user.mcast && !ready_vec[p.user.node]) return FATE_UNREADY;
+    if (p.user.mcast ? close_mcast[p.user.tc] : close_voq[p.user.tc]) return FATE_CLOSED;
     if (p.keep_fault == 0) return FATE_KEEP;
     if (p.beats == 1 && p.len < PKT_MIN) return FATE_LENGTH;
+    if (p.user.mcast && mcast_full[p.user.tc]) return FATE_REFUSED;
     for (int index = 1; index < p.beats; index++) begin
       if (index == p.keep_fault) return FATE_ABORT_KEEP;
       if (index >= int'(MAX_BEATS)) return FATE_ABORT_LENGTH;
@@ -388,7 +408,17 @@ module tb_ing_buf;
         end
         p.enq_cycle = cycle;
         q_list[p.queue].push_back(p.id);
+        if (mcast_enq_valid != p.user.mcast) begin
+          fail($sformatf("packet %0d: multicast descriptor %0d", p.id, mcast_enq_valid));
+        end else if (mcast_enq_valid && (int'(mcast_enq.tc) != p.tc
+            || mcast_enq.port != p.user.port || mcast_enq.group != p.user.group
+            || int'(mcast_enq.len) != p.len)) begin
+          fail($sformatf("packet %0d: multicast descriptor %0d/%0h/%0h/%0d", p.id, mcast_enq.tc,
+                         mcast_enq.port, mcast_enq.group, mcast_enq.len));
+        end
       end
+    end else if (rst_n && mcast_enq_valid) begin
+      fail("multicast descriptor without an enqueue");
     end
   end
 
@@ -418,13 +448,20 @@ module tb_ing_buf;
   int row_shown_cycle;
   bit row_shown;
 
+  // Classes whose queues get no new pick, while a flush is on its way
+  logic [CLASSES-1:0] hold_classes = '0;
+
+  function automatic int class_of(input int queue);
+    return queue >= int'(CFG.voqs) ? queue - int'(CFG.voqs) : queue % int'(CLASSES);
+  endfunction
+
   function automatic int backlog_queue();
     int start;
     start = $urandom_range(QUEUES - 1);
     for (int step = 0; step < int'(QUEUES); step++) begin
       int queue;
       queue = (start + step) % QUEUES;
-      if (!q_busy[queue] && q_list[queue].size() != 0) return queue;
+      if (!q_busy[queue] && q_list[queue].size() != 0 && !hold_classes[class_of(queue)]) return queue;
     end
     return -1;
   endfunction
@@ -780,6 +817,8 @@ module tb_ing_buf;
     end
   end
 
+  int flushed_total = 0;
+
   // Model reset with the DUT
   task automatic reset_model();
     tx_list.delete();
@@ -794,6 +833,7 @@ module tb_ing_buf;
     pkts.delete();
     foreach (buf_state[buffer]) buf_state[buffer] = BUF_IS_FREE;
     foreach (fate_count[fate]) fate_count[fate] = 0;
+    flushed_total = 0;
     owned = 0;
     last_job_last = 1'b1;
     stop_next = 1'b0;
@@ -936,6 +976,8 @@ module tb_ing_buf;
     expect_counter(SEG_BAD_PORT, fate_count[FATE_PORT], {phase, " bad port"});
     expect_counter(SEG_BAD_CLASS, fate_count[FATE_CLASS], {phase, " bad class"});
     expect_counter(SEG_UNREADY, fate_count[FATE_UNREADY], {phase, " unready"});
+    expect_counter(SEG_CLOSED, fate_count[FATE_CLOSED], {phase, " closed"});
+    expect_counter(BUF_FLUSHED, flushed_total, {phase, " flushed"});
     expect_counter(SEG_BAD_KEEP, fate_count[FATE_KEEP] + fate_count[FATE_ABORT_KEEP], {
                    phase, " bad keep"});
     expect_counter(SEG_BAD_LENGTH, fate_count[FATE_LENGTH] + fate_count[FATE_ABORT_LENGTH], {
@@ -1043,7 +1085,7 @@ module tb_ing_buf;
     send(make_packet(PKT_MAX + 1, good_user(0, 3, 2, 1'b0), MAX_BEATS));
     drain("drops");
     for (int fate = 0; fate < FATES; fate++) begin
-      if (fate != FATE_REFUSED && fate != FATE_CUT && fate_count[fate] == 0
+      if (fate != FATE_REFUSED && fate != FATE_CUT && fate != FATE_CLOSED && fate_count[fate] == 0
           && !(fate == FATE_PORT && NODE_LIMIT == NODES)) begin
         fail($sformatf("drop phase made no packet of fate %0d", fate));
       end
@@ -1381,6 +1423,172 @@ module tb_ing_buf;
     drain("exhaustion");
   endtask
 
+  // Multicast admission: a class whose mcast_full bit is set refuses multicast packets only
+  task automatic phase_mcast_full();
+    int refused_before;
+    default_knobs();
+    refused_before = fate_count[FATE_REFUSED];
+    mcast_full = CLASSES'($urandom_range(254, 1));
+    for (int index = 0; index < 160; index++) begin
+      bcf_in_user_t user;
+      user = random_user();
+      user.mcast = 1'(index % 2);
+      send(make_packet(random_len(), user));
+    end
+    wait_sent();
+    repeat (10) @(negedge clk);
+    mcast_full = '0;
+    drain("multicast admission");
+    if (fate_count[FATE_REFUSED] == refused_before) fail("no multicast packet met mcast_full");
+    $display("multicast admission: %0d refused under mcast_full",
+             fate_count[FATE_REFUSED] - refused_before);
+  endtask
+
+  // Mode-change flush of some classes. A held pick keeps one flushed queue open with its rows
+  // stalled: released after the first pass has met it, the next pass flushes the rest, and
+  // stalled through the whole flush, the queue keeps its packets and the flush still ends.
+  typedef enum int {
+    FLUSH_TRAFFIC,
+    FLUSH_RELEASED,
+    FLUSH_STALLED
+  } flush_case_e;
+
+  int flush_busy_answers = 0;
+  int flush_dones = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_buf.answer_valid && u_buf.answer.busy) flush_busy_answers++;
+    if (rst_n && flush_done) flush_dones++;
+  end
+
+  function automatic bit held_jobs_waiting();
+    if (job_shown != null && hold_classes[class_of(job_shown.pick.queue)]) return 1'b1;
+    foreach (to_issue[index]) if (hold_classes[class_of(to_issue[index].pick.queue)]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit held_picks_busy();
+    foreach (q_busy[queue]) if (q_busy[queue] && hold_classes[class_of(queue)]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic phase_flush(input flush_case_e flush_case);
+    bit busy;
+    logic [CLASSES-1:0] mask;
+    logic [CLASSES-1:0] holding;
+    int flushed_model;
+    int flushed_before;
+    int busy_before;
+    int waited;
+    int busy_queue;
+    int dones_before;
+    busy = flush_case != FLUSH_TRAFFIC;
+    default_knobs();
+    sched_on = 1'b0;
+    send_random(BUFFERS / 80);
+    wait_sent();
+    while (expect_enq.size() != 0) @(negedge clk);
+    repeat (10) @(negedge clk);
+
+    // Classes that hold data read as not empty
+    holding = '0;
+    foreach (q_list[queue]) if (q_list[queue].size() != 0) holding[class_of(queue)] = 1'b1;
+    if ((classes_empty & holding) != '0) fail("a class holding packets reads as empty");
+
+    mask = CLASSES'($urandom_range(254, 1)) & holding;
+    if (mask == '0) mask = holding & -holding;
+    // The held pick takes part of its queue, more than the rows that fit between the walk and
+    // the stalled row port
+    busy_queue = -1;
+    if (busy) begin
+      foreach (q_list[queue]) begin
+        if (q_list[queue].size() != 0
+            && (busy_queue < 0 || backlog_cells(queue) > backlog_cells(busy_queue))) begin
+          busy_queue = queue;
+        end
+      end
+      if (backlog_cells(busy_queue) <= 12) fail("no queue for a held pick");
+      mask[class_of(busy_queue)] = 1'b1;
+      ready_pct = 0;
+      repeat (3) @(negedge clk);
+      allowance_min = 10;
+      allowance_max = 10;
+      plan_pick(busy_queue);
+      while (to_issue.size() != 0 || job_shown != null) @(negedge clk);
+    end
+
+    // Close, then flush while the other classes keep their traffic
+    hold_classes = mask;
+    close_voq = mask;
+    close_mcast = mask;
+    flushed_before = flushed_total;
+    busy_before = flush_busy_answers;
+    if (!busy) begin
+      sched_on = 1'b1;
+      send_random(150, 5);
+      while (held_jobs_waiting()) @(negedge clk);
+    end
+    if (!flush_ready) fail("the flush port is not ready");
+    dones_before = flush_dones;
+    flush_valid = 1'b1;
+    flush.classes = mask;
+    @(negedge clk);
+    flush_valid = 1'b0;
+    if (flush_case == FLUSH_RELEASED) begin
+      waited = 0;
+      while (flush_busy_answers == busy_before && waited < 100000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (flush_busy_answers == busy_before) fail("the flush never met the held pick");
+      ready_pct = 100;
+    end
+    waited = 0;
+    while (flush_dones == dones_before && waited < 400000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (flush_dones != dones_before + 1) fail("no flush_done");
+    if (flush_case == FLUSH_STALLED) begin
+      if (flush_busy_answers - busy_before != 3) fail("the stalled pick was not met in three passes");
+      ready_pct = 100;
+    end
+    wait_sent();
+    repeat (10) @(negedge clk);
+    while (held_picks_busy()) @(negedge clk);
+
+    // What the model still holds in the flushed classes is what the flush took
+    flushed_model = 0;
+    foreach (q_list[queue]) begin
+      if (mask[class_of(queue)] && !(flush_case == FLUSH_STALLED && queue == busy_queue)) begin
+        flushed_model += q_list[queue].size();
+        foreach (q_list[queue][index]) pkts.delete(q_list[queue][index]);
+        q_list[queue].delete();
+        q_off[queue] = 0;
+      end
+    end
+    flushed_total += flushed_model;
+    expect_counter(BUF_FLUSHED, flushed_total, "flushed packets");
+    waited = 0;
+    while ((classes_empty & mask) != mask && waited < 100000 && flush_case != FLUSH_STALLED) begin
+      @(negedge clk);
+      waited++;
+    end
+    if ((classes_empty & mask) != mask && flush_case != FLUSH_STALLED) begin
+      fail("flushed classes never read as empty");
+    end
+    $display("flush of classes %02h %s: %0d packets, %0d busy rows met", mask, flush_case.name(),
+             flushed_model, flush_busy_answers - busy_before);
+
+    close_voq = '0;
+    close_mcast = '0;
+    hold_classes = '0;
+    sched_on = 1'b1;
+    default_knobs();
+    drain("flush");
+    if (classes_empty != '1) fail("classes not empty after the drain");
+  endtask
+
   // Reset in the middle of traffic, then a packet and a job in the first cycle after it
   task automatic phase_reset();
     for (int round = 0; round < 3; round++) begin
@@ -1429,6 +1637,11 @@ module tb_ing_buf;
     s_axis_tkeep = '0;
     s_axis_tlast = 1'b0;
     s_axis_tuser = '0;
+    close_voq = '0;
+    close_mcast = '0;
+    mcast_full = '0;
+    flush_valid = 1'b0;
+    flush = '0;
     job_valid = 1'b0;
     job = '0;
     job_stop = 1'b0;
@@ -1459,6 +1672,14 @@ module tb_ing_buf;
     restart(4);
     phase_exhaustion();
     check_counters("exhaustion");
+    phase_mcast_full();
+    check_counters("multicast admission");
+    phase_flush(FLUSH_RELEASED);
+    check_counters("flush with a released pick");
+    phase_flush(FLUSH_STALLED);
+    check_counters("flush with a stalled pick");
+    phase_flush(FLUSH_TRAFFIC);
+    check_counters("flush under traffic");
     phase_reset();
     phase_random(800);
     check_counters("final");
@@ -1484,6 +1705,21 @@ module tb_ing_buf;
       $fatal(1);
     end
     $finish(0);
+  end
+
+  // Progress watchdog: something must move while the model still waits for traffic
+  localparam int unsigned STALL_LIMIT = 50_000;
+  int unsigned last_progress = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || s_axis_tvalid && s_axis_tready || row_valid && row_ready || enq_valid
+        || job_valid && job_ready || u_buf.flush_issue || u_buf.free_valid
+        || expect_enq.size() == 0 && issued.size() == 0 && tx_list.size() == 0) begin
+      last_progress = cycle;
+    end else if (cycle - last_progress > STALL_LIMIT) begin
+      $display("FAIL watchdog: no progress for %0d cycles", STALL_LIMIT);
+      $fatal(1);
+    end
   end
 
   // Cycle watchdog

@@ -1,7 +1,7 @@
 # bcf_ing_sched unit test
 ING_SCHED_BUILD := build/ing_sched
 ING_SCHED_RTL := rtl/ing/bcf_ing_pick.sv rtl/ing/bcf_ing_issue.sv rtl/ing/bcf_ing_pack.sv \
-  rtl/ing/bcf_ing_sched.sv
+  rtl/ing/bcf_ing_mcast_bucket.sv rtl/ing/bcf_ing_mcast.sv rtl/ing/bcf_ing_sched.sv
 
 .PHONY: test-ing_sched
 TESTS += test-ing_sched

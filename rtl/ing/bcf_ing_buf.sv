@@ -4,7 +4,9 @@
 // engine does not read in that cycle, and link each buffer to its successor one beat later.
 // A packet becomes visible when its enqueue passes the pointer pipeline, which also links it
 // behind the queue's tail. A packet cut short by an empty free list, or aborted by bcf_ing_seg,
-// goes onto a discard queue that the dequeue engine walks and frees between picks.
+// goes onto a discard queue that the dequeue engine walks and frees between picks. A mode-change
+// flush steps through the queues of its classes in the pointer pipeline, empties each one and
+// hands its list to the dequeue engine, which frees it in the same way.
 module bcf_ing_buf
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
@@ -14,6 +16,8 @@ module bcf_ing_buf
     parameter type adm_rsp_t = bcf_adm_rsp_t,
     parameter type beat_t = bcf_beat_t,
     parameter type enq_t = bcf_enq_t,
+    parameter type mcast_enq_t = bcf_mcast_enq_t,
+    parameter type flush_t = bcf_voq_flush_t,
     parameter type job_t = bcf_job_t,
     parameter type row_t = bcf_row_t,
     parameter type tbl_req_t = bcf_tbl_req_t,
@@ -34,6 +38,10 @@ module bcf_ing_buf
     output logic enq_valid,
     output enq_t enq,
 
+    output logic               mcast_enq_valid,
+    output mcast_enq_t         mcast_enq,
+    input  logic [CLASSES-1:0] mcast_full,
+
     input  logic job_valid,
     output logic job_ready,
     input  job_t job,
@@ -44,6 +52,12 @@ module bcf_ing_buf
     output row_t row,
 
     output logic cut_valid,
+
+    input  logic                 flush_valid,
+    output logic                 flush_ready,
+    input  flush_t               flush,
+    output logic                 flush_done,
+    output logic   [CLASSES-1:0] classes_empty,
 
     input  logic                     tbl_req_valid,
     input  tbl_req_t                 tbl_req,
@@ -65,6 +79,11 @@ module bcf_ing_buf
   localparam int unsigned OPEN_DEPTH = 4;
   localparam int unsigned OPEN_COUNT_W = $clog2(OPEN_DEPTH + 1);
   localparam logic [QINDEX_W-1:0] DISCARD_INDEX = QINDEX_W'(CFG.voqs + CFG.classes);
+  localparam int unsigned UNIT_W = VOQ_W - CLASS_W;
+  localparam int unsigned UNITS = CFG.voqs / CFG.classes;
+  localparam int unsigned INFLIGHT_W = 4;
+  localparam int unsigned LIST_DEPTH = 4;
+  localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
 
   if (BUFFERS % BUF_BANKS != 0 || BUFFERS > (1 << BUF_W)) begin : g_bad_buffers
     $error("bcf_ing_buf: %0d buffers do not fit four banks of %0d-bit numbers", BUFFERS, BUF_W);
@@ -269,6 +288,8 @@ module bcf_ing_buf
   logic                          enq_op_discard;
   logic         [  QINDEX_W-1:0] enq_op_index;
   logic         [   QUEUE_W-1:0] enq_op_queue;
+  logic         [    PORT_W-1:0] enq_op_port;
+  logic         [   GROUP_W-1:0] enq_op_group;
   bcf_ing_enq_t                  enq_op;
   logic         [PTR_BANK_W-1:0] enq_op_bank;
 
@@ -283,6 +304,8 @@ module bcf_ing_buf
   always_ff @(posedge clk) begin
     enq_op_discard <= !pkt_enq;
     enq_op_queue   <= beat.queue;
+    enq_op_port    <= beat.port;
+    enq_op_group   <= beat.group;
     if (pkt_enq) begin
       enq_op_index <= queue_index(beat.queue, QINDEX_W'(CFG.voqs));
       enq_op.first <= pkt_count == '0 ? write_buffer : pkt_first;
@@ -372,6 +395,12 @@ module bcf_ing_buf
   logic              [PTR_BANKS-1:0][        TAG_W-1:0] closed_tag;
   logic              [PTR_BANKS-1:0]                    cap_flag;
   logic              [ QINDEX_W-1:0]                    adm_index;
+  logic              [PTR_BANKS-1:0]                    flush_op_valid;
+  logic              [PTR_BANKS-1:0]                    flush_op_ready;
+  logic              [PTR_ROW_W-1:0]                    flush_op_row;
+  logic                                                 flush_op_take;
+  logic              [PTR_BANKS-1:0]                    flushed_valid;
+  bcf_ing_flushed_t  [PTR_BANKS-1:0]                    flushed;
 
   for (genvar bank = 0; bank < PTR_BANKS; bank++) begin : g_ptr
     bcf_ing_ptr #(
@@ -397,7 +426,13 @@ module bcf_ing_buf
         .opened_valid(opened_valid[bank]),
         .opened      (opened[bank]),
         .closed_valid(closed_valid[bank]),
-        .closed_tag  (closed_tag[bank]),
+        .closed_tag   (closed_tag[bank]),
+        .flush_valid  (flush_op_valid[bank]),
+        .flush_ready  (flush_op_ready[bank]),
+        .flush_row    (flush_op_row),
+        .flush_take   (flush_op_take),
+        .flushed_valid(flushed_valid[bank]),
+        .flushed      (flushed[bank]),
         .cap_row     (PTR_ADDR_W'(ptr_row(adm_index))),
         .cap_flag    (cap_flag[bank])
     );
@@ -410,15 +445,19 @@ module bcf_ing_buf
   logic [ QUEUE_W-1:0] enq_next_queue;
   logic [QINDEX_W-1:0] enq_next_index;
   logic [   LEN_W-1:0] enq_next_len;
+  logic [  PORT_W-1:0] enq_next_port;
+  logic [ GROUP_W-1:0] enq_next_group;
   logic [QINDEX_W-1:0] enq_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enq_next_valid <= 1'b0;
-      enq_valid      <= 1'b0;
+      enq_next_valid  <= 1'b0;
+      enq_valid       <= 1'b0;
+      mcast_enq_valid <= 1'b0;
     end else begin
-      enq_next_valid <= enq_op_valid && !enq_op_discard;
-      enq_valid      <= enq_next_valid;
+      enq_next_valid  <= enq_op_valid && !enq_op_discard;
+      enq_valid       <= enq_next_valid;
+      mcast_enq_valid <= enq_next_valid && enq_next_queue[VOQ_W];
     end
   end
 
@@ -426,9 +465,221 @@ module bcf_ing_buf
     enq_next_queue <= enq_op_queue;
     enq_next_index <= enq_op_index;
     enq_next_len   <= enq_op.len;
+    enq_next_port  <= enq_op_port;
+    enq_next_group <= enq_op_group;
+    mcast_enq      <= '{
+        tc: enq_next_queue[CLASS_W-1:0],
+        port: enq_next_port,
+        group: enq_next_group,
+        len: enq_next_len
+    };
     enq.queue      <= enq_next_queue;
     enq.bytes      <= enq_next_len;
     enq_index      <= enq_next_index;
+  end
+
+  // Mode-change flush
+  // We wait until no admitted packet of the flushed classes is still on its way in, then send one
+  // marking op a cycle through the pointer banks, over the VOQs of those classes and then their
+  // multicast queues. A marking op empties a queue, counts its packets and parks its chain in the
+  // row. A row that a pick holds open is passed over, and the pass is run again, up to
+  // MARK_PASSES times, so that a pick stalled for good cannot hold up the mode change. After
+  // flush_done a taking pass hands the parked chains to the dequeue engine as it has room, so
+  // the frees never hold up the change either. Answers come back two cycles after the op.
+  typedef enum logic [2:0] {
+    FLUSH_IDLE,
+    FLUSH_SETTLE,
+    FLUSH_MARK,
+    FLUSH_MARK_END,
+    FLUSH_TAKE,
+    FLUSH_TAKE_END
+  } flush_state_e;
+
+  localparam int unsigned MARK_PASSES = 3;
+
+  flush_state_e                      flush_state;
+  logic         [       CLASSES-1:0] flush_classes;
+  logic         [        UNIT_W-1:0] flush_unit;
+  logic         [       CLASS_W-1:0] flush_tc;
+  logic                              flush_mcast;
+  logic                              flush_retry;
+  logic         [               1:0] flush_passes;
+  logic         [               1:0] flush_quiet;
+  logic         [      QINDEX_W-1:0] flush_index;
+  logic         [    PTR_BANK_W-1:0] flush_bank;
+  logic                              flush_walking;
+  logic                              flush_issue;
+  logic                              flush_last;
+  logic         [               1:0] flush_pending;
+  logic         [       CLASS_W-1:0] flush_pending_tc    [2];
+  logic         [       CLASS_W-1:0] flush_first_tc;
+  logic         [       CLASS_W-1:0] flush_next_tc;
+  logic                              flush_tc_wraps;
+  logic         [       CLASSES-1:0] inflight_any;
+  logic                              answer_valid;
+  bcf_ing_flushed_t                  answer;
+  logic                              list_valid;
+  logic                              list_ready;
+  logic                              list_in_ready;
+  bcf_ing_flush_list_t               list_head;
+  logic         [  LIST_COUNT_W-1:0] list_count;
+  logic                              list_room;
+  logic         [              31:0] flushed_packets;
+
+  // Next class of the mask above the current one, or the lowest one when none is above
+  always_comb begin
+    flush_first_tc = '0;
+    flush_next_tc  = '0;
+    flush_tc_wraps = 1'b1;
+    for (int tc = CLASSES - 1; tc >= 0; tc--) begin
+      if (flush_classes[tc]) begin
+        flush_first_tc = CLASS_W'(tc);
+        if (CLASS_W'(tc) > flush_tc) begin
+          flush_next_tc  = CLASS_W'(tc);
+          flush_tc_wraps = 1'b0;
+        end
+      end
+    end
+    if (flush_tc_wraps) begin
+      flush_next_tc = flush_first_tc;
+    end
+  end
+
+  assign flush_index = flush_mcast ? QINDEX_W'(CFG.voqs) + QINDEX_W'(flush_tc)
+                                   : QINDEX_W'({flush_unit, flush_tc});
+  assign flush_bank = ptr_bank(flush_index);
+  assign flush_op_row = ptr_row(flush_index);
+  assign list_room = 32'(list_count) + 32'(flush_pending[0]) + 32'(flush_pending[1]) < LIST_DEPTH;
+  assign flush_walking = flush_state == FLUSH_MARK || flush_state == FLUSH_TAKE && list_room;
+  assign flush_issue = flush_walking && flush_op_ready[flush_bank];
+  assign flush_last = flush_mcast && flush_tc_wraps;
+  assign flush_ready = flush_state == FLUSH_IDLE;
+  assign flush_op_take = flush_state == FLUSH_TAKE;
+
+  always_comb begin
+    flush_op_valid = '0;
+    flush_op_valid[flush_bank] = flush_issue;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_state   <= FLUSH_IDLE;
+      flush_classes <= '0;
+      flush_unit    <= '0;
+      flush_tc      <= '0;
+      flush_mcast   <= 1'b0;
+      flush_retry   <= 1'b0;
+      flush_passes  <= '0;
+      flush_quiet   <= '0;
+      flush_pending <= '0;
+      flush_done    <= 1'b0;
+    end else begin
+      flush_pending <= {flush_pending[0], flush_issue};
+      flush_done    <= 1'b0;
+      if (answer_valid && answer.busy) begin
+        flush_retry <= 1'b1;
+      end
+      if (flush_issue) begin
+        flush_tc <= flush_next_tc;
+        if (flush_tc_wraps && 32'(flush_unit) == UNITS - 1) begin
+          flush_mcast <= 1'b1;
+        end else if (flush_tc_wraps && !flush_mcast) begin
+          flush_unit <= flush_unit + 1'b1;
+        end
+      end
+      unique case (flush_state)
+        FLUSH_IDLE: begin
+          if (flush_valid) begin
+            flush_state   <= FLUSH_SETTLE;
+            flush_classes <= flush.classes;
+            flush_quiet   <= '0;
+            flush_passes  <= '0;
+          end
+        end
+        FLUSH_SETTLE: begin
+          flush_unit  <= '0;
+          flush_tc    <= flush_first_tc;
+          flush_mcast <= 1'b0;
+          flush_retry <= 1'b0;
+          if ((inflight_any & flush_classes) != '0) begin
+            flush_quiet <= '0;
+          end else if (flush_quiet != '1) begin
+            flush_quiet <= flush_quiet + 1'b1;
+          end else if (flush_classes == '0) begin
+            flush_state <= FLUSH_IDLE;
+            flush_done  <= 1'b1;
+          end else begin
+            flush_state <= FLUSH_MARK;
+          end
+        end
+        FLUSH_MARK: begin
+          if (flush_issue && flush_last) begin
+            flush_state  <= FLUSH_MARK_END;
+            flush_passes <= flush_passes + 1'b1;
+          end
+        end
+        FLUSH_MARK_END: begin
+          if (flush_pending == '0) begin
+            flush_state <= flush_retry && 32'(flush_passes) < MARK_PASSES ? FLUSH_MARK : FLUSH_TAKE;
+            flush_done  <= !(flush_retry && 32'(flush_passes) < MARK_PASSES);
+            flush_unit  <= '0;
+            flush_tc    <= flush_first_tc;
+            flush_mcast <= 1'b0;
+            flush_retry <= 1'b0;
+          end
+        end
+        FLUSH_TAKE: begin
+          if (flush_issue && flush_last) begin
+            flush_state <= FLUSH_TAKE_END;
+          end
+        end
+        default: begin
+          if (flush_pending == '0) begin
+            flush_state <= FLUSH_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flush_pending_tc[0] <= flush_tc;
+    flush_pending_tc[1] <= flush_pending_tc[0];
+  end
+
+  // One answer at most per cycle, since one op issues per cycle at a fixed latency
+  always_comb begin
+    answer_valid = |flushed_valid;
+    answer = '0;
+    for (int unsigned bank = 0; bank < PTR_BANKS; bank++) begin
+      if (flushed_valid[bank]) begin
+        answer = flushed[bank];
+      end
+    end
+  end
+
+  bcf_fifo #(
+      .data_t(bcf_ing_flush_list_t),
+      .DEPTH (LIST_DEPTH)
+  ) u_lists (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (answer_valid && answer.listed),
+      .in_ready   (list_in_ready),
+      .in         ('{tc: flush_pending_tc[1], head: answer.head, tail: answer.tail}),
+      .out_valid  (list_valid),
+      .out_ready  (list_ready),
+      .out        (list_head),
+      .count      (list_count),
+      .almost_full()
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_packets <= '0;
+    end else if (answer_valid && answer.taken) begin
+      flushed_packets <= flushed_packets + 32'(answer.packets);
+    end
   end
 
   // Dequeue engine
@@ -450,6 +701,9 @@ module bcf_ing_buf
       .row_ready      (row_ready),
       .row            (row),
       .discard_waiting(discard_used != '0),
+      .flush_list_valid(list_valid),
+      .flush_list_ready(list_ready),
+      .flush_list     (list_head),
       .open_valid     (open_valid),
       .open_op        (open_op),
       .open_room      (open_room),
@@ -477,7 +731,8 @@ module bcf_ing_buf
   );
 
   // Buffers are charged to a class when written and returned when freed. A lost packet moves its
-  // buffers from its class to the discard count at once.
+  // buffers from its class to the discard count at once. Flushed lists stay with their class until
+  // they are freed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_used   <= '0;
@@ -515,6 +770,8 @@ module bcf_ing_buf
   logic                                cap_hit;
   logic                                guaranteed_ok;
   logic                                shared_ok;
+  logic                                mcast_refused;
+  logic                                admit_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,25 +800,53 @@ module bcf_ing_buf
   always_ff @(posedge clk) begin
     adm_held      <= adm_req;
     adm_rsp       <= '0;
-    adm_rsp.admit <= !cap_hit && (guaranteed_ok || shared_ok);
+    adm_rsp.admit <= admit_now;
   end
 
   assign adm_index = queue_index(adm_held.queue, QINDEX_W'(CFG.voqs));
   assign cap_hit = cap_flag[ptr_bank(adm_index)];
   assign guaranteed_ok = class_used[adm_held.tc] < COUNT_W'(csr.guaranteed[adm_held.tc]);
   assign shared_ok = shared_used < COUNT_W'(csr.shared_threshold[adm_held.tc][adm_held.dp]);
+  assign mcast_refused = adm_held.queue[VOQ_W] && mcast_full[adm_held.tc];
+  assign admit_now = !cap_hit && (guaranteed_ok || shared_ok) && !mcast_refused;
+
+  // Admitted packets of each class until their last beat, so that a flush or a drain does not
+  // miss a packet on its way in
+  logic [CLASSES-1:0][INFLIGHT_W-1:0] inflight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight      <= '0;
+      classes_empty <= '0;
+    end else begin
+      for (int unsigned tc = 0; tc < CLASSES; tc++) begin
+        inflight[tc] <= inflight[tc] + INFLIGHT_W'(adm_check && admit_now && adm_held.tc == CLASS_W'(tc))
+                      - INFLIGHT_W'(beat_valid && beat.last && beat.tc == CLASS_W'(tc));
+        classes_empty[tc] <= class_used[tc] == '0 && inflight[tc] == '0;
+      end
+    end
+  end
+
+  for (genvar tc = 0; tc < CLASSES; tc++) begin : g_inflight
+    assign inflight_any[tc] = inflight[tc] != '0;
+
+`ifndef SYNTHESIS
+    inflight_never_wraps :
+    assert property (@(posedge clk) disable iff (!rst_n) inflight[tc] != '1);
+`endif
+  end
 
   // Counters and table port
   logic [COUNTERS-1:0][ 1:0] increment;
   logic [COUNTERS-1:0][31:0] counter;
   logic                      refused;
 
-  assign refused = adm_check && (cap_hit || !(guaranteed_ok || shared_ok));
+  assign refused = adm_check && !admit_now;
 
   always_comb begin
     increment = '0;
     increment[COUNT_ENQUEUED] = 2'(enq_valid);
-    increment[COUNT_REFUSED] = 2'(adm_check && !cap_hit && !(guaranteed_ok || shared_ok));
+    increment[COUNT_REFUSED] = 2'(adm_check && !cap_hit && !admit_now);
     increment[COUNT_REFUSED_CAP] = 2'(adm_check && cap_hit);
     increment[COUNT_CUT] = 2'(beat_valid && beat.last && !beat.abort && (pkt_cut || cut_now));
     increment[COUNT_ROWS_READ] = 2'(read_valid);
@@ -583,7 +868,7 @@ module bcf_ing_buf
   // Cuts are counted by bcf_ing_seg, which owns the drop counters
   assign cut_valid = increment[COUNT_CUT] != '0;
 
-  // Table port. No mode-change flush reaches the buffer yet, so the flushed count reads zero.
+  // Table port
   logic table_hit;
 
   assign table_hit = tbl_req_valid && tbl_req.table_id == TABLE_ING_COUNTERS
@@ -598,6 +883,9 @@ module bcf_ing_buf
       tbl_rsp_valid <= table_hit;
       tbl_rsp.error <= tbl_req.write;
       tbl_rsp.rdata <= '0;
+      if (!tbl_req.write && tbl_req.index == INDEX_FLUSHED) begin
+        tbl_rsp.rdata[31:0] <= flushed_packets;
+      end
       if (!tbl_req.write && tbl_req.index == INDEX_GAUGE) begin
         tbl_rsp.rdata[15:0]  <= 16'(free_total);
         tbl_rsp.rdata[47:32] <= 16'(used_total);
@@ -639,6 +927,16 @@ module bcf_ing_buf
   unicast_queue_exists :
   assert property (@(posedge clk) disable iff (!rst_n)
     beat_valid && !beat.queue[VOQ_W] |-> 32'(beat.queue) < CFG.voqs);
+  last_beat_was_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_valid && beat.last |-> inflight[beat.tc] != '0);
+  flush_lists_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    answer_valid && answer.listed |-> list_in_ready);
+  one_flush_answer_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(flushed_valid));
+  flush_request_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid && !flush_ready |=> flush_valid);
   admission_answers_on_time :
   assert property (@(posedge clk) disable iff (!rst_n) adm_req_valid |-> ##ADM_LATENCY adm_rsp_valid);
   no_enq_in_reset :

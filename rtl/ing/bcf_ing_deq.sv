@@ -5,7 +5,9 @@
 // walk a pick with the link RAM output fed straight back to its read address, one row a cycle, and
 // fix each buffer read a cycle ahead so that the writer can keep out of that bank. A job ends at a
 // row boundary before it would overrun its cell budget, and the pick is closed in the pointer
-// pipeline when its last job ends, at its tail or at a stop.
+// pipeline when its last job ends, at its tail or at a stop. Lists handed over by a mode-change
+// flush are walked like the discard queue, but they belong to no pointer row, so their tail is
+// freed with the rest and no close follows.
 module bcf_ing_deq
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
@@ -29,6 +31,10 @@ module bcf_ing_deq
     output row_t row,
 
     input logic discard_waiting,
+
+    input  logic                flush_list_valid,
+    output logic                flush_list_ready,
+    input  bcf_ing_flush_list_t flush_list,
 
     output logic              [PTR_BANKS-1:0]                    open_valid,
     output bcf_ing_open_op_t                                     open_op,
@@ -68,6 +74,7 @@ module bcf_ing_deq
   localparam int unsigned CLOSE_W = TAG_W;
   localparam int unsigned CLOSE_SLOT_COUNT_W = CLOSE_W + 1;
   localparam int unsigned STARVE_W = 8;
+  localparam int unsigned LIST_STARVE_W = 4;
   localparam logic [QINDEX_W-1:0] DISCARD_INDEX = QINDEX_W'(CFG.voqs + CFG.classes);
   localparam logic [PTR_BANK_W-1:0] DISCARD_BANK = ptr_bank(DISCARD_INDEX);
 
@@ -79,6 +86,7 @@ module bcf_ing_deq
     logic                first;
     logic                last;
     logic                discard;
+    logic                flush;
     logic                opened;
     logic                empty;
     bcf_ing_head_t       head;
@@ -126,6 +134,9 @@ module bcf_ing_deq
   logic                    in_pick;
   logic                    discard_queued;
   logic  [   STARVE_W-1:0] starve;
+  logic                    discard_want;
+  logic                    inject_discard;
+  logic                    inject_list;
   logic                    inject;
   logic                    accept;
   logic                    pop;
@@ -144,8 +155,14 @@ module bcf_ing_deq
   assign accept_none = job.cells == '0;
   assign accept_open = !in_pick && !accept_none;
 
-  assign inject = live && discard_waiting && !discard_queued && !in_pick && 32'(slot_count) < JOBS
-                && open_room[DISCARD_BANK] && (!job_valid || &starve);
+  // Background walks go between picks, at once when no job waits, else after a starve count
+  assign discard_want = discard_waiting && !discard_queued;
+  assign inject_discard = live && discard_want && !in_pick && 32'(slot_count) < JOBS
+                        && open_room[DISCARD_BANK] && (!job_valid || &starve);
+  assign inject_list = live && flush_list_valid && !inject_discard && !in_pick
+                     && 32'(slot_count) < JOBS && (!job_valid || &starve[LIST_STARVE_W-1:0]);
+  assign inject = inject_discard || inject_list;
+  assign flush_list_ready = inject_list;
   assign job_ready = live && !inject && 32'(slot_count) < JOBS
                    && (!accept_open || open_room[accept_bank]);
   assign accept = job_valid && job_ready;
@@ -155,7 +172,7 @@ module bcf_ing_deq
     open_valid  = '0;
     open_op.tag = slot_tail;
     open_op.row = ptr_row(accept_index);
-    if (inject) begin
+    if (inject_discard) begin
       open_valid[DISCARD_BANK] = 1'b1;
       open_op.row = ptr_row(DISCARD_INDEX);
     end else if (accept && accept_open) begin
@@ -184,12 +201,12 @@ module bcf_ing_deq
         in_pick    <= !job.last;
         pick_queue <= job.queue;
       end
-      if (inject) begin
+      if (inject_discard) begin
         discard_queued <= 1'b1;
       end else if (discard_done) begin
         discard_queued <= 1'b0;
       end
-      if (!discard_waiting || discard_queued || inject) begin
+      if (!(discard_want || flush_list_valid) || inject) begin
         starve <= '0;
       end else if (!(&starve)) begin
         starve <= starve + 1'b1;
@@ -212,7 +229,7 @@ module bcf_ing_deq
         slots[opened[bank].tag].tail   <= opened[bank].tail;
       end
     end
-    if (inject) begin
+    if (inject_discard) begin
       slots[slot_tail] <= '{
           queue_number: '0,
           index: DISCARD_INDEX,
@@ -221,10 +238,27 @@ module bcf_ing_deq
           first: 1'b1,
           last: 1'b1,
           discard: 1'b1,
+          flush: 1'b0,
           opened: 1'b0,
           empty: 1'b1,
           head: '0,
           tail: '0,
+          moved: 1'b0
+      };
+    end else if (inject_list) begin
+      slots[slot_tail] <= '{
+          queue_number: QUEUE_W'(flush_list.tc),
+          index: DISCARD_INDEX,
+          budget: '1,
+          none: 1'b0,
+          first: 1'b1,
+          last: 1'b1,
+          discard: 1'b1,
+          flush: 1'b1,
+          opened: 1'b1,
+          empty: 1'b0,
+          head: '{buffer: flush_list.head, len: '0, dp: '0, cont: 1'b0},
+          tail: flush_list.tail,
           moved: 1'b0
       };
     end else if (accept) begin
@@ -236,6 +270,7 @@ module bcf_ing_deq
           first: !in_pick,
           last: job.last,
           discard: 1'b0,
+          flush: 1'b0,
           opened: accept_none,
           empty: 1'b1,
           head: '0,
@@ -250,6 +285,8 @@ module bcf_ing_deq
   logic          [          QINDEX_W-1:0] walk_index;
   logic          [           QUEUE_W-1:0] walk_queue;
   logic                                   walk_discard;
+  logic                                   walk_flush;
+  logic          [           COUNT_W-1:0] walk_packets;
   logic          [             BUF_W-1:0] walk_tail;
   logic          [           COUNT_W-1:0] walk_reads;
   logic                                   walk_moved;
@@ -448,7 +485,7 @@ module bcf_ing_deq
   end
 
   assign pop = sel == SEL_NULL || sel == SEL_SKIP || sel == SEL_HEAD || sel_new_job;
-  assign discard_done = (ending || idle_end) && walk_discard || sel == SEL_SKIP;
+  assign discard_done = (ending || idle_end) && walk_discard && !walk_flush || sel == SEL_SKIP;
 
   always_comb begin
     if (sel == SEL_HEAD) begin
@@ -515,13 +552,16 @@ module bcf_ing_deq
       walk_index   <= next_job.index;
       walk_queue   <= next_job.queue_number;
       walk_discard <= next_job.discard;
+      walk_flush   <= next_job.flush;
       walk_tail    <= next_job.tail;
       walk_moved   <= next_job.moved || enq_hits_next;
       walk_reads   <= COUNT_W'(1);
+      walk_packets <= COUNT_W'(sel_left <= LEN_W'(ROW_BYTES));
     end else begin
       walk_moved <= walk_moved || enq_hits_walk;
       if (sel == SEL_WALK) begin
-        walk_reads <= walk_reads + 1'b1;
+        walk_reads   <= walk_reads + 1'b1;
+        walk_packets <= walk_packets + COUNT_W'(sel_left <= LEN_W'(ROW_BYTES));
       end
     end
     if (sel == SEL_WALK || sel == SEL_HEAD) begin
@@ -596,16 +636,25 @@ module bcf_ing_deq
   assign read_buffer = b_buffer;
 
   // Every row read is freed at once, except the tail, which an enqueue may still link behind
-  assign free_valid  = b_valid && b_walk && !b_at_tail;
-  assign free        = '{buffer: b_buffer, tc: walk_queue[CLASS_W-1:0], discard: walk_discard};
+  assign free_valid  = b_valid && b_walk && (!b_at_tail || walk_flush);
+  assign free        = '{
+          buffer: b_buffer,
+          tc: walk_queue[CLASS_W-1:0],
+          discard: walk_discard && !walk_flush
+      };
 
   // Close of the pick
+  logic close_now;
+
+  assign close_now = (ending || idle_end) && !walk_flush;
+
   always_comb begin
     close_valid = '0;
-    close_valid[walk_bank] = ending || idle_end;
+    close_valid[walk_bank] = close_now;
     close_op.row = ptr_row(walk_index);
     close_op.tag = TAG_W'(close_tail);
     close_op.reads = walk_reads;
+    close_op.packets = walk_packets;
     close_op.at_tail = ending && walk_at_tail;
     close_op.head = '{buffer: cand_buffer, len: cand_left, dp: cand_dp, cont: !cand_first};
   end
@@ -622,20 +671,19 @@ module bcf_ing_deq
           close_done[CLOSE_W'(closed_tag[bank])] <= 1'b1;
         end
       end
-      if (ending || idle_end) begin
+      if (close_now) begin
         close_done[close_tail] <= 1'b0;
         close_tail <= close_tail + 1'b1;
       end
       if (close_pop) begin
         close_head <= close_head + 1'b1;
       end
-      close_slots <= close_slots + CLOSE_SLOT_COUNT_W'(ending || idle_end)
-                   - CLOSE_SLOT_COUNT_W'(close_pop);
+      close_slots <= close_slots + CLOSE_SLOT_COUNT_W'(close_now) - CLOSE_SLOT_COUNT_W'(close_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ending || idle_end) begin
+    if (close_now) begin
       close_tail_free[close_tail] <= ending && walk_at_tail;
       close_free[close_tail] <= '{
           buffer: walk_tail,
@@ -716,10 +764,13 @@ module bcf_ing_deq
     32'(slot_count) + 32'(accept || inject) <= JOBS);
   closes_never_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(close_slots) + 32'(ending || idle_end) <= CLOSES);
+    32'(close_slots) + 32'(close_now) <= CLOSES);
   close_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ending || idle_end |-> 32'(close_count[walk_bank]) < CLOSE_DEPTH);
+    close_now |-> 32'(close_count[walk_bank]) < CLOSE_DEPTH);
+  flush_walk_ends_at_its_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ending || idle_end) && walk_flush |-> ending && walk_at_tail);
   continuation_follows_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && in_pick |-> job.queue == pick_queue);

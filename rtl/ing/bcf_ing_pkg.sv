@@ -49,12 +49,18 @@ package bcf_ing_pkg;
   } bcf_ing_head_t;
 
   // One pointer row. succ is the link written behind the tail by the first enqueue after an open.
+  // packets counts the packets that end in the queue, and open marks a pick that will close the row.
+  // A flush parks the queue's chain of buffers in the row until it is handed out to be freed.
   typedef struct packed {
     bcf_ing_head_t      head;
     logic [BUF_W-1:0]   tail;
     logic [COUNT_W-1:0] count;
+    logic [COUNT_W-1:0] packets;
+    logic               open;
     logic               moved;
     bcf_ing_link_t      succ;
+    logic [BUF_W-1:0]   park_head;
+    logic [BUF_W-1:0]   park_tail;
   } bcf_ing_ptr_row_t;
 
   /* verilator lint_on UNUSEDPARAM */
@@ -76,6 +82,7 @@ package bcf_ing_pkg;
     logic [PTR_ROW_W-1:0] row;
     logic [TAG_W-1:0]     tag;
     logic [COUNT_W-1:0]   reads;
+    logic [COUNT_W-1:0]   packets;
     logic                 at_tail;
     bcf_ing_head_t        head;
   } bcf_ing_close_op_t;
@@ -86,6 +93,24 @@ package bcf_ing_pkg;
     bcf_ing_head_t    head;
     logic [BUF_W-1:0] tail;
   } bcf_ing_opened_t;
+
+  // Answer to a flush op. A marking op parks the queue's chain (taken, with its packet count) or
+  // finds a pick holding the row open (busy). A taking op hands a parked chain out (listed).
+  typedef struct packed {
+    logic               taken;
+    logic               busy;
+    logic               listed;
+    logic [COUNT_W-1:0] packets;
+    logic [BUF_W-1:0]   head;
+    logic [BUF_W-1:0]   tail;
+  } bcf_ing_flushed_t;
+
+  // A flushed chain on its way to the dequeue engine, which frees it from head to tail
+  typedef struct packed {
+    logic [CLASS_W-1:0] tc;
+    logic [BUF_W-1:0]   head;
+    logic [BUF_W-1:0]   tail;
+  } bcf_ing_flush_list_t;
 
   typedef struct packed {
     logic [BUF_W-1:0]   buffer;

@@ -4,6 +4,8 @@
 // their link writes land in the cycle the writer leaves the link RAM free. Closes and opens from
 // the dequeue engine wait in two small queues, closes first, so a close always reaches its row
 // before a later open of the same queue. Every op reads its row and writes it back one cycle later.
+// A flush op of a mode change takes a row only in a cycle that no other op wants. A marking flush
+// empties the queue and parks its chain in the row, and a later taking flush hands the chain out.
 module bcf_ing_ptr
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
@@ -39,6 +41,13 @@ module bcf_ing_ptr
     output logic                        closed_valid,
     output logic            [TAG_W-1:0] closed_tag,
 
+    input  logic                         flush_valid,
+    output logic                         flush_ready,
+    input  logic         [PTR_ROW_W-1:0] flush_row,
+    input  logic                         flush_take,
+    output logic                         flushed_valid,
+    output bcf_ing_flushed_t             flushed,
+
     input  logic [ADDR_W-1:0] cap_row,
     output logic                 cap_flag
 );
@@ -46,7 +55,8 @@ module bcf_ing_ptr
   typedef enum logic [1:0] {
     OP_ENQ   = 2'd0,
     OP_OPEN  = 2'd1,
-    OP_CLOSE = 2'd2
+    OP_CLOSE = 2'd2,
+    OP_FLUSH = 2'd3
   } op_e;
 
   // Waiting opens and closes
@@ -61,6 +71,7 @@ module bcf_ing_ptr
 
   assign take_close = !enq_valid && close_head_valid;
   assign take_open  = !enq_valid && !close_head_valid && open_head_valid;
+  assign flush_ready = !enq_valid && !close_head_valid && !open_head_valid;
 
   bcf_fifo #(
       .data_t(bcf_ing_open_op_t),
@@ -98,7 +109,7 @@ module bcf_ing_ptr
   logic                 read_valid;
   logic [PTR_ROW_W-1:0] read_row;
 
-  assign read_valid = enq_valid || take_close || take_open;
+  assign read_valid = enq_valid || take_close || take_open || flush_valid;
 
   always_comb begin
     read_row = open_head.row;
@@ -106,6 +117,8 @@ module bcf_ing_ptr
       read_row = enq_row;
     end else if (take_close) begin
       read_row = close_head.row;
+    end else if (!take_open) begin
+      read_row = flush_row;
     end
   end
 
@@ -116,6 +129,11 @@ module bcf_ing_ptr
   bcf_ing_enq_t                     write_enq;
   logic             [    TAG_W-1:0] write_tag;
   logic             [  COUNT_W-1:0] write_reads;
+  logic             [  COUNT_W-1:0] write_packets;
+  logic                             write_take;
+  logic                             park;
+  logic                             unpark;
+  logic             [     ROWS-1:0] parked;
   logic                             write_at_tail;
   bcf_ing_head_t                    write_head;
   logic                             forward_hit;
@@ -139,8 +157,10 @@ module bcf_ing_ptr
         write_kind <= OP_ENQ;
       end else if (take_close) begin
         write_kind <= OP_CLOSE;
-      end else begin
+      end else if (take_open) begin
         write_kind <= OP_OPEN;
+      end else begin
+        write_kind <= OP_FLUSH;
       end
       forward_hit <= read_valid && write_valid && read_row == write_row;
     end
@@ -151,6 +171,8 @@ module bcf_ing_ptr
     write_enq     <= enq;
     write_tag     <= take_close ? close_head.tag : open_head.tag;
     write_reads   <= close_head.reads;
+    write_packets <= close_head.packets;
+    write_take    <= flush_take;
     write_at_tail <= close_head.at_tail;
     write_head    <= close_head.head;
     forward_row   <= updated;
@@ -191,11 +213,14 @@ module bcf_ing_ptr
           };
           updated.tail = write_enq.last;
           updated.count = COUNT_W'(write_enq.count);
+          updated.packets = COUNT_W'(1);
+          updated.open = 1'b0;
           updated.moved = 1'b0;
         end else begin
-          link_we       = write_valid;
-          updated.tail  = write_enq.last;
-          updated.count = current.count + COUNT_W'(write_enq.count);
+          link_we         = write_valid;
+          updated.tail    = write_enq.last;
+          updated.count   = current.count + COUNT_W'(write_enq.count);
+          updated.packets = current.packets + 1'b1;
           if (!current.moved) begin
             updated.moved = 1'b1;
             updated.succ  = link_wdata;
@@ -204,9 +229,21 @@ module bcf_ing_ptr
       end
       OP_OPEN: begin
         updated.moved = 1'b0;
+        updated.open  = filled;
+      end
+      OP_FLUSH: begin
+        if (park) begin
+          filled_next       = 1'b0;
+          updated.count     = '0;
+          updated.packets   = '0;
+          updated.park_head = current.head.buffer;
+          updated.park_tail = current.tail;
+        end
       end
       default: begin
-        updated.count = current.count - write_reads;
+        updated.count   = current.count - write_reads;
+        updated.packets = current.packets - write_packets;
+        updated.open    = 1'b0;
         if (!write_at_tail) begin
           updated.head = write_head;
         end else if (current.moved) begin
@@ -223,6 +260,9 @@ module bcf_ing_ptr
     endcase
   end
 
+  assign park = write_valid && write_kind == OP_FLUSH && !write_take && filled && !current.open;
+  assign unpark = write_valid && write_kind == OP_FLUSH && write_take && parked[ADDR_W'(write_row)];
+
   // Occupancy flags. The cap flag follows a cycle later to keep its compare off the RAM path.
   logic                 cap_valid;
   logic [   ADDR_W-1:0] cap_write_row;
@@ -232,11 +272,15 @@ module bcf_ing_ptr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonempty  <= '0;
+      parked    <= '0;
       over_cap  <= '0;
       cap_valid <= 1'b0;
     end else begin
       if (write_valid) begin
         nonempty[ADDR_W'(write_row)] <= filled_next;
+      end
+      if (park || unpark) begin
+        parked[ADDR_W'(write_row)] <= park;
       end
       cap_valid <= write_valid;
       if (cap_valid) begin
@@ -256,11 +300,13 @@ module bcf_ing_ptr
   // Answers to the dequeue engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      opened_valid <= 1'b0;
-      closed_valid <= 1'b0;
+      opened_valid  <= 1'b0;
+      closed_valid  <= 1'b0;
+      flushed_valid <= 1'b0;
     end else begin
-      opened_valid <= write_valid && write_kind == OP_OPEN;
-      closed_valid <= write_valid && write_kind == OP_CLOSE;
+      opened_valid  <= write_valid && write_kind == OP_OPEN;
+      closed_valid  <= write_valid && write_kind == OP_CLOSE;
+      flushed_valid <= write_valid && write_kind == OP_FLUSH;
     end
   end
 
@@ -270,6 +316,14 @@ module bcf_ing_ptr
     opened.head  <= current.head;
     opened.tail  <= current.tail;
     closed_tag   <= write_tag;
+    flushed      <= '{
+        taken: park,
+        busy: !write_take && filled && current.open,
+        listed: unpark,
+        packets: current.packets,
+        head: current.park_head,
+        tail: current.park_tail
+    };
   end
 
   // Assertions
@@ -294,6 +348,22 @@ module bcf_ing_ptr
   assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && write_kind == OP_CLOSE && !(write_at_tail && !current.moved)
     |-> current.count > write_reads);
+  close_takes_finished_packets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_kind == OP_CLOSE |-> write_packets <= current.packets);
+  emptied_queue_has_no_packets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_kind == OP_CLOSE && write_at_tail && !current.moved
+    |-> current.packets == write_packets);
+  close_of_an_open_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_kind == OP_CLOSE |-> current.open);
+  flushed_queue_holds_a_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) park |-> current.packets != '0);
+  one_parked_chain_per_row :
+  assert property (@(posedge clk) disable iff (!rst_n) park |-> !parked[ADDR_W'(write_row)]);
+  flush_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> flush_ready);
   enq_brings_buffers :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> enq.count != '0);
 `endif

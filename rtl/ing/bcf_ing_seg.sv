@@ -27,7 +27,9 @@ module bcf_ing_seg
     input  logic                      s_axis_tlast,
     input  bcf_in_user_t              s_axis_tuser,
 
-    input logic [NODES-1:0] ready_vec,
+    input logic [  NODES-1:0] ready_vec,
+    input logic [CLASSES-1:0] close_voq,
+    input logic [CLASSES-1:0] close_mcast,
 
     output logic     adm_req_valid,
     output adm_req_t adm_req,
@@ -74,6 +76,8 @@ module bcf_ing_seg
     logic [CLASS_W-1:0]     tc;
     logic [DP_W-1:0]        dp;
     logic [LEN_W-1:0]       len;
+    logic [PORT_W-1:0]      port;
+    logic [GROUP_W-1:0]     group;
   } stage_t;
 
   // Highest set bit plus one, for a TKEEP that is contiguous from bit 0
@@ -140,6 +144,7 @@ module bcf_ing_seg
   logic                           bad_port;
   logic                           bad_class;
   logic                           unready;
+  logic                           closed;
   logic                           drop_first;
   logic                           fault;
   logic                           pass;
@@ -161,7 +166,8 @@ module bcf_ing_seg
                                : 32'(user.node) >= NODE_LIMIT || 32'(user.port) >= CFG.ports;
   assign bad_class = user.tc[CLASS_W-1] && !csr.classes8;
   assign unready = !user.mcast && !ready_vec[user.node];
-  assign drop_first = bad_port || bad_class || unready || keep_bad || too_short;
+  assign closed = user.mcast ? close_mcast[user.tc] : close_voq[user.tc];
+  assign drop_first = bad_port || bad_class || unready || closed || keep_bad || too_short;
   assign fault = !first && !pkt_drop && (keep_bad || too_long);
   assign pass = in_valid && (first ? !drop_first : !pkt_drop);
   assign queue = user.mcast ? QUEUE_W'(MCAST_QUEUE_BASE) + QUEUE_W'(user.tc)
@@ -212,6 +218,8 @@ module bcf_ing_seg
           drop_reason[COUNT_BAD_CLASS] <= 1'b1;
         end else if (unready) begin
           drop_reason[COUNT_UNREADY] <= 1'b1;
+        end else if (closed) begin
+          drop_reason[COUNT_CLOSED] <= 1'b1;
         end else if (keep_bad) begin
           drop_reason[COUNT_BAD_KEEP] <= 1'b1;
         end else if (too_short) begin
@@ -235,6 +243,8 @@ module bcf_ing_seg
     line[0].tc           <= user.tc;
     line[0].dp           <= user.dp;
     line[0].len          <= len;
+    line[0].port         <= user.port;
+    line[0].group        <= user.group;
     line[DELAY:1]        <= line[DELAY-1:0];
   end
 
@@ -269,11 +279,12 @@ module bcf_ing_seg
     beat.tc    <= out.tc;
     beat.dp    <= out.dp;
     beat.len   <= out.len;
+    beat.port  <= out.port;
+    beat.group <= out.group;
   end
 
   // Counters and table port. A first-beat drop and an abort of the packet ahead of it can fall in
-  // one cycle, so the TKEEP and length counters take two at a time. Nothing closes a queue to the
-  // intake yet, so the closed counter stays at zero.
+  // one cycle, so the TKEEP and length counters take two at a time.
   logic [COUNTERS-1:0][LEN_W-1:0] increment;
   logic [COUNTERS-1:0][     31:0] counter;
   logic                           leaving;
@@ -291,6 +302,7 @@ module bcf_ing_seg
     increment[COUNT_BAD_PORT] = LEN_W'(drop_reason[COUNT_BAD_PORT]);
     increment[COUNT_BAD_CLASS] = LEN_W'(drop_reason[COUNT_BAD_CLASS]);
     increment[COUNT_UNREADY] = LEN_W'(drop_reason[COUNT_UNREADY]);
+    increment[COUNT_CLOSED] = LEN_W'(drop_reason[COUNT_CLOSED]);
     increment[COUNT_BAD_KEEP] = LEN_W'(drop_reason[COUNT_BAD_KEEP])
                               + LEN_W'(abort_leaving && out.bad_keep);
     increment[COUNT_BAD_LENGTH] = LEN_W'(drop_reason[COUNT_BAD_LENGTH])
