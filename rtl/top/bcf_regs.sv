@@ -49,6 +49,7 @@ module bcf_regs
     input  logic   [CLASSES-1:0] classes_empty,
     input  logic   [  LINKS-1:0] tx_queues_empty,
     output logic   [CLASSES-1:0] mode_closed,
+    output logic   [CLASSES-1:0] flush_classes,
     output logic                 voq_flush_valid,
     input  logic                 voq_flush_ready,
     output flush_t               voq_flush,
@@ -490,8 +491,12 @@ module bcf_regs
     end
   end
 
-  // Admission stays closed through the apply cycle, so disabled classes never reopen
+  // Admission stays closed through the apply cycle, so disabled classes never reopen. From the flush
+  // on, packets of the closed classes that were admitted before the close are left to the flush of
+  // bcf_ing_buf, so that the multicast engine takes no descriptor after its own flush.
   assign mode_closed = mode_busy ? drain_classes : '0;
+  assign flush_classes = seq_state inside {SEQ_FLUSH, SEQ_FLUSH_WAIT, SEQ_FLUSH_BUF, SEQ_FLUSH_BUF_WAIT}
+      ? drain_classes : '0;
   assign voq_flush_valid = seq_state == SEQ_FLUSH;
   assign voq_flush.classes = drain_classes;
   assign mcast_flush.classes = drain_classes;

@@ -256,9 +256,9 @@ module bcf_top
   end
 
   // Mode changes
-  // bcf_ing_buf has no close, flush or class occupancy yet and spray no queue flush, so a change that
-  // disables classes always waits for DRAIN_TIMEOUT, and its buffer flush is answered here at once.
+  // Spray has no queue flush yet, so cells of a link that leaves the mask are sent late.
   logic           [CLASSES-1:0] mode_closed;
+  logic           [CLASSES-1:0] flush_classes;
   logic           [CLASSES-1:0] classes_empty;
   logic                         voq_flush_valid;
   logic                         voq_flush_ready;
@@ -278,17 +278,7 @@ module bcf_top
   logic                         mode_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign classes_empty   = '0;
-  assign buf_flush_ready = 1'b1;
-  assign mode_unused     = |{mode_closed, buf_flush, link_flush};
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      buf_flush_done <= 1'b0;
-    end else begin
-      buf_flush_done <= buf_flush_valid;
-    end
-  end
+  assign mode_unused = |link_flush;
 
   // Causes still collect before NODE_CFG, but the line stays low until the node runs
   assign irq = regs_irq && running;
@@ -328,6 +318,7 @@ module bcf_top
       .classes_empty    (classes_empty),
       .tx_queues_empty  (~(link_tx_data_valid | link_tx_ctl_valid)),
       .mode_closed      (mode_closed),
+      .flush_classes    (flush_classes),
       .voq_flush_valid  (voq_flush_valid),
       .voq_flush_ready  (voq_flush_ready),
       .voq_flush        (voq_flush),
@@ -343,15 +334,19 @@ module bcf_top
   );
 
   // Ingress
-  // bcf_ing_buf has no multicast ports yet, so nothing is enqueued for the engine
+  // Multicast packets admitted before a flush but enqueued after it stay with bcf_ing_buf, whose
+  // flush frees them, because the engine has already dropped its descriptors of those classes.
+  logic buf_mcast_enq_valid;
+
+  assign mcast_enq_valid = buf_mcast_enq_valid && !flush_classes[mcast_enq.tc];
+
+  // bcf_ing_buf has no multicast job port yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic mcast_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mcast_enq_valid = 1'b0;
-  assign mcast_enq       = '0;
   assign mcast_job_ready = 1'b0;
-  assign mcast_unused    = |{mcast_full, mcast_job_valid, mcast_job};
+  assign mcast_unused    = |{mcast_job_valid, mcast_job};
 
   bcf_ing_seg #(
       .CFG(CFG)
@@ -366,8 +361,8 @@ module bcf_top
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
       .ready_vec    (ready_vec),
-      .close_voq    ('0),
-      .close_mcast  ('0),
+      .close_voq    (mode_closed),
+      .close_mcast  (mode_closed),
       .adm_req_valid(adm_req_valid),
       .adm_req      (adm_req),
       .adm_rsp_valid(adm_rsp_valid),
@@ -385,38 +380,38 @@ module bcf_top
   bcf_ing_buf #(
       .CFG(CFG)
   ) u_ing_buf (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .csr           (unit_csr),
-      .adm_req_valid (adm_req_valid),
-      .adm_req       (adm_req),
-      .adm_rsp_valid (adm_rsp_valid),
-      .adm_rsp       (adm_rsp),
-      .beat_valid    (beat_valid),
-      .beat          (beat),
-      .enq_valid     (enq_valid),
-      .enq           (enq),
-      .mcast_enq_valid(),
-      .mcast_enq     (),
-      .mcast_full    ('0),
-      .job_valid     (job_valid),
-      .job_ready     (job_ready),
-      .job           (job),
-      .job_stop_valid(job_stop),
-      .row_valid     (row_valid),
-      .row_ready     (row_ready),
-      .row           (row),
-      .cut_valid     (cut_valid),
-      .flush_valid   (1'b0),
-      .flush_ready   (),
-      .flush         ('0),
-      .flush_done    (),
-      .classes_empty (),
-      .tbl_req_valid (tbl_req_valid),
-      .tbl_req       (tbl_req),
-      .tbl_rsp_valid (unit_rsp_valid[UNIT_BUF]),
-      .tbl_rsp       (unit_rsp[UNIT_BUF]),
-      .irq_event     (unit_irq[UNIT_BUF])
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .csr            (unit_csr),
+      .adm_req_valid  (adm_req_valid),
+      .adm_req        (adm_req),
+      .adm_rsp_valid  (adm_rsp_valid),
+      .adm_rsp        (adm_rsp),
+      .beat_valid     (beat_valid),
+      .beat           (beat),
+      .enq_valid      (enq_valid),
+      .enq            (enq),
+      .mcast_enq_valid(buf_mcast_enq_valid),
+      .mcast_enq      (mcast_enq),
+      .mcast_full     (mcast_full),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job            (job),
+      .job_stop_valid (job_stop),
+      .row_valid      (row_valid),
+      .row_ready      (row_ready),
+      .row            (row),
+      .cut_valid      (cut_valid),
+      .flush_valid    (buf_flush_valid),
+      .flush_ready    (buf_flush_ready),
+      .flush          (buf_flush),
+      .flush_done     (buf_flush_done),
+      .classes_empty  (classes_empty),
+      .tbl_req_valid  (tbl_req_valid),
+      .tbl_req        (tbl_req),
+      .tbl_rsp_valid  (unit_rsp_valid[UNIT_BUF]),
+      .tbl_rsp        (unit_rsp[UNIT_BUF]),
+      .irq_event      (unit_irq[UNIT_BUF])
   );
 
   bcf_voq_ctl #(
