@@ -596,8 +596,9 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
        freed buffers.
      - Serious
      - The flushes of bcf_voq_ctl and of the multicast engine go out together, and bcf_ing_buf is flushed
-       only after both have reported done. Admission stays closed through the apply cycle, so a disabled
-       class never reopens for a cycle.
+       only after both have reported done. A multicast packet admitted before the close and enqueued
+       after the engine's flush is not handed to the engine, and the flush of bcf_ing_buf frees it.
+       Admission stays closed through the apply cycle, so a disabled class never reopens for a cycle.
      - ``make test-top`` (flushed class-count change); the multicast side not run yet
 
 Multicast

@@ -1152,7 +1152,8 @@ sequencer in bcf_regs then runs these steps, with MODE_CTRL.BUSY set throughout:
    discarded and counted. The TX queues of the affected links are emptied (LINK:0C0E). bcf_voq_ctl clears
    the backlog of the affected VOQs and returns their balances, and the multicast engine drops its
    descriptors of the affected classes. Once both have finished, bcf_ing_buf frees every packet still
-   queued in those classes (ING:0100).
+   queued in those classes (ING:0100). A multicast packet admitted before the close that reaches its
+   queue after the engine's flush is not handed to the engine, and this flush frees it.
 4. Apply. All new values take effect together in one cycle.
 5. Reopen. Admission reopens in the next cycle, BUSY clears and IRQ_MODE_DONE is raised once.
 
