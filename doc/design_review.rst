@@ -608,6 +608,32 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
      - The outputs, ``irq`` included, stay low until NODE_CFG is written. Causes are still recorded and
        show on ``irq`` once it is written.
      - ``make test-top`` (outputs checked every cycle before NODE_CFG)
+   * - RR-5
+     - A class-count change closes classes 4 to 7 with packets queued in them. The specification dropped
+       every grant for a closed VOQ, so a VOQ whose balance did not cover its backlog could not drain,
+       and every such change ran into DRAIN_TIMEOUT and a flush.
+     - Serious
+     - Closed VOQs take grants during the drain, as bcf_voq_ctl already did. Only grants for flushed
+       VOQs (until their next enqueue) and for disabled classes are dropped, and they are left out of
+       the received count, so the egress writes them off and its conservation holds.
+     - Not run (a drain that ends without a flush needs the class occupancy of bcf_ing_buf)
+   * - RR-6
+     - bcf_voq_ctl answers ING 0x0206 to 0x020C, which the ING table did not list, so software saw seven
+       undocumented counters where the specification promised ERROR. The register header also lacked
+       ING 0x020D, 0x020E and CTL 0x0010.
+     - Minor
+     - The ING table lists the seven counters, and the header has every index of the tables.
+     - Not run (found by reading each unit's table port against the tables)
+   * - RR-7
+     - The mode sequencer flushed bcf_voq_ctl while the multicast engine could still hand a copy job of a
+       flushed class to bcf_ing_buf. Freeing the multicast queue at the same time would let that job read
+       freed buffers.
+     - Serious
+     - The flushes of bcf_voq_ctl and of the multicast engine go out together, and bcf_ing_buf is flushed
+       only after both have reported done. A multicast packet admitted before the close and enqueued
+       after the engine's flush is not handed to the engine, and the flush of bcf_ing_buf frees it.
+       Admission stays closed through the apply cycle, so a disabled class never reopens for a cycle.
+     - ``make test-top`` (flushed class-count change); the multicast side not run yet
 
 Multicast
 ---------
@@ -676,3 +702,44 @@ Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turne
      - The cap flag port and its write row take the width of the bank's own rows. The link RAM addresses
        keep the full buffer number and are asserted to lie inside the buffer count.
      - ``make lint-top-pnr``, ``make test-ing_buf`` (both sizes)
+   * - IB-2
+     - ENABLE is cleared with packets queued in classes 4 to 7, then classes8 goes from 1 to 0. After
+       DRAIN_TIMEOUT the VOQ balances are returned, but the packets stay linked in their queues, ING:0100
+       stays 0, and once the classes come back the old packets leave behind new ones on new credit.
+     - Serious
+     - bcf_ing_buf takes the sequencer's flush request. A walk through the pointer pipeline empties every
+       queue of the flushed classes, counts its packets in ING:0100 and parks its chain, and a later pass
+       hands the chains to the dequeue engine to be freed.
+     - ``make test-ing_buf`` (flush phases, every buffer freed once, counts against the model),
+       ``make test-top`` once bcf_top wires the request
+   * - IB-3
+     - A flush that waited for the dequeue engine to free each chain, or for every open pick to close,
+       hangs with ENABLE at 0: the packer cannot send, the pick in progress cannot end, and the chains
+       queue up behind it.
+     - Serious
+     - Chains are parked in their pointer rows and handed out after ``flush_done``. A queue held open by a
+       pick is tried in at most three passes and is otherwise left unflushed, which the specification
+       states.
+     - ``make test-ing_buf`` (a pick stalled through the whole flush, and one released after the first
+       pass)
+   * - IB-4
+     - A change of class count always waits the whole DRAIN_TIMEOUT, because no unit reports that a
+       class holds nothing.
+     - Minor
+     - bcf_ing_buf reports ``classes_empty`` per class: no buffer held and no admitted packet on its
+       way in.
+     - ``make test-ing_buf`` (classes holding packets read not empty, flushed classes read empty)
+   * - IB-5
+     - Admission did not close for a mode change, so packets of a class being drained kept arriving and
+       the closed counter ING:0005 stayed 0.
+     - Moderate
+     - bcf_ing_seg takes two close masks per class, for the VOQs and for the multicast queues, and drops
+       a packet of a closed queue as reason 4.
+     - ``make test-ing_buf`` (closed packets counted in the flush phases)
+   * - IB-6
+     - A flush of the queues of classes while packets of those classes are still being written would
+       pass their queues before their enqueue and leave them queued.
+     - Moderate
+     - bcf_ing_buf counts the admitted packets of each class until their last beat and starts the walk
+       only when none of the flushed classes is on its way in.
+     - ``make test-ing_buf`` (flush requested right after the close, with traffic)

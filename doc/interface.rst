@@ -738,8 +738,8 @@ and the port holds only its rate times the round trip in the store, which leaves
 the other ports.
 
 At most one grant is issued per cycle. The source adds each grant it accepts to its balance and its
-received count. A grant for a VOQ that is closed by a mode change, flushed, or of a class that is not
-active is dropped and counted, and it is not added to the received count, so the egress will find it lost.
+received count. A grant for a VOQ that is flushed by a mode change, or of a class that is not active,
+is dropped and counted, and it is not added to the received count, so the egress will find it lost.
 
 Store gate and open packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1142,15 +1142,20 @@ Mode changes
 ------------
 
 Software writes new values into MODE_SHADOW and LINK_MASK_SHADOW and sets MODE_CTRL.REQUEST. The mode
-sequencer then runs these steps, with MODE_CTRL.BUSY set throughout:
+sequencer in bcf_regs then runs these steps, with MODE_CTRL.BUSY set throughout:
 
-1. Close. Admission closes for the affected queues, and their packets are dropped as closed. Spray stops
-   using links that leave the mask.
-2. Drain. The sequencer waits until the affected VOQs and TX queues are empty.
-3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, what is left is discarded and counted, the
-   balances of flushed VOQs are returned, and MODE_CTRL.FLUSHED is set.
+1. Close. Admission closes for the classes of the affected queues from the cycle after the REQUEST write,
+   and their packets are dropped as closed (ING:0005). Spray stops using links that leave the mask.
+2. Drain. The sequencer waits until bcf_ing_buf holds no buffer of an affected class and the TX queues of
+   the affected links are empty. Closed VOQs still take grants, since they drain only with credit.
+3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, MODE_CTRL.FLUSHED is set and what is left is
+   discarded and counted. The TX queues of the affected links are emptied (LINK:0C0E). bcf_voq_ctl clears
+   the backlog of the affected VOQs and returns their balances, and the multicast engine drops its
+   descriptors of the affected classes. Once both have finished, bcf_ing_buf frees every packet still
+   queued in those classes (ING:0100). A multicast packet admitted before the close that reaches its
+   queue after the engine's flush is not handed to the engine, and this flush frees it.
 4. Apply. All new values take effect together in one cycle.
-5. Reopen. Admission reopens, BUSY clears and IRQ_MODE_DONE is raised.
+5. Reopen. Admission reopens in the next cycle, BUSY clears and IRQ_MODE_DONE is raised once.
 
 ==========================  ======================================================================================
 Change                      Affected
@@ -1162,9 +1167,96 @@ link_mask                   TX queues of links that leave the mask
 mode                        every queue and every TX queue, and reachability is learned again
 ==========================  ======================================================================================
 
+A request that affects nothing goes straight to the apply step, so BUSY is set for one cycle. A change of
+mode keeps every link in use during the drain, because the VOQs drain through them and the credit protocol
+needs its control cells. Its TX queues count as drained at the first cycle in which all of them are empty
+together.
+
 The class count only concerns the ingress. The egress keeps serving all 8 classes. A grant that arrives for
-a closed, flushed or disabled VOQ is dropped and counted. REORDER_TIMEOUT and every other register take
-effect at once, without the sequencer.
+a flushed or disabled VOQ is dropped and counted (ING:0201) and is not added to the received count, so the
+egress writes it off as lost and its credit stays accounted for. A VOQ counts as flushed from the flush
+until its next enqueue. REORDER_TIMEOUT and every other register take effect at once, without the
+sequencer.
+
+Close, drain and flush at the ingress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer closes queues at bcf_ing_seg with two class masks, one for the unicast VOQs and one for the
+multicast queues, so a change of class count sets bits 4 to 7 of both and a change of mode sets all of
+them. A packet whose queue is closed at its first beat is dropped as closed (reason 4, ING:0005). Packets
+admitted before the close are still written and enqueued, and they belong to the drain.
+
+bcf_ing_buf tells the sequencer, for each class, when it holds no buffer of that class and no admitted
+packet of the class is still on its way in (``classes_empty``). The bit counts the VOQs and the multicast
+queue of the class together, and a buffer being freed in the background still counts. A drain of classes
+ends as soon as every affected class reads empty, so it waits for DRAIN_TIMEOUT only when packets are
+held, for example while ENABLE is 0.
+
+The flush request names classes (``bcf_voq_flush_t``). bcf_ing_buf first waits until no admitted packet of
+those classes is on its way in. It then steps through the VOQs of the classes, node by node, and after them
+through their multicast queues, one queue per cycle in which the queue's pointer bank has nothing else
+to do. A queue that holds packets is emptied at once, and its packets, a partly sent head packet
+included, are added to ING:0100. Its chain of buffers is parked in the queue's pointer row, so the queue
+can take new packets right away. A queue that a pick holds open is passed over, and the walk is repeated
+while a pass has met an open queue, three passes at most. The pick reads what it was granted, and the
+next pass flushes the rest. ``flush_done`` is raised for one cycle after the last pass. With 8,192 VOQs a
+pass over four classes takes about 4,100 cycles.
+
+A pick can stay open for as long as its rows cannot leave, for example while ENABLE is 0 or every link
+is under XOFF. Its queue is then left as it is after the third pass, and its packets are sent once the
+rows move again, later than the change. The flush never waits for a pick beyond those passes, so a
+stalled fabric cannot hold up a mode change.
+
+After ``flush_done`` a last pass hands the parked chains to the dequeue engine, which frees each one
+between picks in the way it frees cut packets. The buffers count as used, and against their class, until
+they are free, so ``classes_empty`` rises only then. This pass waits for the dequeue engine, and the next
+flush request is taken only when it has ended.
+
+The queues must be closed before the flush is requested, because a packet admitted after its queue has
+been passed stays queued. The multicast queues of a class may be flushed only once the replication
+engine has reported its own flush done (see Multicast), so bcf_top sends the request to bcf_ing_buf
+after that report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 8 18 36
+
+   * - Unit
+     - Port
+     - Dir
+     - Type
+     - Meaning
+   * - bcf_ing_seg
+     - ``close_voq``
+     - in
+     - ``[CLASSES-1:0]``
+     - Unicast VOQs of class c are closed while bit c is set
+   * - bcf_ing_seg
+     - ``close_mcast``
+     - in
+     - ``[CLASSES-1:0]``
+     - The multicast queue of class c is closed while bit c is set
+   * - bcf_ing_buf
+     - ``flush_valid``, ``flush_ready``
+     - in, out
+     - 1 each
+     - Flush request, taken when both are high. Ready is low from a request until the parked chains
+       have all been handed out
+   * - bcf_ing_buf
+     - ``flush``
+     - in
+     - ``bcf_voq_flush_t``
+     - Classes whose VOQs and multicast queues are flushed
+   * - bcf_ing_buf
+     - ``flush_done``
+     - out
+     - 1
+     - One-cycle pulse after the last marking pass
+   * - bcf_ing_buf
+     - ``classes_empty``
+     - out
+     - ``[CLASSES-1:0]``
+     - Bit c is set while no buffer of class c is held and no admitted packet of class c is on its way in
 
 Errors
 ------
@@ -1192,7 +1284,7 @@ the tables are listed under Tables and counters.
      - the packet
      - ING:0303
      - IRQ_DROP
-   * - Grant for a closed, flushed or disabled VOQ
+   * - Grant for a flushed or disabled VOQ
      - the grant
      - ING:0201
      - IRQ_DROP
@@ -1305,6 +1397,10 @@ Where two events meet on one address or resource, the outcome is as follows.
      - The new value applies from the next cycle to everything, the cells already waiting included.
    * - A GROUPS write while the group is being replicated
      - Each packet uses the mask it read, old or new, for all of its copies.
+   * - A mode-change flush of a queue that a pick holds open
+     - The pick reads the rows it was granted, and the next pass of the flush takes what is left once the
+       pick has closed the queue. A pick still open after the third pass keeps its queue unflushed. Every
+       packet is either sent or counted in ING:0100, never both.
    * - A grant and a flush for one VOQ
      - The order is free. Either the grant is applied and returned by the flush, or it is dropped and
        counted. Conservation holds both ways.
@@ -1608,11 +1704,18 @@ Index    Owner           Content
 0x0100   bcf_ing_buf     Packets flushed by a mode change
 0x0101   bcf_ing_buf     Gauge: free buffers in [15:0], used buffers in [47:32], same cycle
 0x0200   bcf_voq_ctl     Grant cells accepted
-0x0201   bcf_voq_ctl     Grants dropped: VOQ closed, flushed or disabled
+0x0201   bcf_voq_ctl     Grants dropped: VOQ flushed or disabled
 0x0202   bcf_voq_ctl     Cells returned
 0x0203   bcf_voq_ctl     Balance cells cleared at peer restarts
 0x0204   bcf_voq_ctl     Status messages sent
 0x0205   bcf_voq_ctl     Vector messages sent
+0x0206   bcf_voq_ctl     Grants dropped: not a grant, or VOQ outside the build
+0x0207   bcf_voq_ctl     Events dropped: queue outside the build, or a bank's event queue full
+0x0208   bcf_voq_ctl     Events that would take a balance below 0 (balance held at 0)
+0x0209   bcf_voq_ctl     Events that would take a backlog below 0 (backlog held at 0)
+0x020A   bcf_voq_ctl     Status messages deferred to the resend queue
+0x020B   bcf_voq_ctl     Eligibility events deferred to the retry queue
+0x020C   bcf_voq_ctl     Eligibility events sent to bcf_ing_sched
 0x020D   bcf_voq_ctl     Messages discarded: node not reachable
 0x020E   bcf_voq_ctl     Return cells discarded: node not reachable
 0x0300   bcf_ing_sched   Unicast data cells sent
