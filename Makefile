@@ -75,15 +75,16 @@ ELAB_JOBS ?= 3
 elab:
 	$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-top-full elab-top-pnr $(addprefix elab-,$(UNITS_OUTSIDE_TOP))
 
+ELAB_FULL_READ := read_slang -D SYNTHESIS --best-effort-hierarchy $(TOP_LISTS) --top bcf_top
+ELAB_PNR_READ := read_slang -D SYNTHESIS -D BCF_PNR $(TOP_LISTS) --top bcf_top
+
 elab-top-full:
 	@mkdir -p build/elab
-	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-full.log -p 'read_slang -D SYNTHESIS --best-effort-hierarchy \
-	  $(TOP_LISTS) --top bcf_top; hierarchy -top bcf_top; proc; $(ELAB_CHECK)'
+	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-full.log -p '$(ELAB_FULL_READ); hierarchy -top bcf_top; proc; $(ELAB_CHECK)'
 
 elab-top-pnr:
 	@mkdir -p build/elab
-	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-pnr.log -p 'read_slang -D SYNTHESIS -D BCF_PNR $(TOP_LISTS) \
-	  --top bcf_top; hierarchy -top bcf_top; proc; flatten; $(ELAB_CHECK)'
+	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-pnr.log -p '$(ELAB_PNR_READ); hierarchy -top bcf_top; proc; flatten; $(ELAB_CHECK)'
 
 # A single unit top, for a designer's own use
 elab-%:
