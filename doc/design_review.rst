@@ -612,10 +612,36 @@ and the packer without an outcome.
      - Moderate
      - The stream's vcount moves on by the whole copy when it is issued, so the egress sees a gap and
        resynchronizes on the next copy's first_seg.
-     - ``make test-ing_mcast`` (vcount of every copy), the cut itself not run yet
+     - ``make test-ing_mcast`` (vcount of every copy), ``make test-egr_reasm`` (a copy stopped after 5 of
+       its 13 cells and the next copy on its stream)
    * - MC-4
      - A copy to the adapter's own node had no stated outcome at the egress.
      - Minor
      - It is sent like any other copy and accepted under the incarnation rules, which the status vectors
        a node sends to itself satisfy. In mesh mode the own node is never ready and the copy is dropped.
      - ``make test-ing_mcast`` (copy to the own node issued), the egress side not run yet
+
+Egress
+------
+
+Measuring bcf_egr_reord at a link cut and following multicast copies through bcf_egr_reasm turned up
+these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - EG-2
+     - The specification did not say on which ports of the egress a multicast packet leaves, nor how a
+       copy stopped at its source or emptied by a full multicast share ends at the egress.
+     - Minor
+     - A multicast packet is followed in its own context {source, class} and leaves once, on the port its
+       cells carry (the TUSER port at the source), with no packet event and with its store cells freed as
+       multicast. A stopped or emptied copy is discarded as a gap and the next copy starts clean.
+     - ``make test-egr_reasm`` (multicast: whole, stopped, idle and emptied copies beside unicast packets
+       of the same source, every free checked for its multicast mark)

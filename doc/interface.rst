@@ -934,10 +934,11 @@ therefore cost one timeout and not one each. The skip happens between REORDER_TI
 same skip. Entries that hold cells are released in order and missing ones are skipped until the cell fits.
 Each skipped entry is counted and raises IRQ_REORDER_SKIP.
 
-A multicast cell that finds MCAST_SHARE cells of the store already holding multicast cells is recorded as
-an empty entry. A cell that finds no free store cell at all (possible only for late cells) is recorded the
-same way. An empty entry is released like a cell that carries nothing, so its sequence number is not waited
-for. Both are counted.
+A multicast cell goes into the window of its source like any other cell, because multicast and unicast
+cells of a source share its sequence numbers. A multicast cell that finds MCAST_SHARE cells of the store
+already holding multicast cells is recorded as an empty entry. A cell that finds no free store cell at all
+(possible only for late cells) is recorded the same way. An empty entry is released like a cell that
+carries nothing, so its sequence number is not waited for. Both are counted.
 
 Two links can deliver cells of one source in the same cycle. They are taken in either order, and the
 outcome is the same because only the sequence number places a cell.
@@ -970,6 +971,18 @@ first_seg 0xFF that reaches a context that is not synchronized is dropped whole.
 context starts unsynchronized in the same way and takes the vcount of the first cell it uses. A loss of
 exactly a multiple of 256 cells of one VOQ leaves no vcount gap, and the segment header checks then catch most
 cases.
+
+A multicast packet is followed in the multicast context {source, class} of its cells, apart from every
+unicast flow of the source, so a copy in progress never breaks a unicast packet of the same port and
+class. It leaves on the port that its cells carry, which is the egress port that TUSER gave at the
+source, so every node of the group sends the packet on that port number and on no other. It is queued
+with the unicast packets of that port and class, leaves in order of completion like them and has
+TUSER.mcast set.
+A multicast packet makes no packet event toward bcf_egr_credit, and the store cells it frees are marked
+as multicast, so the open packets and the store use of the unicast flows never count it. A copy that
+was stopped at its source leaves a partial packet, and the next copy on its stream shows a vcount gap,
+so the partial packet is discarded as a gap and the next copy is taken from its first_seg of 0. A copy
+with an empty entry is discarded the same way.
 
 The idle time of an open packet counts only while its flow has credit outstanding or its status at the
 egress is off. A packet that waits for credit therefore keeps its cells however long it waits. For a

@@ -351,6 +351,30 @@ module tb_egr_reasm;
     end
   endfunction
 
+  // A copy stopped after its first cells. The source has already moved the stream's vcount on by
+  // the whole copy, so the next copy on the stream shows a gap.
+  function automatic int send_stopped_copy(int src, int port, int tc, int length, int sent_cells,
+                                           int delay);
+    int voq;
+    int id;
+    int total;
+    int first_vcount;
+    voq = context_of(src, port, tc, 1);
+    id = new_packet(src, port, tc, 1, length);
+    packets[id].doomed = 1;
+    total = (4 + 4 * ((length + 3) / 4) + MAX_CELL - 1) / MAX_CELL;
+    first_vcount = vcount[voq];
+    stream_packet(voq, id);
+    for (int index = 0; index < sent_cells; index++) begin
+      cut_cell(voq, src, port, tc, 1, 0, 0, delay + index);
+    end
+    stream_byte[voq].delete();
+    stream_pkt[voq].delete();
+    stream_head[voq].delete();
+    vcount[voq] = first_vcount + total;
+    return id;
+  endfunction
+
   function automatic int packet_length(int mode);
     case (mode)
       0: return PKT_MIN;
@@ -490,6 +514,33 @@ module tb_egr_reasm;
     end
   end
 
+  // Every free says whether its cell was a multicast cell, because the credit unit counts unicast
+  // store cells per port from these events
+  bit slot_mcast[int];
+  int flow_events[int];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (released_valid && released_ready && !released.skipped && !released.empty) begin
+        slot_mcast[released.slot] = released.mcast;
+      end
+      if (free_valid) begin
+        if (!slot_mcast.exists(free.slot)) begin
+          fail($sformatf("free of slot %0d that was never released", free.slot));
+        end else begin
+          if (free.mcast != slot_mcast[free.slot])
+            fail($sformatf("free of slot %0d with mcast %0d", free.slot, free.mcast));
+          slot_mcast.delete(free.slot);
+        end
+      end
+      if (pkt_event_valid) begin
+        int flow;
+        flow = pkt_event.flow.src * 128 + pkt_event.flow.port * 8 + pkt_event.flow.tc;
+        flow_events[flow] = flow_events.exists(flow) ? flow_events[flow] + 1 : 1;
+      end
+    end
+  end
+
   int open_flows[int];
 
   always @(posedge clk) begin
@@ -563,6 +614,8 @@ module tb_egr_reasm;
     schedule.delete();
     pool.delete();
     open_flows.delete();
+    slot_mcast.delete();
+    flow_events.delete();
     packet_count = 0;
     cell_count   = 0;
     for (int link = 0; link < LINKS; link++) link_queue[link].delete();
@@ -822,6 +875,94 @@ module tb_egr_reasm;
     $display("  %-30s idle and restart discards counted, cells freed", "idle and restart");
   endtask
 
+  // Multicast contexts beside unicast flows of the same sources: stopped copies, the port of each
+  // copy, idle discards that count without credit, empty entries from a full multicast share, and
+  // no packet events for multicast packets
+  task automatic test_mcast();
+    logic [63:0] base_count[7];
+    logic [63:0] count;
+    int          unicast;
+    int          voq;
+    reset_units();
+    ready_pct = 100;
+    flow_waiting = '0;
+    csr.idle_limit = 20'd4096;
+    for (int index = 0; index < 7; index++) table_read('h0100 + index, base_count[index]);
+
+    // Source 3, class 5: a whole copy to port 7, a copy to port 2 stopped after 5 of its 13 cells,
+    // then a copy to port 2 that must come out. A unicast packet of flow (3, 4, 5) runs through them.
+    voq = context_of(3, 4, 5, 0);
+    unicast = new_packet(3, 4, 5, 0, 2000);
+    stream_packet(voq, unicast);
+    stream_packet(voq, new_packet(3, 4, 5, 0, PKT_MIN));
+    send_copy(3, 7, 5, 1500, 0);
+    cut_cell(voq, 3, 4, 5, 0, 0, 0, 10);
+    void'(send_stopped_copy(3, 2, 5, 3000, 5, 20));
+    cut_cell(voq, 3, 4, 5, 0, 0, 0, 30);
+    send_copy(3, 2, 5, 200, 40);
+    while (stream_byte[voq].size() != 0) cut_cell(voq, 3, 4, 5, 0, 0, 0, 50);
+    settle(500);
+    if (!packets[unicast].delivered) fail("multicast: the unicast packet among the copies is lost");
+    table_read('h0103, count);
+    if (count[31:0] - base_count[3][31:0] != 1)
+      fail($sformatf("multicast: %0d gap discards for one stopped copy", count[31:0] - base_count[3][31:0]));
+
+    // Source 4, class 1: a copy stopped with nothing behind it goes after the idle limit although
+    // no flow has credit out, while an open unicast packet of the source waits for its credit
+    voq = context_of(4, 0, 1, 0);
+    unicast = new_packet(4, 0, 1, 0, 1000);
+    stream_packet(voq, unicast);
+    stream_packet(voq, new_packet(4, 0, 1, 0, PKT_MIN));
+    cut_cell(voq, 4, 0, 1, 0, 0, 0, 0);
+    void'(send_stopped_copy(4, 9, 1, 2000, 3, 5));
+    wait_cycles(4096 + 8192 + 1000);
+    table_read('h0105, count);
+    if (count[31:0] - base_count[5][31:0] != 1)
+      fail($sformatf("multicast: %0d idle discards, expected 1", count[31:0] - base_count[5][31:0]));
+    while (stream_byte[voq].size() != 0) cut_cell(voq, 4, 0, 1, 0, 0, 0, 0);
+    settle(500);
+    if (!packets[unicast].delivered) fail("multicast: a unicast packet waiting for credit was discarded");
+
+    // Source 5, class 2, with the stream held: a share of 3 cells stores the first 3 cells of a 5-cell
+    // copy, the other two become empty entries and the copy is discarded. Unicast cells are stored.
+    ready_pct = 0;
+    csr.mcast_share = 13'd3;
+    wait_cycles(10);
+    begin
+      int doomed;
+      doomed = packet_count;
+      send_copy(5, 1, 2, 1100, 0);
+      packets[doomed].doomed = 1;
+    end
+    voq = context_of(5, 1, 2, 0);
+    stream_packet(voq, new_packet(5, 1, 2, 0, 1100));
+    while (stream_byte[voq].size() != 0) cut_cell(voq, 5, 1, 2, 0, 0, 0, 30);
+    wait_cycles(300);
+    table_read('h0009, count);
+    if (count[31:0] != 2) fail($sformatf("multicast: %0d empty entries, expected 2", count[31:0]));
+    ready_pct = 100;
+    settle(500);
+    csr.mcast_share = 13'd1024;
+    send_copy(5, 1, 2, 700, 0);
+    settle(500);
+
+    // Multicast packets make no packet events, so the flows of the copies' ports saw none
+    foreach (flow_events[flow]) begin
+      if (flow == 3 * 128 + 7 * 8 + 5 || flow == 3 * 128 + 2 * 8 + 5 || flow == 4 * 128 + 9 * 8 + 1)
+        fail($sformatf("multicast: %0d packet events on flow %0d", flow_events[flow], flow));
+    end
+    if (!flow_events.exists(3 * 128 + 4 * 8 + 5)) fail("multicast: no events for the unicast flow");
+    check_drained("multicast");
+    table_read('h0102, count);
+    if (count[31:0] - base_count[2][31:0] != 32'(n_mcast))
+      fail($sformatf("multicast: %0d multicast packets counted, %0d sent", count[31:0] - base_count[2][31:0],
+                     n_mcast));
+    flow_waiting = '1;
+    csr.idle_limit = 20'd131072;
+    $display("  %-30s %0d packets out, %0d of them multicast, stopped, idle and empty copies discarded",
+             "multicast", n_packets, n_mcast);
+  endtask
+
   // Lengths that leave pad bytes, and a packet that ends on a cell boundary ahead of a 9,216-byte
   // packet in 39 cells. With the stream held, every packet has to be complete in the queues.
   task automatic test_padding();
@@ -868,7 +1009,8 @@ module tb_egr_reasm;
   // ---------------------------------------------------------------------------
 
   initial begin
-    int seed;
+    int    seed;
+    string only;
     // A falling edge at time zero puts every flop in reset before the first clock
     rst_n = 1'b0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -893,6 +1035,13 @@ module tb_egr_reasm;
     ready_pct     = 100;
 
     $display("bcf_egr_reasm focused test");
+    if ($value$plusargs("test=%s", only)) begin
+      case (only)
+        "mcast": test_mcast();
+        default: fail($sformatf("no test named %s", only));
+      endcase
+      finish_run();
+    end
     test_padding();
     test_mixed(400, 0, 100, "mixed, no loss", 1'b0);
     test_mixed(400, 2, 70, "mixed, losses and backpressure", 1'b1);
@@ -900,14 +1049,18 @@ module tb_egr_reasm;
     test_rate(1, "small and medium packets");
     test_pacing();
     test_idle_restart();
+    test_mcast();
+    finish_run();
+  end
 
+  task automatic finish_run();
     if (errors != 0) begin
       $display("FAIL %0d errors", errors);
       $fatal(1);
     end
     $display("PASS");
     $finish;
-  end
+  endtask
 
   always @(posedge clk) begin
     if (cycle > WATCHDOG) begin
