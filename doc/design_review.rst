@@ -538,8 +538,10 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
        the test's stand-in egress grants each packet 600 cycles after its enqueue, 97% of the turn-on
        messages have not reached the egress when the grant arrives.
      - Serious
-     - None in bcf_voq_ctl. Granting slow flows only while the grants since their report do not cover the
-       reported backlog, as for normal flows, would make the off message unnecessary.
+     - A slow flow whose grant equals its reported backlog is covered at the egress and turns off when its
+       outstanding falls to 0, so the source may leave out the off message (Status at the source and
+       Status at the egress). The egress rule is not yet built in bcf_egr_credit or the model, so
+       bcf_voq_ctl still sends the off message.
      - Not run at the top level (found by reasoning and by the small-packet unit test)
    * - VR-6
      - A single VOQ toward a model adapter stays normal. bcf_voq_ctl sent a status only when the status

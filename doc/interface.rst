@@ -636,6 +636,13 @@ reported backlog of 511 means 511 cells or more, and the egress then grants a no
 in flight, so a single VOQ can reach 400 Gb/s. A
 VOQ is eligible to send while it holds data and a positive balance. Its cells each use one cell of balance.
 
+A slow VOQ that one grant turns off may leave out the off message when the grant's cells equal the backlog
+of its last report, status message or vector entry. The egress turns such a flow off by itself (see Status
+at the egress). A one-packet VOQ then costs one status message and one grant instead of two status messages
+and one grant, which matters because small packets spread over all VOQs make one such job per packet. If a
+later grant finds the VOQ still off after such an omission, the VOQ sends the off message after all, so that
+the extra grants of the slow rows stop.
+
 A status message is handed to bcf_ctl within 16,640 cycles of the event that changed the status, counting
 only the cycles in which bcf_ctl can take a message from bcf_voq_ctl. Each VOQ has at most one status
 change waiting, and the bound is approached only when statuses change faster than bcf_ctl takes them, for
@@ -668,6 +675,14 @@ The egress keeps, per flow, the status and backlog of the latest status message.
 status, and if it changes the status it also marks the backlog unknown. A flow never heard from is off.
 Messages carry no order, so an old status message can overtake a newer one. The wrong status then lasts at
 most until the next vector arrives, that is REFRESH_PERIOD plus the control latency.
+
+A slow flow is covered once a grant issued to it equals its backlog, taken as 1 when the backlog is known
+only from a vector. A covered flow turns off when its outstanding falls to 0, as if an off message had
+arrived, and until then the slow rows of the grant table apply to it as before, so only the timeout rule
+can grant it again. A status message or vector entry that arrives meanwhile sets the flow's status as
+usual. For example, a VOQ reports slow with a backlog of 1, gets a grant of 1 cell and sends its cell. The
+egress turns the flow off when that cell is consumed, and the source sends no off message. The egress must
+apply this rule, while leaving out the off message is the source's choice.
 
 Grants
 ~~~~~~
