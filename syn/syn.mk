@@ -32,8 +32,8 @@ $(SYN_LIB_DIR)/%.lib: $(SYN_PLATFORM)/lib/NLDM/%.lib.gz
 # Units are synthesized in groups, each run holding the others as black boxes. A run takes 1 to 2.5 GB,
 # so they go one at a time unless the machine is free.
 SYN_JOBS ?= 1
-SYN_GROUPS := ing_buf voq_ctl ing_sched spray link egr_reord egr_reasm egr_credit misc
-SYN_UNITS_misc := regs ing_seg ctl top
+SYN_GROUPS := ing_buf voq_ctl ing_sched spray link ctl egr_reord egr_reasm egr_credit misc
+SYN_UNITS_misc := regs ing_seg top
 
 $(SYN_OUT)/netlist-%.v: $(SYN_RTL) syn/synth.tcl $(SYN_ABC_SCRIPT) $(SYN_STD_LIBS)
 	@mkdir -p $(@D)
@@ -42,7 +42,7 @@ $(SYN_OUT)/netlist-%.v: $(SYN_RTL) syn/synth.tcl $(SYN_ABC_SCRIPT) $(SYN_STD_LIB
 	  SYN_LISTS="$(SYN_LISTS)" SYN_PERIOD=$(SYN_PERIOD) SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB)" \
 	  SYN_DFF_LIB=$(SYN_DFF_LIB) SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	  SYN_ABC_SCRIPT=$(SYN_ABC_SCRIPT) TMPDIR=/tmp \
-	  $(YOSYS) -q -t -l $(SYN_OUT)/yosys-$*.log -c syn/synth.tcl > /dev/null
+	  $(YOSYS) -q -l $(SYN_OUT)/yosys-$*.log -c syn/synth.tcl > /dev/null
 
 $(SYN_OUT)/bcf_top.v: $(SYN_GROUPS:%=$(SYN_OUT)/netlist-%.v)
 	cat $^ > $@

@@ -53,6 +53,7 @@ yosys opt_clean
 yosys memory_collect
 set report [open $out/memories-$group.txt w]
 foreach path [split [string trim [yosys tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
+  regsub {^\[[0-9.]+\] } $path "" path
   if {$path eq ""} {
     continue
   }
