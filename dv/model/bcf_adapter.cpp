@@ -25,7 +25,12 @@ constexpr CounterName kCounterNames[] = {
     {ING_VECTORS_SENT, "ING:0205"},
     {ING_MESSAGES_UNREADY, "ING:020D"},
     {ING_RETURNS_UNREADY, "ING:020E"},
-    {ING_DATA_CELLS, "ING:0300"},
+    {ING_DATA_CELLS, "ING:0030"},
+    {ING_JOB_STOPS, "ING:0033"},
+    {ING_UNICAST_CELLS, "ING:0300"},
+    {ING_MCAST_CELLS, "ING:0301"},
+    {ING_MCAST_UNREADY, "ING:0302"},
+    {ING_MCAST_EMPTY, "ING:0303"},
     {SPRAY_DATA_NO_CANDIDATE, "LINK:0C00"},
     {SPRAY_CTL_NO_CANDIDATE, "LINK:0C01"},
     {SPRAY_DATA_LINK_DOWN, "LINK:0C0C"},
@@ -91,6 +96,7 @@ void Adapter::Impl::tick(uint64_t cycle) {
   refresh_scan();
   release_scan();
   pick_grant();
+  mcast_engine();
   schedule();
   spray();
   gather_scan();
@@ -147,7 +153,7 @@ bool Adapter::Impl::check(std::string* why) const {
   for (const StoredCell& stored : store) {
     if (!stored.in_use) continue;
     ++in_use;
-    used[stored.port]++;
+    if (!stored.mcast) used[stored.port]++;
   }
   for (int p = 0; p < kPorts; ++p) {
     if (owed[p] != ports[p].credit.outstanding) problem << "port " << p << " flow outstanding sum " << owed[p] << "; ";
@@ -215,8 +221,11 @@ uint64_t Adapter::ready_vec() const { return impl_->ready; }
 bool Adapter::idle() const {
   const Impl& m = *impl_;
   if (!m.pending.empty() || m.job.active || !m.to_spray.empty() || m.eligible_mask || m.waiting_mask ||
-      !m.open_contexts.empty() || m.store_used != 0)
+      !m.open_contexts.empty() || m.store_used != 0 || m.hand.active || !m.copies.empty())
     return false;
+  for (const auto& queue : m.mcast_queues) {
+    if (!queue.empty()) return false;
+  }
   for (const auto& link : m.links) {
     if (!link.data_queue.empty() || link.has_out) return false;
   }

@@ -71,6 +71,11 @@ enum Counter : int {
   EGR_EXTRA_GRANTS,
   EGR_EXCESS_RETURN,
   EGR_RESTART_WRITEOFFS,
+  ING_JOB_STOPS,
+  ING_UNICAST_CELLS,
+  ING_MCAST_CELLS,
+  ING_MCAST_UNREADY,
+  ING_MCAST_EMPTY,
   COUNTER_COUNT
 };
 
@@ -118,11 +123,44 @@ struct Voq {
 struct PendingPacket {
   uint64_t last_beat = 0;
   int voq = 0;
+  int port = 0;
+  int group = 0;
   QueuedPacket packet;
+};
+
+// A multicast packet, stored once. Its buffers are freed when the engine has taken every node of its mask
+// and no copy of it is still being read.
+struct McastPacket {
+  uint64_t id = 0;
+  int len = 0;
+  int dp = 0;
+  int port = 0;
+  int tc = 0;
+  int group = 0;
+  std::vector<uint8_t> data;
+  int copies_reading = 0;
+  bool engine_done = false;
+};
+
+// The packet in the replication engine's hand, one node of its mask per cycle
+struct McastHand {
+  bool active = false;
+  std::shared_ptr<McastPacket> packet;
+  uint64_t mask = 0;
+};
+
+// A copy handed to the dequeue engine and the packer
+struct CopyJob {
+  std::shared_ptr<McastPacket> packet;
+  int dst = 0;
+  int vcount = 0;
+  int sent = 0;
+  int rows_read = 0;
 };
 
 struct Job {
   bool active = false;
+  bool copy = false;
   int voq = 0;
   int dst = 0;
   int allowance = 0;
@@ -180,11 +218,13 @@ struct StoredCell {
   Cell cell;
   int refs = 0;
   int port = 0;
+  bool mcast = false;
   bool in_use = false;
 };
 
 struct Context {
   bool synced = false;
+  int port = 0;
   int expect_vcount = 0;
   bool open = false;
   int len = 0;
@@ -202,6 +242,7 @@ struct EgressPacket {
   int port = 0;
   int tc = 0;
   int dp = 0;
+  bool mcast = false;
   std::vector<uint8_t> data;
   std::vector<int> slots;
 };
@@ -278,6 +319,18 @@ struct Adapter::Impl {
   std::array<int, kNodes> seq{};
   std::array<uint64_t, kNodes> restart_epoch{};
 
+  // Multicast queues, replication engine and copies waiting for the dequeue engine
+  std::array<std::deque<std::shared_ptr<McastPacket>>, kClasses> mcast_queues;
+  std::array<int64_t, kClasses> mcast_queue_buffers{};
+  std::array<int64_t, kClasses> mcast_bucket{};
+  uint64_t mcast_bucket_time = 0;
+  int mcast_pointer = 0;
+  McastHand hand;
+  std::deque<CopyJob> copies;
+  CopyJob copy;
+  bool copy_turn = false;
+  std::array<int, kNodes * kClasses> mcast_vcount{};
+
   // Control
   std::array<GatherBuffer, kNodes> gather;
   uint64_t gather_mask = 0;
@@ -297,7 +350,8 @@ struct Adapter::Impl {
   std::vector<StoredCell> store;
   std::vector<int> free_slots;
   int64_t store_used = 0;
-  std::vector<Context> contexts = std::vector<Context>(kVoqs);
+  std::vector<Context> contexts = std::vector<Context>(kVoqs + kNodes * kClasses);
+  int64_t mcast_store_used = 0;
   std::set<int> open_contexts;
   uint64_t next_idle_scan = 0;
 
@@ -345,6 +399,9 @@ struct Adapter::Impl {
   bool build_cell(bool stop_early);
   void end_job();
   void peer_restart_source(int node);
+  void mcast_engine();
+  void mcast_free(McastPacket& packet);
+  bool build_copy_cell(bool stop);
 
   // Control and links (bcf_link.cpp)
   void message(int node, uint32_t word);
@@ -361,7 +418,7 @@ struct Adapter::Impl {
 
   // Reorder, reassembly and transmit (bcf_sink.cpp)
   void rx_data(const CellHeader& header, const Cell& cell);
-  int store_alloc(const Cell& cell, int port);
+  int store_alloc(const Cell& cell, int port, bool mcast);
   void store_release(int slot);
   void release_scan();
   void release_entry(int src, Entry& entry, uint64_t arrival);

@@ -36,6 +36,8 @@ constexpr int kRateOne = 65536;
 constexpr uint64_t kMessageAge = 512;
 constexpr uint8_t kNoSegment = 0xFF;
 constexpr uint8_t kSegmentMark = 0xB5;
+constexpr int kGroups = 4096;
+constexpr int kMcastDescriptors = 496;
 
 enum class Mode { fabric = 0, mesh = 1 };
 enum class CellKind { data = 0, control = 1, link = 2, invalid = 3 };
@@ -171,7 +173,7 @@ struct Settings {
   uint32_t slow_threshold = 16;
   uint32_t age_limit = 65536;
   uint32_t writeoff_limit = 524288;
-  uint32_t control_bound = 4096;
+  uint32_t control_bound = 5120;
   uint32_t flow_limit = 1023;
   uint32_t idle_limit = 131072;
   uint32_t voq_cap = 8192;
@@ -183,6 +185,9 @@ struct Settings {
   uint32_t class_strict = 0;
   uint32_t mcast_share = 1024;
   std::array<uint32_t, kClasses> mcast_rate;
+
+  // Table GROUPS, bit n of an entry for node n
+  std::vector<uint64_t> groups = std::vector<uint64_t>(kGroups);
 
   // Cycles added before the first refresh, so that adapters started together can refresh out of step.
   // This is the model's own; the specification leaves the phase open.
@@ -301,6 +306,15 @@ class Scoreboard {
   void drop(uint64_t id, DropReason reason);
   void drop_count(int node, uint64_t count);
   void cell_drop_count(int node, uint64_t cells);
+
+  // Multicast: the node mask of a group, set before any packet of it is offered, and the counters of a node
+  // that explain lost copies: ING:0302 (given as ING:0302 plus ING:0033, copies dropped or stopped toward an
+  // unready node),
+  // EGR:0001 (cells from a source whose incarnation the node does not know yet, which copies can reach before
+  // any control cell has, own copies included) and EGR:0009 (given as
+  // EGR:0009 plus EGR:000A, multicast cells recorded as empty entries)
+  void group(int group, uint64_t mask);
+  void node_count(int node, const std::string& name, uint64_t value);
   void sent(const Cell& cell, int link, uint64_t cycle);
   void fault(const Fault& fault);
   void observe(const Packet& packet, uint64_t cycle);

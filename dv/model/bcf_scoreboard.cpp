@@ -21,9 +21,20 @@ uint64_t data_hash(const std::vector<uint8_t>& data) {
   return hash ^ data.size();
 }
 
-uint64_t flow_key(int src, int dst, int port, int tc) {
+// Packets are delivered in order per {source, destination, port, class}, unicast and multicast apart. The
+// cells of multicast copies are parsed per multicast stream {source, destination, class}, which runs across
+// ports.
+constexpr uint64_t kMcastFlow = uint64_t{1} << 24;
+constexpr uint64_t kMcastStream = uint64_t{1} << 25;
+
+uint64_t flow_key(int src, int dst, int port, int tc, bool mcast = false) {
   return (static_cast<uint64_t>(src) << 16) | (static_cast<uint64_t>(dst) << 8) |
-         (static_cast<uint64_t>(port) << 3) | static_cast<uint64_t>(tc);
+         (static_cast<uint64_t>(port) << 3) | static_cast<uint64_t>(tc) | (mcast ? kMcastFlow : 0);
+}
+
+uint64_t stream_key(int src, int dst, int tc) {
+  return (static_cast<uint64_t>(src) << 16) | (static_cast<uint64_t>(dst) << 8) | static_cast<uint64_t>(tc) |
+         kMcastStream;
 }
 
 // A sent data cell, named by its pair, incarnations, sequence number and CRC
@@ -97,12 +108,17 @@ struct Scoreboard::Impl {
   };
 
   struct Partition {
+    bool started = false;
+    uint64_t first_cycle = 0;
+    std::vector<std::pair<int, Waiting>> held;
     uint64_t next = 0;
     std::map<uint64_t, Waiting> waiting;
   };
 
   std::vector<Record> records;
-  std::unordered_map<uint64_t, size_t> by_id;
+  std::unordered_map<uint64_t, std::pair<size_t, size_t>> by_id;
+  std::vector<uint64_t> group_masks = std::vector<uint64_t>(kGroups);
+  std::map<std::string, std::array<uint64_t, kNodes>> node_counts;
   std::unordered_map<uint64_t, FlowState> flows;
   std::unordered_map<uint64_t, Parser> parsers;
   std::map<std::tuple<int, int, int, int>, Partition> partitions;
@@ -116,9 +132,13 @@ struct Scoreboard::Impl {
   uint64_t late_cells = 0;
   uint64_t last_cycle = 0;
 
-  Record* find(uint64_t id) {
-    auto it = by_id.find(id);
-    return it == by_id.end() ? nullptr : &records[it->second];
+  // Budget of a node counter that explains lost copies. A lost copy needs at least one counted event, and
+  // since it can lose only some of its cells to a cell counter, each counted event explains one copy.
+  bool take(const std::string& name, int node) {
+    auto it = node_counts.find(name);
+    if (it == node_counts.end() || it->second[node] == 0) return false;
+    it->second[node]--;
+    return true;
   }
 
   // Smallest position in [from, to) of a flow whose record has this content hash and length
@@ -167,7 +187,7 @@ struct Scoreboard::Impl {
 
   void parse_cell(const Cell& cell, int link, uint64_t cycle) {
     CellHeader h = read_header(cell);
-    uint64_t key = flow_key(h.src, h.dst, h.port, h.tc);
+    uint64_t key = h.mcast ? stream_key(h.src, h.dst, h.tc) : flow_key(h.src, h.dst, h.port, h.tc);
     Parser& parser = parsers[key];
     SentCell sent{cell_key(h), link, cycle, h.dst_inc};
     const uint8_t* payload = cell.bytes.data() + kWordBytes;
@@ -180,6 +200,16 @@ struct Scoreboard::Impl {
       if (it != flows.end() && !it->second.gap_pending) {
         it->second.gap_pending = true;
         it->second.gap_from = it->second.parse_cursor;
+      }
+    }
+    // A job stopped at a row boundary inside its last cell leaves no vcount gap, and the next segment header
+    // then starts where the open packet has not ended
+    if (parser.synced && parser.open) {
+      int expected = parser.record_left < h.len ? parser.record_left : kNoSegment;
+      if (h.first_seg != expected) {
+        parsed_packet(key, parser, true);
+        parser.open = false;
+        parser.synced = false;
       }
     }
     int position = 0;
@@ -235,7 +265,30 @@ struct Scoreboard::Impl {
 
   // Cells of one source and destination pair come out in sequence order. A number that never shows up
   // was dropped at the source, and we stop waiting for it after gap_wait cycles.
+  // The first partition of a pair starts at sequence 0. Any later one (copies sent before the source knew
+  // the destination's incarnation carry dst_inc 0) starts where the source had got to, so its first cells
+  // are held a while and it starts at the oldest of them.
+  static constexpr uint64_t kStartHold = 4000;
+
+  void start(Partition& partition) {
+    partition.started = true;
+    int oldest = partition.held.front().first;
+    for (const auto& entry : partition.held) {
+      if (((oldest - entry.first) & (kSeqModulo - 1)) < kSeqModulo / 2) oldest = entry.first;
+    }
+    partition.next = static_cast<uint64_t>(oldest);
+    for (auto& entry : partition.held) {
+      uint64_t distance = (static_cast<uint64_t>(entry.first) - partition.next) & (kSeqModulo - 1);
+      partition.waiting[partition.next + distance] = std::move(entry.second);
+    }
+    partition.held.clear();
+  }
+
   void drain(Partition& partition, uint64_t cycle, bool all) {
+    if (!partition.started) {
+      if (partition.held.empty() || (!all && cycle < partition.first_cycle + kStartHold)) return;
+      start(partition);
+    }
     while (!partition.waiting.empty()) {
       auto first = partition.waiting.begin();
       if (first->first != partition.next) {
@@ -252,9 +305,17 @@ struct Scoreboard::Impl {
     last_cycle = std::max(last_cycle, cycle);
     CellHeader h = read_header(cell);
     if (h.kind != CellKind::data) return;
-    if (h.mcast) throw std::invalid_argument("bcf::Scoreboard: multicast is not modelled yet");
     Partition& partition = partitions[{h.src, h.dst, h.src_inc, h.dst_inc}];
-
+    if (!partition.started) {
+      if (h.dst_inc == 0 || h.seq == 0) {
+        partition.started = true;
+      } else {
+        if (partition.held.empty()) partition.first_cycle = cycle;
+        partition.held.push_back({h.seq, Waiting{cell, link, cycle}});
+        drain(partition, cycle, false);
+        return;
+      }
+    }
 
     uint64_t distance = (static_cast<uint64_t>(h.seq) - partition.next) & (kSeqModulo - 1);
     uint64_t unwrapped;
@@ -299,6 +360,21 @@ struct Scoreboard::Impl {
           return "lost at the source: link " + std::to_string(f.link) + " cut at cycle " + std::to_string(f.cycle);
       }
     }
+
+    // Multicast copies: dropped or stopped toward an unready node, an own copy before the node knew its own
+    // incarnation, and cells recorded as empty entries at the destination
+    if (p.mcast) {
+      // A copy stopped before its first row sends nothing, so both counters explain copies without cells
+      if ((record.cells.empty() || record.source_gap || record.in_gap) && take("ING:0302", p.src))
+        return "copy dropped or stopped at the source: destination unready (counted in ING:0302 or ING:0033)";
+      if (!record.cells.empty() && take("EGR:0001", p.dst))
+        return "copy dropped at the destination before it knew the source's incarnation (counted in EGR:0001)";
+      if (!record.cells.empty() && take("EGR:0004", p.dst))
+        return "copy dropped at the destination as stale, its window having started behind the source (counted "
+               "in EGR:0004)";
+      if (!record.cells.empty() && take("EGR:0009", p.dst))
+        return "copy lost at the egress: a cell recorded as an empty entry (counted in EGR:0009 or EGR:000A)";
+    }
     // A dropped cell holds parts of at most five packets: a tail, three whole 64-byte packets and a head
     if ((record.source_gap || record.in_gap) && cell_drops_left[p.src] > 0) {
       cell_drops_left[p.src]--;
@@ -315,26 +391,47 @@ struct Scoreboard::Impl {
 Scoreboard::Scoreboard() : impl_(std::make_unique<Impl>()) {}
 Scoreboard::~Scoreboard() = default;
 
+// A multicast packet is expected as one copy per node of its group, each a record of its own
 void Scoreboard::expect(const Packet& packet) {
-  if (packet.mcast) throw std::invalid_argument("bcf::Scoreboard: multicast is not modelled yet");
   Impl& m = *impl_;
   if (m.by_id.count(packet.id)) throw std::invalid_argument("bcf::Scoreboard: packet id offered twice");
-  size_t index = m.records.size();
-  m.records.emplace_back();
-  Impl::Record& record = m.records.back();
-  record.packet = packet;
-  record.len = static_cast<int>(packet.data.size());
-  record.hash = data_hash(packet.data);
-  m.by_id[packet.id] = index;
-  Impl::FlowState& flow = m.flows[flow_key(packet.src, packet.dst, packet.port, packet.tc)];
-  flow.by_hash.insert({record.hash, flow.records.size()});
-  flow.records.push_back(index);
+  std::vector<int> destinations;
+  if (packet.mcast) {
+    uint64_t mask = m.group_masks.at(static_cast<size_t>(packet.group & (kGroups - 1)));
+    for (; mask; mask &= mask - 1) destinations.push_back(__builtin_ctzll(mask));
+  } else {
+    destinations.push_back(packet.dst);
+  }
+  uint64_t hash = data_hash(packet.data);
+  m.by_id[packet.id] = {m.records.size(), destinations.size()};
+  for (int dst : destinations) {
+    size_t index = m.records.size();
+    m.records.emplace_back();
+    Impl::Record& record = m.records.back();
+    record.packet = packet;
+    record.packet.dst = dst;
+    record.len = static_cast<int>(packet.data.size());
+    record.hash = hash;
+    Impl::FlowState& flow = m.flows[flow_key(packet.src, dst, packet.port, packet.tc, packet.mcast)];
+    flow.by_hash.insert({hash, flow.records.size()});
+    flow.records.push_back(index);
+    if (!packet.mcast) continue;
+    Impl::FlowState& stream = m.flows[stream_key(packet.src, dst, packet.tc)];
+    stream.by_hash.insert({hash, stream.records.size()});
+    stream.records.push_back(index);
+  }
 }
 
 void Scoreboard::drop(uint64_t id, DropReason reason) {
-  Impl::Record* record = impl_->find(id);
-  if (!record) throw std::invalid_argument("bcf::Scoreboard: drop of a packet never offered");
-  record->drop = reason;
+  auto it = impl_->by_id.find(id);
+  if (it == impl_->by_id.end()) throw std::invalid_argument("bcf::Scoreboard: drop of a packet never offered");
+  for (size_t i = 0; i < it->second.second; ++i) impl_->records[it->second.first + i].drop = reason;
+}
+
+void Scoreboard::group(int group, uint64_t mask) { impl_->group_masks.at(static_cast<size_t>(group)) = mask; }
+
+void Scoreboard::node_count(int node, const std::string& name, uint64_t value) {
+  impl_->node_counts[name].at(static_cast<size_t>(node)) = value;
 }
 
 void Scoreboard::drop_count(int node, uint64_t count) { impl_->counted_drops.at(static_cast<size_t>(node)) = count; }
@@ -361,13 +458,9 @@ void Scoreboard::observe(const Packet& packet, uint64_t cycle) {
   Impl& m = *impl_;
   m.last_cycle = std::max(m.last_cycle, cycle);
   std::ostringstream where;
-  where << "packet of " << packet.data.size() << " bytes from " << packet.src << " at " << packet.dst << " port "
+  where << (packet.mcast ? "multicast " : "") << "packet of " << packet.data.size() << " bytes from " << packet.src << " at " << packet.dst << " port "
         << packet.port << " class " << packet.tc << " at cycle " << cycle;
-  if (packet.mcast) {
-    m.unexpected.push_back("multicast flag set on a unicast " + where.str());
-    return;
-  }
-  auto it = m.flows.find(flow_key(packet.src, packet.dst, packet.port, packet.tc));
+  auto it = m.flows.find(flow_key(packet.src, packet.dst, packet.port, packet.tc, packet.mcast));
   if (it == m.flows.end()) {
     m.unexpected.push_back("unexpected " + where.str() + " (no such flow)");
     return;
@@ -466,7 +559,7 @@ int Scoreboard::report(std::ostream& log, std::ostream& console) {
       ++mismatches;
       tally["MISMATCH"]++;
     }
-    log << "packet " << p.id << " src " << p.src << " dst " << p.dst << " port " << p.port << " tc " << p.tc << " len "
+    log << (p.mcast ? "copy " : "packet ") << p.id << " src " << p.src << " dst " << p.dst << " port " << p.port << " tc " << p.tc << " len "
         << record.len << " offered " << p.offered_cycle << ": " << record.verdict << "\n";
   }
   for (const std::string& what : m.unexpected) log << "MISMATCH " << what << "\n";

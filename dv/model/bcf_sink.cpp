@@ -21,7 +21,6 @@ void Adapter::Impl::rx_data(const CellHeader& header, const Cell& cell) {
     count(EGR_DISABLED);
     return;
   }
-  if (header.mcast) throw std::runtime_error("bcf::Adapter: multicast cells are not modelled yet");
   if (header.dst != cfg.node) {
     count(EGR_OTHER_NODE);
     return;
@@ -36,8 +35,9 @@ void Adapter::Impl::rx_data(const CellHeader& header, const Cell& cell) {
     return;
   }
 
+  // Multicast cells take no credit
   int flow = header.src * kLocalVoqs + header.port * kClasses + header.tc;
-  consume(flow);
+  if (!header.mcast) consume(flow);
 
   if (!windows[header.src]) windows[header.src] = std::make_unique<Window>();
   Window& window = *windows[header.src];
@@ -64,8 +64,11 @@ void Adapter::Impl::rx_data(const CellHeader& header, const Cell& cell) {
     count(EGR_DUPLICATE);
     return;
   }
-  entry.slot = store_alloc(cell, header.port);
-  if (entry.slot < 0) {
+  if (header.mcast && mcast_store_used >= static_cast<int64_t>(cfg.mcast_share)) {
+    entry.slot = -1;
+    entry.state = EntryState::empty;
+    count(EGR_MCAST_FULL);
+  } else if ((entry.slot = store_alloc(cell, header.port, header.mcast)) < 0) {
     entry.state = EntryState::empty;
     count(EGR_STORE_FULL);
   } else {
@@ -76,7 +79,7 @@ void Adapter::Impl::rx_data(const CellHeader& header, const Cell& cell) {
   waiting_mask |= uint64_t{1} << header.src;
 }
 
-int Adapter::Impl::store_alloc(const Cell& cell, int port) {
+int Adapter::Impl::store_alloc(const Cell& cell, int port, bool mcast) {
   if (store_used >= kStoreCells) return -1;
   int slot;
   if (!free_slots.empty()) {
@@ -90,9 +93,14 @@ int Adapter::Impl::store_alloc(const Cell& cell, int port) {
   stored.cell = cell;
   stored.refs = 0;
   stored.port = port;
+  stored.mcast = mcast;
   stored.in_use = true;
   ++store_used;
-  store_changed(port, 1);
+  if (mcast) {
+    ++mcast_store_used;
+  } else {
+    store_changed(port, 1);
+  }
   return slot;
 }
 
@@ -102,7 +110,11 @@ void Adapter::Impl::store_release(int slot) {
   stored.in_use = false;
   free_slots.push_back(slot);
   --store_used;
-  store_changed(stored.port, -1);
+  if (stored.mcast) {
+    --mcast_store_used;
+  } else {
+    store_changed(stored.port, -1);
+  }
 }
 
 // Releases the head entry of a window and moves the head on
@@ -152,7 +164,8 @@ void Adapter::Impl::reassemble(int slot) {
   StoredCell& stored = store[slot];
   stored.refs++;
   CellHeader header = read_header(stored.cell);
-  int flow = header.src * kLocalVoqs + header.port * kClasses + header.tc;
+  bool mcast = header.mcast;
+  int flow = mcast ? kVoqs + header.src * kClasses + header.tc : header.src * kLocalVoqs + header.port * kClasses + header.tc;
   Context& context = contexts[flow];
   const uint8_t* payload = stored.cell.bytes.data() + kWordBytes;
   int len = header.len;
@@ -212,7 +225,7 @@ void Adapter::Impl::reassemble(int slot) {
     position = take;
     if (context.record_left == 0) {
       finish_packet(flow);
-    } else {
+    } else if (!mcast) {
       packet_need(flow, row_need(context.len - context.got));
     }
   }
@@ -228,6 +241,7 @@ void Adapter::Impl::reassemble(int slot) {
       break;
     }
     context.open = true;
+    context.port = header.port;
     context.len = packet_len;
     context.dp = static_cast<int>((word >> 14) & 3);
     context.data.clear();
@@ -248,7 +262,7 @@ void Adapter::Impl::reassemble(int slot) {
     context.slots.push_back(slot);
     stored.refs++;
     position += take;
-    packet_opened(flow, row_need(context.len - context.got));
+    if (!mcast) packet_opened(flow, row_need(context.len - context.got));
     if (context.record_left == 0) finish_packet(flow);
   }
   store_release(slot);
@@ -256,10 +270,12 @@ void Adapter::Impl::reassemble(int slot) {
 
 void Adapter::Impl::finish_packet(int flow) {
   Context& context = contexts[flow];
+  bool mcast = flow >= kVoqs;
   EgressPacket packet;
-  packet.src = flow / kLocalVoqs;
-  packet.port = (flow % kLocalVoqs) / kClasses;
+  packet.src = mcast ? (flow - kVoqs) / kClasses : flow / kLocalVoqs;
+  packet.port = context.port;
   packet.tc = flow % kClasses;
+  packet.mcast = mcast;
   packet.dp = context.dp;
   packet.data = std::move(context.data);
   packet.slots = std::move(context.slots);
@@ -268,7 +284,7 @@ void Adapter::Impl::finish_packet(int flow) {
   context.open = false;
   open_contexts.erase(flow);
   tx_queues[packet.port][packet.tc].push_back(std::move(packet));
-  packet_closed(flow);
+  if (!mcast) packet_closed(flow);
 }
 
 void Adapter::Impl::discard(int flow, Counter reason) {
@@ -280,7 +296,7 @@ void Adapter::Impl::discard(int flow, Counter reason) {
   context.data.clear();
   context.open = false;
   open_contexts.erase(flow);
-  packet_closed(flow);
+  if (flow < kVoqs) packet_closed(flow);
 }
 
 // Background scan of open packets. Idle time counts while the flow owes credit or reports off.
@@ -289,8 +305,8 @@ void Adapter::Impl::idle_scan() {
   std::vector<int> expired;
   for (int flow : open_contexts) {
     Context& context = contexts[flow];
-    const Flow& credit = flows[flow];
-    if (credit.outstanding > 0 || credit.status == Status::off) context.idle += now - context.idle_mark;
+    if (flow >= kVoqs || flows[flow].outstanding > 0 || flows[flow].status == Status::off)
+      context.idle += now - context.idle_mark;
     context.idle_mark = now;
     if (context.idle >= cfg.idle_limit) expired.push_back(flow);
   }
@@ -324,6 +340,7 @@ bool Adapter::Impl::egress(Packet& out) {
     tx_pointer = (port + 1) % kPorts;
     count(EGR_PACKETS);
     count(EGR_BYTES, static_cast<uint64_t>(len));
+    if (packet.mcast) count(EGR_MCAST_PACKETS);
 
     out = Packet{};
     out.src = packet.src;
@@ -331,7 +348,7 @@ bool Adapter::Impl::egress(Packet& out) {
     out.port = port;
     out.tc = tc;
     out.dp = packet.dp;
-    out.mcast = false;
+    out.mcast = packet.mcast;
     out.data = std::move(packet.data);
     return true;
   }
@@ -365,6 +382,11 @@ void Adapter::Impl::peer_restart_sink(int node) {
     int flow = node * kLocalVoqs + local;
     discard(flow, EGR_DISCARD_RESTART);
     contexts[flow].synced = false;
+  }
+  for (int tc = 0; tc < kClasses; ++tc) {
+    int context = kVoqs + node * kClasses + tc;
+    discard(context, EGR_DISCARD_RESTART);
+    contexts[context].synced = false;
   }
 }
 

@@ -29,7 +29,6 @@ Adapter::Impl::Impl(const Settings& settings) : cfg(settings) {
 
 // Ingress
 bool Adapter::Impl::offer(const Packet& packet, DropReason* reason) {
-  if (packet.mcast) throw std::invalid_argument("bcf::Adapter: multicast is not modelled yet");
   DropReason verdict = DropReason::none;
   if (reason) *reason = DropReason::none;
   if (!cfg.enable) {
@@ -42,23 +41,27 @@ bool Adapter::Impl::offer(const Packet& packet, DropReason* reason) {
   uint64_t first_beat = std::max(now, ingress_free);
   ingress_free = first_beat + beats;
 
-  int voq_index = packet.dst * kLocalVoqs + packet.port * kClasses + packet.tc;
+  // A multicast packet goes to the multicast queue of its class, 8,192 + tc
+  bool mcast = packet.mcast;
+  int tc_index = packet.tc >= 0 && packet.tc < kClasses ? packet.tc : 0;
+  int voq_index = mcast ? kVoqs + tc_index : packet.dst * kLocalVoqs + packet.port * kClasses + packet.tc;
   if (packet.dst < 0 || packet.dst >= kNodes || !node_in_range(packet.dst) || packet.port < 0 ||
       packet.port >= kPorts) {
     verdict = DropReason::bad_destination;
   } else if (packet.tc < 0 || packet.tc >= kClasses || !class_active(packet.tc)) {
     verdict = DropReason::bad_class;
-  } else if (!((ready >> packet.dst) & 1)) {
+  } else if (!mcast && !((ready >> packet.dst) & 1)) {
     verdict = DropReason::unready_destination;
   } else if (len < kPacketMin) {
     verdict = DropReason::bad_length;
   } else {
     // Admission at the first beat. A class counts against its guaranteed buffers first and the shared pool
     // beyond. A packet that is too long shows only at the beat that passes the limit, after admission.
-    const Voq& voq = voqs[voq_index];
+    int64_t queue_buffers = mcast ? mcast_queue_buffers[tc_index] : voqs[voq_index].buffers;
     int64_t shared = 0;
     for (int c = 0; c < kClasses; ++c) shared += std::max<int64_t>(0, class_buffers[c] - cfg.guaranteed[c]);
-    bool under_cap = voq.buffers <= static_cast<int64_t>(cfg.voq_cap);
+    bool under_cap = queue_buffers <= static_cast<int64_t>(cfg.voq_cap);
+    if (mcast && static_cast<int>(mcast_queues[tc_index].size()) >= kMcastDescriptors) under_cap = false;
     bool guaranteed = class_buffers[packet.tc] < static_cast<int64_t>(cfg.guaranteed[packet.tc]);
     bool pool = shared < static_cast<int64_t>(cfg.shared_threshold[packet.tc][packet.dp & 3]);
     int limit_beat = kPacketMax / kBeatBytes;
@@ -81,10 +84,16 @@ bool Adapter::Impl::offer(const Packet& packet, DropReason* reason) {
   count(ING_BYTES, len);
   buffers_free -= beats;
   class_buffers[packet.tc] += beats;
-  voqs[voq_index].buffers += beats;
+  if (mcast) {
+    mcast_queue_buffers[tc_index] += beats;
+  } else {
+    voqs[voq_index].buffers += beats;
+  }
   PendingPacket entry;
   entry.last_beat = first_beat + beats - 1;
   entry.voq = voq_index;
+  entry.port = packet.port;
+  entry.group = packet.group & (kGroups - 1);
   entry.packet.id = packet.id;
   entry.packet.len = len;
   entry.packet.dp = packet.dp & 3;
@@ -96,6 +105,19 @@ bool Adapter::Impl::offer(const Packet& packet, DropReason* reason) {
 void Adapter::Impl::enqueue_arrivals() {
   while (!pending.empty() && pending.front().last_beat <= now) {
     PendingPacket& entry = pending.front();
+    if (entry.voq >= kVoqs) {
+      auto packet = std::make_shared<McastPacket>();
+      packet->id = entry.packet.id;
+      packet->len = entry.packet.len;
+      packet->dp = entry.packet.dp;
+      packet->port = entry.port;
+      packet->tc = entry.voq - kVoqs;
+      packet->group = entry.group;
+      packet->data = std::move(entry.packet.data);
+      mcast_queues[packet->tc].push_back(std::move(packet));
+      pending.pop_front();
+      continue;
+    }
     Voq& voq = voqs[entry.voq];
     if (voq.head > 64 && voq.head * 2 > voq.packets.size()) {
       voq.packets.erase(voq.packets.begin(), voq.packets.begin() + static_cast<long>(voq.head));
@@ -233,13 +255,32 @@ void Adapter::Impl::schedule() {
   if (job.active) {
     if (now >= read_free && to_spray.size() < 2) {
       bool stop = !((ready >> job.dst) & 1);
-      if (!build_cell(stop) || job.used >= job.allowance || voqs[job.voq].empty()) end_job();
+      if (job.copy) {
+        if (!build_copy_cell(stop)) end_job();
+      } else if (!build_cell(stop) || job.used >= job.allowance || voqs[job.voq].empty()) {
+        end_job();
+      }
     }
     return;
   }
   if (now < read_free || !cfg.enable) return;
 
+  // A copy is taken between unicast picks, in turn with them while both wait
   uint64_t candidates = eligible_mask & ready;
+  if (!copies.empty() && (copy_turn || !candidates)) {
+    copy = std::move(copies.front());
+    copies.pop_front();
+    copy_turn = false;
+    job = Job{};
+    job.active = true;
+    job.copy = true;
+    job.dst = copy.dst;
+    job.dst_inc = peers[copy.dst].known ? peers[copy.dst].inc : 0;
+    job.seq = seq[copy.dst];
+    job.restart_epoch = restart_epoch[copy.dst];
+    if (!build_copy_cell(!((ready >> copy.dst) & 1))) end_job();
+    return;
+  }
   if (!candidates) return;
   for (int step = 0; step < kNodes; ++step) {
     int node = (dst_pointer + step) % kNodes;
@@ -253,7 +294,9 @@ void Adapter::Impl::schedule() {
       if (voq.empty() || voq.balance <= 0 || voq.in_job) continue;
       if (list.empty()) eligible_mask &= ~(uint64_t{1} << node);
       dst_pointer = (node + 1) % kNodes;
+      copy_turn = true;
       voq.in_job = true;
+      job.copy = false;
       job.active = true;
       job.voq = index;
       job.dst = node;
@@ -359,6 +402,7 @@ bool Adapter::Impl::build_cell(bool stop) {
   voq.last_use = now;
   job.used++;
   count(ING_DATA_CELLS);
+  count(ING_UNICAST_CELLS);
 
   uint64_t start = std::max(now, read_free);
   uint64_t done = start + static_cast<uint64_t>(std::max(rows, 1));
@@ -373,9 +417,142 @@ void Adapter::Impl::end_job() {
   if (!job.active) return;
   job.active = false;
   if (restart_epoch[job.dst] == job.restart_epoch) seq[job.dst] = job.seq;
+  if (job.copy) {
+    McastPacket& packet = *copy.packet;
+    if (copy.sent < 4 + 4 * ((packet.len + 3) / 4)) count(ING_JOB_STOPS);
+    packet.copies_reading--;
+    mcast_free(packet);
+    copy = CopyJob{};
+    return;
+  }
   Voq& voq = voqs[job.voq];
   voq.in_job = false;
   voq_changed(job.voq);
+}
+
+// The replication engine takes the classes in turn among those that hold a packet and whose bucket is not
+// negative. The packet in hand takes one node of its mask per cycle: a ready node gets a copy once the copy
+// queue has room, an unready one is dropped. Each copy is charged to the class bucket when it is issued.
+void Adapter::Impl::mcast_engine() {
+  constexpr int64_t kByte = kRateOne / kBeatBytes;
+  constexpr int64_t kBucketCap = 4096 * kByte;
+  constexpr size_t kCopyQueue = 4;
+  int64_t elapsed = static_cast<int64_t>(now - mcast_bucket_time);
+  mcast_bucket_time = now;
+  for (int c = 0; c < kClasses; ++c)
+    mcast_bucket[c] = std::min(kBucketCap, mcast_bucket[c] + static_cast<int64_t>(cfg.mcast_rate[c]) * elapsed);
+  if (!cfg.enable) return;
+
+  if (!hand.active) {
+    for (int step = 0; step < kClasses; ++step) {
+      int c = (mcast_pointer + step) % kClasses;
+      if (mcast_queues[c].empty() || mcast_bucket[c] < 0) continue;
+      mcast_pointer = (c + 1) % kClasses;
+      hand.active = true;
+      hand.packet = std::move(mcast_queues[c].front());
+      mcast_queues[c].pop_front();
+      hand.mask = cfg.groups[static_cast<size_t>(hand.packet->group)];
+      if (cfg.voqs < kVoqs) hand.mask &= (uint64_t{1} << (cfg.voqs / kLocalVoqs)) - 1;
+      if (!hand.mask) count(ING_MCAST_EMPTY);
+      break;
+    }
+    if (!hand.active) return;
+  } else if (hand.mask) {
+    McastPacket& packet = *hand.packet;
+    int node = __builtin_ctzll(hand.mask);
+    if ((ready >> node) & 1) {
+      if (copies.size() >= kCopyQueue) return;
+      int record = record_length(packet.len);
+      int cells = ceil_div(record, kPayloadMax);
+      CopyJob job_copy;
+      job_copy.packet = hand.packet;
+      job_copy.dst = node;
+      int& vcount = mcast_vcount[static_cast<size_t>(node * kClasses + packet.tc)];
+      job_copy.vcount = vcount;
+      vcount = (vcount + cells) & 0xFF;
+      mcast_bucket[packet.tc] -= static_cast<int64_t>(record) * kByte;
+      packet.copies_reading++;
+      copies.push_back(std::move(job_copy));
+    } else {
+      count(ING_MCAST_UNREADY);
+    }
+    hand.mask &= hand.mask - 1;
+  }
+  if (!hand.mask) {
+    hand.packet->engine_done = true;
+    mcast_free(*hand.packet);
+    hand = McastHand{};
+  }
+}
+
+void Adapter::Impl::mcast_free(McastPacket& packet) {
+  if (!packet.engine_done || packet.copies_reading > 0 || packet.data.empty()) return;
+  int buffers = ceil_div(packet.len, kBeatBytes);
+  buffers_free += buffers;
+  class_buffers[packet.tc] -= buffers;
+  mcast_queue_buffers[packet.tc] -= buffers;
+  packet.data.clear();
+  packet.data.shrink_to_fit();
+}
+
+// A copy starts in a new cell and carries its packet alone, one row a cycle. Once the ready bit of its node
+// has fallen it ends at the next row boundary.
+bool Adapter::Impl::build_copy_cell(bool stop) {
+  const McastPacket& packet = *copy.packet;
+  int record = record_length(packet.len);
+  if (copy.sent >= record) return false;
+  bool at_boundary = copy.sent == 0 || (copy.sent >= row_start(1) && (copy.sent - 4) % kBeatBytes == 0);
+  if (stop && at_boundary) return false;
+  int end = std::min(record, copy.sent + kPayloadMax);
+  if (stop) end = std::min(end, row_start((copy.sent - 4) / kBeatBytes + 1));
+
+  Cell cell;
+  uint8_t* payload = cell.bytes.data() + kWordBytes;
+  uint32_t segment = make_segment_header(packet.len, packet.dp);
+  for (int offset = copy.sent; offset < end; ++offset) {
+    uint8_t byte = 0;
+    if (offset < 4) {
+      byte = static_cast<uint8_t>(segment >> (8 * offset));
+    } else if (offset - 4 < packet.len) {
+      byte = packet.data[static_cast<size_t>(offset - 4)];
+    }
+    payload[offset - copy.sent] = byte;
+  }
+  int rows = 0;
+  int row_count = ceil_div(packet.len, kBeatBytes);
+  while (copy.rows_read < row_count && row_start(copy.rows_read) < end) {
+    ++copy.rows_read;
+    ++rows;
+  }
+
+  CellHeader header;
+  header.kind = CellKind::data;
+  header.mcast = true;
+  header.src = cfg.node;
+  header.dst = copy.dst;
+  header.src_inc = cfg.incarnation;
+  header.dst_inc = job.dst_inc;
+  header.seq = job.seq;
+  header.port = packet.port;
+  header.tc = packet.tc;
+  header.vcount = copy.vcount;
+  header.first_seg = copy.sent == 0 ? 0 : kNoSegment;
+  header.len = end - copy.sent;
+  write_header(cell, header);
+  seal(cell);
+
+  copy.sent = end;
+  copy.vcount = (copy.vcount + 1) & 0xFF;
+  job.seq = (job.seq + 1) % kSeqModulo;
+  count(ING_DATA_CELLS);
+  count(ING_MCAST_CELLS);
+
+  uint64_t start = std::max(now, read_free);
+  uint64_t done = start + static_cast<uint64_t>(std::max(rows, 1));
+  uint64_t previous = to_spray.empty() ? 0 : to_spray.back().ready + 1;
+  read_free = start + static_cast<uint64_t>(rows);
+  to_spray.push_back({std::max(done, previous), cell});
+  return true;
 }
 
 // A restart of peer P seen at the source side
