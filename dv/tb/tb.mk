@@ -21,7 +21,7 @@ TB_VLIBS := $(TB_VDIR)/libVbcf_top.a $(TB_VDIR)/libverilated.a
 TB_RTL_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 TB_RTL_SRCS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
 TB_VFLAGS ?= --cc --build -j 0 --assert --x-assign unique --x-initial unique -O3 -Wno-fatal -Wno-lint -Wno-style \
-	--output-split 20000 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+	--output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 TB_RTL_CXXFLAGS := -DBCF_TB_RTL -I$(TB_VDIR) -isystem $(TB_VERILATOR_ROOT)/include \
 	-isystem $(TB_VERILATOR_ROOT)/include/vltstd -Iinclude
 
@@ -124,6 +124,25 @@ tb-strict-idle: $(TB_BIN)
 	$(TB_RUN) --nodes=16 --credit=1024 --traffic=strictidle --delay=100-100 --warmup=0 --cycles=160000 --seed=3 \
 		--log=$(TB_BUILD)/$@-$(TB_DUT).log
 
+# Multicast groups of one node, of all 64 nodes and of nodes that include the DUT itself, and copies toward a
+# node whose links all go down, which are dropped and counted. The DUT sends multicast only.
+TB_MCAST := tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down
+TB_MCAST_RUN := --warmup=20000 --cycles=40000 --seed=3
+.PHONY: $(TB_MCAST)
+TESTS += $(TB_MCAST)
+
+tb-mcast-one: $(TB_BIN)
+	$(TB_RUN) --nodes=16 --traffic=mcast,group=one,load=0.3 $(TB_MCAST_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-mcast-all: $(TB_BIN)
+	$(TB_RUN) --traffic=mcast,group=all,load=0.01 $(TB_MCAST_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-mcast-self: $(TB_BIN)
+	$(TB_RUN) --nodes=16 --traffic=mcast,group=self,load=0.1 $(TB_MCAST_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-mcast-down: $(TB_BIN)
+	$(TB_RUN) --nodes=16 --traffic=mcast,group=one,load=0.3 --fault=isolate:5@30000 $(TB_MCAST_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
 # The remote adapters refresh in step: their vectors meet on one plane and hold the DUT's data cells
 # behind them long enough to overrun the receiver's window. A known issue of the control cell link choice.
 .PHONY: tb-refresh-incast
@@ -135,7 +154,8 @@ tb-refresh-incast: $(TB_BIN)
 
 # The runs of the requirements and the long directed runs, outside make test. Each exits non-zero on a
 # mismatch (1), a refused option (2) or a missed target (3). TB_DUT=rtl runs them on the RTL top.
-TB_LONG_RUNS := tb-uniform tb-uniform-2down tb-mesh tb-hotspot tb-isolation tb-single-voq tb-system-reset
+TB_LONG_RUNS := tb-uniform tb-uniform-2down tb-mcast-uniform tb-mesh tb-hotspot tb-isolation tb-single-voq \
+	tb-system-reset
 .PHONY: tb-runs $(TB_LONG_RUNS)
 
 tb-runs: $(TB_LONG_RUNS)
@@ -147,6 +167,15 @@ tb-uniform: $(TB_BIN)
 tb-uniform-2down: $(TB_BIN)
 	$(TB_RUN) --mode=fabric --links=0xfff --tcs=8 --credit=2048 --traffic=uniform,load=0.95 --seed=11 \
 		--fault=linkdown:4@0,linkdown:9@0 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# Unicast at 95% load beside multicast of class 6 from every node, 0.03 beats per cycle at the DUT to groups of
+# four, which asks about three times the class's MCAST_RATE of 2,048 (4 bytes per cycle). Each copy is read
+# from the buffer again, and the buffer reads one row per cycle, so beside 95% unicast a budget much above
+# 5 bytes per cycle takes reads from unicast.
+tb-mcast-uniform: $(TB_BIN)
+	$(TB_RUN) --mode=fabric --links=0xfff --tcs=8 --credit=2048 \
+		--traffic=uniform,load=0.95,mcast=0.03,fanout=4,mtc=6,mrate=2048 \
+		--seed=11 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
 tb-mesh: $(TB_BIN)
 	$(TB_RUN) --mode=mesh --peers=2 --tcs=4 --traffic=mix:64-9216 --seed=4 --log=$(TB_BUILD)/$@-$(TB_DUT).log
@@ -163,3 +192,8 @@ tb-single-voq: $(TB_BIN)
 
 tb-system-reset: $(TB_BIN)
 	$(TB_RUN) --system=4 --traffic=uniform --reset-at=80000 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# The same with four Verilated bcf_top instances in one harness, joined through the fabric model
+.PHONY: tb-system-reset-rtl
+tb-system-reset-rtl: obj/bcf_tb
+	$(MAKE) tb-system-reset TB_DUT=rtl

@@ -116,6 +116,14 @@ class RtlDut : public Dut {
       top.presetn = 1;
     }
 
+    // A core reset in the middle of the run, and the restart by software once it is released
+    if (reset_from_ && cycle == reset_from_) start_core_reset();
+    if (reset_from_ && cycle == reset_from_ + kResetCycles) {
+      top.rst_n = 1;
+      program_bring_up();
+    }
+    bool in_reset = cycle < kResetCycles || (reset_from_ && cycle >= reset_from_ && cycle < reset_from_ + kResetCycles);
+
     // Inputs of this cycle
     uint16_t start = 0;
     for (int l = 0; l < bcf::kLinks; ++l) {
@@ -143,7 +151,7 @@ class RtlDut : public Dut {
                  std::to_string(cycle));
       }
     }
-    if (cycle < kResetCycles && (top.s_axis_tready || top.m_axis_tvalid || valid || top.irq))
+    if (in_reset && (top.s_axis_tready || top.m_axis_tvalid || valid || top.irq))
       complain("an output is high during core reset at cycle " + std::to_string(cycle));
     sample_ingress(cycle);
     sample_egress(cycle);
@@ -264,6 +272,7 @@ class RtlDut : public Dut {
     }
     for (uint32_t k = 0; k < kCtlCounters; ++k) ctl_slot_[k] = table_read(BCF_TABLE_CTL_COUNTERS, k);
     for (uint32_t k = 0; k < kEgrCounters; ++k) egr_slot_[k] = table_read(BCF_TABLE_EGR_COUNTERS, kEgrIndex[k]);
+    for (uint32_t k = 0; k < kIngCounters; ++k) ing_slot_[k] = table_read(BCF_TABLE_ING_COUNTERS, kIngIndex[k]);
     ready_slot_ = read(BCF_REG_READY_LO, "READY_LO");
   }
 
@@ -317,8 +326,12 @@ class RtlDut : public Dut {
     return true;
   }
 
-  // A reset in the middle of a run needs the system wrapper, which is not built yet
-  bool reset(uint64_t, int) override { return false; }
+  // A core reset alone, from the next cycle on; the APB side keeps running
+  bool reset(uint64_t cycle, int incarnation) override {
+    reset_from_ = cycle + 1;
+    setup_.settings.incarnation = incarnation & 3;
+    return true;
+  }
 
   bool counter(const std::string& name, uint64_t* value) const override {
     if (!final_started_ || !final_done()) return false;
@@ -334,6 +347,14 @@ class RtlDut : public Dut {
       for (uint32_t i = 0; i < kEgrCounters; ++i) {
         if (kEgrIndex[i] == index) {
           *value = low(egr_slot_[i]);
+          return true;
+        }
+      }
+    }
+    if (std::sscanf(name.c_str(), "ING:%4x", &index) == 1) {
+      for (uint32_t i = 0; i < kIngCounters; ++i) {
+        if (kIngIndex[i] == index) {
+          *value = low(ing_slot_[i]);
           return true;
         }
       }
@@ -419,6 +440,22 @@ class RtlDut : public Dut {
     return slot < 0 ? 0 : static_cast<uint64_t>(results_[slot]) | static_cast<uint64_t>(results_[slot + 1]) << 32;
   }
 
+  // The packet on the ingress is lost, the one on the egress stops without TLAST, and the register program
+  // starts again once the core is back. A transfer in flight ends with PSLVERR.
+  void start_core_reset() {
+    top_->rst_n = 0;
+    top_->eval();
+    ingress_busy_ = false;
+    egress_open_ = false;
+    ops_.erase(in_transfer_ ? ops_.begin() + 1 : ops_.begin(), ops_.end());
+    if (in_transfer_) ops_.front().errors_ok = true;
+    bring_up_done_ = false;
+    bring_up_queued_ = false;
+    periodic_pending_ = false;
+    gauge_pending_ = false;
+    next_periodic_ = 0;
+  }
+
   void program_bring_up() {
     const bcf::Settings& s = setup_.settings;
     poll(BCF_REG_BRIDGE, BCF_BRIDGE_CORE_READY, BCF_BRIDGE_CORE_READY, 100000, true, "BRIDGE.CORE_READY");
@@ -431,6 +468,20 @@ class RtlDut : public Dut {
     if (s.reorder_timeout != BCF_REORDER_TIMEOUT_RESET) write(BCF_REG_REORDER_TIMEOUT, s.reorder_timeout, "REORDER_TIMEOUT");
     if (s.idle_limit != BCF_IDLE_LIMIT_RESET) write(BCF_REG_IDLE_LIMIT, s.idle_limit, "IDLE_LIMIT");
     if (s.class_strict != 0) write(BCF_REG_CLASS_STRICT, s.class_strict, "CLASS_STRICT");
+    for (int c = 0; c < bcf::kClasses; ++c) {
+      if (s.mcast_rate[c] != BCF_MCAST_RATE_RESET) write(BCF_REG_MCAST_RATE(c), s.mcast_rate[c], "MCAST_RATE");
+    }
+    for (int g = 0; g < bcf::kGroups; ++g) {
+      uint64_t mask = s.groups[static_cast<size_t>(g)];
+      if (!mask) continue;
+      write(BCF_REG_TBL_ID, BCF_TABLE_GROUPS, "TBL_ID");
+      write(BCF_REG_TBL_INDEX, static_cast<uint32_t>(g), "TBL_INDEX");
+      write(BCF_REG_TBL_DATA_LO, static_cast<uint32_t>(mask), "TBL_DATA_LO");
+      write(BCF_REG_TBL_DATA_HI, static_cast<uint32_t>(mask >> 32), "TBL_DATA_HI");
+      write(BCF_REG_TBL_CMD, BCF_TBL_CMD_GO | BCF_TBL_CMD_WRITE, "TBL_CMD");
+      poll(BCF_REG_TBL_CMD, BCF_TBL_CMD_BUSY, 0, 2000, false, "GROUPS write");
+      read_check(BCF_REG_TBL_CMD, BCF_TBL_CMD_ERROR, 0, "TBL_CMD.ERROR after a GROUPS write");
+    }
     write(BCF_REG_IRQ_ENABLE, BCF_IRQ_ALL, "IRQ_ENABLE");
 
     uint32_t mode = (s.mode == bcf::Mode::mesh ? 1u : 0u) << BCF_MODE_MODE_SHIFT |
@@ -489,10 +540,10 @@ class RtlDut : public Dut {
     bool done = true;
     switch (op.kind) {
       case ApbOp::Kind::write:
-        if (error) complain("APB write of " + op.what + " answered PSLVERR");
+        if (error && !op.errors_ok) complain("APB write of " + op.what + " answered PSLVERR");
         break;
       case ApbOp::Kind::read:
-        if (error) complain("APB read of " + op.what + " answered PSLVERR");
+        if (error && !op.errors_ok) complain("APB read of " + op.what + " answered PSLVERR");
         if (op.slot >= 0) results_[op.slot] = data;
         if (op.check && (data & op.mask) != op.value)
           complain("APB read of " + op.what + " returned " + std::to_string(data));
@@ -629,6 +680,7 @@ class RtlDut : public Dut {
   std::deque<ApbOp> ops_;
   bool in_transfer_ = false;
   bool bring_up_queued_ = false;
+  uint64_t reset_from_ = 0;
   bool bring_up_done_ = false;
   std::vector<uint32_t> results_;
   int credit_slot_[bcf::kPorts][BCF_PORT_CREDIT_OUTSTANDING + 1] = {};
@@ -650,10 +702,14 @@ class RtlDut : public Dut {
   int link_slot_[bcf::kLinks][kLinkErrorCounters] = {};
   int ctl_slot_[kCtlCounters] = {};
   static constexpr uint32_t kEgrIndex[] = {0x0000, 0x0001, 0x0002, 0x0003, 0x0004, 0x0005, 0x0006, 0x0007, 0x0008,
-                                           0x0009, 0x000A, 0x000B, 0x0100, 0x0103, 0x0104, 0x0105, 0x0106,
+                                           0x0009, 0x000A, 0x000B, 0x0100, 0x0102, 0x0103, 0x0104, 0x0105, 0x0106,
                                            0x0200, 0x0201, 0x0202, 0x0203, 0x0204, 0x0205};
   static constexpr uint32_t kEgrCounters = sizeof(kEgrIndex) / sizeof(kEgrIndex[0]);
   int egr_slot_[kEgrCounters] = {};
+  static constexpr uint32_t kIngIndex[] = {BCF_ING_SCHED_JOB_STOPS, BCF_ING_UNICAST_CELLS, BCF_ING_MCAST_CELLS,
+                                           BCF_ING_MCAST_COPIES_DROPPED, BCF_ING_MCAST_EMPTY_GROUP};
+  static constexpr uint32_t kIngCounters = sizeof(kIngIndex) / sizeof(kIngIndex[0]);
+  int ing_slot_[kIngCounters] = {};
   int ready_slot_ = -1;
   bool gauge_pending_ = false;
   bool empty_ = false;

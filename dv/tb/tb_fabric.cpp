@@ -147,10 +147,41 @@ void Fabric::cut_now(int l, uint64_t cycle) {
   }
 }
 
+void Fabric::isolate_now(uint64_t cycle) {
+  int node = isolate_node_;
+  isolate_node_ = -1;
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    Plane& plane = planes_[l];
+    Port& port = plane.ports[node];
+    bcf::Fault fault;
+    fault.kind = bcf::FaultKind::link_cut;
+    fault.cycle = cycle;
+    fault.node = node;
+    fault.link = l;
+    scoreboard_->fault(fault);
+    port.up = false;
+    port.state_dirty = true;
+    for (Ring* queue : {&port.control, &port.data}) {
+      while (!queue->empty()) {
+        int index = queue->front();
+        queue->pop();
+        Flight& flight = pool_[index];
+        plane.ports[flight.src].held_words -= flight.cell.words;
+        lose(flight.cell, node, l, cycle, bcf::FaultKind::cell_dropped);
+        ++counters_.unreachable;
+        free_flight(index);
+      }
+    }
+    plane.queued &= ~(uint64_t{1} << node);
+    update_reach(plane);
+  }
+}
+
 void Fabric::release(uint64_t cycle) {
   for (int l = 0; l < bcf::kLinks; ++l) {
     if (cut_armed_[l] && cycle >= cut_at_[l]) cut_now(l, cycle);
   }
+  if (isolate_node_ >= 0 && cycle >= isolate_at_) isolate_now(cycle);
 
   std::vector<int>& slot = wheel_[cycle & wheel_mask_];
   for (int index : slot) {

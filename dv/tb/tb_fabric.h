@@ -72,6 +72,12 @@ class Fabric {
   void set_bring_up(bool fast) { fast_link_words_ = fast; }
   void add_fault(const LinkFault& fault) { link_faults_.push_back(fault); }
 
+  // Every link of a remote node goes down from a cycle on, and the cells toward it are lost
+  void isolate(int node, uint64_t cycle) {
+    isolate_node_ = node;
+    isolate_at_ = cycle;
+  }
+
   // A DUT in core reset cuts its cells in progress short, which is then expected
   void node_reset(int node, uint64_t cycle) { reset_until_[node] = cycle + 1000; }
   bool fault_done(const LinkFault& fault) const {
@@ -173,6 +179,7 @@ class Fabric {
   bool control_fault(int link, uint64_t cycle, const bcf::Cell& cell, bool toward);
   void link_word(int node, int link, uint64_t cycle, LinkBus* bus);
   void update_reach(Plane& plane);
+  void isolate_now(uint64_t cycle);
 
   FabricConfig config_;
   std::vector<bcf::Adapter*> adapters_;
@@ -193,6 +200,8 @@ class Fabric {
   std::array<double, bcf::kLinks> drop_rate_{};
   std::vector<LinkFault> link_faults_;
   std::array<uint64_t, bcf::kNodes> reset_until_{};
+  int isolate_node_ = -1;
+  uint64_t isolate_at_ = 0;
   bool fast_link_words_ = true;
   std::function<void(const bcf::Cell&, int, uint64_t)> cut_loss_;
   std::function<void(const bcf::Cell&)> sent_;

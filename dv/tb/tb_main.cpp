@@ -3,8 +3,10 @@
 
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdio>
 #include <fstream>
+#include <functional>
 #include <iostream>
 #include <map>
 #include <memory>
@@ -175,6 +177,16 @@ class Run {
 
   std::vector<TargetLine> targets_;
   std::vector<LinkFault> directed_;
+
+  // Multicast: the DUT's copy payload bytes sent and asked for in the window, and copies delivered
+  void watch_sent(const bcf::Cell& cell);
+  void mcast_checks();
+  uint64_t mcast_sent_bytes_ = 0;
+  uint64_t mcast_demand_bytes_ = 0;
+  uint64_t mcast_copies_delivered_ = 0;
+  uint64_t mcast_own_delivered_ = 0;
+  uint64_t mcast_nodes_reached_ = 0;
+  std::map<int, uint64_t> group_masks_;
 };
 
 Run::Run(const Options& options, int argc, char** argv)
@@ -251,14 +263,10 @@ Run::Run(const Options& options, int argc, char** argv)
   fabric.seed = options_.seed * 7 + 1;
   fabric_ = std::make_unique<Fabric>(fabric, adapters, &scoreboard_, &meter_);
   fabric_->on_cut_loss([this](const bcf::Cell& cell, int link, uint64_t cycle) { cut_loss(cell, link, cycle); });
-  if (options_.traffic.kind == TrafficKind::boundary) fabric_->on_sent([this](const bcf::Cell& cell) { watch_cell(cell); });
-  if (options_.traffic.kind == TrafficKind::strict_idle) {
-    fabric_->on_sent([this](const bcf::Cell& cell) {
-      bcf::CellHeader h = bcf::read_header(cell);
-      if (h.kind != bcf::CellKind::data || h.dst != dut_node_) return;
-      uint64_t& first = h.tc == 0 ? strict_low_first_sent_ : strict_high_first_;
-      first = std::min(first, cycle_);
-    });
+  fabric_->on_sent([this](const bcf::Cell& cell) { watch_sent(cell); });
+  for (const auto& entry : traffic_.groups()) {
+    scoreboard_.group(entry.first, entry.second);
+    group_masks_[entry.first] = entry.second;
   }
   for (const FaultSpec& spec : options_.faults) {
     LinkFault fault;
@@ -301,6 +309,8 @@ bcf::Settings Run::settings_for(int node) const {
   s.classes8 = options_.classes == 8;
   s.credit = options_.credit_bytes == 1024 ? 0 : options_.credit_bytes == 4096 ? 2 : 1;
   s.link_mask = options_.link_mask;
+  s.mcast_rate[options_.traffic.mcast_tc] = options_.traffic.mcast_rate;
+  for (const auto& entry : traffic_.groups()) s.groups[static_cast<size_t>(entry.first)] = entry.second;
   return s;
 }
 
@@ -315,11 +325,18 @@ void Run::offer(int node) {
   group_of_[packet.id] = static_cast<uint8_t>(group);
 
   scoreboard_.expect(packet);
-  if (reset_node_ >= 0 && packet.src != reset_node_ && packet.dst != reset_node_) stats_others_.offered(packet, cycle_);
-  if (packet.dst == dut_node_) stats_in_.offered(packet, cycle_);
-  if (packet.src == dut_node_) stats_out_.offered(packet, cycle_);
-  if (packet.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_) offered_out_bytes_ += packet.data.size();
-  if (group == kGroupOther) stats_other_.offered(packet, cycle_);
+  if (packet.mcast) {
+    if (packet.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_) {
+      uint64_t record = 4 + 4 * ((packet.data.size() + 3) / 4);
+      mcast_demand_bytes_ += record * static_cast<uint64_t>(__builtin_popcountll(group_masks_[packet.group]));
+    }
+  } else {
+    if (reset_node_ >= 0 && packet.src != reset_node_ && packet.dst != reset_node_) stats_others_.offered(packet, cycle_);
+    if (packet.dst == dut_node_) stats_in_.offered(packet, cycle_);
+    if (packet.src == dut_node_) stats_out_.offered(packet, cycle_);
+    if (packet.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_) offered_out_bytes_ += packet.data.size();
+    if (group == kGroupOther) stats_other_.offered(packet, cycle_);
+  }
 
   bcf::DropReason reason = bcf::DropReason::none;
   uint64_t free;
@@ -341,6 +358,14 @@ void Run::deliver(bcf::Packet& packet) {
   if (id < offered_at_.size()) {
     packet.offered_cycle = offered_at_[id];
     group = group_of_[id];
+  }
+  if (packet.mcast) {
+    ++mcast_copies_delivered_;
+    if (packet.src == packet.dst) ++mcast_own_delivered_;
+    if (packet.src == dut_node_) mcast_nodes_reached_ |= uint64_t{1} << packet.dst;
+    scoreboard_.observe(packet, cycle_);
+    last_delivery_ = cycle_;
+    return;
   }
   if (reset_node_ >= 0 && packet.src != reset_node_ && packet.dst != reset_node_) stats_others_.delivered(packet, cycle_);
   if (packet.dst == dut_node_) stats_in_.delivered(packet, cycle_);
@@ -486,6 +511,14 @@ std::string Run::describe() const {
       << options_.credit_bytes << " B, traffic " << options_.traffic.text << " (load " << fixed(options_.traffic.load, 2)
       << ", " << options_.traffic.min_len << " to " << options_.traffic.max_len << " B), fabric delay "
       << options_.delay_min << " to " << options_.delay_max << " cycles, seed " << options_.seed;
+  for (const auto& entry : traffic_.groups()) {
+    out << (&entry == &traffic_.groups().front() ? ", multicast groups" : "") << " " << entry.first << ":0x" << std::hex
+        << entry.second << std::dec;
+    if (&entry - &traffic_.groups().front() == 3 && traffic_.groups().size() > 4) {
+      out << " and " << traffic_.groups().size() - 4 << " more";
+      break;
+    }
+  }
   for (const FaultSpec& fault : options_.faults) {
     out << (&fault == &options_.faults.front() ? ", faults " : " ");
     switch (fault.type) {
@@ -498,6 +531,7 @@ std::string Run::describe() const {
       case FaultType::pcs_low: out << "pcs:" << fault.link << "@" << fault.cycle; break;
       case FaultType::control_drop: out << "ctldrop:" << fault.link << "@" << fault.cycle; break;
       case FaultType::seq_drop: out << "seqdrop:" << fault.source << "@" << fault.seq; break;
+      case FaultType::isolate: out << "isolate:" << fault.source << "@" << fault.cycle; break;
     }
   }
   if (options_.reset_at) out << ", node " << reset_node_ << " reset at traffic cycle " << options_.reset_at;
@@ -542,6 +576,59 @@ void Run::watch_cell(const bcf::Cell& cell) {
     position += take;
     if (stream.record_left == 0 && position == h.len && h.len == bcf::kPayloadMax) ++cell_boundary_ends_[side];
   }
+}
+
+// Every data cell any node puts on a link: the directed traffic kinds and the DUT's multicast rate
+void Run::watch_sent(const bcf::Cell& cell) {
+  const TrafficKind kind = options_.traffic.kind;
+  if (kind == TrafficKind::boundary) watch_cell(cell);
+  bcf::CellHeader h = bcf::read_header(cell);
+  if (h.kind != bcf::CellKind::data) return;
+  if (kind == TrafficKind::strict_idle && h.dst == dut_node_) {
+    uint64_t& first = h.tc == 0 ? strict_low_first_sent_ : strict_high_first_;
+    first = std::min(first, cycle_);
+  }
+  if (h.mcast && h.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_)
+    mcast_sent_bytes_ += static_cast<uint64_t>(h.len);
+}
+
+// The counters that explain lost copies, from every node, and the directed multicast cases
+void Run::mcast_checks() {
+  static const char* const kNames[] = {"EGR:0001", "EGR:0004"};
+  auto feed = [&](int node, const std::function<uint64_t(const char*)>& get) {
+    for (const char* name : kNames) scoreboard_.node_count(node, name, get(name));
+    scoreboard_.node_count(node, "ING:0302", get("ING:0302") + get("ING:0033"));
+    scoreboard_.node_count(node, "EGR:0009", get("EGR:0009") + get("EGR:000A"));
+  };
+  for (size_t i = 0; i < duts_.size(); ++i) {
+    feed(dut_nodes_[i], [&](const char* name) {
+      uint64_t value = 0;
+      return duts_[i]->counter(name, &value) ? value : 0;
+    });
+  }
+  for (const bcf::Adapter& adapter : remotes_) {
+    const bcf::Counters& counters = adapter.counters();
+    feed(adapter.settings().node, [&](const char* name) { return counters.get(name); });
+  }
+
+  const TrafficSpec& t = options_.traffic;
+  if (t.kind != TrafficKind::mcast) return;
+  uint64_t unready = 0;
+  bool read = dut_->counter("ING:0302", &unready);
+  std::cout << "  multicast: " << mcast_copies_delivered_ << " copies delivered, " << mcast_own_delivered_
+            << " to the sending node itself, " << (read ? std::to_string(unready) : std::string("unread"))
+            << " copies dropped toward unready nodes\n";
+  uint64_t mask = traffic_.groups().empty() ? 0 : traffic_.groups().front().second;
+  uint64_t expected = mask;
+  for (const FaultSpec& fault : options_.faults) {
+    if (fault.type != FaultType::isolate) continue;
+    expected &= ~(uint64_t{1} << fault.source);
+    if (!read || unready == 0) scoreboard_.error("no copy toward isolated node " + std::to_string(fault.source) + " was counted as dropped");
+  }
+  if ((mcast_nodes_reached_ & expected) != expected)
+    scoreboard_.error("some nodes of the group received no copy (mask 0x" + hex(static_cast<int>(expected & 0xFFFF), 4) + "...)");
+  if (((mask >> dut_node_) & 1) && mcast_own_delivered_ == 0)
+    scoreboard_.error("the group holds the DUT itself and no copy came back to it");
 }
 
 // Each directed fault must have happened, and the DUT must have counted what it saw
@@ -618,13 +705,15 @@ void Run::report_targets() {
   bool reorder_run = options_.delay_min == 200 && options_.delay_max == 1200 && !faults_in_run_ && cut_at_start_ == 0;
   uint64_t measured_cells = 0;
   for (uint64_t count : meter_.histogram()) measured_cells += count;
+  // The wait at the DUT is the reorder rule replayed on the cells the DUT received, so the DUT's own release
+  // latency is not in it
+  const std::string reorder_rule = "at most 1,064 cycles with fabric delay 200 to 1,200 cycles (rule replayed on "
+                                   "the DUT's arrivals)";
   if (measured_cells == 0) {
-    add("reorder wait at DUT", "no data cell reached the DUT in the window", Verdict::measured,
-        "at most 1,064 cycles with fabric delay 200 to 1,200 cycles");
+    add("reorder wait, replayed", "no data cell reached the DUT in the window", Verdict::measured, reorder_rule);
   } else {
-    add("reorder wait at DUT", "99.9th percentile " + grouped(wait) + " cycles",
-        reorder_run ? (wait <= 1064 ? Verdict::met : Verdict::missed) : Verdict::measured,
-        "at most 1,064 cycles with fabric delay 200 to 1,200 cycles");
+    add("reorder wait, replayed", "99.9th percentile " + grouped(wait) + " cycles",
+        reorder_run ? (wait <= 1064 ? Verdict::met : Verdict::missed) : Verdict::measured, reorder_rule);
   }
   if (const bcf::Adapter* model = dut_->adapter()) {
     bcf::Stats own;
@@ -641,6 +730,20 @@ void Run::report_targets() {
     add("single VOQ rate", fixed(rate, 1) + " of " + fixed(offered_out_bytes_ * scale, 1) + " Gb/s offered",
         judged ? (rate >= 400.0 ? Verdict::met : Verdict::missed) : Verdict::measured,
         "400 Gb/s for one VOQ (design review case DR-15)");
+  }
+
+  // Multicast class budget: the payload of the DUT's copy cells against MCAST_RATE, when the copies asked for
+  // exceed it
+  if (t.mcast_load > 0 || t.kind == TrafficKind::mcast) {
+    double window = static_cast<double>(options_.cycles);
+    double budget = t.mcast_rate / 512.0;
+    double sent = static_cast<double>(mcast_sent_bytes_) / window;
+    double demand = static_cast<double>(mcast_demand_bytes_) / window;
+    bool backlogged = demand >= 1.1 * budget;
+    double error = budget > 0 ? std::abs(sent - budget) / budget : 0;
+    std::string measured = fixed(sent, 2) + " of " + fixed(budget, 2) + " B/cycle, asked " + fixed(demand, 2);
+    add("multicast class rate", measured, backlogged && t.kind == TrafficKind::uniform ? (error <= 0.02 ? Verdict::met : Verdict::missed) : Verdict::measured,
+        "a backlogged class gets MCAST_RATE within 2%");
   }
 
   // Isolation
@@ -679,7 +782,8 @@ void Run::report_targets() {
     measured += " (reorder stall " + grouped(stall) + ")";
     add("recovery, link " + std::to_string(watch.link) + " cut", measured,
         longest <= timeout + kRecoveryMargin ? Verdict::met : Verdict::missed,
-        "every pair resumes within REORDER_TIMEOUT plus 1,000 cycles (" + grouped(timeout + kRecoveryMargin) + ")");
+        "every pair resumes within REORDER_TIMEOUT plus 1,000 cycles (" + grouped(timeout + kRecoveryMargin) +
+            "), pairs toward the DUT replayed on its arrivals");
   }
   if (!any_cut) add("recovery", "not run", Verdict::none, "a link cut during traffic only");
 
@@ -765,6 +869,7 @@ int Run::execute() {
   std::array<double, bcf::kLinks> corrupt{};
   std::array<double, bcf::kLinks> drop{};
   for (const FaultSpec& fault : options_.faults) {
+    if (fault.type == FaultType::isolate) fabric_->isolate(fault.source, origin_ + fault.cycle);
     if (fault.type == FaultType::crc) corrupt[fault.link] = fault.rate;
     if (fault.type == FaultType::drop) drop[fault.link] = fault.rate;
     if (fault.type != FaultType::link_down || fault.cycle == 0) continue;
@@ -861,6 +966,7 @@ int Run::execute() {
   log << "command: " << options_.command << "\n" << describe() << "\n" << head.str();
   for (auto& dut : duts_) dut->final_checks(&scoreboard_, std::cout);
   directed_checks();
+  mcast_checks();
 
   report_targets();
   std::ostringstream table;

@@ -105,10 +105,15 @@ struct Parser {
       t.kind = TrafficKind::uniform;
       t.min_len = static_cast<int>(low);
       t.max_len = static_cast<int>(high);
-    } else if (kind == "multicast" || kind == "mcast") {
-      return refuse("multicast traffic (--traffic=" + kind + ")");
+    } else if (kind == "mcast") {
+      t.kind = TrafficKind::mcast;
+      t.load = 0;
+      t.mcast_load = 0.1;
+      t.mcast_rate = 0xFFFF;
+      t.groups = GroupKind::one;
     } else {
-      return fail("unknown traffic kind '" + kind + "' (uniform, hotspot, mix:MIN-MAX, single, allvoqs, boundary or strictidle)");
+      return fail("unknown traffic kind '" + kind +
+                  "' (uniform, hotspot, mix:MIN-MAX, single, allvoqs, boundary, strictidle or mcast)");
     }
 
     for (size_t i = 1; i < parts.size(); ++i) {
@@ -119,7 +124,11 @@ struct Parser {
       std::string text = item.substr(equal + 1);
       bool hot = t.kind == TrafficKind::hotspot;
       bool single = t.kind == TrafficKind::single;
-      if (key == "load") {
+      bool multicast = t.kind == TrafficKind::uniform || t.kind == TrafficKind::mcast;
+      if (key == "load" && t.kind == TrafficKind::mcast) {
+        if (!to_double(text, &t.mcast_load) || t.mcast_load <= 0 || t.mcast_load > 1)
+          return fail("load= takes a fraction above 0, up to 1");
+      } else if (key == "load") {
         if (!to_double(text, &t.load) || t.load <= 0 || t.load > 1) return fail("load= takes a fraction above 0, up to 1");
       } else if (key == "len") {
         uint64_t low = 0;
@@ -149,8 +158,34 @@ struct Parser {
         int flag = 0;
         if (!to_int(text, 0, 1, &flag)) return fail("background= takes 0 or 1");
         t.background = flag == 1;
-      } else if (key == "mcast" || key == "group") {
-        return refuse("multicast traffic (" + key + "=)");
+      } else if (key == "mcast" && t.kind == TrafficKind::uniform) {
+        if (!to_double(text, &t.mcast_load) || t.mcast_load < 0 || t.mcast_load >= 1)
+          return fail("mcast= takes the multicast load of each source, from 0 to below 1");
+      } else if (key == "fanout" && multicast) {
+        if (!to_int(text, 1, 64, &t.fanout)) return fail("fanout= takes 1 to 64 nodes per group");
+      } else if (key == "mtc" && multicast) {
+        if (!to_int(text, 0, 7, &t.mcast_tc)) return fail("mtc= takes a class from 0 to 7");
+      } else if (key == "mrate" && multicast) {
+        uint64_t rate = 0;
+        if (!to_unsigned(text, &rate) || rate > 0xFFFF) return fail("mrate= takes MCAST_RATE, 0 to 65535");
+        t.mcast_rate = static_cast<uint32_t>(rate);
+      } else if (key == "mlen" && multicast) {
+        uint64_t low = 0;
+        uint64_t high = 0;
+        if (!to_range(text, &low, &high) || low < 64 || high > 9216)
+          return fail("mlen= takes a length or MIN-MAX within 64 to 9216 bytes");
+        t.mcast_min_len = static_cast<int>(low);
+        t.mcast_max_len = static_cast<int>(high);
+      } else if (key == "group" && t.kind == TrafficKind::mcast) {
+        if (text == "one") {
+          t.groups = GroupKind::one;
+        } else if (text == "all") {
+          t.groups = GroupKind::all;
+        } else if (text == "self") {
+          t.groups = GroupKind::self;
+        } else {
+          return fail("group= takes one, all or self");
+        }
       } else {
         return fail("traffic option '" + key + "' does not apply to " + kind + " traffic");
       }
@@ -184,10 +219,20 @@ struct Parser {
         fault.type = FaultType::control_drop;
       } else if (kind == "seqdrop") {
         fault.type = FaultType::seq_drop;
+      } else if (kind == "isolate") {
+        fault.type = FaultType::isolate;
       } else {
-        return fail("unknown fault kind '" + kind + "' (linkdown, crc, drop, cutcell, gap, early, pcs, ctldrop or seqdrop)");
+        return fail("unknown fault kind '" + kind +
+                    "' (linkdown, crc, drop, cutcell, gap, early, pcs, ctldrop, seqdrop or isolate)");
       }
       std::string text = item.substr(at + 1);
+      if (fault.type == FaultType::isolate) {
+        if (!to_int(item.substr(colon + 1, at - colon - 1), 0, 63, &fault.source) || !to_unsigned(text, &fault.cycle) ||
+            fault.cycle == 0)
+          return fail("fault '" + item + "' is isolate:NODE@CYCLE, a cycle above 0");
+        out->faults.push_back(fault);
+        continue;
+      }
       if (fault.type == FaultType::seq_drop) {
         if (!to_int(item.substr(colon + 1, at - colon - 1), 0, 63, &fault.source) || !to_int(text, 0, 4095, &fault.seq))
           return fail("fault '" + item + "' is seqdrop:SOURCE@SEQUENCE");
@@ -286,16 +331,19 @@ const char* usage() {
          "  --tcs=4|8                  traffic classes (8)\n"
          "  --credit=1024|2048|4096    credit size in bytes (2048)\n"
          "  --traffic=KIND[,KEY=VALUE]...\n"
-         "      uniform | mix:MIN-MAX | hotspot | single | allvoqs | boundary | strictidle\n"
+         "      uniform | mix:MIN-MAX | hotspot | single | allvoqs | boundary | strictidle | mcast\n"
          "      load=F len=MIN-MAX (every kind), background=0|1 (uniform)\n"
+         "      mcast=F fanout=K mtc=C mrate=R mlen=MIN-MAX (uniform: multicast beside it, groups from the seed)\n"
+         "      group=one|all|self load=F mtc=C mrate=R mlen=MIN-MAX (mcast: the DUT sends multicast only)\n"
          "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C into=0|1 (single), repeats=N (boundary, strictidle)\n"
          "  --fault=KIND:L@X,...       faults on the links of the DUT: linkdown:L@CYCLE, crc:L@RATE, drop:L@RATE,\n"
-         "                             cutcell, gap, early, pcs, ctldrop:L@CYCLE, seqdrop:SOURCE@SEQUENCE\n"
+         "                             cutcell, gap, early, pcs, ctldrop:L@CYCLE, seqdrop:SOURCE@SEQUENCE,\n"
+         "                             isolate:NODE@CYCLE (every link of a remote node down)\n"
          "  --seed=N --cycles=N (200000) --warmup=N (20000) --drain=N (200000)\n"
          "  --nodes=N (64) --node=N (0) --delay=MIN-MAX (200-1200) --backpressure=P --fe-xoff=WORDS\n"
          "  --log=FILE                 packet verdicts (build/tb/SEED.log)\n"
          "  --sync-refresh=0|1         remote adapters refresh in step (0: spread over the period by node)\n"
-         "  --system=1|4 --reset-at=N  four adapters (model DUT only), node 1 reset at traffic cycle N\n";
+         "  --system=1|4 --reset-at=N  four adapters of the DUT kind, node 1 reset at traffic cycle N\n";
 }
 
 bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std::string* message, bool* help) {
@@ -324,9 +372,6 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
   }
 
   if (out.system > 1) {
-    if (out.dut == DutKind::rtl)
-      return parser.fail("refused: --system=4 --dut=rtl, the wrapper with four bcf_top instances is not built yet "
-                         "(--dut=model runs four model adapters behind the same link layer)");
     if (out.traffic.kind != TrafficKind::uniform) return parser.fail("--system=4 takes uniform traffic");
     out.nodes = out.system;
     out.dut_node = 0;
@@ -341,6 +386,12 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
     if (out.traffic.node >= out.nodes) return parser.fail("single node= must be below --nodes");
   }
   if (out.traffic.tc >= out.classes) return parser.fail("traffic tc= must be below --tcs");
+  if ((out.traffic.mcast_load > 0 || out.traffic.kind == TrafficKind::mcast) && out.traffic.mcast_tc >= out.classes)
+    return parser.fail("traffic mtc= must be below --tcs");
+  for (const FaultSpec& fault : out.faults) {
+    if (fault.type == FaultType::isolate && (fault.source == out.dut_node || fault.source >= out.nodes || out.system > 1))
+      return parser.fail("isolate: takes a remote node below --nodes, other than the DUT, and no --system");
+  }
   if (out.traffic.kind == TrafficKind::strict_idle && (out.classes != 8 || out.nodes < 10))
     return parser.fail("strictidle traffic needs 8 classes and at least 10 nodes");
   if (out.delay_min < 1) out.delay_min = 1;

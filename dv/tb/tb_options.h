@@ -9,12 +9,16 @@
 namespace tb {
 
 enum class DutKind { model, rtl };
-enum class TrafficKind { uniform, hotspot, single, all_voqs, boundary, strict_idle };
+enum class TrafficKind { uniform, hotspot, single, all_voqs, boundary, strict_idle, mcast };
+
+// Directed multicast groups: one node, all 64 nodes, or the DUT itself among others
+enum class GroupKind { random, one, all, self };
 
 // link_down cuts a link for good. cut_cell does the same while a cell toward the DUT is in its middle. gap,
 // early_start and pcs_low break one such cell with a missing word, an early rx_start or rx_pcs_ok low.
 // control_drop loses the next control cell each way, and seq_drop the data cell of one sequence number.
-enum class FaultType { link_down, crc, drop, cut_cell, gap, early_start, pcs_low, control_drop, seq_drop };
+// isolate takes every link of a remote node down.
+enum class FaultType { link_down, crc, drop, cut_cell, gap, early_start, pcs_low, control_drop, seq_drop, isolate };
 
 struct FaultSpec {
   FaultType type = FaultType::link_down;
@@ -39,6 +43,16 @@ struct TrafficSpec {
   bool background = false;
   bool into_dut = false;
   int repeats = 0;
+
+  // Multicast: ingress load of each source in beats per cycle, nodes per group, class, MCAST_RATE of that
+  // class and packet lengths
+  double mcast_load = 0;
+  int fanout = 4;
+  int mcast_tc = 6;
+  uint32_t mcast_rate = 4096;
+  int mcast_min_len = 64;
+  int mcast_max_len = 1500;
+  GroupKind groups = GroupKind::random;
 };
 
 struct Options {

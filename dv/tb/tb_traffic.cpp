@@ -10,6 +10,9 @@ namespace {
 // PORT_RATE for 100 Gb/s, in 1/65,536 of a beat per cycle
 constexpr double kHotPortRate = 14222.0 / 65536.0;
 
+// Groups of random multicast traffic
+constexpr int kRandomGroups = 32;
+
 std::vector<int> count_up(int count) {
   std::vector<int> values(static_cast<size_t>(count));
   for (int i = 0; i < count; ++i) values[i] = i;
@@ -41,7 +44,21 @@ Traffic::Traffic(const Options& options, uint64_t seed)
   base.min_len = spec.min_len;
   base.max_len = spec.max_len;
 
+  make_groups(options);
+  Stream multicast = base;
+  multicast.mcast = true;
+  multicast.classes = {spec.mcast_tc};
+  multicast.min_len = spec.mcast_min_len;
+  multicast.max_len = spec.mcast_max_len;
+  multicast.nodes = {0};
+  for (const auto& entry : groups_) multicast.mcast_groups.push_back(entry.first);
+
   switch (spec.kind) {
+    case TrafficKind::mcast: {
+      multicast.load = spec.mcast_load;
+      streams_[dut].push_back(multicast);
+      break;
+    }
     case TrafficKind::uniform: {
       // Without background traffic a remote adapter offers only its share toward the DUT, so the DUT's
       // egress sees the same load as in a fully loaded system.
@@ -54,6 +71,14 @@ Traffic::Traffic(const Options& options, uint64_t seed)
         stream.load = spec.background ? spec.load : spec.load / nodes;
         stream.nodes = spec.background ? all_nodes : std::vector<int>{dut};
         streams_[n].push_back(stream);
+      }
+      if (spec.mcast_load > 0) {
+        multicast.load = spec.mcast_load;
+        streams_[dut].push_back(multicast);
+        for (int n : remotes) {
+          multicast.load = spec.background ? spec.mcast_load : spec.mcast_load / nodes;
+          streams_[n].push_back(multicast);
+        }
       }
       break;
     }
@@ -159,6 +184,51 @@ Traffic::Traffic(const Options& options, uint64_t seed)
   }
 }
 
+// Random groups take fanout distinct nodes each, the sending node possibly among them. The directed groups
+// are one remote node, every node, or the DUT with three others.
+void Traffic::make_groups(const Options& options) {
+  const TrafficSpec& spec = options.traffic;
+  bool wanted = spec.kind == TrafficKind::mcast || (spec.kind == TrafficKind::uniform && spec.mcast_load > 0);
+  if (!wanted) return;
+  int nodes = options.nodes;
+  int dut = options.dut_node;
+  auto pick_id = [&]() {
+    while (true) {
+      int id = static_cast<int>(rng_.range(0, bcf::kGroups - 1));
+      bool used = false;
+      for (const auto& entry : groups_) used = used || entry.first == id;
+      if (!used) return id;
+    }
+  };
+  auto pick_nodes = [&](uint64_t mask, int count) {
+    int wanted_nodes = std::min(count, nodes);
+    while (__builtin_popcountll(mask) < wanted_nodes) mask |= uint64_t{1} << rng_.range(0, static_cast<uint64_t>(nodes - 1));
+    return mask;
+  };
+  uint64_t everyone = nodes == 64 ? ~uint64_t{0} : (uint64_t{1} << nodes) - 1;
+  if (spec.kind == TrafficKind::uniform || spec.groups == GroupKind::random) {
+    for (int g = 0; g < kRandomGroups; ++g) groups_.push_back({pick_id(), pick_nodes(0, spec.fanout)});
+    return;
+  }
+  uint64_t mask = 0;
+  switch (spec.groups) {
+    case GroupKind::one: {
+      int node = static_cast<int>(rng_.range(0, static_cast<uint64_t>(nodes - 2)));
+      mask = uint64_t{1} << (node >= dut ? node + 1 : node);
+      break;
+    }
+    case GroupKind::all: mask = everyone; break;
+    case GroupKind::self: mask = pick_nodes(uint64_t{1} << dut, 4); break;
+    case GroupKind::random: break;
+  }
+  // An isolated node takes the place of the random node of a one-node group and joins the others
+  for (const FaultSpec& fault : options.faults) {
+    if (fault.type != FaultType::isolate) continue;
+    mask = spec.groups == GroupKind::one ? uint64_t{1} << fault.source : mask | uint64_t{1} << fault.source;
+  }
+  groups_.push_back({pick_id(), mask});
+}
+
 void Traffic::refresh_next(int n) {
   uint64_t next = ~uint64_t{0};
   if (planned_) {
@@ -200,7 +270,12 @@ bcf::Packet Traffic::make(int n, uint64_t cycle, int* group) {
   int port = stream.ports[rng_.next() % stream.ports.size()];
   int tc = stream.classes[rng_.next() % stream.classes.size()];
   int len = static_cast<int>(rng_.range(static_cast<uint64_t>(stream.min_len), static_cast<uint64_t>(stream.max_len)));
-  return build(n, dst, port, tc, len, cycle, chosen, stream.group, group);
+  if (!stream.mcast) return build(n, dst, port, tc, len, cycle, chosen, stream.group, group);
+  int id = stream.mcast_groups[rng_.next() % stream.mcast_groups.size()];
+  bcf::Packet packet = build(n, dst, port, tc, len, cycle, chosen, kGroupMcast, group);
+  packet.mcast = true;
+  packet.group = id;
+  return packet;
 }
 
 bcf::Packet Traffic::build(int n, int dst, int port, int tc, int len, uint64_t cycle, int chosen, int kind, int* group) {

@@ -13,7 +13,7 @@
 namespace tb {
 
 // Measurement groups of offered packets
-enum Group : int { kGroupUniform = 0, kGroupHot = 1, kGroupOther = 2 };
+enum Group : int { kGroupUniform = 0, kGroupHot = 1, kGroupOther = 2, kGroupMcast = 3 };
 
 // A Poisson stream of packets from one source, with its load in ingress beats per cycle
 struct Stream {
@@ -24,6 +24,8 @@ struct Stream {
   int min_len = 64;
   int max_len = 9216;
   int group = kGroupUniform;
+  bool mcast = false;
+  std::vector<int> mcast_groups;
   double idle = 0;
   uint64_t next = 0;
 };
@@ -55,11 +57,15 @@ class Traffic {
   void taken(int n, uint64_t ingress_free);
 
   double hot_port_load() const { return hot_port_load_; }
+
+  // Multicast groups in use and their node masks, the same in every adapter
+  const std::vector<std::pair<int, uint64_t>>& groups() const { return groups_; }
   const std::vector<Stream>& streams(int n) const { return streams_[n]; }
 
  private:
   void refresh_next(int n);
   bcf::Packet build(int n, int dst, int port, int tc, int len, uint64_t cycle, int chosen, int kind, int* group);
+  void make_groups(const Options& options);
   void plan(int n, int dst, int port, int tc, int len) { plans_[n].push_back({dst, port, tc, len}); }
 
   std::vector<std::vector<Stream>> streams_;
@@ -75,6 +81,7 @@ class Traffic {
   uint64_t next_id_ = 1;
   bool running_ = false;
   double hot_port_load_ = 0;
+  std::vector<std::pair<int, uint64_t>> groups_;
 };
 
 }  // namespace tb
