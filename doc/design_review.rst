@@ -478,6 +478,24 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        first data cell.
      - ``make test-spray`` (6,000 cycles of control cells alone from reset, with a third of the links
        reaching every node and the others half of them)
+   * - FU-12
+     - The 12 data queues of 31 cells of 2,048 bits fell below the register file's 32 rows, so the RAM
+       wrapper kept them as packed flops, about 764 Kbit, and Yosys took over 30 minutes to elaborate
+       bcf_spray.
+     - Serious
+     - The data queues are 129 cells deep, so 128 of them sit in the RAM wrapper, which tiles each queue
+       from 33 fakeregfile_128x64 macros. The head register still gives one cell to the link per cycle.
+     - ``make elab-bcf_spray`` (40 s), ``make test-spray``
+   * - FU-13
+     - Four nodes are reached by link 5 alone, and link 5 goes under XOFF while all four are ready. Their
+       bits fall in the same cycle and each sends its 17 late cells, 68 in all, into a queue with room for
+       17 past the fill line. Cells are dropped and spray's placement assertion fires.
+     - Serious
+     - The queues are sized from the late cells of all destinations that fall together, at most 71 by the
+       issue stage's limits, so a link holds at most 85 cells. A data cell that has a link in the mask and
+       up is never dropped, which an assertion checks with no exemption after link changes.
+     - ``make test-spray`` (four nodes on one link under XOFF, 70 cells queued, none lost; link 5 under XOFF
+       through ten falls of a node that it shares with link 6)
 
 Review of bcf_voq_ctl
 ---------------------

@@ -1014,7 +1014,7 @@ never compares the deficits of two groups, which drift apart when the peers get 
 that is down follows the smallest deficit of its group, and a link whose peer changes starts at the
 smallest deficit of the other links of its new group.
 
-Each link has a data queue of 31 cells and a control queue of 4 cells. Each link queue sends control cells
+Each link has a data queue of 129 cells and a control queue of 4 cells. Each link queue sends control cells
 ahead of data cells at each cell boundary, and a due link-control word goes ahead of both.
 
 The ready bit of destination d, ``ready_vec[d]``, is 1 when some link that is set in the mask, up, reaches d
@@ -1037,16 +1037,20 @@ has fallen. The data queues are sized from two bounds on the cells between that 
 * From the first cycle in which ``ready_vec[d]`` is 0, spray accepts at most 17 more data cells for d: the
   6 the packer may hold, one for the open cell of the job being packed, and the 10 that the issue stage
   lets bcf_ing_buf read ahead for one destination.
+* However many bits fall in one cycle, spray accepts at most 71 more data cells for all of those
+  destinations together: the 6 in the packer, the open cell, and 4 rows for each of the 16 jobs that the
+  issue stage can have in flight, which are the rows bcf_ing_buf may have read before the stop reached it.
 
 On top of these come at most three cells that the bit the scheduler read had not yet counted. A cell that
 passed the check therefore finds a link without XOFF that holds at most 2 + 3 + 5 = 10 cells, below the fill
 line, unless that link went under XOFF meanwhile, in which case the cell takes room past the fill line. The
-other destinations' cells stop at the fill line, so the late cells of a destination whose bit fell fill its
-link to at most 11 + 3 + 17 = 31 cells. A data cell thus always finds room, and a long XOFF on the only link
-toward one node keeps that node's cells in its queue while the other nodes' cells go on at their own rate.
-The bounds hold for one destination's late cells per link. When several destinations whose bits fell share a
-link and every other link they reach is past the fill line, their late cells can together overflow it, and
-the cell is dropped and counted.
+other destinations' cells stop at the fill line. When the bits of several destinations fall together
+because the one link they share filled up or went under XOFF, their late cells can all land on that link,
+which then holds at most 11 + 3 + 71 = 85 cells. The queues are deeper than that because the 128-row
+register file behind each one costs the same at any depth above 32. A data cell thus always finds room, and
+a data cell is dropped only when no link in the mask and up reaches its destination. A long XOFF on the
+only link toward one node keeps that node's cells in its queue while the other nodes' cells go on at their
+own rate.
 
 Links
 -----

@@ -11,6 +11,8 @@ module tb_spray;
   // its check at the latest, and LATE cells of a node can still come once its ready bit has fallen
   localparam int unsigned AHEAD = 6;
   localparam int unsigned LATE = 17;
+  localparam int unsigned LATE_TOTAL = 71;
+  localparam int unsigned FILL = 11;
   localparam int unsigned CELL_BYTES = CELL_WORDS * WORD_BYTES;
   localparam int unsigned BALANCE_LIMIT = 2 * CELL_BYTES;
   localparam int unsigned HOLD_CYCLES = 20000;
@@ -547,6 +549,15 @@ module tb_spray;
   int unsigned shared_on_xoff = 0;
   int unsigned hold_peak = 0;
   int first_ctl_link = -1;
+  localparam logic [NODES-1:0] SHARED_LATE_NODES = NODES'(64'h0000_0000_0000_1e00);
+  bit shared_late_watch = 0;
+  int unsigned shared_late_peak = 0;
+
+  always @(posedge clk) begin
+    if (shared_late_watch && 32'(dut.data_count[5]) > shared_late_peak) begin
+      shared_late_peak = 32'(dut.data_count[5]);
+    end
+  end
 
   // Link of the first control cell placed after a reset
   always @(posedge clk) begin
@@ -815,6 +826,72 @@ module tb_spray;
     $display("Shared hold: the link under XOFF held up to %0d cells", hold_peak);
     if (hold_xoff * 12 * 100 < hold_base * 11 * 99) fail("shared hold: other nodes slowed down");
     if (shared_on_xoff != 0) fail("shared hold: other nodes' cells queued behind the XOFF");
+
+    // Four nodes reached by link 5 alone fall unready together when it goes under XOFF, and each
+    // sends its LATE cells, 68 in all, which must all find room in that one queue
+    set_links('1, '0);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = ~SHARED_LATE_NODES;
+    link_state[5].reach = SHARED_LATE_NODES;
+    topology_change();
+    late_mask = SHARED_LATE_NODES;
+    fixed_words = CELL_WORDS;
+    dst_mask = '1;
+    data_pct = 100;
+    run(5000);
+    for (int step = 0; step < 2000 && (ready_vec & SHARED_LATE_NODES) != SHARED_LATE_NODES; step++) begin
+      run(1);
+    end
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b1;
+    shared_late_peak = 0;
+    shared_late_watch = 1;
+    run(3000);
+    shared_late_watch = 0;
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b0;
+    late_mask = '0;
+    fixed_words = 0;
+    settle("shared late");
+    $display("Shared late: link 5 held up to %0d cells for %0d nodes", shared_late_peak,
+             $countones(SHARED_LATE_NODES));
+    if (last_lost_data != 0) fail("shared late: late cells of several nodes dropped on one link");
+    if (shared_late_peak < 3 * LATE) fail("shared late: the late cells of the four nodes did not come");
+
+    // Node 20 is reached by links 5 and 6. Link 5 stays under XOFF while link 6 goes off and on ten
+    // times, and each time node 20 falls unready and sends its late cells. Link 5 must not collect
+    // them round after round.
+    set_links('1, '0);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = ~(NODES'(1) << 20);
+    link_state[5].reach = NODES'(1) << 20;
+    link_state[6].reach = NODES'(1) << 20;
+    link_state[5].xoff_data = 1'b1;
+    topology_change();
+    late_mask = NODES'(1) << 20;
+    fixed_words = CELL_WORDS;
+    dst_mask = NODES'(1) << 20;
+    data_pct = 100;
+    shared_late_peak = 0;
+    shared_late_watch = 1;
+    for (int round = 0; round < 10; round++) begin
+      run(600);
+      @(negedge clk);
+      link_state[6].xoff_data = 1'b1;
+      run(300);
+      @(negedge clk);
+      link_state[6].xoff_data = 1'b0;
+    end
+    shared_late_watch = 0;
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b0;
+    late_mask = '0;
+    fixed_words = 0;
+    dst_mask = '1;
+    settle("repeated late");
+    $display("Repeated late: link 5 held up to %0d cells after ten falls of node 20", shared_late_peak);
+    if (last_lost_data != 0) fail("repeated late: late cells dropped");
+    if (shared_late_peak > FILL + 3 + LATE_TOTAL) fail("repeated late: link 5 collected the late cells");
 
     // Everything at once: reachability, XOFF, links and mask coming and going
     set_links('1, '1);

@@ -5,7 +5,7 @@
 // the candidate with the smallest byte count and control cells rotate over theirs. A cell with
 // no candidate is dropped, and so is every cell left in the queues of a link that is down.
 // Data queues are sized so that the cells still on their way when ready_vec falls always find
-// room, and the input never waits.
+// room, however many destinations fall together onto one link, and the input never waits.
 module bcf_spray
   import bcf_pkg::*;
   import bcf_crc_pkg::*;
@@ -15,12 +15,12 @@ module bcf_spray
     parameter type state_t = bcf_link_state_t,
     parameter type tbl_req_t = bcf_tbl_req_t,
     parameter type tbl_rsp_t = bcf_tbl_rsp_t,
-    parameter int unsigned DATA_CELLS = 31,
+    parameter int unsigned DATA_CELLS = 129,
     parameter int unsigned CTL_CELLS = 4,
     parameter int unsigned READY_CELLS = 2,
     parameter int unsigned FILL_CELLS = 11,
     parameter int unsigned AHEAD_CELLS = 6,
-    parameter int unsigned LATE_CELLS = 17
+    parameter int unsigned LATE_CELLS = 71
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -54,8 +54,10 @@ module bcf_spray
 
   // Queue sizing
   // The scheduler reads ready_vec as the queues stood up to three accepted cells back. Those come
-  // on top of the AHEAD_CELLS that a checked cell can find ahead of it, and of the LATE_CELLS of
-  // one destination that can still arrive once its bit has fallen.
+  // on top of the AHEAD_CELLS that a checked cell can find ahead of it, and of the LATE_CELLS that
+  // can still arrive for all the destinations whose bits fell together. The bound asks for 85
+  // cells, and the 128-row register file that holds them costs the same at any depth above 32, so
+  // the queue takes all its rows.
   localparam int unsigned LAG_CELLS = 3;
   localparam int unsigned DATA_COUNT_W = $clog2(DATA_CELLS + 1);
   localparam int unsigned CTL_COUNT_W = $clog2(CTL_CELLS + 1);
@@ -553,41 +555,11 @@ module bcf_spray
   assert property (@(posedge clk) disable iff (!rst_n) ctl_pick_valid && |ctl_allowed |-> $onehot(
       ctl_target
   ));
-  // A data cell always finds room on a link that reaches it. Cells already on their way when a
-  // link or its reachability changes are exempt, so the check waits SETTLE_CYCLES after a change.
-  localparam int unsigned SETTLE_CYCLES = 4096;
-
-  logic [LINKS-1:0]            active_before;
-  logic [LINKS-1:0][NODES-1:0] reach_before;
-  logic [LINKS-1:0][NODES-1:0] reach_now;
-  int unsigned                 settled;
-
-  always_comb begin
-    for (int link = 0; link < LINKS; link++) begin
-      reach_now[link] = link_state[link].reach;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_before <= '0;
-      reach_before  <= '0;
-      settled       <= 0;
-    end else begin
-      active_before <= active;
-      reach_before  <= reach_now;
-      if (active != active_before || reach_now != reach_before) begin
-        settled <= 0;
-      end else if (settled < SETTLE_CYCLES) begin
-        settled <= settled + 1;
-      end
-    end
-  end
-
+  // A data cell always finds room on a link that reaches it, so a data cell is dropped only when
+  // no link in the mask and up reaches its destination
   data_cell_placed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_pick_valid && (data_pick_reach & active) != '0 && settled == SETTLE_CYCLES
-    |-> data_allowed != '0);
+    data_pick_valid && (data_pick_reach & active) != '0 |-> data_allowed != '0);
   for (genvar link = 0; link < LINKS; link++) begin : g_check
     data_count_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
