@@ -496,6 +496,28 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        up is never dropped, which an assertion checks with no exemption after link changes.
      - ``make test-spray`` (four nodes on one link under XOFF, 70 cells queued, none lost; link 5 under XOFF
        through ten falls of a node that it shares with link 6)
+   * - FU-14
+     - A mode change removes link 3 from the mask while its peer holds it under XOFF. The drain times out,
+       but spray had no way to empty the link's TX queues, so LINK:0C0E stayed 0 and the queued cells left
+       late on a link outside the mask.
+     - Serious
+     - bcf_spray takes a flush request per link. The link leaves the candidates, its offered cells are
+       withdrawn and both queues are emptied one cell per class and cycle, counted in LINK:0C0E. bcf_link
+       accepts a withdrawn offer but still checks that an offered cell never changes.
+     - ``make test-spray`` (41 cells held under XOFF on link 5 flushed in 42 cycles, every one counted and
+       none sent, and the link used again afterwards)
+   * - FU-15
+     - Two adapters joined in mesh mode. By the specification a link stopped starting cells up to 32
+       cycles after an XOFF word arrived, while the receiver promised no loss only for cells started within
+       24 cycles of its XOFF word leaving, with 64 words of room. Two adapters back to back could thus
+       overflow each other's RX FIFO with no wire delay at all, and a harness could not size its peer
+       model's delay.
+     - Minor
+     - The specification now gives what bcf_link does: a reaction within 4 cycles and 96 words of room,
+       enough for cells started up to 60 cycles after the XOFF word left, or 28 cycles of latency each way
+       between two adapters. Mesh mode lists what a peer model must do.
+     - ``make test-link`` (a peer reacting within 4 cycles behind 28 cycles each way, and the DUT starting
+       no cell of a class 4 cycles after an XOFF word reaches it)
 
 Review of bcf_voq_ctl
 ---------------------

@@ -39,6 +39,7 @@ module tb_spray;
   logic [NODES-1:0] ready_vec;
   logic [NODES-1:0] reach_vec;
   bcf_link_state_t [LINKS-1:0] link_state;
+  logic [LINKS-1:0] flush_links = '0;
   logic [LINKS-1:0] tx_data_valid, tx_data_ready, tx_ctl_valid, tx_ctl_ready;
   bcf_cell_t [LINKS-1:0] tx_data, tx_ctl;
   logic tbl_req_valid, tbl_rsp_valid;
@@ -59,6 +60,7 @@ module tb_spray;
       .ready_vec      (ready_vec),
       .reach_vec      (reach_vec),
       .link_state     (link_state),
+      .flush_links    (flush_links),
       .tx_data_valid  (tx_data_valid),
       .tx_data_ready  (tx_data_ready),
       .tx_data        (tx_data),
@@ -99,6 +101,8 @@ module tb_spray;
   int cells_left = -1;
   logic [NODE_W-1:0] hold_node = 6'd9;
   longint unsigned other_delivered = 0;
+  // A flushed link leaves the ready and reach vectors until its queues are empty
+  bit flush_hold = 0;
 
   // Scoreboard, by cell id
   entry_t board[int];
@@ -387,7 +391,7 @@ module tb_spray;
       end
       if (quiet > 8) ready_checks++;
       quiet = data_cell_valid || ctl_cell_valid || tx_data_valid != '0 || tx_ctl_valid != '0
-            || state_before != link_state || mask_before != csr.link_mask ? 0 : quiet + 1;
+            || state_before != link_state || mask_before != csr.link_mask || flush_hold ? 0 : quiet + 1;
     end else begin
       quiet = 0;
       if (ready_vec != '0 || data_cell_ready || ctl_cell_ready) fail("spray active in reset");
@@ -423,7 +427,8 @@ module tb_spray;
         reach_checks++;
         reach_unready_checks += $countones(reached_open & ~ready_vec);
       end
-      steady = mask_before != csr.link_mask || state_changed(state_before, link_state) ? 0 : steady + 1;
+      steady = mask_before != csr.link_mask || state_changed(state_before, link_state) || flush_hold
+             ? 0 : steady + 1;
     end else begin
       steady = 0;
       if (reach_vec != '0) fail("reach vector set in reset");
@@ -477,6 +482,7 @@ module tb_spray;
   // Every cell the spray took is sent or counted as dropped, and only cells that could be lost
   // were lost
   int unsigned last_lost_data;
+  int unsigned mode_flushed;
   longint burst_start;
 
   task automatic settle(input string phase);
@@ -497,6 +503,8 @@ module tb_spray;
       read_counter(LINKS * 256 + 'h0C + cls, value);
       dropped[cls] += value;
     end
+    read_counter(LINKS * 256 + 'h0E, value);
+    mode_flushed = value;
     lost = '{0, 0};
     foreach (board[id]) begin
       if (!board[id].delivered) begin
@@ -506,8 +514,12 @@ module tb_spray;
         end
       end
     end
+    if (lost[0] + lost[1] != dropped[0] + dropped[1] + mode_flushed) begin
+      fail($sformatf("%s: %0d cells lost, %0d counted", phase, lost[0] + lost[1],
+                     dropped[0] + dropped[1] + mode_flushed));
+    end
     for (int cls = 0; cls < 2; cls++) begin
-      if (lost[cls] != dropped[cls]) begin
+      if (mode_flushed == 0 && lost[cls] != dropped[cls]) begin
         fail($sformatf(
              "%s: %0d %s cells lost, %0d counted",
              phase,
@@ -549,6 +561,9 @@ module tb_spray;
   int unsigned shared_on_xoff = 0;
   int unsigned hold_peak = 0;
   int first_ctl_link = -1;
+  int unsigned flush_start;
+  int unsigned flush_queued;
+  int unsigned flush_took;
   localparam logic [NODES-1:0] SHARED_LATE_NODES = NODES'(64'h0000_0000_0000_1e00);
   bit shared_late_watch = 0;
   int unsigned shared_late_peak = 0;
@@ -892,6 +907,58 @@ module tb_spray;
     $display("Repeated late: link 5 held up to %0d cells after ten falls of node 20", shared_late_peak);
     if (last_lost_data != 0) fail("repeated late: late cells dropped");
     if (shared_late_peak > FILL + 3 + LATE_TOTAL) fail("repeated late: link 5 collected the late cells");
+
+    // A mode change flushes link 5 while XOFF holds 40 cells in it: every one is counted as flushed
+    // and none is sent, within one cycle per cell, and the link takes cells again afterwards
+    set_links('1, '0);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = ~(NODES'(1) << 20);
+    link_state[5].reach = '1;
+    topology_change();
+    dst_mask = NODES'(1) << 20;
+    unchecked_pct = 100;
+    data_pct = 100;
+    ctl_pct = 5;
+    fixed_words = CELL_WORDS;
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b1;
+    link_state[5].xoff_ctl = 1'b1;
+    cells_left = 40;
+    for (int step = 0; step < 1000 && cells_left != 0; step++) run(1);
+    run(20);
+    data_pct = 0;
+    ctl_pct = 0;
+    topology_change();
+    flush_start = delivered[0] + delivered[1];
+    flush_queued = 32'(dut.data_count[5]) + 32'(dut.ctl_count[5]);
+    @(negedge clk);
+    flush_links[5] = 1'b1;
+    flush_hold = 1;
+    @(negedge clk);
+    flush_links[5] = 1'b0;
+    link_state[5].xoff_data = 1'b0;
+    link_state[5].xoff_ctl = 1'b0;
+    flush_took = 0;
+    while (dut.flushing[5] && flush_took < 1000) begin
+      run(1);
+      flush_took++;
+    end
+    flush_hold = 0;
+    if (delivered[0] + delivered[1] != flush_start) fail("flush: a flushed cell was sent");
+    cells_left = -1;
+    unchecked_pct = 0;
+    settle("flush");
+    $display("Flush: %0d cells of link 5 flushed in %0d cycles, %0d counted", flush_queued, flush_took,
+             mode_flushed);
+    if (mode_flushed != flush_queued) fail("flush: flushed cells not counted");
+    if (flush_took > 129 + 2) fail("flush: took more than one cycle per cell");
+    fixed_words = 0;
+    dst_mask = NODES'(1) << 20;
+    data_pct = 50;
+    run(500);
+    settle("after flush");
+    if (link_bytes[5] == 0) fail("after flush: link 5 took no cell");
+    dst_mask = '1;
 
     // Everything at once: reachability, XOFF, links and mask coming and going
     set_links('1, '1);

@@ -381,16 +381,14 @@ module bcf_link
     rx_ctl_valid && !rx_ctl_ready |=> rx_ctl_valid && $stable(
       rx_ctl
   ));
+  // A waiting cell may be withdrawn, as spray does when a mode change flushes the link, but never
+  // changed while offered
   tx_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tx_data_valid && !tx_data_ready && up |=> !up || tx_data_valid && $stable(
-      tx_data
-  ));
+    tx_data_valid && !tx_data_ready && up |=> !up || !tx_data_valid || $stable(tx_data));
   tx_ctl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tx_ctl_valid && !tx_ctl_ready && up |=> !up || tx_ctl_valid && $stable(
-      tx_ctl
-  ));
+    tx_ctl_valid && !tx_ctl_ready && up |=> !up || !tx_ctl_valid || $stable(tx_ctl));
   no_cells_while_down :
   assert property (@(posedge clk) disable iff (!rst_n) !up |-> !tx_data_ready && !tx_ctl_ready);
   no_up_and_down :

@@ -37,6 +37,7 @@ module bcf_spray
     output logic [NODES-1:0] reach_vec,
 
     input state_t [LINKS-1:0] link_state,
+    input logic   [LINKS-1:0] flush_links,
 
     output logic  [LINKS-1:0] tx_data_valid,
     input  logic  [LINKS-1:0] tx_data_ready,
@@ -96,6 +97,7 @@ module bcf_spray
   // A link counts as active two cycles after it comes up, once the pick has seen which links
   // share a destination with it, so that it starts from the right deficit.
   logic [LINKS-1:0]            active;
+  logic [LINKS-1:0]            flushing;
   logic [LINKS-1:0]            xoff_data;
   logic [LINKS-1:0]            xoff_ctl;
   logic [LINKS-1:0]            up;
@@ -108,7 +110,8 @@ module bcf_spray
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
       up[link]        = link_state[link].up;
-      active[link]    = csr.link_mask[link] && up[link] && up_before[link] && up_settled[link];
+      active[link]    = csr.link_mask[link] && up[link] && up_before[link] && up_settled[link]
+                      && !flushing[link];
       xoff_data[link] = link_state[link].xoff_data;
       xoff_ctl[link]  = link_state[link].xoff_ctl;
     end
@@ -356,16 +359,21 @@ module bcf_spray
 
   // Link queues
   // A link that is down takes nothing, so its queues are emptied one cell per cycle and the
-  // cells counted as dropped.
+  // cells counted as dropped. A mode change empties them the same way, with the link out of the
+  // candidates and its waiting cells withdrawn from bcf_link.
   logic [LINKS-1:0]                   data_fifo_ready;
   logic [LINKS-1:0]                   data_head_valid;
   logic [LINKS-1:0]                   data_pop;
   logic [LINKS-1:0]                   data_flushed;
+  logic [LINKS-1:0]                   data_down;
+  logic [LINKS-1:0]                   data_purged;
   logic [LINKS-1:0][DATA_COUNT_W-1:0] data_fifo_count;
   logic [LINKS-1:0]                   ctl_fifo_ready;
   logic [LINKS-1:0]                   ctl_head_valid;
   logic [LINKS-1:0]                   ctl_pop;
   logic [LINKS-1:0]                   ctl_flushed;
+  logic [LINKS-1:0]                   ctl_down;
+  logic [LINKS-1:0]                   ctl_purged;
   logic [LINKS-1:0][ CTL_COUNT_W-1:0] ctl_fifo_count;
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link
@@ -403,10 +411,14 @@ module bcf_spray
         .almost_full()
     );
 
-    assign tx_data_valid[link] = data_head_valid[link] && link_state[link].up;
-    assign tx_ctl_valid[link]  = ctl_head_valid[link] && link_state[link].up;
-    assign data_flushed[link]  = data_head_valid[link] && !link_state[link].up;
-    assign ctl_flushed[link]   = ctl_head_valid[link] && !link_state[link].up;
+    assign tx_data_valid[link] = data_head_valid[link] && link_state[link].up && !flushing[link];
+    assign tx_ctl_valid[link]  = ctl_head_valid[link] && link_state[link].up && !flushing[link];
+    assign data_purged[link]   = data_head_valid[link] && flushing[link];
+    assign ctl_purged[link]    = ctl_head_valid[link] && flushing[link];
+    assign data_down[link]     = data_head_valid[link] && !link_state[link].up && !flushing[link];
+    assign ctl_down[link]      = ctl_head_valid[link] && !link_state[link].up && !flushing[link];
+    assign data_flushed[link]  = data_down[link] || data_purged[link];
+    assign ctl_flushed[link]   = ctl_down[link] || ctl_purged[link];
     assign data_pop[link]      = tx_data_valid[link] && tx_data_ready[link] || data_flushed[link];
     assign ctl_pop[link]       = tx_ctl_valid[link] && tx_ctl_ready[link] || ctl_flushed[link];
   end
@@ -431,6 +443,18 @@ module bcf_spray
     end else begin
       data_count <= data_count_next;
       ctl_count  <= ctl_count_next;
+    end
+  end
+
+  // Mode flush, from the pulse until both queues are empty, cells in the write stage included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushing <= '0;
+    end else begin
+      for (int link = 0; link < LINKS; link++) begin
+        flushing[link] <= flush_links[link]
+                        || flushing[link] && (data_count_next[link] != '0 || ctl_count_next[link] != '0);
+      end
     end
   end
 
@@ -486,6 +510,7 @@ module bcf_spray
   logic [31:0] down_ctl_count;
   logic [31:0] unreached_data_count;
   logic [31:0] unreached_ctl_count;
+  logic [31:0] mode_flushed_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,16 +518,18 @@ module bcf_spray
       down_ctl_count       <= '0;
       unreached_data_count <= '0;
       unreached_ctl_count  <= '0;
+      mode_flushed_count   <= '0;
     end else begin
-      down_data_count      <= down_data_count + 32'($countones(data_flushed));
-      down_ctl_count       <= down_ctl_count + 32'($countones(ctl_flushed));
+      down_data_count      <= down_data_count + 32'($countones(data_down));
+      down_ctl_count       <= down_ctl_count + 32'($countones(ctl_down));
+      mode_flushed_count   <= mode_flushed_count + 32'($countones(data_purged))
+                            + 32'($countones(ctl_purged));
       unreached_data_count <= unreached_data_count + 32'(data_unreached);
       unreached_ctl_count  <= unreached_ctl_count + 32'(ctl_unreached);
     end
   end
 
-  // Table port at LINKS * 256 + k, answered the next cycle. Link queues are not flushed by
-  // mode changes yet, so that count reads zero.
+  // Table port at LINKS * 256 + k, answered the next cycle
   logic [7:0] index_counter;
   logic       mine;
 
@@ -525,6 +552,7 @@ module bcf_spray
         COUNT_UNREACHED_CTL: tbl_rsp.rdata <= 64'(unreached_ctl_count);
         COUNT_DOWN_DATA: tbl_rsp.rdata <= 64'(down_data_count);
         COUNT_DOWN_CTL: tbl_rsp.rdata <= 64'(down_ctl_count);
+        COUNT_MODE_FLUSHED: tbl_rsp.rdata <= 64'(mode_flushed_count);
         default: tbl_rsp.rdata <= '0;
       endcase
     end
@@ -532,7 +560,7 @@ module bcf_spray
 
   always_comb begin
     irq_event = '0;
-    irq_event[IRQ_DROP] = data_unreached || ctl_unreached || |data_flushed || |ctl_flushed;
+    irq_event[IRQ_DROP] = data_unreached || ctl_unreached || |data_down || |ctl_down;
   end
 
   // Assertions
@@ -572,10 +600,26 @@ module bcf_spray
     // The queue heads hold their cells by themselves, so only valid is checked here
     tx_data_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tx_data_valid[link] && !tx_data_ready[link] |=> !link_state[link].up || tx_data_valid[link]);
+      tx_data_valid[link] && !tx_data_ready[link]
+      |=> !link_state[link].up || flushing[link] || tx_data_valid[link]);
     tx_ctl_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tx_ctl_valid[link] && !tx_ctl_ready[link] |=> !link_state[link].up || tx_ctl_valid[link]);
+      tx_ctl_valid[link] && !tx_ctl_ready[link]
+      |=> !link_state[link].up || flushing[link] || tx_ctl_valid[link]);
+
+    // A flush takes at most one cycle per data cell after the pulse
+    int unsigned flush_cycles;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_cycles <= 0;
+      end else begin
+        flush_cycles <= flushing[link] ? flush_cycles + 1 : 0;
+      end
+    end
+
+    flush_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) flush_cycles <= DATA_CELLS + 2);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -452,6 +452,7 @@ module bcf_top
       .ready_vec      (ready_vec),
       .reach_vec      (reach_vec),
       .link_state     (link_state),
+      .flush_links    ('0),
       .tx_data_valid  (link_tx_data_valid),
       .tx_data_ready  (link_tx_data_ready),
       .tx_data        (link_tx_data),
