@@ -1017,6 +1017,12 @@ smallest deficit of the other links of its new group.
 Each link has a data queue of 129 cells and a control queue of 4 cells. Each link queue sends control cells
 ahead of data cells at each cell boundary, and a due link-control word goes ahead of both.
 
+When a mode change flushes the TX queues of a link (step 3 of Mode changes), spray takes the link out of
+the candidates and out of the ready and reach vectors, withdraws the cells it offers to the link and
+drops one data and one control cell per cycle. Both queues are empty at most 131 cycles after the flush
+request, and the link is used again from the next cycle. The dropped cells are counted in LINK:0C0E and
+raise no interrupt of their own. A cell that the link had already started finishes.
+
 The ready bit of destination d, ``ready_vec[d]``, is 1 when some link that is set in the mask, up, reaches d
 and is not XOFF for data holds at most 2 data cells. It counts the cells that spray accepted up to two
 cycles before. It also gates unicast admission and multicast copies, and it can be read in READY_LO and
@@ -1061,7 +1067,7 @@ Transmit
 A link sends its queued cells word by word. It inserts a link-control word when its XOFF state changes
 and at least every KEEPALIVE_INTERVAL cycles, at the first word boundary after KEEPALIVE_INTERVAL - 32 cycles
 since the previous one started. A link that has received XOFF for a class starts no new cell of that class
-later than 32 cycles after the link-control word arrived. The cell in progress always finishes, and
+later than 4 cycles after the link-control word arrived. The cell in progress always finishes, and
 link-control words are never held back by XOFF.
 
 A link sends link-control words whether or not it is up, set in the mask or enabled, as soon as NODE_CFG has
@@ -1095,10 +1101,11 @@ that follows the header of a cell belongs to it. A cell is discarded and counted
 
 A good cell goes to the RX FIFO of its class, data or control. Every good cell is accepted whether the link
 is up or not. A link raises XOFF for a class at a FIFO threshold that leaves room for the round trip. No
-cell is lost as long as no cell of that class starts on ``rx_data`` later than 24 cycles after our
-link-control word with XOFF set left ``tx_data``. The threshold is 64 words of free room, and a link
-partner with a longer round trip needs a larger one. A cell that finds its FIFO full anyway is dropped and
-counted.
+cell is lost as long as no cell of that class starts on ``rx_data`` later than 60 cycles after our
+link-control word with XOFF set left ``tx_data``. That covers a partner that reacts within 4 cycles, as
+an adapter does, behind 28 cycles of wire and PCS latency each way. The threshold is 96 words of free
+room, and a link partner with a longer round trip needs a larger one. A cell that finds its FIFO full
+anyway is dropped and counted.
 
 Keepalive and reachability
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1125,22 +1132,59 @@ Mesh mode
 ~~~~~~~~~
 
 In mesh mode (``mode`` 1 in MODE) two or three adapters are joined directly, without fabric elements. Each
-link is wired in both directions to one link of one peer adapter. The split of the 12 links among the peers
-is free, and each adapter learns it from the link-control words, so a testbench can wire links 0 to 5 to
-one peer and 6 to 11 to the other, or all 12 to a single peer. A peer's share of the payload rate follows
-its share of the links, which makes 324 Gb/s of cell payload for a peer with six links.
+link is wired in both directions to one link of one peer adapter, and the links toward one peer form that
+peer's group. Spray spreads a peer's data cells over its group by byte deficit and rotates its control
+cells over the same links, exactly as in fabric mode but with the deficits of each group kept level by
+themselves. A peer's share of the payload rate follows its share of the links, so a peer with six links
+gets 324 Gb/s of cell payload.
 
-Everything on a link works as in fabric mode. Each adapter sends link-control words with sender 0, its own
-node, reach_valid 0 and reach 0, at least every KEEPALIVE_INTERVAL cycles and whenever its XOFF state
-changes, and it follows the XOFF rules of Transmit and Receive. A testbench model of a peer adapter must do
-the same, and its wire and PCS delay must leave room for the XOFF round trip given under Receive.
+The split of the 12 links among the peers is free, and each adapter learns it from the link-control
+words. Nothing is configured per link. For three adapters (nodes 0, 1 and 2) a testbench can wire them as
+follows, and with two adapters all 12 links go to the one peer.
 
-A link's reachability is the node of the latest good link-control word from an adapter. Words from a fabric
-element give no reachability in mesh mode, and a change of mode clears reachability until the next word
-arrives. So ``ready_vec`` has bits only for the peers, and a packet for any other node is dropped at the
-ingress as an unready destination. Cells and messages keep their formats, and sequence numbers,
-incarnations, credit and reordering work per pair of adapters as in fabric mode. An adapter never forwards
-a cell. A cell that arrives for another node is dropped and counted like one misrouted by a fabric element.
+=============  ==================  ==================
+Node 0 links   Far end             Far-end links
+=============  ==================  ==================
+0 to 5         node 1              0 to 5
+6 to 11        node 2              0 to 5
+=============  ==================  ==================
+
+Links 6 to 11 of node 1 then go to links 6 to 11 of node 2. A link must not be looped back to its own
+adapter, since its words would make the adapter reach itself.
+
+Everything on a link works as in fabric mode, so a testbench model of a peer adapter must behave like an
+adapter on each of its links:
+
+* send link-control words with sender 0, its own node, reach_valid 0, reach 0 and a correct CRC, at least
+  every KEEPALIVE_INTERVAL cycles and whenever its XOFF state changes;
+* raise XOFF for a class by the rule of Receive, and stop starting cells of a class within 4 cycles of an
+  XOFF word from us, with at most 28 cycles of wire and PCS latency each way;
+* send cells with our node as dst, its own node as src, its own incarnation and sequence numbers per
+  destination, and take our cells as a remote adapter does in fabric mode.
+
+A link comes up as in Keepalive and reachability, after LINK_UP_WORDS good words and a good link-control
+word. Its reachability is then the node of the latest good link-control word from an adapter, one bit in
+the reach gauge (LINK index 0x80). A word from a fabric element gives no reachability in mesh mode, and a
+change of mode clears the reachability of every link until its next word arrives. A link whose words
+name another node moves to that node's group and starts at the smallest deficit of its new group's
+other links. A link that goes down leaves its group, and the group goes on with the links it has left.
+
+``ready_vec`` and ``reach_vec`` therefore have bits only for the peers. A packet for any other node is
+dropped at the ingress as an unready destination, and a multicast copy for a node that is not a peer is
+dropped as under Multicast. Cells and messages keep their formats, and sequence numbers, incarnations,
+credit, refresh vectors and reordering work per pair of adapters as in fabric mode. An adapter never
+forwards a cell. A cell that arrives for another node is dropped and counted like one misrouted by a
+fabric element.
+
+A testbench enters mesh mode after NODE_CFG by writing ``mode`` 1 into MODE_SHADOW and setting
+MODE_CTRL.REQUEST, then waits for MODE_CTRL.BUSY to clear and for LINK_UP and the READY bits of the peers
+before it sends traffic. It can check the following:
+
+* every data and control cell for a peer leaves on a link of that peer's group;
+* within each group the bytes of data and control cells sent per link stay within two cells (512 bytes)
+  of each other over any stretch of steady traffic;
+* nothing is sent to a node that is not a peer, and no cell is lost while the XOFF rules are kept;
+* every packet is delivered once and in order per source, port and class.
 
 Mode changes
 ------------
