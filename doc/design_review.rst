@@ -478,6 +478,46 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        first data cell.
      - ``make test-spray`` (6,000 cycles of control cells alone from reset, with a third of the links
        reaching every node and the others half of them)
+   * - FU-12
+     - The 12 data queues of 31 cells of 2,048 bits fell below the register file's 32 rows, so the RAM
+       wrapper kept them as packed flops, about 764 Kbit, and Yosys took over 30 minutes to elaborate
+       bcf_spray.
+     - Serious
+     - The data queues are 129 cells deep, so 128 of them sit in the RAM wrapper, which tiles each queue
+       from 33 fakeregfile_128x64 macros. The head register still gives one cell to the link per cycle.
+     - ``make elab-bcf_spray`` (40 s), ``make test-spray``
+   * - FU-13
+     - Four nodes are reached by link 5 alone, and link 5 goes under XOFF while all four are ready. Their
+       bits fall in the same cycle and each sends its 17 late cells, 68 in all, into a queue with room for
+       17 past the fill line. Cells are dropped and spray's placement assertion fires.
+     - Serious
+     - The queues are sized from the late cells of all destinations that fall together, at most 71 by the
+       issue stage's limits, so a link holds at most 85 cells. A data cell that has a link in the mask and
+       up is never dropped, which an assertion checks with no exemption after link changes.
+     - ``make test-spray`` (four nodes on one link under XOFF, 70 cells queued, none lost; link 5 under XOFF
+       through ten falls of a node that it shares with link 6)
+   * - FU-14
+     - A mode change removes link 3 from the mask while its peer holds it under XOFF. The drain times out,
+       but spray had no way to empty the link's TX queues, so LINK:0C0E stayed 0 and the queued cells left
+       late on a link outside the mask.
+     - Serious
+     - bcf_spray takes a flush request per link. The link leaves the candidates, its offered cells are
+       withdrawn and both queues are emptied one cell per class and cycle, counted in LINK:0C0E. bcf_link
+       accepts a withdrawn offer but still checks that an offered cell never changes.
+     - ``make test-spray`` (41 cells held under XOFF on link 5 flushed in 42 cycles, every one counted and
+       none sent, and the link used again afterwards)
+   * - FU-15
+     - Two adapters joined in mesh mode. By the specification a link stopped starting cells up to 32
+       cycles after an XOFF word arrived, while the receiver promised no loss only for cells started within
+       24 cycles of its XOFF word leaving, with 64 words of room. Two adapters back to back could thus
+       overflow each other's RX FIFO with no wire delay at all, and a harness could not size its peer
+       model's delay.
+     - Minor
+     - The specification now gives what bcf_link does: a reaction within 4 cycles and 96 words of room,
+       enough for cells started up to 60 cycles after the XOFF word left, or 28 cycles of latency each way
+       between two adapters. Mesh mode lists what a peer model must do.
+     - ``make test-link`` (a peer reacting within 4 cycles behind 28 cycles each way, and the DUT starting
+       no cell of a class 4 cycles after an XOFF word reaches it)
 
 Review of bcf_voq_ctl
 ---------------------

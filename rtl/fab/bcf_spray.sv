@@ -5,7 +5,7 @@
 // the candidate with the smallest byte count and control cells rotate over theirs. A cell with
 // no candidate is dropped, and so is every cell left in the queues of a link that is down.
 // Data queues are sized so that the cells still on their way when ready_vec falls always find
-// room, and the input never waits.
+// room, however many destinations fall together onto one link, and the input never waits.
 module bcf_spray
   import bcf_pkg::*;
   import bcf_crc_pkg::*;
@@ -15,12 +15,12 @@ module bcf_spray
     parameter type state_t = bcf_link_state_t,
     parameter type tbl_req_t = bcf_tbl_req_t,
     parameter type tbl_rsp_t = bcf_tbl_rsp_t,
-    parameter int unsigned DATA_CELLS = 31,
+    parameter int unsigned DATA_CELLS = 129,
     parameter int unsigned CTL_CELLS = 4,
     parameter int unsigned READY_CELLS = 2,
     parameter int unsigned FILL_CELLS = 11,
     parameter int unsigned AHEAD_CELLS = 6,
-    parameter int unsigned LATE_CELLS = 17
+    parameter int unsigned LATE_CELLS = 71
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -37,6 +37,7 @@ module bcf_spray
     output logic [NODES-1:0] reach_vec,
 
     input state_t [LINKS-1:0] link_state,
+    input logic   [LINKS-1:0] flush_links,
 
     output logic  [LINKS-1:0] tx_data_valid,
     input  logic  [LINKS-1:0] tx_data_ready,
@@ -54,8 +55,10 @@ module bcf_spray
 
   // Queue sizing
   // The scheduler reads ready_vec as the queues stood up to three accepted cells back. Those come
-  // on top of the AHEAD_CELLS that a checked cell can find ahead of it, and of the LATE_CELLS of
-  // one destination that can still arrive once its bit has fallen.
+  // on top of the AHEAD_CELLS that a checked cell can find ahead of it, and of the LATE_CELLS that
+  // can still arrive for all the destinations whose bits fell together. The bound asks for 85
+  // cells, and the 128-row register file that holds them costs the same at any depth above 32, so
+  // the queue takes all its rows.
   localparam int unsigned LAG_CELLS = 3;
   localparam int unsigned DATA_COUNT_W = $clog2(DATA_CELLS + 1);
   localparam int unsigned CTL_COUNT_W = $clog2(CTL_CELLS + 1);
@@ -94,6 +97,7 @@ module bcf_spray
   // A link counts as active two cycles after it comes up, once the pick has seen which links
   // share a destination with it, so that it starts from the right deficit.
   logic [LINKS-1:0]            active;
+  logic [LINKS-1:0]            flushing;
   logic [LINKS-1:0]            xoff_data;
   logic [LINKS-1:0]            xoff_ctl;
   logic [LINKS-1:0]            up;
@@ -106,7 +110,8 @@ module bcf_spray
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
       up[link]        = link_state[link].up;
-      active[link]    = csr.link_mask[link] && up[link] && up_before[link] && up_settled[link];
+      active[link]    = csr.link_mask[link] && up[link] && up_before[link] && up_settled[link]
+                      && !flushing[link];
       xoff_data[link] = link_state[link].xoff_data;
       xoff_ctl[link]  = link_state[link].xoff_ctl;
     end
@@ -354,16 +359,21 @@ module bcf_spray
 
   // Link queues
   // A link that is down takes nothing, so its queues are emptied one cell per cycle and the
-  // cells counted as dropped.
+  // cells counted as dropped. A mode change empties them the same way, with the link out of the
+  // candidates and its waiting cells withdrawn from bcf_link.
   logic [LINKS-1:0]                   data_fifo_ready;
   logic [LINKS-1:0]                   data_head_valid;
   logic [LINKS-1:0]                   data_pop;
   logic [LINKS-1:0]                   data_flushed;
+  logic [LINKS-1:0]                   data_down;
+  logic [LINKS-1:0]                   data_purged;
   logic [LINKS-1:0][DATA_COUNT_W-1:0] data_fifo_count;
   logic [LINKS-1:0]                   ctl_fifo_ready;
   logic [LINKS-1:0]                   ctl_head_valid;
   logic [LINKS-1:0]                   ctl_pop;
   logic [LINKS-1:0]                   ctl_flushed;
+  logic [LINKS-1:0]                   ctl_down;
+  logic [LINKS-1:0]                   ctl_purged;
   logic [LINKS-1:0][ CTL_COUNT_W-1:0] ctl_fifo_count;
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link
@@ -401,10 +411,14 @@ module bcf_spray
         .almost_full()
     );
 
-    assign tx_data_valid[link] = data_head_valid[link] && link_state[link].up;
-    assign tx_ctl_valid[link]  = ctl_head_valid[link] && link_state[link].up;
-    assign data_flushed[link]  = data_head_valid[link] && !link_state[link].up;
-    assign ctl_flushed[link]   = ctl_head_valid[link] && !link_state[link].up;
+    assign tx_data_valid[link] = data_head_valid[link] && link_state[link].up && !flushing[link];
+    assign tx_ctl_valid[link]  = ctl_head_valid[link] && link_state[link].up && !flushing[link];
+    assign data_purged[link]   = data_head_valid[link] && flushing[link];
+    assign ctl_purged[link]    = ctl_head_valid[link] && flushing[link];
+    assign data_down[link]     = data_head_valid[link] && !link_state[link].up && !flushing[link];
+    assign ctl_down[link]      = ctl_head_valid[link] && !link_state[link].up && !flushing[link];
+    assign data_flushed[link]  = data_down[link] || data_purged[link];
+    assign ctl_flushed[link]   = ctl_down[link] || ctl_purged[link];
     assign data_pop[link]      = tx_data_valid[link] && tx_data_ready[link] || data_flushed[link];
     assign ctl_pop[link]       = tx_ctl_valid[link] && tx_ctl_ready[link] || ctl_flushed[link];
   end
@@ -429,6 +443,18 @@ module bcf_spray
     end else begin
       data_count <= data_count_next;
       ctl_count  <= ctl_count_next;
+    end
+  end
+
+  // Mode flush, from the pulse until both queues are empty, cells in the write stage included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushing <= '0;
+    end else begin
+      for (int link = 0; link < LINKS; link++) begin
+        flushing[link] <= flush_links[link]
+                        || flushing[link] && (data_count_next[link] != '0 || ctl_count_next[link] != '0);
+      end
     end
   end
 
@@ -484,6 +510,7 @@ module bcf_spray
   logic [31:0] down_ctl_count;
   logic [31:0] unreached_data_count;
   logic [31:0] unreached_ctl_count;
+  logic [31:0] mode_flushed_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,16 +518,18 @@ module bcf_spray
       down_ctl_count       <= '0;
       unreached_data_count <= '0;
       unreached_ctl_count  <= '0;
+      mode_flushed_count   <= '0;
     end else begin
-      down_data_count      <= down_data_count + 32'($countones(data_flushed));
-      down_ctl_count       <= down_ctl_count + 32'($countones(ctl_flushed));
+      down_data_count      <= down_data_count + 32'($countones(data_down));
+      down_ctl_count       <= down_ctl_count + 32'($countones(ctl_down));
+      mode_flushed_count   <= mode_flushed_count + 32'($countones(data_purged))
+                            + 32'($countones(ctl_purged));
       unreached_data_count <= unreached_data_count + 32'(data_unreached);
       unreached_ctl_count  <= unreached_ctl_count + 32'(ctl_unreached);
     end
   end
 
-  // Table port at LINKS * 256 + k, answered the next cycle. Link queues are not flushed by
-  // mode changes yet, so that count reads zero.
+  // Table port at LINKS * 256 + k, answered the next cycle
   logic [7:0] index_counter;
   logic       mine;
 
@@ -523,6 +552,7 @@ module bcf_spray
         COUNT_UNREACHED_CTL: tbl_rsp.rdata <= 64'(unreached_ctl_count);
         COUNT_DOWN_DATA: tbl_rsp.rdata <= 64'(down_data_count);
         COUNT_DOWN_CTL: tbl_rsp.rdata <= 64'(down_ctl_count);
+        COUNT_MODE_FLUSHED: tbl_rsp.rdata <= 64'(mode_flushed_count);
         default: tbl_rsp.rdata <= '0;
       endcase
     end
@@ -530,7 +560,7 @@ module bcf_spray
 
   always_comb begin
     irq_event = '0;
-    irq_event[IRQ_DROP] = data_unreached || ctl_unreached || |data_flushed || |ctl_flushed;
+    irq_event[IRQ_DROP] = data_unreached || ctl_unreached || |data_down || |ctl_down;
   end
 
   // Assertions
@@ -553,41 +583,11 @@ module bcf_spray
   assert property (@(posedge clk) disable iff (!rst_n) ctl_pick_valid && |ctl_allowed |-> $onehot(
       ctl_target
   ));
-  // A data cell always finds room on a link that reaches it. Cells already on their way when a
-  // link or its reachability changes are exempt, so the check waits SETTLE_CYCLES after a change.
-  localparam int unsigned SETTLE_CYCLES = 4096;
-
-  logic [LINKS-1:0]            active_before;
-  logic [LINKS-1:0][NODES-1:0] reach_before;
-  logic [LINKS-1:0][NODES-1:0] reach_now;
-  int unsigned                 settled;
-
-  always_comb begin
-    for (int link = 0; link < LINKS; link++) begin
-      reach_now[link] = link_state[link].reach;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_before <= '0;
-      reach_before  <= '0;
-      settled       <= 0;
-    end else begin
-      active_before <= active;
-      reach_before  <= reach_now;
-      if (active != active_before || reach_now != reach_before) begin
-        settled <= 0;
-      end else if (settled < SETTLE_CYCLES) begin
-        settled <= settled + 1;
-      end
-    end
-  end
-
+  // A data cell always finds room on a link that reaches it, so a data cell is dropped only when
+  // no link in the mask and up reaches its destination
   data_cell_placed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_pick_valid && (data_pick_reach & active) != '0 && settled == SETTLE_CYCLES
-    |-> data_allowed != '0);
+    data_pick_valid && (data_pick_reach & active) != '0 |-> data_allowed != '0);
   for (genvar link = 0; link < LINKS; link++) begin : g_check
     data_count_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -600,10 +600,26 @@ module bcf_spray
     // The queue heads hold their cells by themselves, so only valid is checked here
     tx_data_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tx_data_valid[link] && !tx_data_ready[link] |=> !link_state[link].up || tx_data_valid[link]);
+      tx_data_valid[link] && !tx_data_ready[link]
+      |=> !link_state[link].up || flushing[link] || tx_data_valid[link]);
     tx_ctl_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tx_ctl_valid[link] && !tx_ctl_ready[link] |=> !link_state[link].up || tx_ctl_valid[link]);
+      tx_ctl_valid[link] && !tx_ctl_ready[link]
+      |=> !link_state[link].up || flushing[link] || tx_ctl_valid[link]);
+
+    // A flush takes at most one cycle per data cell after the pulse
+    int unsigned flush_cycles;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_cycles <= 0;
+      end else begin
+        flush_cycles <= flushing[link] ? flush_cycles + 1 : 0;
+      end
+    end
+
+    flush_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) flush_cycles <= DATA_CELLS + 2);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
