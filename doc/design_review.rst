@@ -683,3 +683,26 @@ Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turne
      - bcf_ing_buf counts the admitted packets of each class until their last beat and starts the walk
        only when none of the flushed classes is on its way in.
      - ``make test-ing_buf`` (flush requested right after the close, with traffic)
+   * - IB-7
+     - The next packet's first multicast job opens its queue as soon as it is accepted, while the job
+       that frees the packet before it is still walking. The open reaches the pointer row ahead of that
+       job's close and returns the old head, so the next copy reads buffers that are being freed.
+     - Serious
+     - The dequeue engine takes a first multicast job only once every freeing multicast job has sent
+       its close, which the pointer bank serves ahead of a later open.
+     - ``make test-ing_buf`` (multicast jobs, every buffer read only while it holds its packet)
+   * - IB-8
+     - Two copies of one packet share a queue index. A stop meant for the first copy, raised after its
+       walk has ended, lands on the second copy, which then ends early without a stop of its own.
+     - Moderate
+     - Rows of a copy carry a tag index that alternates from multicast job to multicast job, and a stop
+       ends a walk only when the oldest row on its way carries the walk's own tag.
+     - ``make test-ing_buf`` (stops during copies), found by reasoning
+   * - IB-9
+     - The packer would need a ready on its copy port, and bcf_ing_sched instantiates the packer, so the
+       two units could not land in either order without a port left open.
+     - Minor
+     - The copy is taken with the job's first row, the only multicast row with ``pkt_first`` set, so
+       bcf_ing_sched pops the engine's copy queue from the row handshake and the packer's copy inputs
+       default to no copy.
+     - ``make test-ing_sched`` (copies through a second packer, every cell checked)

@@ -575,8 +575,17 @@ bcf_ing_deq follows these rules for multicast jobs:
 * A release walks the packet's link entries without reading the buffer and delivers no row.
 * A stop from the packer ends a copy at the row being read, and the last row delivered carries
   ``job_last``. A copy with ``free`` then walks the rest of the packet without reading, to free it.
+  Consecutive copies of one packet share a queue, so the dequeue engine tells the rows of one copy from
+  those of the next by a tag that alternates from job to job, and a stop meant for a copy whose rows are
+  still on their way never ends the copy after it.
+* When a unicast pick and a multicast job wait together between picks, they take turns.
 
-The packer takes one copy for every job with ``send``, in order, when the job's first row arrives.
+The multicast queue stays open in the pointer pipeline from a packet's first job to the job that frees
+it, so a mode-change flush passes over it meanwhile (see Mode changes).
+
+The packer takes one copy for every job with ``send``, in order, with the first row of the job. That row
+is the only multicast row with ``pkt_first`` set, so bcf_ing_sched pops the copy port when such a row is
+accepted by the packer, and the packer has no ready of its own on that port.
 
 =========  =====  ================================================================================
 Field      Width  Meaning
@@ -589,8 +598,45 @@ cells      6      Cells of the whole copy, 1 to 39
 =========  =====  ================================================================================
 
 The packer starts the copy in a new cell with first_seg 0 and closes its last cell with the packet, so
-a copy takes exactly ``cells`` cells unless it is stopped. It sends no job report for multicast rows,
-because multicast queues have no credit. The group mask is read through a port of bcf_ing_sched's group
+a copy takes exactly ``cells`` cells unless it is stopped. Its cells carry mcast 1, the copy's node, port
+and class, the node's next sequence numbers (shared with unicast cells to that node) and vcount + i. The
+packer neither reads nor writes a VOQ's cell count for them. It sends no job report and no pick close for
+multicast rows, because multicast queues have no credit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 8 18 34
+
+   * - Unit
+     - Port
+     - Dir
+     - Type
+     - Meaning
+   * - bcf_ing_buf
+     - ``mcast_enq_valid``, ``mcast_enq``
+     - out
+     - 1, ``bcf_mcast_enq_t``
+     - Descriptor of a multicast packet, in the cycle of its enqueue
+   * - bcf_ing_buf
+     - ``mcast_full``
+     - in
+     - ``[CLASSES-1:0]``
+     - Multicast packets of class c are refused at admission while bit c is set
+   * - bcf_ing_buf
+     - ``mcast_job_valid``, ``mcast_job_ready``
+     - in, out
+     - 1 each
+     - Multicast job handshake of the dequeue engine
+   * - bcf_ing_buf
+     - ``mcast_job``
+     - in
+     - ``bcf_mcast_job_t``
+     - The job
+   * - bcf_ing_pack
+     - ``copy_valid``, ``copy``
+     - in
+     - 1, ``bcf_mcast_copy_t``
+     - The copy at the head of the engine's copy queue, popped with the copy's first row The group mask is read through a port of bcf_ing_sched's group
 table (``bcf_group_req_t`` with a valid/ready handshake, answered in order by ``bcf_group_rsp_t`` with a
 valid and no ready, one or more cycles after the request). The engine never has more than four reads
 outstanding. A GROUPS access from software goes first, and a read of the engine in the same cycle waits.

@@ -71,6 +71,8 @@ module tb_ing_buf;
   bcf_mcast_enq_t mcast_enq;
   logic flush_valid, flush_ready, flush_done;
   bcf_voq_flush_t flush;
+  logic mcast_job_valid, mcast_job_ready;
+  bcf_mcast_job_t mcast_job;
   logic adm_req_valid, adm_rsp_valid;
   bcf_adm_req_t adm_req;
   bcf_adm_rsp_t adm_rsp;
@@ -138,6 +140,9 @@ module tb_ing_buf;
       .job_ready     (job_ready),
       .job           (job),
       .job_stop_valid(job_stop),
+      .mcast_job_valid(mcast_job_valid),
+      .mcast_job_ready(mcast_job_ready),
+      .mcast_job     (mcast_job),
       .row_valid     (row_valid),
       .row_ready     (row_ready),
       .row           (row),
@@ -204,6 +209,8 @@ module tb_ing_buf;
   int job_cells_max = 16;
   int allowance_min = 1;
   int allowance_max = 40;
+  int mcast_pct = 6;
+  bit mcast_on = 1'b0;
   bit sched_on = 1'b1;
   int picks_ahead = 4;
   bit allowance_backlog = 1'b0;
@@ -283,7 +290,7 @@ module tb_ing_buf;
             classes - 1
         ),
         $urandom_range(
-            15) == 0
+            99) < mcast_pct
     );
   endfunction
 
@@ -432,12 +439,21 @@ module tb_ing_buf;
   endclass
 
   class Job;
-    Pick pick;
-    int  cells;
-    bit  last;
-    bit  first;
-    int  used;
-    int  rows;
+    Pick   pick;
+    int    cells;
+    bit    last;
+    bit    first;
+    int    used;
+    int    rows;
+    // Multicast jobs: the packet, what the job does and how far its copy has come
+    bit    mcast;
+    Packet packet;
+    bit    mcast_first;
+    bit    send;
+    bit    free;
+    int    offset;
+    bit    stopped;
+    int    rows_after_stop;
   endclass
 
   Job to_issue[$];
@@ -461,7 +477,10 @@ module tb_ing_buf;
     for (int step = 0; step < int'(QUEUES); step++) begin
       int queue;
       queue = (start + step) % QUEUES;
-      if (!q_busy[queue] && q_list[queue].size() != 0 && !hold_classes[class_of(queue)]) return queue;
+      if (!q_busy[queue] && q_list[queue].size() != 0 && !hold_classes[class_of(queue)]
+          && !(mcast_on && queue >= int'(CFG.voqs))) begin
+        return queue;
+      end
     end
     return -1;
   endfunction
@@ -597,6 +616,49 @@ module tb_ing_buf;
     return q_list[queue].size() != 0 && pkts[q_list[queue][0]].enq_cycle < limit;
   endfunction
 
+  // A copy delivers its packet whole, unless a stop ends it a few rows later
+  int copies = 0;
+  int copy_stops = 0;
+
+  task automatic check_copy_row(input Job current);
+    Packet p;
+    int left;
+    int bytes;
+    p = current.packet;
+    left = p.len - current.offset;
+    bytes = left > int'(ROW_BYTES) ? ROW_BYTES : left;
+    if (int'(row.queue) != MCAST_QUEUE_BASE + p.tc) begin
+      fail($sformatf("copy row of queue %0h, packet %0d is in class %0d", row.queue, p.id, p.tc));
+    end
+    if (int'(row.bytes) != bytes || row.pkt_first != (current.offset == 0)
+        || row.pkt_last != (left <= int'(ROW_BYTES)) || int'(row.pkt_len) != left
+        || int'(row.pkt_dp) != p.dp || row.queue_empty) begin
+      fail($sformatf("copy of packet %0d offset %0d: row bytes %0d first %0d last %0d len %0d",
+                     p.id, current.offset, row.bytes, row.pkt_first, row.pkt_last, row.pkt_len));
+    end
+    for (int index = 0; index < bytes; index++) begin
+      if (row.data[8*index+:8] != pkt_byte(p.id, current.offset + index)) begin
+        fail($sformatf("copy of packet %0d byte %0d differs", p.id, current.offset + index));
+        break;
+      end
+    end
+    current.offset += bytes;
+    rows_data++;
+    if (current.stopped) current.rows_after_stop++;
+    if (current.rows_after_stop > int'(STOP_ROWS)) fail("copy rows after the stop");
+    if (row.job_last) begin
+      if (!current.stopped && current.offset != p.len) fail("copy ended inside its packet");
+      void'(issued.pop_front());
+      copies++;
+    end else if (current.offset >= p.len) begin
+      fail($sformatf("copy of packet %0d: last row without job_last", p.id));
+    end else if (!current.stopped && $urandom_range(99) < stop_pct) begin
+      stop_next = 1'b1;
+      current.stopped = 1'b1;
+      copy_stops++;
+    end
+  endtask
+
   task automatic check_row();
     Job  current;
     Pick pick;
@@ -606,6 +668,10 @@ module tb_ing_buf;
       return;
     end
     current = issued[0];
+    if (current.mcast) begin
+      check_copy_row(current);
+      return;
+    end
     pick = current.pick;
     queue = pick.queue;
     if (model_queue(int'(row.queue)) != queue) begin
@@ -701,6 +767,10 @@ module tb_ing_buf;
     if (rst_n) begin
       if (row_valid && !row_shown) row_shown_cycle = cycle;
       row_shown = row_valid && !row_ready;
+      if (mcast_job_valid && mcast_job_ready) begin
+        if (mcast_shown.send) issued.push_back(mcast_shown);
+        mcast_shown = null;
+      end
       if (job_valid && job_ready) begin
         Job taken;
         taken = job_shown;
@@ -714,6 +784,70 @@ module tb_ing_buf;
     end
   end
 
+  // Replication engine stand-in: the jobs of one packet at a time, copies and releases in every
+  // order that the specification allows
+  Job mcast_plan[$];
+  Job mcast_shown;
+
+  function automatic Job mcast_job_of(input Packet p, input bit first, input bit send, input bit free);
+    Job next;
+    next = new();
+    next.mcast = 1'b1;
+    next.packet = p;
+    next.mcast_first = first;
+    next.send = send;
+    next.free = free;
+    next.last = 1'b1;
+    return next;
+  endfunction
+
+  task automatic plan_packet();
+    int start;
+    start = $urandom_range(CLASSES - 1);
+    for (int step = 0; step < int'(CLASSES); step++) begin
+      int queue;
+      queue = int'(CFG.voqs) + (start + step) % int'(CLASSES);
+      if (q_list[queue].size() != 0 && !hold_classes[class_of(queue)]) begin
+        Packet p;
+        int copies_planned;
+        p = pkts[q_list[queue].pop_front()];
+        copies_planned = $urandom_range(3);
+        if (copies_planned == 0) begin
+          mcast_plan.push_back(mcast_job_of(p, 1'b1, 1'b0, 1'b1));
+        end else begin
+          bit freed;
+          freed = 1'b0;
+          for (int copy = 0; copy < copies_planned; copy++) begin
+            freed = copy == copies_planned - 1 && $urandom_range(99) < 70;
+            mcast_plan.push_back(mcast_job_of(p, copy == 0, 1'b1, freed));
+          end
+          if (!freed) mcast_plan.push_back(mcast_job_of(p, 1'b0, 1'b0, 1'b1));
+        end
+        return;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      mcast_job_valid <= 1'b0;
+      mcast_shown = null;
+      mcast_plan.delete();
+    end else begin
+      if (mcast_on && mcast_plan.size() == 0 && mcast_shown == null) plan_packet();
+      if (mcast_shown == null && mcast_plan.size() != 0) begin
+        mcast_shown = mcast_plan.pop_front();
+        mcast_job_valid <= 1'b1;
+        mcast_job.tc <= CLASS_W'(mcast_shown.packet.tc);
+        mcast_job.first <= mcast_shown.mcast_first;
+        mcast_job.send <= mcast_shown.send;
+        mcast_job.free <= mcast_shown.free;
+      end else if (mcast_shown == null) begin
+        mcast_job_valid <= 1'b0;
+      end
+    end
+  end
+
   // Buffer life: free, written, read once, freed once
   typedef enum logic [1:0] {
     BUF_IS_FREE,
@@ -722,6 +856,7 @@ module tb_ing_buf;
   } buf_state_e;
 
   buf_state_e buf_state[BUFFERS];
+  bit buf_mcast[BUFFERS];
   int owned = 0;
   int reads = 0;
   int frees_unread = 0;
@@ -749,11 +884,13 @@ module tb_ing_buf;
           fail($sformatf("buffer %0d written while in use", u_buf.write_buffer));
         end
         buf_state[int'(u_buf.write_buffer)] = BUF_IS_WRITTEN;
+        buf_mcast[int'(u_buf.write_buffer)] = beat.queue[VOQ_W];
         owned++;
       end
       if (u_buf.read_valid) begin
         reads++;
-        if (buf_state[int'(u_buf.read_buffer)] != BUF_IS_WRITTEN) begin
+        if (buf_state[int'(u_buf.read_buffer)] != BUF_IS_WRITTEN
+            && !(buf_mcast[int'(u_buf.read_buffer)] && buf_state[int'(u_buf.read_buffer)] == BUF_IS_READ)) begin
           fail($sformatf(
                "buffer %0d read in state %0d", u_buf.read_buffer, buf_state[int'(u_buf.read_buffer)]
                ));
@@ -919,7 +1056,8 @@ module tb_ing_buf;
     while (waited < limit) begin
       bit busy;
       busy = tx_list.size() != 0 || tx_pkt != null || expect_enq.size() != 0
-           || to_issue.size() != 0 || issued.size() != 0 || job_shown != null;
+           || to_issue.size() != 0 || issued.size() != 0 || job_shown != null
+           || mcast_plan.size() != 0 || mcast_shown != null;
       foreach (q_list[queue]) if (q_list[queue].size() != 0) busy = 1'b1;
       if (!busy && u_buf.used_total == '0) break;
       @(negedge clk);
@@ -963,6 +1101,8 @@ module tb_ing_buf;
     allowance_backlog = 1'b0;
     pace = 1'b1;
     gap_fixed = 0;
+    mcast_pct = 6;
+    mcast_on = 1'b0;
   endtask
 
   // Counters against the model, for everything since the last reset
@@ -1423,6 +1563,24 @@ module tb_ing_buf;
     drain("exhaustion");
   endtask
 
+  // Multicast jobs beside unicast picks, with backpressure and stops
+  task automatic phase_mcast_jobs(input int count);
+    int copies_before;
+    default_knobs();
+    copies_before = copies;
+    gap_pct = 10;
+    ready_pct = 70;
+    stop_pct = 2;
+    mcast_pct = 35;
+    mcast_on = 1'b1;
+    picks_ahead = 6;
+    send_random(count, 4);
+    drain("multicast jobs", 2000000);
+    if (copies == copies_before) fail("no copy was sent");
+    $display("multicast jobs: %0d copies, %0d stopped", copies - copies_before, copy_stops);
+    mcast_on = 1'b0;
+  endtask
+
   // Multicast admission: a class whose mcast_full bit is set refuses multicast packets only
   task automatic phase_mcast_full();
     int refused_before;
@@ -1644,6 +1802,8 @@ module tb_ing_buf;
     flush = '0;
     job_valid = 1'b0;
     job = '0;
+    mcast_job_valid = 1'b0;
+    mcast_job = '0;
     job_stop = 1'b0;
     row_ready = 1'b1;
     default_knobs();
@@ -1674,6 +1834,8 @@ module tb_ing_buf;
     check_counters("exhaustion");
     phase_mcast_full();
     check_counters("multicast admission");
+    phase_mcast_jobs(BUFFERS / 40);
+    check_counters("multicast jobs");
     phase_flush(FLUSH_RELEASED);
     check_counters("flush with a released pick");
     phase_flush(FLUSH_STALLED);

@@ -1013,12 +1013,275 @@ module tb_ing_sched;
       fail("no stop, cancel or restart was exercised");
     end
 
+    wait (copy_test_done);
     if (errors == 0) begin
       $display("PASS");
       clock_on = 1'b0;
     end else begin
       $fatal(1, "FAIL %0d errors, the first is reported above", errors);
     end
+  end
+
+  // Multicast copies through a packer of their own
+  // We play the dequeue engine and the replication engine for a second packer and check every cell
+  // of every copy: one packet per copy, the destination's sequence numbers, vcounts counted from
+  // the copy's own, and a copy cut short a few rows after its node's ready bit fell.
+  localparam int unsigned COPIES = 400;
+
+  typedef struct {
+    int serial;
+    int len;
+    int dp;
+    int node;
+    int port;
+    int tc;
+    int vcount;
+    int cells;
+  } copy_plan_t;
+
+  typedef struct {
+    bcf_cell_hdr_t header;
+    logic [PAYLOAD_MAX*8-1:0] payload;
+  } copy_cell_t;
+
+  logic                               copy_rst_n = 1'b0;
+  logic                               copy_row_valid = 1'b0;
+  logic                               copy_row_ready;
+  bcf_row_t                           copy_row;
+  logic                               copy_valid;
+  bcf_mcast_copy_t                    copy;
+  logic            [    NODES-1:0]    copy_ready_vec = '1;
+  logic                               copy_stop;
+  logic                               copy_cell_valid;
+  logic                               copy_cell_ready = 1'b0;
+  bcf_cell_t                          copy_cell;
+  logic                               copy_init_done;
+  logic                               copy_track_ready;
+  logic                               copy_close_valid;
+  logic            [  QUEUE_W-1:0]    copy_close_queue;
+  logic                               copy_report_valid;
+  bcf_job_report_t                    copy_report;
+  logic            [    NODES-1:0][INC_W-1:0] copy_peer_inc;
+
+  bcf_ing_pack #(
+      .CFG(CFG)
+  ) u_copy_pack (
+      .clk             (clk),
+      .rst_n           (copy_rst_n),
+      .node            (OWN_NODE),
+      .incarnation     (OWN_INC),
+      .init_done       (copy_init_done),
+      .row_valid       (copy_row_valid),
+      .row_ready       (copy_row_ready),
+      .row             (copy_row),
+      .track_valid     (1'b0),
+      .track_ready     (copy_track_ready),
+      .track_queue     ('0),
+      .track_cells     ('0),
+      .track_first     (1'b0),
+      .track_last      (1'b0),
+      .copy_valid      (copy_valid),
+      .copy            (copy),
+      .ready_vec       (copy_ready_vec),
+      .job_stop        (copy_stop),
+      .close_valid     (copy_close_valid),
+      .close_queue     (copy_close_queue),
+      .job_report_valid(copy_report_valid),
+      .job_report      (copy_report),
+      .data_cell_valid (copy_cell_valid),
+      .data_cell_ready (copy_cell_ready),
+      .data_cell       (copy_cell),
+      .restart_valid   (1'b0),
+      .restart         ('0),
+      .peer_inc        (copy_peer_inc)
+  );
+
+  copy_plan_t copy_port[$];
+  copy_plan_t copy_rows[$];
+  copy_cell_t copy_expected[$];
+  bcf_cell_t  copy_seen[$];
+  copy_plan_t copy_current;
+  bit         copy_active = 1'b0;
+  bit         copy_cut = 1'b0;
+  bit         copy_row_taken = 1'b0;
+  int         copy_offset = 0;
+  int         copy_serial = 1000000;
+  int         copy_seq[NODES];
+  int         copy_cells_seen = 0;
+  int         copy_cuts = 0;
+  bit         copy_test_done = 1'b0;
+
+  function automatic int copy_cells_of(input int len);
+    return (SEG_HDR_BYTES + (len + 3) / 4 * 4 + PAYLOAD_MAX - 1) / PAYLOAD_MAX;
+  endfunction
+
+  // The cells a copy must make from the bytes its rows delivered
+  function automatic void expect_copy(input copy_plan_t plan, input int delivered);
+    int stream;
+    int cells;
+    bcf_seg_hdr_t seg;
+    logic [7:0] bytes[$];
+    seg = '{mark: SEG_MARK, rsvd: '0, dp: DP_W'(plan.dp), len: LEN_W'(plan.len)};
+    for (int index = 0; index < SEG_HDR_BYTES; index++) bytes.push_back(seg[8*index+:8]);
+    for (int index = 0; index < delivered; index++) bytes.push_back(packet_byte(plan.serial, index));
+    while (bytes.size() % 4 != 0) bytes.push_back(8'h00);
+    stream = bytes.size();
+    cells = (stream + PAYLOAD_MAX - 1) / PAYLOAD_MAX;
+    if (delivered == plan.len && cells != plan.cells) fail("copy part count differs from its plan");
+    for (int part = 0; part < cells; part++) begin
+      copy_cell_t next;
+      int len;
+      len = stream - part * PAYLOAD_MAX > PAYLOAD_MAX ? PAYLOAD_MAX : stream - part * PAYLOAD_MAX;
+      next.header = '0;
+      next.header.kind = KIND_DATA;
+      next.header.mcast = 1'b1;
+      next.header.src = OWN_NODE;
+      next.header.dst = NODE_W'(plan.node);
+      next.header.src_inc = OWN_INC;
+      next.header.dst_inc = copy_peer_inc[plan.node];
+      next.header.seq = SEQ_W'(copy_seq[plan.node]);
+      next.header.port = PORT_W'(plan.port);
+      next.header.tc = CLASS_W'(plan.tc);
+      next.header.vcount = VCOUNT_W'(plan.vcount + part);
+      next.header.first_seg = part == 0 ? '0 : SEG_NONE;
+      next.header.len = PAYLOAD_W'(len);
+      next.payload = '0;
+      for (int index = 0; index < len; index++) begin
+        next.payload[8*index+:8] = bytes[part*PAYLOAD_MAX+index];
+      end
+      copy_seq[plan.node]++;
+      copy_expected.push_back(next);
+    end
+  endfunction
+
+  // Replication engine: the copy port shows the oldest copy whose first row has not been taken
+  assign copy_valid = copy_port.size() != 0;
+  assign copy = copy_port.size() != 0 ? bcf_mcast_copy_t'{
+          node: NODE_W'(copy_port[0].node),
+          port: PORT_W'(copy_port[0].port),
+          tc: CLASS_W'(copy_port[0].tc),
+          vcount: VCOUNT_W'(copy_port[0].vcount),
+          cells: COPY_CELLS_W'(copy_port[0].cells)
+      } : '0;
+
+  // Dequeue engine: rows of one copy after another, a stop ending the copy at the next row
+  always @(negedge clk) begin
+    if (copy_rst_n && (!copy_row_valid || copy_row_taken)) begin
+      copy_row_valid <= 1'b0;
+      if (!copy_active && copy_rows.size() != 0) begin
+        copy_current = copy_rows.pop_front();
+        copy_active = 1'b1;
+        copy_cut = 1'b0;
+        copy_offset = 0;
+      end
+      if (copy_active && $urandom_range(99) >= 10) begin
+        int left;
+        int bytes;
+        bcf_row_t next;
+        left = copy_current.len - copy_offset;
+        bytes = left > BEAT_BYTES ? BEAT_BYTES : left;
+        next = '0;
+        for (int index = 0; index < bytes; index++) begin
+          next.data[8*index+:8] = packet_byte(copy_current.serial, copy_offset + index);
+        end
+        next.bytes = 8'(bytes);
+        next.pkt_first = copy_offset == 0;
+        next.pkt_last = left <= BEAT_BYTES;
+        next.pkt_len = LEN_W'(left);
+        next.pkt_dp = DP_W'(copy_current.dp);
+        next.job_last = left <= BEAT_BYTES || copy_cut;
+        next.queue = QUEUE_W'(MCAST_QUEUE_BASE + copy_current.tc);
+        copy_row <= next;
+        copy_row_valid <= 1'b1;
+        copy_offset += bytes;
+        if (next.job_last) begin
+          if (copy_cut && left > BEAT_BYTES) copy_cuts++;
+          expect_copy(copy_current, copy_offset);
+          copy_active = 1'b0;
+        end
+      end
+    end
+    copy_cell_ready <= $urandom_range(99) < 75;
+    if (copy_active && $urandom_range(999) < 8) begin
+      copy_ready_vec[copy_current.node] <= 1'b0;
+    end else if ($urandom_range(999) < 10) begin
+      int node;
+      node = $urandom_range(NODES - 1);
+      copy_ready_vec[node] <= !copy_ready_vec[node];
+    end else if ($urandom_range(99) < 5) begin
+      copy_ready_vec <= '1;
+    end
+  end
+
+  always @(posedge clk) begin
+    copy_row_taken <= copy_row_valid && copy_row_ready;
+    if (copy_row_valid && copy_row_ready && copy_row.pkt_first) begin
+      if (copy_port.size() == 0) fail("copy row without a copy");
+      else void'(copy_port.pop_front());
+    end
+    if (copy_stop && copy_active) copy_cut = 1'b1;
+    if (copy_close_valid || copy_report_valid || copy_track_ready) begin
+      fail("a copy row closed a pick or reported a job");
+    end
+    // A copy's cells can leave before its last row settles what they should be, so cells wait
+    // here for their expectation
+    if (copy_cell_valid && copy_cell_ready) begin
+      copy_seen.push_back(copy_cell);
+      copy_cells_seen++;
+    end
+    while (copy_seen.size() != 0 && copy_expected.size() != 0) begin
+      bcf_cell_t got;
+      bcf_cell_hdr_t header;
+      copy_cell_t want;
+      got = copy_seen.pop_front();
+      header = bcf_cell_hdr_t'(got.data[127:0]);
+      want = copy_expected.pop_front();
+      if (header != want.header) begin
+        fail($sformatf("copy cell header %h, expected %h", header, want.header));
+      end
+      for (int index = 0; index < int'(want.header.len); index++) begin
+        if (got.data[128+8*index+:8] != want.payload[8*index+:8]) begin
+          fail($sformatf("copy cell to node %0d byte %0d differs", header.dst, index));
+          break;
+        end
+      end
+      if (int'(got.words) != 1 + (int'(want.header.len) + 15) / 16) fail("copy cell word count");
+    end
+  end
+
+  initial begin
+    for (int node = 0; node < NODES; node++) begin
+      copy_seq[node] = 0;
+      copy_peer_inc[node] = INC_W'($urandom_range(3));
+    end
+    repeat (4) @(posedge clk);
+    #0.5 copy_rst_n = 1'b1;
+    wait (copy_init_done);
+    for (int index = 0; index < COPIES; index++) begin
+      copy_plan_t plan;
+      plan.serial = copy_serial++;
+      case ($urandom_range(3))
+        0: plan.len = $urandom_range(PKT_MIN, 2 * BEAT_BYTES);
+        1: plan.len = PKT_MAX - $urandom_range(3);
+        default: plan.len = $urandom_range(PKT_MIN, PKT_MAX);
+      endcase
+      plan.dp = $urandom_range(3);
+      plan.node = $urandom_range(NODES - 1);
+      plan.port = $urandom_range(15);
+      plan.tc = $urandom_range(7);
+      plan.vcount = $urandom_range(255);
+      plan.cells = copy_cells_of(plan.len);
+      copy_port.push_back(plan);
+      copy_rows.push_back(plan);
+      while (copy_rows.size() > 2) @(negedge clk);
+    end
+    while (copy_rows.size() != 0 || copy_active || copy_expected.size() != 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (copy_seen.size() != 0) fail("copy cells beyond the copies");
+    if (copy_port.size() != 0) fail("copies left on the port");
+    if (copy_cuts == 0) fail("no copy was cut short by a ready bit");
+    $display("copies: %0d copies, %0d cells, %0d cut short", COPIES, copy_cells_seen, copy_cuts);
+    copy_test_done = 1'b1;
   end
 
   // Resets, asserted and released between clock edges, each followed by a counter read in the

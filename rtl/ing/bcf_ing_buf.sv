@@ -19,6 +19,7 @@ module bcf_ing_buf
     parameter type mcast_enq_t = bcf_mcast_enq_t,
     parameter type flush_t = bcf_voq_flush_t,
     parameter type job_t = bcf_job_t,
+    parameter type mcast_job_t = bcf_mcast_job_t,
     parameter type row_t = bcf_row_t,
     parameter type tbl_req_t = bcf_tbl_req_t,
     parameter type tbl_rsp_t = bcf_tbl_rsp_t
@@ -46,6 +47,10 @@ module bcf_ing_buf
     output logic job_ready,
     input  job_t job,
     input  logic job_stop_valid,
+
+    input  logic       mcast_job_valid,
+    output logic       mcast_job_ready,
+    input  mcast_job_t mcast_job,
 
     output logic row_valid,
     input  logic row_ready,
@@ -688,6 +693,7 @@ module bcf_ing_buf
   bcf_ing_deq #(
       .CFG        (CFG),
       .job_t      (job_t),
+      .mcast_job_t(mcast_job_t),
       .row_t      (row_t),
       .CLOSE_DEPTH(CLOSE_DEPTH)
   ) u_deq (
@@ -697,6 +703,9 @@ module bcf_ing_buf
       .job_ready      (job_ready),
       .job            (job),
       .job_stop       (job_stop_valid),
+      .mcast_job_valid(mcast_job_valid),
+      .mcast_job_ready(mcast_job_ready),
+      .mcast_job      (mcast_job),
       .row_valid      (row_valid),
       .row_ready      (row_ready),
       .row            (row),

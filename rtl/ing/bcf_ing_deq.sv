@@ -7,13 +7,16 @@
 // row boundary before it would overrun its cell budget, and the pick is closed in the pointer
 // pipeline when its last job ends, at its tail or at a stop. Lists handed over by a mode-change
 // flush are walked like the discard queue, but they belong to no pointer row, so their tail is
-// freed with the rest and no close follows.
+// freed with the rest and no close follows. A multicast job walks one packet of its class queue
+// from the packet's first row to its last, so every copy starts again from a kept head, and only
+// the job that frees the packet closes the queue.
 module bcf_ing_deq
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
 #(
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     parameter type job_t = bcf_job_t,
+    parameter type mcast_job_t = bcf_mcast_job_t,
     parameter type row_t = bcf_row_t,
     parameter int unsigned CLOSE_DEPTH = 4,
     localparam int unsigned CLOSE_COUNT_W = $clog2(CLOSE_DEPTH + 1)
@@ -25,6 +28,10 @@ module bcf_ing_deq
     output logic job_ready,
     input  job_t job,
     input  logic job_stop,
+
+    input  logic       mcast_job_valid,
+    output logic       mcast_job_ready,
+    input  mcast_job_t mcast_job,
 
     output logic row_valid,
     input  logic row_ready,
@@ -77,6 +84,7 @@ module bcf_ing_deq
   localparam int unsigned LIST_STARVE_W = 4;
   localparam logic [QINDEX_W-1:0] DISCARD_INDEX = QINDEX_W'(CFG.voqs + CFG.classes);
   localparam logic [PTR_BANK_W-1:0] DISCARD_BANK = ptr_bank(DISCARD_INDEX);
+  localparam logic [QINDEX_W-1:0] COPY_TAG_INDEX = DISCARD_INDEX + 1'b1;
 
   typedef struct packed {
     logic [QUEUE_W-1:0]  queue_number;
@@ -87,6 +95,10 @@ module bcf_ing_deq
     logic                last;
     logic                discard;
     logic                flush;
+    logic                mcast;
+    logic                keep;
+    logic                kept_head;
+    logic                parity;
     logic                opened;
     logic                empty;
     bcf_ing_head_t       head;
@@ -144,6 +156,14 @@ module bcf_ing_deq
   logic  [ PTR_BANK_W-1:0] accept_bank;
   logic                    accept_none;
   logic                    accept_open;
+  logic                    mcast_take;
+  logic                    mcast_turn;
+  logic                    mcast_parity;
+  logic  [JOB_COUNT_W-1:0] mcast_frees;
+  logic                    close_now;
+  logic                    walk_mcast;
+  logic  [   QINDEX_W-1:0] mcast_index;
+  logic  [ PTR_BANK_W-1:0] mcast_bank;
   logic                    discard_done;
   logic  [    QUEUE_W-1:0] pick_queue;
 
@@ -163,7 +183,17 @@ module bcf_ing_deq
                      && 32'(slot_count) < JOBS && (!job_valid || &starve[LIST_STARVE_W-1:0]);
   assign inject = inject_discard || inject_list;
   assign flush_list_ready = inject_list;
-  assign job_ready = live && !inject && 32'(slot_count) < JOBS
+
+  // A multicast job goes between unicast picks, taking turns with new picks when both wait. The
+  // first job of a packet opens its queue only once the job that freed the packet before it has
+  // sent its close, so that the open finds the new head.
+  assign mcast_index = QINDEX_W'(CFG.voqs) + QINDEX_W'(mcast_job.tc);
+  assign mcast_bank = ptr_bank(mcast_index);
+  assign mcast_take = live && mcast_job_valid && !inject && !in_pick && 32'(slot_count) < JOBS
+                    && (!mcast_job.first || open_room[mcast_bank] && mcast_frees == '0)
+                    && (!job_valid || mcast_turn);
+  assign mcast_job_ready = mcast_take;
+  assign job_ready = live && !inject && !mcast_take && 32'(slot_count) < JOBS
                    && (!accept_open || open_room[accept_bank]);
   assign accept = job_valid && job_ready;
   assign job_taken = accept;
@@ -175,6 +205,9 @@ module bcf_ing_deq
     if (inject_discard) begin
       open_valid[DISCARD_BANK] = 1'b1;
       open_op.row = ptr_row(DISCARD_INDEX);
+    end else if (mcast_take && mcast_job.first) begin
+      open_valid[mcast_bank] = 1'b1;
+      open_op.row = ptr_row(mcast_index);
     end else if (accept && accept_open) begin
       open_valid[accept_bank] = 1'b1;
     end
@@ -186,17 +219,30 @@ module bcf_ing_deq
       slot_head      <= '0;
       slot_count     <= '0;
       in_pick        <= 1'b0;
+      mcast_turn     <= 1'b0;
+      mcast_parity   <= 1'b0;
+      mcast_frees    <= '0;
       pick_queue     <= '0;
       discard_queued <= 1'b0;
       starve         <= '0;
     end else begin
-      if (accept || inject) begin
+      if (accept || inject || mcast_take) begin
         slot_tail <= slot_tail + 1'b1;
       end
       if (pop) begin
         slot_head <= slot_head + 1'b1;
       end
-      slot_count <= slot_count + JOB_COUNT_W'(accept || inject) - JOB_COUNT_W'(pop);
+      slot_count <= slot_count + JOB_COUNT_W'(accept || inject || mcast_take) - JOB_COUNT_W'(pop);
+      if (mcast_take) begin
+        mcast_parity <= !mcast_parity;
+      end
+      mcast_frees <= mcast_frees + JOB_COUNT_W'(mcast_take && mcast_job.free)
+                   - JOB_COUNT_W'(close_now && walk_mcast);
+      if (mcast_take) begin
+        mcast_turn <= 1'b0;
+      end else if (accept && !in_pick) begin
+        mcast_turn <= 1'b1;
+      end
       if (accept) begin
         in_pick    <= !job.last;
         pick_queue <= job.queue;
@@ -239,6 +285,10 @@ module bcf_ing_deq
           last: 1'b1,
           discard: 1'b1,
           flush: 1'b0,
+          mcast: 1'b0,
+          keep: 1'b0,
+          kept_head: 1'b0,
+          parity: 1'b0,
           opened: 1'b0,
           empty: 1'b1,
           head: '0,
@@ -255,10 +305,34 @@ module bcf_ing_deq
           last: 1'b1,
           discard: 1'b1,
           flush: 1'b1,
+          mcast: 1'b0,
+          keep: 1'b0,
+          kept_head: 1'b0,
+          parity: 1'b0,
           opened: 1'b1,
           empty: 1'b0,
           head: '{buffer: flush_list.head, len: '0, dp: '0, cont: 1'b0},
           tail: flush_list.tail,
+          moved: 1'b0
+      };
+    end else if (mcast_take) begin
+      slots[slot_tail] <= '{
+          queue_number: QUEUE_W'(MCAST_QUEUE_BASE) + QUEUE_W'(mcast_job.tc),
+          index: mcast_index,
+          budget: '1,
+          none: 1'b0,
+          first: 1'b1,
+          last: 1'b1,
+          discard: !mcast_job.send,
+          flush: 1'b0,
+          mcast: 1'b1,
+          keep: !mcast_job.free,
+          kept_head: !mcast_job.first,
+          parity: mcast_parity,
+          opened: !mcast_job.first,
+          empty: 1'b0,
+          head: '0,
+          tail: '0,
           moved: 1'b0
       };
     end else if (accept) begin
@@ -271,6 +345,10 @@ module bcf_ing_deq
           last: job.last,
           discard: 1'b0,
           flush: 1'b0,
+          mcast: 1'b0,
+          keep: 1'b0,
+          kept_head: 1'b0,
+          parity: 1'b0,
           opened: accept_none,
           empty: 1'b1,
           head: '0,
@@ -286,6 +364,14 @@ module bcf_ing_deq
   logic          [           QUEUE_W-1:0] walk_queue;
   logic                                   walk_discard;
   logic                                   walk_flush;
+  logic                                   walk_keep;
+  logic                                   walk_parity;
+  logic          [          QINDEX_W-1:0] walk_stop_index;
+  logic          [          QINDEX_W-1:0] next_stop_index;
+  bcf_ing_head_t                          mcast_head;
+  logic          [             BUF_W-1:0] mcast_tail;
+  bcf_ing_head_t                          next_head;
+  logic          [             BUF_W-1:0] next_tail;
   logic          [           COUNT_W-1:0] walk_packets;
   logic          [             BUF_W-1:0] walk_tail;
   logic          [           COUNT_W-1:0] walk_reads;
@@ -362,7 +448,7 @@ module bcf_ing_deq
                     ? (job_budget - BUDGET_W'(SEG_HDR_BYTES)) & ~BUDGET_W'(DWORD_BYTES - 1) : '0;
   assign first_fits = first_room >= BUDGET_W'(ROW_BYTES) || link_rdata.len <= LEN_W'(first_room);
   assign inside_fits = row_cost(walk_left, 1'b0) <= job_budget;
-  assign cand_fits = walk_discard || (walk_new_packet ? first_fits : inside_fits);
+  assign cand_fits = walk_mcast || walk_discard || (walk_new_packet ? first_fits : inside_fits);
 
   // Stops: the job that owns the oldest row not yet delivered, or the walk when none is in flight
   logic [QINDEX_W-1:0] stop_index;
@@ -382,15 +468,24 @@ module bcf_ing_deq
     end
   end
 
+  // Rows of a copy carry a tag index of their own, which alternates from copy to copy, so that a
+  // stop meant for one copy never lands on the next copy of the same queue
+  assign walk_stop_index = walk_mcast ? COPY_TAG_INDEX + QINDEX_W'(walk_parity) : walk_index;
+  assign next_stop_index = next_job.mcast ? COPY_TAG_INDEX + QINDEX_W'(next_job.parity)
+                                          : next_job.index;
   assign stop_hits = job_stop && walk_active && !walk_discard
-                   && (!stop_any || stop_index == walk_index);
+                   && (!stop_any || stop_index == walk_stop_index);
   assign stop_now = stop_hits || stop_pending;
 
-  // Job and pick ends for the row in stage B
+  // Job and pick ends for the row in stage B. A multicast job ends with its packet, and a stop
+  // ends its copy there, though a job that frees the packet walks on without reading.
   logic closing;
   logic ending;
+  logic mcast_stop;
 
-  assign closing = b_walk && (!cand_exists || !cand_fits || stop_now);
+  assign mcast_stop = walk_mcast && b_walk && stop_now && !walk_discard;
+  assign closing = b_walk && (walk_mcast ? walk_new_packet || mcast_stop && walk_keep
+                                         : !cand_exists || !cand_fits || stop_now);
   assign ending  = closing && (job_final || !cand_exists || stop_now);
 
   // Room downstream
@@ -485,15 +580,20 @@ module bcf_ing_deq
   end
 
   assign pop = sel == SEL_NULL || sel == SEL_SKIP || sel == SEL_HEAD || sel_new_job;
-  assign discard_done = (ending || idle_end) && walk_discard && !walk_flush || sel == SEL_SKIP;
+  assign discard_done = (ending || idle_end) && walk_discard && !walk_flush && !walk_mcast
+                      || sel == SEL_SKIP;
+
+  // Later copies of a multicast packet start from the head its first job found
+  assign next_head = next_job.kept_head ? mcast_head : next_job.head;
+  assign next_tail = next_job.kept_head ? mcast_tail : next_job.tail;
 
   always_comb begin
     if (sel == SEL_HEAD) begin
-      sel_buffer = next_job.head.buffer;
-      sel_first  = !next_job.head.cont;
-      sel_left   = next_job.head.len;
-      sel_dp     = next_job.head.dp;
-      sel_tail   = next_job.tail;
+      sel_buffer = next_head.buffer;
+      sel_first  = !next_head.cont;
+      sel_left   = next_head.len;
+      sel_dp     = next_head.dp;
+      sel_tail   = next_tail;
     end else begin
       sel_buffer = cand_buffer;
       sel_first  = cand_first;
@@ -527,7 +627,7 @@ module bcf_ing_deq
       end else if (closing) begin
         job_open <= 1'b0;
       end
-      if (sel == SEL_HEAD || ending || idle_end) begin
+      if (sel == SEL_HEAD || ending || idle_end || mcast_stop) begin
         stop_pending <= 1'b0;
       end else if (stop_hits) begin
         stop_pending <= 1'b1;
@@ -553,12 +653,22 @@ module bcf_ing_deq
       walk_queue   <= next_job.queue_number;
       walk_discard <= next_job.discard;
       walk_flush   <= next_job.flush;
-      walk_tail    <= next_job.tail;
+      walk_mcast   <= next_job.mcast;
+      walk_keep    <= next_job.keep;
+      walk_parity  <= next_job.parity;
+      walk_tail    <= next_tail;
       walk_moved   <= next_job.moved || enq_hits_next;
       walk_reads   <= COUNT_W'(1);
       walk_packets <= COUNT_W'(sel_left <= LEN_W'(ROW_BYTES));
+      if (next_job.mcast && !next_job.kept_head) begin
+        mcast_head <= next_job.head;
+        mcast_tail <= next_job.tail;
+      end
     end else begin
       walk_moved <= walk_moved || enq_hits_walk;
+      if (mcast_stop) begin
+        walk_discard <= 1'b1;
+      end
       if (sel == SEL_WALK) begin
         walk_reads   <= walk_reads + 1'b1;
         walk_packets <= walk_packets + COUNT_W'(sel_left <= LEN_W'(ROW_BYTES));
@@ -586,9 +696,10 @@ module bcf_ing_deq
     end else begin
       b_valid <= sel == SEL_WALK || sel == SEL_HEAD || sel == SEL_NULL;
       b_walk <= sel == SEL_WALK || sel == SEL_HEAD;
-      b_read <= (sel == SEL_WALK && !walk_discard) || (sel == SEL_HEAD && !next_job.discard);
-      b_out   <= (sel == SEL_WALK && !walk_discard) || (sel == SEL_HEAD && !next_job.discard)
-               || sel == SEL_NULL;
+      b_read <= (sel == SEL_WALK && !walk_discard && !mcast_stop)
+              || (sel == SEL_HEAD && !next_job.discard);
+      b_out   <= (sel == SEL_WALK && !walk_discard && !mcast_stop)
+               || (sel == SEL_HEAD && !next_job.discard) || sel == SEL_NULL;
     end
   end
 
@@ -614,17 +725,20 @@ module bcf_ing_deq
     end
     if (sel == SEL_HEAD || sel == SEL_NULL) begin
       b_meta.queue_number <= next_job.queue_number;
-      b_meta.index <= next_job.index;
+      b_meta.index <= next_stop_index;
     end else begin
       b_meta.queue_number <= walk_queue;
-      b_meta.index <= walk_index;
+      b_meta.index <= walk_stop_index;
     end
   end
 
   // A pick's last row tells whether the queue is now empty, counting enqueues up to this cycle
   always_comb begin
     b_final = b_meta;
-    if (b_walk) begin
+    if (b_walk && walk_mcast) begin
+      b_final.job_last    = walk_new_packet || mcast_stop;
+      b_final.queue_empty = 1'b0;
+    end else if (b_walk) begin
       b_final.job_last    = closing;
       b_final.queue_empty = ending && walk_at_tail && !walk_moved && !enq_hits_walk;
     end else if (enq_seen_valid && enq_seen == b_meta.index) begin
@@ -636,17 +750,16 @@ module bcf_ing_deq
   assign read_buffer = b_buffer;
 
   // Every row read is freed at once, except the tail, which an enqueue may still link behind
-  assign free_valid  = b_valid && b_walk && (!b_at_tail || walk_flush);
-  assign free        = '{
+  assign free_valid = b_valid && b_walk && (walk_mcast ? !walk_keep && !b_at_tail
+                                                        : !b_at_tail || walk_flush);
+  assign free = '{
           buffer: b_buffer,
           tc: walk_queue[CLASS_W-1:0],
-          discard: walk_discard && !walk_flush
+          discard: walk_discard && !walk_flush && !walk_mcast
       };
 
   // Close of the pick
-  logic close_now;
-
-  assign close_now = (ending || idle_end) && !walk_flush;
+  assign close_now = (ending || idle_end) && !walk_flush && !(walk_mcast && walk_keep);
 
   always_comb begin
     close_valid = '0;
@@ -688,7 +801,7 @@ module bcf_ing_deq
       close_free[close_tail] <= '{
           buffer: walk_tail,
           tc: walk_queue[CLASS_W-1:0],
-          discard: walk_discard
+          discard: walk_discard && !walk_mcast
       };
     end
   end
@@ -757,6 +870,21 @@ module bcf_ing_deq
     job_valid && !job_ready |=> job_valid && $stable(
       job
   ));
+  mcast_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mcast_job_valid && !mcast_job_ready |=> mcast_job_valid && $stable(
+      mcast_job
+  ));
+  no_mcast_job_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !mcast_job_ready);
+  mcast_job_between_picks :
+  assert property (@(posedge clk) disable iff (!rst_n) mcast_take |-> !in_pick && !accept);
+  mcast_walk_ends_with_its_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sel == SEL_WALK && walk_mcast |-> cand_exists && !walk_new_packet);
+  mcast_copy_starts_a_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sel == SEL_HEAD && next_job.mcast |-> !next_head.cont);
   no_job_in_reset :
   assert property (@(posedge clk) !rst_n |-> !job_ready && !row_valid);
   slots_never_overflow :

@@ -4,7 +4,9 @@
 // pack the byte stream into 240-byte payloads and close a short cell at the end of each job. Where
 // a row lands and which cells it closes is settled when the row is accepted, and its bytes follow
 // three stages behind: a dword shift, a word shift into a two-cell window, and a merge with the
-// open cell, after which the closed cells are stamped and queued for bcf_spray.
+// open cell, after which the closed cells are stamped and queued for bcf_spray. Rows of a multicast
+// queue belong to the copy at the head of the copy port, which gives the node, port and vcount of
+// its cells in place of the VOQ, and they send no job report.
 module bcf_ing_pack
   import bcf_pkg::*;
 #(
@@ -13,6 +15,7 @@ module bcf_ing_pack
     parameter type report_t = bcf_job_report_t,
     parameter type cell_t = bcf_cell_t,
     parameter type restart_t = bcf_restart_t,
+    parameter type copy_t = bcf_mcast_copy_t,
     parameter int unsigned COMMIT_LIMIT = 6,
     localparam int unsigned JOB_CELLS_W = $clog2(JOB_MAX_CELLS + 1)
 ) (
@@ -32,6 +35,12 @@ module bcf_ing_pack
     input  logic [JOB_CELLS_W-1:0] track_cells,
     input  logic                   track_first,
     input  logic                   track_last,
+
+    // The copy at the head of the port is taken with the first row of its job, where the row is
+    // a multicast row with pkt_first set, so the port has no ready of its own. Left open, it
+    // offers no copy.
+    input logic  copy_valid = 1'b0,
+    input copy_t copy = '0,
 
     input  logic [  NODES-1:0] ready_vec,
     output logic               job_stop,
@@ -94,6 +103,8 @@ module bcf_ing_pack
     logic [CELLS_W-1:0]   pick_cells;
     logic [BYTES_W-1:0]   pick_bytes;
     logic                 queue_empty;
+    logic                 mcast;
+    logic [VCOUNT_W-1:0]  copy_vcount;
   } control_t;
 
   // Cell count sweep after reset
@@ -128,6 +139,11 @@ module bcf_ing_pack
   logic [PAYLOAD_W-1:0] first_seg;
   logic                 pick_start;
   logic                 stop_now;
+  logic                 row_mcast;
+  logic                 copy_start;
+  copy_t                copy_held;
+  copy_t                copy_now;
+  logic [    VOQ_W-1:0] row_voq;
 
   logic                 job_open;
   logic                 job_stopped;
@@ -139,8 +155,20 @@ module bcf_ing_pack
   logic [  BYTES_W-1:0] pick_bytes_next;
 
   assign accept = row_valid && row_ready;
-  assign track_ready = accept && row.job_last;
-  assign row_node = row.queue[VOQ_W-1-:NODE_W];
+  assign row_mcast = row.queue[VOQ_W];
+  assign track_ready = accept && row.job_last && !row_mcast;
+
+  // A copy stands in for the VOQ: its node, port and class make up the row's destination
+  assign copy_start = accept && row_mcast && row.pkt_first;
+  assign copy_now = job_open ? copy_held : copy;
+  assign row_voq = row_mcast ? {copy_now.node, copy_now.port, copy_now.tc} : row.queue[VOQ_W-1:0];
+  assign row_node = row_voq[VOQ_W-1-:NODE_W];
+
+  always_ff @(posedge clk) begin
+    if (copy_start) begin
+      copy_held <= copy;
+    end
+  end
 
   // Packets are padded to a dword in the stream. Cells hold 60 dwords, so a segment header then
   // never straddles two cells and the egress can parse every cell on its own. Offsets and
@@ -152,7 +180,7 @@ module bcf_ing_pack
   assign emit_first = overflow || row.job_last && rest != '0;
   assign emit_second = overflow && row.job_last && rest != '0;
   assign row_cells = 2'(emit_first) + 2'(emit_second);
-  assign pick_start = track_first && !job_open;
+  assign pick_start = (track_first || row_mcast) && !job_open;
 
   always_comb begin
     if (open_first != SEG_NONE) begin
@@ -196,7 +224,8 @@ module bcf_ing_pack
       close_valid <= 1'b0;
     end else begin
       job_stop    <= stop_now;
-      close_valid <= stop_now || accept && row.job_last && row.queue_empty && !track_last;
+      close_valid <= stop_now && !row_mcast
+                   || accept && row.job_last && row.queue_empty && !track_last && !row_mcast;
     end
   end
 
@@ -218,7 +247,7 @@ module bcf_ing_pack
       .we   (vcount_we),
       .waddr(vcount_waddr),
       .wdata(sweeping ? '0 : vcount_end),
-      .re   (accept && pick_start),
+      .re   (accept && pick_start && !row_mcast),
       .raddr(row.queue[ADDR_W-1:0]),
       .rdata(vcount_rdata)
   );
@@ -244,7 +273,7 @@ module bcf_ing_pack
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      stage1.voq         <= row.queue[VOQ_W-1:0];
+      stage1.voq         <= row_voq;
       stage1.fill        <= fill;
       stage1.overflow    <= overflow;
       stage1.emit_first  <= emit_first;
@@ -256,6 +285,11 @@ module bcf_ing_pack
       stage1.pick_cells  <= pick_cells_next;
       stage1.pick_bytes  <= pick_bytes_next;
       stage1.queue_empty <= row.queue_empty;
+      stage1.mcast       <= row_mcast;
+      stage1.copy_vcount <= copy_now.vcount;
+      if (row_mcast) begin
+        stage1.pick_end <= 1'b0;
+      end
       stage1_data        <= row.data;
       stage1_bytes       <= row.bytes;
       stage1_has_header  <= row.pkt_first;
@@ -294,7 +328,7 @@ module bcf_ing_pack
   always_ff @(posedge clk) begin
     stage2         <= stage1;
     stage2_shifted <= shifted;
-    stage2_vcount  <= vcount_rdata;
+    stage2_vcount  <= stage1.mcast ? stage1.copy_vcount : vcount_rdata;
   end
 
   assign window = window_t'(stage2_shifted) << {stage2.fill[FILL_W-1:2], 7'd0};
@@ -409,6 +443,7 @@ module bcf_ing_pack
   always_comb begin
     header_first            = '0;
     header_first.kind       = KIND_DATA;
+    header_first.mcast      = stage3.mcast;
     header_first.src        = node;
     header_first.dst        = dst;
     header_first.src_inc    = incarnation;
@@ -562,7 +597,14 @@ module bcf_ing_pack
   assert property (@(posedge clk) disable iff (!rst_n) row_valid && !row_ready |=> $stable(row));
   row_has_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_valid |-> track_valid && row.queue == track_queue);
+    row_valid && !row_mcast |-> track_valid && row.queue == track_queue);
+  row_has_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid && row_mcast && row.pkt_first |-> copy_valid && !job_open);
+  copy_takes_its_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && row_mcast && row.job_last && !job_stopped && !stop_now
+    |-> 32'(job_cells) + 32'(row_cells) == 32'(copy_now.cells));
   row_size :
   assert property (@(posedge clk) disable iff (!rst_n)
     row_valid |-> 32'(row.bytes) <= BEAT_BYTES
@@ -572,10 +614,10 @@ module bcf_ing_pack
     accept && job_open && row.bytes != '0 |-> row.pkt_first == !in_packet);
   job_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept && row.job_last |-> 32'(job_cells) + 32'(row_cells) <= 32'(track_cells));
+    accept && row.job_last && !row_mcast |-> 32'(job_cells) + 32'(row_cells) <= 32'(track_cells));
   vcount_written_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept && pick_start |-> !(stage3_valid && stage3.pick_end
+    accept && pick_start && !row_mcast |-> !(stage3_valid && stage3.pick_end
                                && stage3.voq == row.queue[VOQ_W-1:0]));
   cell_held :
   assert property (@(posedge clk) disable iff (!rst_n) cell_waiting |=> data_cell_valid);
