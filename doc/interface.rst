@@ -601,7 +601,13 @@ The packer starts the copy in a new cell with first_seg 0 and closes its last ce
 a copy takes exactly ``cells`` cells unless it is stopped. Its cells carry mcast 1, the copy's node, port
 and class, the node's next sequence numbers (shared with unicast cells to that node) and vcount + i. The
 packer neither reads nor writes a VOQ's cell count for them. It sends no job report and no pick close for
-multicast rows, because multicast queues have no credit.
+multicast rows, because multicast queues have no credit. The group mask is read through a port of
+bcf_ing_sched's group table (``bcf_group_req_t`` with a valid/ready handshake, answered in order by
+``bcf_group_rsp_t`` with a valid and no ready, one or more cycles after the request). The engine never has
+more than four reads outstanding. A GROUPS access from software goes first, and a read of the engine in
+the same cycle waits.
+
+The ports of bcf_ing_buf and the packer that carry multicast are these.
 
 .. list-table::
    :header-rows: 1
@@ -636,10 +642,7 @@ multicast rows, because multicast queues have no credit.
      - ``copy_valid``, ``copy``
      - in
      - 1, ``bcf_mcast_copy_t``
-     - The copy at the head of the engine's copy queue, popped with the copy's first row The group mask is read through a port of bcf_ing_sched's group
-table (``bcf_group_req_t`` with a valid/ready handshake, answered in order by ``bcf_group_rsp_t`` with a
-valid and no ready, one or more cycles after the request). The engine never has more than four reads
-outstanding. A GROUPS access from software goes first, and a read of the engine in the same cycle waits.
+     - The copy at the head of the engine's copy queue, popped with the copy's first row
 
 Credit protocol
 ---------------
