@@ -340,13 +340,6 @@ module bcf_top
 
   assign mcast_enq_valid = buf_mcast_enq_valid && !flush_classes[mcast_enq.tc];
 
-  // bcf_ing_buf has no multicast job port yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic mcast_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign mcast_job_ready = 1'b0;
-  assign mcast_unused    = |{mcast_job_valid, mcast_job};
 
   bcf_ing_seg #(
       .CFG(CFG)
@@ -398,6 +391,9 @@ module bcf_top
       .job_ready      (job_ready),
       .job            (job),
       .job_stop_valid (job_stop),
+      .mcast_job_valid(mcast_job_valid),
+      .mcast_job_ready(mcast_job_ready),
+      .mcast_job      (mcast_job),
       .row_valid      (row_valid),
       .row_ready      (row_ready),
       .row            (row),
