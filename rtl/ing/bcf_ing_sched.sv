@@ -202,7 +202,8 @@ module bcf_ing_sched
       .row_t    (row_t),
       .report_t (report_t),
       .cell_t   (cell_t),
-      .restart_t(restart_t)
+      .restart_t(restart_t),
+      .copy_t   (copy_t)
   ) u_pack (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -229,15 +230,13 @@ module bcf_ing_sched
       .data_cell       (data_cell),
       .restart_valid   (restart_valid),
       .restart         (restart),
-      .peer_inc        (peer_inc)
+      .peer_inc        (peer_inc),
+      .copy_valid      (copy_valid),
+      .copy            (copy)
   );
 
-  // The packer has no copy port yet, so copies are held in the engine
-  /* verilator lint_off UNUSEDSIGNAL */
-  copy_t copy_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign copy_ready  = 1'b0;
-  assign copy_unused = copy_valid ? copy : '0;
+  // The packer takes a copy with the first row of its job, the only multicast row with pkt_first
+  assign copy_ready = row_valid && row_ready && row.queue[VOQ_W] && row.pkt_first;
 
   // Diagnostic counters, read in TABLE_ING_COUNTERS from COUNTER_BASE on
   typedef enum int unsigned {
