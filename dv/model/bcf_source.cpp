@@ -18,7 +18,6 @@ int row_start(int row) { return row == 0 ? 0 : 4 + kBeatBytes * row; }
 }  // namespace
 
 Adapter::Impl::Impl(const Settings& settings) : cfg(settings) {
-  if (cfg.mode == Mode::mesh) throw std::invalid_argument("bcf::Adapter: mesh mode is not modelled yet");
   if (cfg.node < 0 || cfg.node >= kNodes) throw std::invalid_argument("bcf::Adapter: node out of range");
   if (cfg.voqs != kVoqs && cfg.voqs != 512) throw std::invalid_argument("bcf::Adapter: voqs is 8192 or 512");
   for (auto& port : ports) port.credit.reserve = kPacketMaxCells;

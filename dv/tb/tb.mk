@@ -143,6 +143,14 @@ tb-mcast-self: $(TB_BIN)
 tb-mcast-down: $(TB_BIN)
 	$(TB_RUN) --nodes=16 --traffic=mcast,group=one,load=0.3 --fault=isolate:5@30000 $(TB_MCAST_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
+# Mesh mode, the DUT wired link to link with two model adapters, a short run of the requirements' command line
+.PHONY: tb-mesh-short
+TESTS += tb-mesh-short
+
+tb-mesh-short: $(TB_BIN)
+	$(TB_RUN) --mode=mesh --peers=2 --tcs=4 --traffic=mix:64-9216 --seed=4 --warmup=5000 --cycles=30000 \
+		--log=$(TB_BUILD)/$@-$(TB_DUT).log
+
 # The remote adapters refresh in step: their vectors meet on one plane and hold the DUT's data cells
 # behind them long enough to overrun the receiver's window. A known issue of the control cell link choice.
 .PHONY: tb-refresh-incast

@@ -208,8 +208,13 @@ class ModelDut : public Dut {
         bool changed = control.xoff_data != link.xoff_data || control.xoff_ctl != link.xoff_ctl;
         link.xoff_data = control.xoff_data;
         link.xoff_ctl = control.xoff_ctl;
-        if (control.reach_valid && control.reach != link.reach) {
-          link.reach = control.reach;
+        // Reachability: the reach field of a fabric element, or in mesh mode the node of the peer adapter
+        bool mesh = cfg.mode == bcf::Mode::mesh;
+        uint64_t reach = link.reach;
+        if (mesh && !control.fabric) reach = uint64_t{1} << control.node;
+        if (!mesh && control.reach_valid) reach = control.reach;
+        if (reach != link.reach) {
+          link.reach = reach;
           changed = true;
         }
         if (!link.up && link.good_words >= cfg.link_up_words) {

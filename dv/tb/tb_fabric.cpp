@@ -48,9 +48,23 @@ Fabric::Fabric(const FabricConfig& config, std::vector<bcf::Adapter*> adapters, 
     Plane& plane = planes_[l];
     plane.ports.resize(static_cast<size_t>(config_.nodes));
     for (int n = 0; n < config_.nodes; ++n) {
-      if (word_port(n)) plane.ports[n].up = false;
+      if (word_port(n) || (config_.mesh && config_.far_node[n][l] < 0)) plane.ports[n].up = false;
     }
     update_reach(plane);
+  }
+  if (config_.mesh) mesh_ports_changed();
+}
+
+// In mesh mode the adapter end of a wire to a DUT is up while the DUT's end is, and every port's state is
+// told again when a DUT's end changes
+void Fabric::mesh_ports_changed() {
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    for (int n = 0; n < config_.nodes; ++n) {
+      Port& port = planes_[l].ports[n];
+      int far = config_.far_node[n][l];
+      if (!word_port(n) && far >= 0 && word_port(far)) port.up = planes_[config_.far_link[n][l]].ports[far].up;
+      port.state_dirty = true;
+    }
   }
 }
 
@@ -113,8 +127,13 @@ void Fabric::accept(int l, int src, const bcf::Cell& cell, uint64_t cycle) {
   Flight& flight = pool_[index];
   flight.cell = cell;
   flight.src = src;
+  flight.src_plane = l;
   flight.dst = header.dst;
   flight.plane = l;
+  if (config_.mesh) {
+    flight.dst = config_.far_node[src][l];
+    flight.plane = config_.far_link[src][l];
+  }
   flight.control = header.kind == bcf::CellKind::control;
   ++in_flight_;
   ++counters_.cells;
@@ -166,7 +185,7 @@ void Fabric::isolate_now(uint64_t cycle) {
         int index = queue->front();
         queue->pop();
         Flight& flight = pool_[index];
-        plane.ports[flight.src].held_words -= flight.cell.words;
+        planes_[flight.src_plane].ports[flight.src].held_words -= flight.cell.words;
         lose(flight.cell, node, l, cycle, bcf::FaultKind::cell_dropped);
         ++counters_.unreachable;
         free_flight(index);
@@ -192,7 +211,7 @@ void Fabric::release(uint64_t cycle) {
            bcf::FaultKind::cell_dropped);
       ++counters_.unreachable;
       if (cut_[flight.plane] && flight.dst == config_.dut && cut_loss_) cut_loss_(flight.cell, flight.plane, cycle);
-      plane.ports[flight.src].held_words -= flight.cell.words;
+      planes_[flight.src_plane].ports[flight.src].held_words -= flight.cell.words;
       free_flight(index);
       continue;
     }
@@ -219,7 +238,7 @@ bool Fabric::start_dut_cell(int node, int l, uint64_t cycle) {
     int index = queue->front();
     queue->pop();
     Flight& flight = pool_[index];
-    plane.ports[flight.src].held_words -= flight.cell.words;
+    planes_[flight.src_plane].ports[flight.src].held_words -= flight.cell.words;
     port.out = flight.cell;
     port.out_data = !flight.control;
     free_flight(index);
@@ -255,13 +274,13 @@ void Fabric::link_word(int node, int l, uint64_t cycle, LinkBus* bus) {
   Plane& plane = planes_[l];
   Port& port = plane.ports[node];
   bcf::LinkControl control;
-  control.fabric = true;
-  control.node = 0;
+  control.fabric = !config_.mesh;
+  control.node = config_.mesh ? config_.far_node[node][l] : 0;
   control.xoff_data = port.xoff_data;
   control.xoff_ctl = port.xoff_ctl;
-  control.reach_valid = true;
+  control.reach_valid = !config_.mesh;
   control.keepalive = port.keepalive++ & 0xFF;
-  control.reach = plane.reach;
+  control.reach = config_.mesh ? 0 : plane.reach;
   bcf::LinkWord word = bcf::make_link_word(control);
   if (node == config_.dut && rng_.chance(corrupt_rate_[l]))
     word.bytes[rng_.range(0, 15)] ^= static_cast<uint8_t>(1u << rng_.range(0, 7));
@@ -419,6 +438,7 @@ void Fabric::from_dut(int node, uint64_t cycle, const LinkBus& bus) {
           port.up = true;
           port.link_word_due = true;
           update_reach(plane);
+          if (config_.mesh) mesh_ports_changed();
         }
       }
     }
@@ -430,7 +450,7 @@ void Fabric::from_dut(int node, uint64_t cycle, const LinkBus& bus) {
       continue;
     }
     bcf::CellHeader header = bcf::read_header(cell);
-    if (header.src != node || header.dst >= config_.nodes) {
+    if (header.src != node || header.dst >= config_.nodes || (config_.mesh && header.dst != config_.far_node[node][l])) {
       scoreboard_->error("DUT sent a cell from " + std::to_string(header.src) + " to " + std::to_string(header.dst) +
                          " on " + where(l, cycle));
       continue;
@@ -486,7 +506,7 @@ void Fabric::serve(uint64_t cycle) {
         int index = queue->front();
         queue->pop();
         Flight& flight = pool_[index];
-        plane.ports[flight.src].held_words -= flight.cell.words;
+        planes_[flight.src_plane].ports[flight.src].held_words -= flight.cell.words;
         adapters_[n]->rx_cell(l, flight.cell);
         port.busy_until = cycle + static_cast<uint64_t>(flight.cell.words);
         free_flight(index);
@@ -511,12 +531,13 @@ void Fabric::end_cycle(uint64_t cycle) {
       dut.peer_xoff_data = false;
       dut.peer_xoff_ctl = false;
       update_reach(plane);
+      if (config_.mesh) mesh_ports_changed();
       for (Ring* queue : {&dut.control, &dut.data}) {
         while (!queue->empty()) {
           int index = queue->front();
           queue->pop();
           Flight& flight = pool_[index];
-          plane.ports[flight.src].held_words -= flight.cell.words;
+          planes_[flight.src_plane].ports[flight.src].held_words -= flight.cell.words;
           lose(flight.cell, n, l, cycle, bcf::FaultKind::cell_dropped);
           ++counters_.unreachable;
           free_flight(index);
@@ -549,7 +570,7 @@ void Fabric::end_cycle(uint64_t cycle) {
       Port& port = plane.ports[n];
       if (!port.state_dirty || !adapters_[n]) continue;
       port.state_dirty = false;
-      adapters_[n]->set_link_state(l, port.up, port.xoff_data, port.xoff_ctl, plane.reach);
+      adapters_[n]->set_link_state(l, port.up, port.xoff_data, port.xoff_ctl, config_.mesh ? mesh_reach(n, l) : plane.reach);
     }
   }
 }

@@ -24,6 +24,12 @@ struct FabricConfig {
   uint32_t keepalive_interval = 64;
   int xoff_words = 0;
   uint64_t seed = 1;
+
+  // Mesh mode: link l of node n is wired to link far_link[n][l] of node far_node[n][l] (-1 for none), and
+  // link-control words toward a DUT come from that adapter
+  bool mesh = false;
+  std::vector<std::array<int, bcf::kLinks>> far_node;
+  std::vector<std::array<int, bcf::kLinks>> far_link;
 };
 
 struct FabricCounters {
@@ -112,6 +118,7 @@ class Fabric {
   struct Flight {
     bcf::Cell cell;
     int src = 0;
+    int src_plane = 0;
     int dst = 0;
     int plane = 0;
     bool control = false;
@@ -180,6 +187,11 @@ class Fabric {
   void link_word(int node, int link, uint64_t cycle, LinkBus* bus);
   void update_reach(Plane& plane);
   void isolate_now(uint64_t cycle);
+  void mesh_ports_changed();
+  uint64_t mesh_reach(int node, int link) const {
+    int far = config_.far_node[node][link];
+    return far >= 0 && planes_[link].ports[node].up ? uint64_t{1} << far : 0;
+  }
 
   FabricConfig config_;
   std::vector<bcf::Adapter*> adapters_;

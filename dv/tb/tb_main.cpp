@@ -239,7 +239,8 @@ Run::Run(const Options& options, int argc, char** argv)
       setup.settings.idle_limit = kStrictIdleLimit;
     }
     setup.expected_links = static_cast<uint16_t>(0xFFF & (node == dut_node_ ? ~cut_at_start_ : 0xFFF));
-    setup.all_nodes = all_nodes_;
+    // In mesh mode no link reaches the own node, so its ready bit stays 0
+    setup.all_nodes = options_.mesh ? all_nodes_ & ~(uint64_t{1} << node) : all_nodes_;
     setup.backpressure = options_.backpressure;
     setup.seed = options_.seed + static_cast<uint64_t>(node) * 1000;
     setup.argc = argc;
@@ -261,6 +262,31 @@ Run::Run(const Options& options, int argc, char** argv)
   fabric.keepalive_interval = settings_for(dut_node_).keepalive_interval;
   fabric.xoff_words = options_.fe_xoff_words;
   fabric.seed = options_.seed * 7 + 1;
+  if (options_.mesh) {
+    // Each adapter splits its 12 links evenly among its peers, in node order: with two peers the DUT's links
+    // 0 to 5 go to node 1 and 6 to 11 to node 2, and nodes 1 and 2 meet on their links 6 to 11
+    fabric.mesh = true;
+    int nodes = options_.nodes;
+    int share = bcf::kLinks / (nodes - 1);
+    std::array<int, bcf::kLinks> none;
+    none.fill(-1);
+    fabric.far_node.assign(static_cast<size_t>(nodes), none);
+    fabric.far_link.assign(static_cast<size_t>(nodes), none);
+    for (int a = 0; a < nodes; ++a) {
+      for (int b = a + 1; b < nodes; ++b) {
+        int slot_a = b - 1;
+        int slot_b = a;
+        for (int k = 0; k < share; ++k) {
+          int la = slot_a * share + k;
+          int lb = slot_b * share + k;
+          fabric.far_node[a][la] = b;
+          fabric.far_link[a][la] = lb;
+          fabric.far_node[b][lb] = a;
+          fabric.far_link[b][lb] = la;
+        }
+      }
+    }
+  }
   fabric_ = std::make_unique<Fabric>(fabric, adapters, &scoreboard_, &meter_);
   fabric_->on_cut_loss([this](const bcf::Cell& cell, int link, uint64_t cycle) { cut_loss(cell, link, cycle); });
   fabric_->on_sent([this](const bcf::Cell& cell) { watch_sent(cell); });
@@ -309,6 +335,7 @@ bcf::Settings Run::settings_for(int node) const {
   s.classes8 = options_.classes == 8;
   s.credit = options_.credit_bytes == 1024 ? 0 : options_.credit_bytes == 4096 ? 2 : 1;
   s.link_mask = options_.link_mask;
+  s.mode = options_.mesh ? bcf::Mode::mesh : bcf::Mode::fabric;
   s.mcast_rate[options_.traffic.mcast_tc] = options_.traffic.mcast_rate;
   for (const auto& entry : traffic_.groups()) s.groups[static_cast<size_t>(entry.first)] = entry.second;
   return s;
@@ -506,7 +533,8 @@ void Run::add(const std::string& name, const std::string& measured, Verdict verd
 std::string Run::describe() const {
   std::ostringstream out;
   if (options_.system > 1) out << "system of " << options_.system << " adapters, ";
-  out << "dut " << dut_->name() << " at node " << dut_node_ << ", " << options_.nodes << " nodes, fabric mode, links 0x"
+  out << "dut " << dut_->name() << " at node " << dut_node_ << ", " << options_.nodes << " nodes, "
+      << (options_.mesh ? "mesh" : "fabric") << " mode, links 0x"
       << std::hex << options_.link_mask << std::dec << ", " << options_.classes << " classes, credit "
       << options_.credit_bytes << " B, traffic " << options_.traffic.text << " (load " << fixed(options_.traffic.load, 2)
       << ", " << options_.traffic.min_len << " to " << options_.traffic.max_len << " B), fabric delay "

@@ -61,6 +61,7 @@ struct Parser {
   Options* out;
   std::string* message;
   bool rtl_built;
+  bool delay_given = false;
 
   bool fail(const std::string& text) {
     *message = text;
@@ -255,8 +256,8 @@ struct Parser {
     if (!has_value) return fail("option --" + name + " needs a value (--" + name + "=...)");
     uint64_t number = 0;
     if (name == "mode") {
-      if (value == "mesh") return refuse("mesh mode (--mode=mesh)");
-      if (value != "fabric") return fail("--mode takes fabric or mesh");
+      if (value != "fabric" && value != "mesh") return fail("--mode takes fabric or mesh");
+      out->mesh = value == "mesh";
     } else if (name == "links") {
       if (!to_unsigned(value, &number) || number == 0 || number > 0xFFF) return fail("--links takes a mask from 0x1 to 0xfff");
       out->link_mask = static_cast<uint32_t>(number);
@@ -269,7 +270,7 @@ struct Parser {
     } else if (name == "traffic") {
       return traffic(value);
     } else if (name == "peers") {
-      return refuse("mesh mode (--peers)");
+      if (!to_int(value, 1, 2, &out->peers)) return fail("--peers takes 1 or 2 peer adapters");
     } else if (name == "fault") {
       return faults(value);
     } else if (name == "seed") {
@@ -307,6 +308,7 @@ struct Parser {
     } else if (name == "node") {
       if (!to_int(value, 0, 63, &out->dut_node)) return fail("--node takes 0 to 63");
     } else if (name == "delay") {
+      delay_given = true;
       if (!to_range(value, &out->delay_min, &out->delay_max) || out->delay_max > 60000)
         return fail("--delay takes MIN-MAX cycles, at most 60000");
     } else if (name == "backpressure") {
@@ -326,7 +328,7 @@ struct Parser {
 const char* usage() {
   return "usage: obj/bcf_tb [options]\n"
          "  --dut=rtl|model            device under test (rtl when built with the RTL top)\n"
-         "  --mode=fabric              fabric mode (mesh is not built yet)\n"
+         "  --mode=fabric|mesh         fabric mode, or mesh mode with the DUT and --peers=1|2 model adapters\n"
          "  --links=MASK               active link mask of every adapter (0xfff)\n"
          "  --tcs=4|8                  traffic classes (8)\n"
          "  --credit=1024|2048|4096    credit size in bytes (2048)\n"
@@ -371,6 +373,19 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
     if (!parser.option(name, value, equal != std::string::npos)) return false;
   }
 
+  // Mesh mode: the DUT and its peer adapters wired link to link, the links split evenly among each adapter's
+  // peers, with a short wire instead of the fabric's delay
+  if (out.mesh) {
+    if (out.system > 1) return parser.fail("--mode=mesh takes no --system");
+    if (out.traffic.kind != TrafficKind::uniform || out.traffic.mcast_load > 0)
+      return parser.fail("--mode=mesh takes uniform or mix: unicast traffic");
+    out.nodes = out.peers + 1;
+    out.dut_node = 0;
+    if (!parser.delay_given) out.delay_min = out.delay_max = 4;
+    for (const FaultSpec& fault : out.faults) {
+      if (fault.type == FaultType::isolate) return parser.fail("isolate: needs fabric mode");
+    }
+  }
   if (out.system > 1) {
     if (out.traffic.kind != TrafficKind::uniform) return parser.fail("--system=4 takes uniform traffic");
     out.nodes = out.system;

@@ -57,6 +57,8 @@ struct TrafficSpec {
 
 struct Options {
   DutKind dut = DutKind::model;
+  bool mesh = false;
+  int peers = 2;
   uint32_t link_mask = 0xFFF;
   int classes = 8;
   int credit_bytes = 2048;

@@ -62,9 +62,10 @@ Traffic::Traffic(const Options& options, uint64_t seed)
     case TrafficKind::uniform: {
       // Without background traffic a remote adapter offers only its share toward the DUT, so the DUT's
       // egress sees the same load as in a fully loaded system.
+      // In mesh mode a node cannot reach itself
       Stream from_dut = base;
       from_dut.load = spec.load;
-      from_dut.nodes = all_nodes;
+      from_dut.nodes = options.mesh ? remotes : all_nodes;
       streams_[dut].push_back(from_dut);
       for (int n : remotes) {
         Stream stream = base;
