@@ -636,6 +636,18 @@ these cases.
      - Severity
      - Fix
      - Covered by
+   * - EG-1
+     - A link cut at full load: 32 sources at 0.8 cells per cycle lose every cell they spray on link 3 from
+       those in flight at the cut until 400 cycles after it. The release is then busy with the waiting
+       cells of every source, and a skip decided by the window waited behind up to four full rows of
+       other sources' cells. Five skips left 65 to 74 cycles after the oldest waiting cell had waited
+       the timeout, against the 64 allowed.
+     - Moderate
+     - The window engine also stops while 12 entries wait in the release queue, so a skip has at most
+       that many entries and the two rows in flight ahead of it. The specification now says that the
+       bound holds while the release is busy.
+     - ``make test-egr_reord`` (link cut, also checks that the last source resumes within 80 cycles of
+       the rule replayed on the same arrivals)
    * - EG-2
      - The specification did not say on which ports of the egress a multicast packet leaves, nor how a
        copy stopped at its source or emptied by a full multicast share ends at the egress.

@@ -930,9 +930,12 @@ The head entry is released as soon as it holds a cell, up to one cell per cycle,
 missing head is skipped once the oldest cell waiting in the window has waited REORDER_TIMEOUT cycles, and
 from then on every missing head is skipped at once for as long as that remains true. Several lost cells
 therefore cost one timeout and not one each. The skip happens between REORDER_TIMEOUT and REORDER_TIMEOUT +
-64 cycles after that arrival, because arrival times are kept coarse. A cell beyond the window forces the
-same skip. Entries that hold cells are released in order and missing ones are skipped until the cell fits.
-Each skipped entry is counted and raises IRQ_REORDER_SKIP.
+64 cycles after that arrival, because arrival times are kept coarse, and this holds while the release is
+busy with the cells of other sources. Put another way, every missing entry behind the furthest waiting
+cell that has waited REORDER_TIMEOUT is skipped. The gaps that a cut link leaves in a source's stream
+therefore each wait one timeout from the first cell behind them, and never one timeout after another. A
+cell beyond the window forces the same skip. Entries that hold cells are released in order and missing
+ones are skipped until the cell fits. Each skipped entry is counted and raises IRQ_REORDER_SKIP.
 
 A multicast cell goes into the window of its source like any other cell, because multicast and unicast
 cells of a source share its sequence numbers. A multicast cell that finds MCAST_SHARE cells of the store

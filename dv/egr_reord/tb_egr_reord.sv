@@ -449,6 +449,85 @@ module tb_egr_reord;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Replay of the skip rule
+  // ---------------------------------------------------------------------------
+
+  // The rule of the specification on the same arrivals: a missing head is skipped at once while the
+  // oldest waiting cell has waited the timeout, and one cell a cycle leaves, the sources in turn
+  bit     replay_on = 0;
+  int     replay_head    [SOURCES];
+  longint replay_arrival [longint];
+  int     replay_order   [SOURCES] [$];
+  int     replay_pointer;
+  int     last_lost      [SOURCES];
+  longint replay_resume  [SOURCES];
+  longint dut_resume     [SOURCES];
+
+  function automatic void replay_clear();
+    replay_arrival.delete();
+    replay_pointer = 0;
+    for (int src = 0; src < SOURCES; src++) begin
+      replay_head[src]   = 0;
+      last_lost[src]     = -1;
+      replay_resume[src] = -1;
+      dut_resume[src]    = -1;
+      replay_order[src].delete();
+    end
+  endfunction
+
+  function automatic void replay_arrive(int src, int abs_seq);
+    replay_arrival[key(src, abs_seq)] = cycle;
+    replay_order[src].push_back(abs_seq);
+  endfunction
+
+  function automatic longint replay_oldest(int src);
+    while (replay_order[src].size() != 0) begin
+      int abs_seq;
+      abs_seq = replay_order[src][0];
+      if (abs_seq >= replay_head[src] && replay_arrival.exists(key(src, abs_seq))) begin
+        return replay_arrival[key(src, abs_seq)];
+      end
+      void'(replay_order[src].pop_front());
+    end
+    return -1;
+  endfunction
+
+  function automatic void replay_tick();
+    int ready[$];
+    int src;
+    for (int source = 0; source < SOURCES; source++) begin
+      while (1) begin
+        longint oldest;
+        if (replay_arrival.exists(key(source, replay_head[source]))) begin
+          ready.push_back(source);
+          break;
+        end
+        oldest = replay_oldest(source);
+        if (oldest < 0 || cycle < oldest + timeout_cycles) break;
+        replay_head[source]++;
+      end
+    end
+    if (ready.size() == 0) return;
+    src = ready[0];
+    foreach (ready[index]) begin
+      if (ready[index] >= replay_pointer) begin
+        src = ready[index];
+        break;
+      end
+    end
+    replay_arrival.delete(key(src, replay_head[src]));
+    if (last_lost[src] >= 0 && replay_head[src] > last_lost[src] && replay_resume[src] < 0) begin
+      replay_resume[src] = cycle;
+    end
+    replay_head[src]++;
+    replay_pointer = src + 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && replay_on) replay_tick();
+  end
+
+  // ---------------------------------------------------------------------------
   // Links
   // ---------------------------------------------------------------------------
 
@@ -463,6 +542,9 @@ module tb_egr_reord;
         if (rx_data_valid[link] && rx_data_ready[link]) begin
           int id;
           id = link_queue[link].pop_front();
+          if (replay_on && cells[id].fate == FATE_KEEP && !cells[id].delivered) begin
+            replay_arrive(cells[id].src, cells[id].abs_seq);
+          end
           cells[id].delivered = 1;
           cells[id].delivered_at = cycle;
           // A copy that overtakes its original stands in for it
@@ -628,6 +710,10 @@ module tb_egr_reord;
       n_released++;
       if (first_release_at < 0) first_release_at = cycle;
       last_release_at = cycle;
+    end
+    if (replay_on && !entry.skipped && last_lost[src] >= 0 && expected[src] > last_lost[src] &&
+        dut_resume[src] < 0) begin
+      dut_resume[src] = cycle;
     end
     expected[src]++;
     head_since[src] = cycle;
@@ -1027,6 +1113,76 @@ module tb_egr_reord;
     upper_slack = 400;
   endtask
 
+  // A link cut at full load: every source loses the cells it sprays on link 3 from the ones in flight
+  // at the cut until the cut is found. The gaps of a source must cost one timeout together, so the last
+  // source resumes at most 64 cycles (the coarse arrival time) plus 16 later than under the rule.
+  task automatic test_cut();
+    localparam int CutAt = 2500;
+    localparam int Detect = 400;
+    localparam int CutSources = 32;
+    longint start;
+    longint worst_late;
+    longint worst_resume;
+    longint replay_worst;
+    int     pairs;
+
+    reset_dut();
+    timeout_cycles = 2048;
+    csr.reorder_timeout = 16'(timeout_cycles);
+    release_pct = 100;
+    upper_slack = 64;
+    replay_clear();
+    replay_on = 1;
+    start = cycle;
+    for (int step = 0; step < 9000; step++) begin
+      if ($urandom_range(99) < 80) begin
+        int src;
+        int delay;
+        int abs_seq;
+        bit lost;
+        src = $urandom_range(CutSources - 1);
+        delay = rand_range(200, 1200);
+        abs_seq = sent_seq[src]++;
+        lost = abs_seq % LINKS == 3 && step + delay >= CutAt && step < CutAt + Detect;
+        void'(add_cell(src, abs_seq, lost ? FATE_LOST : FATE_KEEP, delay));
+        if (lost) last_lost[src] = abs_seq;
+      end
+      @(posedge clk);
+    end
+    settle(timeout_cycles + 400);
+    replay_on = 0;
+    check_all_released("link cut");
+    check_counter(C_SKIP_TIMEOUT, n_skipped, "skip timeout");
+
+    worst_late = 0;
+    worst_resume = 0;
+    replay_worst = 0;
+    pairs = 0;
+    for (int src = 0; src < CutSources; src++) begin
+      if (last_lost[src] < 0) continue;
+      pairs++;
+      if (dut_resume[src] < 0 || replay_resume[src] < 0) begin
+        fail($sformatf("link cut: source %0d never resumed", src));
+        continue;
+      end
+      if (dut_resume[src] - replay_resume[src] > worst_late)
+        worst_late = dut_resume[src] - replay_resume[src];
+      if (dut_resume[src] - start - CutAt > worst_resume)
+        worst_resume = dut_resume[src] - start - CutAt;
+      if (replay_resume[src] - start - CutAt > replay_worst)
+        replay_worst = replay_resume[src] - start - CutAt;
+    end
+    if (worst_resume > replay_worst + 80) begin
+      fail($sformatf("link cut: every source resumed after %0d cycles, %0d under the rule", worst_resume,
+                     replay_worst));
+    end
+    report_phase("link cut");
+    $display("  %-28s %0d sources resumed within %0d cycles of the cut (%0d under the rule)", "", pairs,
+             worst_resume, replay_worst);
+    $display("  %-28s one source resumed %0d cycles behind the rule at most", "", worst_late);
+    upper_slack = 400;
+  endtask
+
   // Sequence wrap while a cell is missing, then a stale copy of the lost cell
   task automatic test_wrap();
     int src;
@@ -1281,7 +1437,8 @@ module tb_egr_reord;
   // ---------------------------------------------------------------------------
 
   initial begin
-    int seed;
+    int    seed;
+    string only;
     // A falling edge at time zero puts every flop in reset before the first clock
     rst_n = 1'b0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1305,9 +1462,17 @@ module tb_egr_reord;
     directed       = 0;
 
     $display("bcf_egr_reord unit test");
+    if ($value$plusargs("test=%s", only)) begin
+      case (only)
+        "cut": test_cut();
+        default: fail($sformatf("no test named %s", only));
+      endcase
+      finish_run();
+    end
     test_padding();
     test_in_order();
     test_two_losses();
+    test_cut();
     test_drops();
     test_beyond();
     test_mcast_share();
@@ -1317,14 +1482,17 @@ module tb_egr_reord;
     test_random(40000, 64, 200, 3, 100, "random, no backpressure", 1'b0);
     test_random(30000, 64, 300, 5, 70, "random, backpressure", 1'b1);
     test_random(20000, 6, 120, 8, 85, "random, few sources", 1'b0);
+    finish_run();
+  end
 
+  task automatic finish_run();
     if (errors != 0) begin
       $display("FAIL %0d errors", errors);
       $fatal(1);
     end
     $display("PASS");
     $finish;
-  end
+  endtask
 
   // Cycle watchdog
   always @(posedge clk) begin

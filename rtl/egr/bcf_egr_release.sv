@@ -36,8 +36,14 @@ module bcf_egr_release
   // Runs in flight in the engine when it checks for room
   localparam int unsigned RUNS_IN_FLIGHT = 2;
 
+  // The engine also stops while this many entries wait here. Otherwise several full rows of other
+  // sources would sit ahead of a skip at a busy release and push it past the timeout plus 64 cycles.
+  localparam int unsigned ENTRY_LIMIT = 12;
+  localparam int unsigned ENTRY_W = $clog2(RUN_DEPTH * ROW_ENTRIES + 1);
+
   logic     run_in_ready;
   logic     run_almost_full;
+  logic     emit;
   logic     head_valid;
   logic     head_ready;
   bcf_run_t head;
@@ -59,7 +65,26 @@ module bcf_egr_release
       .almost_full(run_almost_full)
   );
 
-  assign run_room = !run_almost_full;
+  // Entries waiting in the runs
+  logic [ENTRY_W-1:0] queued;
+  logic [ENTRY_W-1:0] pushed;
+
+  always_comb begin
+    pushed = '0;
+    for (int pos = 0; pos < ROW_ENTRIES; pos++) begin
+      pushed = pushed + ENTRY_W'(run_valid && run.emit[pos]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      queued <= queued + pushed - ENTRY_W'(emit);
+    end
+  end
+
+  assign run_room = !run_almost_full && 32'(queued) < ENTRY_LIMIT;
 
   // Unroll the head run
   logic [ROW_ENTRIES-1:0] taken;
@@ -67,7 +92,6 @@ module bcf_egr_release
   logic [ROW_ENTRIES-1:0] next;
   logic [      POS_W-1:0] next_pos;
   logic                   out_room;
-  logic                   emit;
   logic                   entry_empty;
   logic [     INFO_W-1:0] entry_info;
 
@@ -221,6 +245,8 @@ module bcf_egr_release
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> fifo_in_ready);
   runs_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head.emit != '0);
+  entries_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid || queued == '0);
   released_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     released_valid && !released_ready |=> released_valid && $stable(
