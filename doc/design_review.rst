@@ -657,3 +657,13 @@ these cases.
        multicast. A stopped or emptied copy is discarded as a gap and the next copy starts clean.
      - ``make test-egr_reasm`` (multicast: whole, stopped, idle and emptied copies beside unicast packets
        of the same source, every free checked for its multicast mark)
+   * - EG-3
+     - A node that only receives multicast from us hears nothing from us until its first refresh vector
+       (up to REFRESH_PERIOD after reset). Every copy meanwhile is dropped there as from an unknown source,
+       and our sequence numbers toward it move on by thousands, so once it knows us it drops or skips up
+       to half of the sequence space more.
+     - Serious
+     - A copy goes only to a node that is ready and whose incarnation the source knows. Any other copy is
+       dropped at the source and counted in ING:0302, and takes no sequence number.
+     - ``make tb-mcast-one`` (reference model, before the change); the engine's known input is not wired
+       or run yet

@@ -483,22 +483,26 @@ can overshoot a threshold by the packets in flight, and the thresholds must leav
 Multicast
 ~~~~~~~~~
 
-A multicast packet is stored once, in the multicast queue of its class. For each node set in the group's
-node mask (table GROUPS), in ascending node order, a copy is read from the buffer and sent as cells to that
-node with that node's sequence numbers and the vcount of its multicast stream. The mask is read once per
-packet, so every copy of a packet follows one mask. A copy to a node whose ready bit is 0 is dropped and
+A multicast packet is stored once, in the multicast queue of its class. For each node set in the group's node
+mask (table GROUPS), in ascending node order, a copy is read from the buffer and sent as cells to that node
+with that node's sequence numbers and the vcount of its multicast stream. The mask is read once per packet, so
+every copy of a packet follows one mask. A node takes copies while its ready bit is 1 and the source knows its
+incarnation, that is, once a control cell from it has been accepted. A copy to any other node is dropped and
 counted, and a packet whose mask is empty is freed and counted. The buffers are freed after the last copy.
 Copies take no credit. Each class is paced by a token bucket that gains MCAST_RATE[class] per cycle (in the
 rate unit given under Registers), holds at most 4,096 bytes and is charged with the payload bytes of every
 copy cell. A class is served while its bucket is not negative.
 
-The replication engine (bcf_ing_mcast, inside bcf_ing_sched) serves one packet at a time. It takes the
-classes in turn among those that hold a packet and whose bucket is not negative, and it reads up to four
-packets and their masks ahead of the one being copied. The packet in hand takes one node of its mask per
-cycle. The ready bit of that node is sampled in that cycle. A ready node gets a copy, and an unready node is
-dropped (ING:0302). A copy is issued only while its queues toward bcf_ing_buf and the packer have room, so
-backpressure delays copies and never drops them. Copies of one packet all leave before the first copy of
-the next packet, and packets of one class are copied in the order they were queued.
+The replication engine (bcf_ing_mcast, inside bcf_ing_sched) serves one packet at a time. It takes the classes
+in turn among those that hold a packet and whose bucket is not negative, and it reads up to four packets and
+their masks ahead of the one being copied. The packet in hand takes one node of its mask per cycle. The ready
+and known bits of that node are sampled in that cycle. A node that is ready and known gets a copy, and any
+other node is dropped (ING:0302). The known bit matters for a node that only receives multicast from us. It
+first hears from us at a refresh vector, and until then it would drop every copy as coming from an unknown
+source (EGR:0001), while the sequence numbers spent meanwhile would later cost it up to half of the sequence
+space in stale and skipped cells. A copy is issued only while its queues toward bcf_ing_buf and the packer
+have room, so backpressure delays copies and never drops them. Copies of one packet all leave before the first
+copy of the next packet, and packets of one class are copied in the order they were queued.
 
 Each copy is charged to its class bucket when it is issued, with the bytes its cells carry, 4 + 4 x
 ceil(L/4) for a packet of L bytes. A dropped copy is not charged. The bucket starts at 0 after reset. Because
@@ -516,10 +520,10 @@ Its stream's vcount still moves on by the whole copy, so the egress sees a gap a
 stream, discards the partial packet and takes the next copy from its first_seg.
 
 A copy to the adapter's own node is sent like any other copy. The fabric returns it, and the egress takes
-it as a cell from a source equal to its own node under the rules of Incarnations and restart. It is
-accepted once the node has received its own control cells (the status vectors that a node sends to every
-ready node, itself included, carry its incarnation), and before that it is dropped and counted in
-EGR:0001. In mesh mode no link reaches the own node, so its ready bit stays 0 and the copy is dropped and
+it as a cell from a source equal to its own node under the rules of Incarnations and restart. The node
+knows itself once it has received its own control cells (the status vectors that a node sends to every
+ready node, itself included, carry its incarnation), and before that the copy is dropped and counted in
+ING:0302. In mesh mode no link reaches the own node, so its ready bit stays 0 and the copy is dropped and
 counted in ING:0302.
 
 Each class keeps the descriptors of at most 512 queued multicast packets. bcf_ing_buf hands the engine a
@@ -1200,7 +1204,7 @@ the tables are listed under Tables and counters.
      - the packet
      - ING:0002 to ING:0009
      - IRQ_DROP
-   * - Multicast copy to an unready node
+   * - Multicast copy to a node that is unready or not yet known
      - the copy
      - ING:0302
      - IRQ_DROP
@@ -1633,7 +1637,7 @@ Index    Owner           Content
 0x020E   bcf_voq_ctl     Return cells discarded: node not reachable
 0x0300   bcf_ing_sched   Unicast data cells sent
 0x0301   bcf_ing_sched   Multicast data cells sent
-0x0302   bcf_ing_sched   Multicast copies dropped: unready node
+0x0302   bcf_ing_sched   Multicast copies dropped: node unready or not yet known
 0x0303   bcf_ing_sched   Multicast packets with an empty group
 =======  ==============  ==================================================================
 
