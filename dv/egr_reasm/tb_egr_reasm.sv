@@ -170,6 +170,8 @@ module tb_egr_reasm;
   } out_cell_t;
 
   out_cell_t cells       [int];
+  longint    cell_in_at  [int];
+  int        last_cell   [int];
   int        cell_count;
   int        cell_packets[int]    [$];
   int        seq_next    [NODES];
@@ -267,6 +269,7 @@ module tb_egr_reasm;
       if (stream_head[voq][index] && first == SEG_NONE) first = index;
       if (cell_packets[id].size() == 0 || cell_packets[id][$] != stream_pkt[voq][index]) begin
         cell_packets[id].push_back(stream_pkt[voq][index]);
+        last_cell[stream_pkt[voq][index]] = id;
       end
     end
     for (int index = 0; index < take; index++) begin
@@ -397,7 +400,7 @@ module tb_egr_reasm;
       rx_data_valid <= '0;
     end else begin
       for (int link = 0; link < LINKS; link++) begin
-        if (rx_data_valid[link] && rx_data_ready[link]) void'(link_queue[link].pop_front());
+        if (rx_data_valid[link] && rx_data_ready[link]) cell_in_at[link_queue[link].pop_front()] = cycle;
       end
       if (schedule.exists(cycle)) begin
         foreach (schedule[cycle][index]) begin
@@ -428,6 +431,7 @@ module tb_egr_reasm;
   longint              beat_cycles;
   longint              port_beats  [PORTS];
   int                  order_log   [    $];
+  int                  path_waits  [    $];
 
   function automatic void packet_done();
     int ctx;
@@ -474,6 +478,13 @@ module tb_egr_reasm;
       end
     end
     packets[id].delivered = 1;
+
+    // Cycles from the packet's last cell at the links to its first beat, with the stream ready. The
+    // least is the path through both units; the mixed test offers more than a beat per cycle, so the
+    // median and the tail are queueing on the stream.
+    if (ready_pct == 100 && cell_in_at.exists(last_cell[id])) begin
+      path_waits.push_back(int'(cycle - cell_in_at[last_cell[id]]) - (packets[id].length + 127) / 128 + 1);
+    end
     order_log.push_back(id);
     n_packets++;
     n_bytes += packets[id].length;
@@ -610,6 +621,9 @@ module tb_egr_reasm;
     stream_head.delete();
     vcount.delete();
     cells.delete();
+    cell_in_at.delete();
+    last_cell.delete();
+    path_waits.delete();
     cell_packets.delete();
     schedule.delete();
     pool.delete();
@@ -737,6 +751,12 @@ module tb_egr_reasm;
     $display(
         "  %-30s %0d packets out, %0d doomed by lost cells or broken headers, %0d discards counted",
         name, n_packets, packet_count - n_packets, discards);
+    if (path_waits.size() != 0) begin
+      path_waits.sort();
+      $display("  %-30s last cell in to first beat out: least %0d, median %0d, 99.9th percentile %0d cycles",
+               "", path_waits[0], path_waits[path_waits.size()/2],
+               path_waits[(path_waits.size()-1)*999/1000]);
+    end
   endtask
 
   // Short packets back to back on one port must leave at one beat per cycle
