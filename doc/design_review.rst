@@ -556,14 +556,17 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
        after 16, one after SLOW_THRESHOLD cells following a vector and none a cell earlier, and at every
        checkpoint no normal VOQ whose grants cover its last report), ``make tb-single-voq TB_DUT=rtl``
    * - VR-7
-     - The control delivery bound asks for a CONTROL_BOUND of at least 2 x (1,360 + 1,200) = 5,120 cycles
-       with the fabric delay of the targets, but the register reset to 4,096. The harness runs at reset
-       values, and on an earlier RTL whose grants reached bcf_voq_ctl 3,500 to 5,300 cycles after issue
-       the egress wrote off 248 grants that had arrived, and flows whose reports then ran ahead of their
-       grant counts were never granted again.
+     - The control delivery bound asked for a CONTROL_BOUND of at least 2 x (1,360 + 1,200) = 5,120 cycles
+       with the fabric delay of the targets, but the register reset to 4,096. The bound also counted a
+       report's time from its handover to bcf_ctl, while its received count is taken when bcf_voq_ctl
+       builds it, up to 260 cycles earlier under full message load. The harness runs at reset values, and
+       on an earlier RTL whose grants reached bcf_voq_ctl 3,500 to 5,300 cycles after issue the egress
+       wrote off 248 grants that had arrived, and flows whose reports then ran ahead of their grant counts
+       were never granted again.
      - Serious
-     - CONTROL_BOUND resets to 5,120, which covers fabric delays of up to 1,200 cycles. A longer delay
-       bound needs a larger value.
+     - A report's delivery time counts from the cycle its received count is taken. The bound is the
+       longest grant delivery plus the longest report delivery, 2,980 cycles plus twice the fabric delay
+       bound, that is 5,380 for fabric delays of up to 1,200 cycles, and CONTROL_BOUND resets to 5,632.
      - ``make test-top`` (reset value of 0x0060), ``make tb-uniform TB_DUT=rtl`` (EGR:0201 lost-grant
        write-offs stay 0)
 

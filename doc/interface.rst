@@ -817,7 +817,7 @@ has either reached the source or been lost by the time the report is sent. When 
 more, or the flow is busy, the rule waits for a quieter report or leaves the loss to the backstop.
 
 The 512-cell limit keeps the 10-bit count unambiguous. A flow is busy when it is granted 512 cells within
-the copy's age, which is up to 2 x CONTROL_BOUND, that is about 43 Gb/s at the reset value of 5,120. Note
+the copy's age, which is up to 2 x CONTROL_BOUND, that is about 39 Gb/s at the reset value of 5,632. Note
 also that d is the loss less the cells the source has received of grants issued after the copy. A flow
 that keeps running has received such grants by the time it reports, so its loss is found
 only from a report sent once it has been quiet for about CONTROL_BOUND. Until then the lost cells stay
@@ -826,24 +826,31 @@ outstanding and hold part of its FLOW_LIMIT, so a flow at full rate keeps a lost
 Control delivery bound
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The delivery time of a control message runs from the cycle its unit hands it to bcf_ctl (for a grant, the
-cycle it is issued) until the cycle the receiving unit at the far end applies it. Lost-grant detection
-needs every message that is not dropped to be delivered within CONTROL_BOUND / 2 cycles. The two adapters
-and the fabric share that time:
+The delivery time of a grant runs from the cycle it is issued until the cycle the source's bcf_voq_ctl
+applies it. The delivery time of a report (a status message or vector entry) runs from the cycle
+bcf_voq_ctl takes the received count it carries until the cycle the egress applies it. Lost-grant detection
+needs the longest delivery time of a grant plus the longest delivery time of a report to stay within
+CONTROL_BOUND. The two adapters and the fabric share that time:
 
-* The sending adapter puts the message's cell on a link within 640 cycles, GATHER_WAIT included, unless the
-  peer holds the control class under XOFF. bcf_ctl drops and counts a message that it could not send in
-  time instead of sending it late.
+* bcf_voq_ctl hands a report to bcf_ctl within 260 cycles of taking its received count. Up to 8 statuses
+  wait in each of the 8 banks, statuses take every other message of bcf_voq_ctl, and bcf_ctl takes a
+  message of bcf_voq_ctl at least every other cycle. A vector message waits less.
+* The sending adapter puts the message's cell on a link within 640 cycles of the grant's issue or of the
+  handover to bcf_ctl, GATHER_WAIT included, unless the peer holds the control class under XOFF. bcf_ctl
+  drops and counts a message that it could not send in time instead of sending it late.
 * The fabric delivers the cell within its own delay bound, up to 1,200 cycles in the fabric element models.
 * The receiving adapter applies the message within 720 cycles of the cell's last word. Its bcf_ctl takes
   one control cell at a time from the 12 links and hands on one grant and one other message per cycle, so
   its worst case is a full cell of 60 messages on every link at once.
 
-CONTROL_BOUND must therefore be at least 2 x (1,360 + the fabric delay bound). The reset value of 5,120
-covers the fabric delay of up to 1,200 cycles that the targets assume, and a fabric with a longer delay
-bound needs a larger value. A late grant would be written off as lost while its cells are on their way, and those cells would then
-arrive as late cells. A dropped grant is found lost instead, and a dropped report is repaired by the next
-vector. Control held under XOFF for longer than the bound can still make grants late.
+A grant is therefore delivered within 1,360 cycles plus the fabric delay bound and a report within 1,620
+plus that bound, and CONTROL_BOUND must be at least 2,980 plus twice the fabric delay bound. That is 5,380
+with the fabric delay of up to 1,200 cycles that the targets assume, and the reset value of 5,632 covers
+it. A fabric with a longer delay bound needs a larger value. A late grant would be written off as lost
+while its cells are on their way, and those cells would then arrive as late cells. A dropped grant is found
+lost instead, and a dropped report is repaired by the next vector. Control held under XOFF for longer than
+the bound can still make grants late, and so can a message rate above what bcf_ctl takes, which small
+packets spread over every VOQ reach (see the design review, Review of bcf_voq_ctl).
 
 Returns, write-off and late cells
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1451,7 +1458,7 @@ Register map
    * - 0x0060
      - CONTROL_BOUND
      - RW
-     - [15:0] ``control_bound``, cycles (5,120)
+     - [15:0] ``control_bound``, cycles (5,632)
    * - 0x0064
      - FLOW_LIMIT
      - RW
