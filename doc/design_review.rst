@@ -518,6 +518,16 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        between two adapters. Mesh mode lists what a peer model must do.
      - ``make test-link`` (a peer reacting within 4 cycles behind 28 cycles each way, and the DUT starting
        no cell of a class 4 cycles after an XOFF word reaches it)
+   * - FU-16
+     - Mesh mode with two peers of six links each. One job sends a peer about one cell every two cycles
+       while its six links drain one cell each per 16 cycles, so every link of the group holds three cells
+       within tens of cycles, the peer's ready bit falls and packets for it are dropped at the ingress
+       (1.3% of packets in the harness's mesh run on the model).
+     - Serious
+     - In mesh mode a link counts toward ready up to 16 queued cells, with the fill line at 25. The
+       sizing checks in bcf_spray cover both modes.
+     - ``make test-spray`` (a peer of six links stays ready through 300 cycles of full cells at 0.53 cells
+       per cycle; it fell unready on 46 of them before)
 
 Review of bcf_voq_ctl
 ---------------------

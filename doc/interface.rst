@@ -1026,7 +1026,11 @@ raise no interrupt of their own. A cell that the link had already started finish
 The ready bit of destination d, ``ready_vec[d]``, is 1 when some link that is set in the mask, up, reaches d
 and is not XOFF for data holds at most 2 data cells. It counts the cells that spray accepted up to two
 cycles before. It also gates unicast admission and multicast copies, and it can be read in READY_LO and
-READY_HI.
+READY_HI. In mesh mode the threshold is 16 cells and the fill line below is 25 cells, because a peer's
+group of six links drains 0.375 cells per cycle while one job arrives at about 0.5, and at 2 cells a single
+job to one peer would take its bit down and drop packets at the ingress. Every bound below holds for
+these values in the same way, the late cells of a mesh group filling a link to at most 25 + 3 + 71 = 99
+cells.
 
 Control messages follow the reach bit instead, ``reach_vec[d]``, which is 1 when some link that is set in
 the mask and up reaches d. It is registered like the ready bit and counts a link from the second cycle after
@@ -1169,7 +1173,8 @@ change of mode clears the reachability of every link until its next word arrives
 name another node moves to that node's group and starts at the smallest deficit of its new group's
 other links. A link that goes down leaves its group, and the group goes on with the links it has left.
 
-``ready_vec`` and ``reach_vec`` therefore have bits only for the peers. A packet for any other node is
+``ready_vec`` and ``reach_vec`` therefore have bits only for the peers, and a peer's ready bit uses the
+mesh threshold of the Spray section (16 cells on some link of its group). A packet for any other node is
 dropped at the ingress as an unready destination, and a multicast copy for a node that is not a peer is
 dropped as under Multicast. Cells and messages keep their formats, and sequence numbers, incarnations,
 credit, refresh vectors and reordering work per pair of adapters as in fabric mode. An adapter never

@@ -561,6 +561,12 @@ module tb_spray;
   int unsigned shared_on_xoff = 0;
   int unsigned hold_peak = 0;
   int first_ctl_link = -1;
+  bit burst_watch = 0;
+  int unsigned burst_unready = 0;
+
+  always @(posedge clk) begin
+    if (burst_watch && !ready_vec[1]) burst_unready++;
+  end
   int unsigned flush_start;
   int unsigned flush_queued;
   int unsigned flush_took;
@@ -738,6 +744,26 @@ module tb_spray;
         || spread(12'hf00) > longint'(BALANCE_LIMIT)) begin
       fail("mesh: a peer's group is not level");
     end
+
+    // A burst of full cells to one peer of six links at the buffer's row rate, about one cell every
+    // two cycles, more than the group drains. The peer stays ready through 300 cycles of it.
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = NODES'(1) << (link < 6 ? 1 : 2);
+    topology_change();
+    dst_mask = NODES'(1) << 1;
+    fixed_words = CELL_WORDS;
+    data_pct = 0;
+    ctl_pct = 0;
+    run(200);
+    data_pct = 53;
+    burst_unready = 0;
+    burst_watch = 1;
+    run(300);
+    burst_watch = 0;
+    fixed_words = 0;
+    settle("mesh burst");
+    $display("Mesh burst: node 1 unready on %0d of 300 cycles", burst_unready);
+    if (burst_unready != 0) fail("mesh burst: the peer fell unready under one burst");
 
     dst_mask = '1;
     csr.mode = MODE_FABRIC;

@@ -19,6 +19,8 @@ module bcf_spray
     parameter int unsigned CTL_CELLS = 4,
     parameter int unsigned READY_CELLS = 2,
     parameter int unsigned FILL_CELLS = 11,
+    parameter int unsigned READY_CELLS_MESH = 16,
+    parameter int unsigned FILL_CELLS_MESH = 25,
     parameter int unsigned AHEAD_CELLS = 6,
     parameter int unsigned LATE_CELLS = 71
 ) (
@@ -65,10 +67,12 @@ module bcf_spray
   localparam int unsigned BYTES_W = $clog2(CELL_WORDS * WORD_BYTES + 1);
   localparam int unsigned CRC_LSB = 96;
 
-  if (FILL_CELLS < READY_CELLS + AHEAD_CELLS + LAG_CELLS) begin : g_bad_fill
-    $error("bcf_spray: FILL_CELLS %0d leaves checked cells without room", FILL_CELLS);
+  if (FILL_CELLS < READY_CELLS + AHEAD_CELLS + LAG_CELLS
+      || FILL_CELLS_MESH < READY_CELLS_MESH + AHEAD_CELLS + LAG_CELLS) begin : g_bad_fill
+    $error("bcf_spray: the fill lines leave checked cells without room");
   end
-  if (DATA_CELLS < FILL_CELLS + LATE_CELLS + LAG_CELLS) begin : g_bad_depth
+  if (DATA_CELLS < FILL_CELLS + LATE_CELLS + LAG_CELLS
+      || DATA_CELLS < FILL_CELLS_MESH + LATE_CELLS + LAG_CELLS) begin : g_bad_depth
     $error("bcf_spray: DATA_CELLS %0d leaves late cells without room", DATA_CELLS);
   end
 
@@ -229,10 +233,18 @@ module bcf_spray
   logic                               data_unreached;
   logic                               ctl_unreached;
 
+  // A peer group in mesh mode drains slower than the buffer's row rate, so one job's burst would
+  // take its ready bit down at the fabric threshold. Mesh mode uses a higher one.
+  int unsigned ready_cells;
+  int unsigned fill_cells;
+
+  assign ready_cells = csr.mode == MODE_MESH ? READY_CELLS_MESH : READY_CELLS;
+  assign fill_cells  = csr.mode == MODE_MESH ? FILL_CELLS_MESH : FILL_CELLS;
+
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
       data_room[link] = 32'(data_count[link]) < DATA_CELLS;
-      data_below_fill[link] = 32'(data_count[link]) < FILL_CELLS;
+      data_below_fill[link] = 32'(data_count[link]) < fill_cells;
       ctl_room[link]  = 32'(ctl_count[link]) < CTL_CELLS;
     end
   end
@@ -464,7 +476,7 @@ module bcf_spray
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
       ready_link[link] = active[link] && !xoff_data[link]
-                       && 32'(data_count_next[link]) <= READY_CELLS;
+                       && 32'(data_count_next[link]) <= ready_cells;
     end
   end
 
