@@ -616,6 +616,12 @@ GATHER_WAIT must stay well below 512 for messages to be sent at all. Spray and a
 85 cycles (one data cell in progress and three control cells ahead in the link's control queue), unless
 the peer holds the control class under XOFF.
 
+bcf_ctl takes one outgoing message per cycle, grants and bcf_voq_ctl's messages in turn when both wait,
+and hands on at most one grant and one other message per cycle from received cells. That covers uniform
+traffic of mixed sizes, but not small packets spread over all VOQs: 128-byte packets at 95% load make
+every packet its own job and need about 2.2 outgoing messages per cycle, so messages back up, grants
+arrive late and are written off. This is a known limit of the design.
+
 Status at the source
 ~~~~~~~~~~~~~~~~~~~~
 
