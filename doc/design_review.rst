@@ -265,7 +265,8 @@ cases. Each is settled in the specification and covered as shown.
        not found while the flow runs and holds part of its FLOW_LIMIT.
      - Serious
      - A saturating count of the cells granted since each copy keeps a busy flow from wrong write-offs.
-       Finding the loss while the flow runs is not solved, and the specification states the limit.
+       Finding the loss while the flow runs is not solved. The specification shows that no rule on the
+       counts can do it without writing off slow grants, so it needs a change of the report format.
      - ``make test-egr_credit`` (busy loss: found by the rule once the flow is quiet, no late cell);
        ``make test-egr_credit-fullrate``, a known issue (a flow under a 64-cell FLOW_LIMIT keeps its lost
        grant while it runs)
@@ -285,6 +286,47 @@ cases. Each is settled in the specification and covered as shown.
      - Minor
      - None yet. The specification states the behaviour.
      - ``make test-egr_credit`` (SR-3 shows the first extra grant, not the throttling)
+   * - CS-11
+     - Eight sources on a 100 Gb/s port held at its 2,048-cell share by a slower egress (one cell every 12
+       cycles). The share's free part stays near 64 cells, below a maximum-size packet, so the waiting flow
+       is never granted. One flow keeps an open packet because each of its packets opens in the cell that
+       closes the last, and it draws every freed cell from the reserve. It took 17,271 of the 21,753 cells
+       the port stored in 250,000 cycles, while three sources got under 300 each.
+     - Serious
+     - The reserve passes on when its packet completes, even if the flow's next packet opens in the same
+       cell. While no packet holds the reserve, the port's waiting flow takes it for the packet it will open,
+       ahead of open packets.
+     - ``make test-egr_credit-held``, a known issue: every source now gets 0.969 to 1.030 of an eighth
+       over 250,000 cycles, but 0.775 to 1.257 in single 50,000-cycle windows, because the reserve changes
+       hands once per packet
+   * - CS-12
+     - The waiting flow claimed a flat 73 cells, although its outstanding cells already count against the
+       share, so the other flows of its port lost that much room twice.
+     - Minor
+     - The claim is 73 cells less the waiting flow's outstanding, taken from the row each time the flow's
+       state is written. It starts at 73 until the first write.
+     - ``make test-egr_credit-held``
+   * - CS-13
+     - Flows of a port and class shared one plain round robin, so grants made to flows served alone (HR-2)
+       were never paid back.
+     - Minor
+     - Each flow row keeps a debt. A grant made while served alone adds its cells, and each later turn in
+       the round robin pays off one credit size instead of granting. A flow that stops asking starts again
+       without debt.
+     - ``make test-egr_credit`` (isolation, 0.984 to 1.013 of one eighth per window)
+   * - CS-14
+     - A flow became the port's waiting flow from the scheduler's copy of its state in the cycle its row
+       was written back. If that write said it no longer asked for credit, it kept its 73-cell claim until it
+       asked again.
+     - Minor
+     - A flow whose row is written back in that cycle is left for the next try.
+     - Found by reading, no test
+   * - CS-15
+     - At 512 VOQs the waiting flags were indexed by a flow number cut to the table size, which needed a
+       lint waiver for the unused upper source bits.
+     - Minor
+     - The flags are kept per port and class and source like the other scheduler bits.
+     - ``make lint-top-pnr`` (no warning from bcf_egr_credit_sched)
 
 Harness runs
 ------------

@@ -724,7 +724,8 @@ The scheduler serves ports, then classes, then flows:
   served alone, in turn. Giving open packets priority at all times would starve a flow whose cells happen to
   end on packet boundaries. A grant made while a flow is served alone is taken off its deficit like any
   other, and the deficit may go below zero, so the flow gives the cells back in later rounds. Otherwise a
-  port that sits at its share serves mostly alone and the flows' shares drift apart by 10% and more.
+  port that sits at its share serves mostly alone and the flows' shares drift apart by 10% and more. A
+  flow that stops asking for credit starts again with a deficit of zero.
 
 The bucket is charged at issue and not when the cells arrive, because a bucket charged at consumption
 cannot see the grants in flight. Take the isolation case, 8 sources sending 50 Gb/s each to a 100 Gb/s
@@ -766,9 +767,10 @@ already counted. Beyond this:
 * While the gate refuses flows without an open packet, the flows with an open packet of the port and
   class are served alone, in turn.
 * The reserve belongs to one open packet at a time, the first that needs it, until that packet completes or
-  is discarded. That packet may draw on the reserve up to its need. A grant that draws on the reserve is
-  cut to the free room plus what the packet still needs beyond its outstanding credit, so it can be
-  smaller than the credit size. Freed cells refill the reserve first.
+  is discarded. That packet may draw on the reserve up to its need. The next packet of the same flow, even
+  one that opens in the cell that completes the last, must win the reserve again like any other. A grant
+  that draws on the reserve is cut to the free room plus what the packet still needs beyond its
+  outstanding credit, so it can be smaller than the credit size. Freed cells refill the reserve first.
 * A flow without an open packet is granted only if the share, after the needs of the open packets and the
   reserve, still holds a maximum-size packet (73 cells). That room stays set aside for the flow until its
   first cell arrives, or until its outstanding credit falls to 0 through a return or a write-off. Without
@@ -781,6 +783,13 @@ already counted. Beyond this:
   or from the reserve. Without the claim, a port held at its share by a slow egress serves its open packets
   from every freed cell, and each of them opens the next packet in the cell that ends the last one, so a
   flow whose grant happened to end on a packet boundary never gets room again.
+* While no packet holds the reserve, the waiting flow may take it, ahead of the flows with an open
+  packet, and it keeps it for the packet it opens until that packet completes, or until its credit comes
+  back unused. A grant of this kind is
+  cut like any grant that draws on the reserve, with 73 cells less the flow's outstanding as the need.
+  Without it, a port held at its share keeps its free part below 73 cells, because freed cells refill
+  the reserve first and the open packets draw them out again, so the waiting flow's room never builds up
+  and a flow whose packets chain one into the next takes almost every cell.
 
 Received counts and lost grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -807,6 +816,15 @@ Gb/s at 5,120. Note also that d is the loss less the cells the source has receiv
 the copy. A flow that keeps running has received such grants by the time it reports, so its loss is found
 only from a report sent once it has been quiet for about CONTROL_BOUND. Until then the lost cells stay
 outstanding and hold part of its FLOW_LIMIT, so a flow at full rate keeps a lost grant while it runs.
+
+No rule on these counts can do better without writing off grants that are only slow. Take a report that
+arrives at cycle t. Every grant issued before t - CONTROL_BOUND has reached the source or been lost, but
+any grant issued after that may or may not be counted in r, because both delays may take up to
+CONTROL_BOUND / 2. So the loss is known only to be at least (count at t - CONTROL_BOUND) - r, and a flow
+that has received more cells of later grants than it lost shows no loss at all. The count of cells
+granted since the copy bounds the grants in flight from above only, which keeps a busy flow from a wrong
+write-off but cannot prove a loss. Finding the loss while the flow runs would need reports that tell
+which grants arrived, for example a sequence number in every grant.
 
 Control delivery bound
 ~~~~~~~~~~~~~~~~~~~~~~

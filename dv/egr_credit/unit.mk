@@ -16,13 +16,15 @@ $(EGR_CREDIT_BUILD)/Vtb_egr_credit: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $
 test-egr_credit: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13
 
-# Isolation with the port held at its share by a slower egress, a known issue: sources are far from equal
+# Isolation with the port held at its share by a slower egress, a known issue: the reserve changes hands
+# once per packet, so a source's cells in one 50,000-cycle window stray by up to a quarter of its eighth
 .PHONY: test-egr_credit-held
 KNOWN_ISSUE_TESTS += test-egr_credit-held
 test-egr_credit-held: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +test=isolation_held
 
-# A lost grant of a flow at full rate, written off while it runs: a known issue of the lost-grant rule
+# A lost grant of a flow at full rate, written off while it runs: a known issue, since no rule on the
+# received counts finds it while later grants are still in flight
 .PHONY: test-egr_credit-fullrate
 KNOWN_ISSUE_TESTS += test-egr_credit-fullrate
 test-egr_credit-fullrate: $(EGR_CREDIT_BUILD)/Vtb_egr_credit

@@ -373,6 +373,7 @@ module bcf_egr_credit
   logic               [   FLOW_W-1:0]                       pick_flow;
   logic               [PENDING_W-1:0]                       pick_held;
   logic               [  GRANT_W-1:0]                       pick_drawn;
+  logic                                                     pick_reserve;
   logic                                                     pick_valid;
   bcf_credit_pick_t                                         pick;
 
@@ -475,6 +476,7 @@ module bcf_egr_credit
       .pick_flow      (pick_flow),
       .pick_held      (pick_held),
       .pick_drawn     (pick_drawn),
+      .pick_reserve   (pick_reserve),
       .credit_cells   (credit_cells),
       .result_valid   (bank_result_valid),
       .result         (bank_result),
@@ -499,17 +501,23 @@ module bcf_egr_credit
   logic [OUT_COUNT_W-1:0] grant_count;
   logic [ INFLIGHT_W-1:0] inflight;
   logic                   grant_back;
+  logic                   pass_valid;
+  logic [LOCAL_VOQ_W-1:0] pass_group;
 
   always_comb begin
     bcf_msg_grant_t body;
     grant_in_valid = 1'b0;
     grant_back     = 1'b0;
+    pass_valid     = 1'b0;
+    pass_group     = '0;
     grant_in       = '0;
     body           = '0;
     body.kind      = MSG_GRANT;
     for (int b = 0; b < BANKS; b++) begin
       if (bank_result_valid[b] && bank_result[b].grant) begin
         grant_back = 1'b1;
+        pass_valid = bank_result[b].pass;
+        pass_group = bank_result[b].flow[LOCAL_VOQ_W-1:0];
         if (bank_result[b].issued != '0) begin
           grant_in_valid = 1'b1;
           grant_in.node  = bank_result[b].flow[FLOW_W-1-:NODE_W];
@@ -563,6 +571,8 @@ module bcf_egr_credit
       .mirror         (bank_mirror),
       .busy_valid     (bank_busy_valid),
       .busy_row       (bank_busy_row),
+      .pass_valid     (pass_valid),
+      .pass_group     (pass_group),
       .headroom       (headroom),
       .claims         (claims),
       .reserve        (reserve),
@@ -575,6 +585,7 @@ module bcf_egr_credit
       .pick_flow      (pick_flow),
       .pick_held      (pick_held),
       .pick_drawn     (pick_drawn),
+      .pick_reserve   (pick_reserve),
       .pick_valid     (pick_valid),
       .pick           (pick),
       .flow_waiting   (flow_waiting)

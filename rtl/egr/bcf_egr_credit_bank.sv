@@ -85,6 +85,7 @@ module bcf_egr_credit_bank
     logic                  backstop;
     logic                  restarted;
     logic [CLAIM_W-1:0]    claim;
+    logic                  requesting;
   } stage_t;
 
   typedef struct packed {
@@ -432,6 +433,8 @@ module bcf_egr_credit_bank
     s1_next       = '0;
     s1_next.op    = s1_op;
     s1_next.claim = -claim_of(s1_row);
+    s1_next.requesting = grant_allowed(s1_row, s1_row.aged, grant_size(s1_row, credit_cells),
+                                       csr.flow_limit, csr.slow_threshold);
     is_item       = s1_op.kind == OP_ITEM;
 
     if (is_item && s1_op.item.restart) begin
@@ -583,6 +586,8 @@ module bcf_egr_credit_bank
     logic          [CLAIM_W-1:0] claim;
     logic                        allowed;
     logic                        extra;
+    logic                        pass;
+    logic          [   DEBT_W:0] debt_sum;
 
     state = s3.state;
     claim = s3.claim;
@@ -596,12 +601,24 @@ module bcf_egr_credit_bank
 
     // The reserve pays only for what the open packet still needs beyond its outstanding cells
     draw_needed = size > free_part ? size - free_part : '0;
-    uncovered = state.open && OUT_W'(state.need) > state.outstanding ?
-        state.need - NEED_W'(state.outstanding) : '0;
+    // A fresh flow that takes the reserve holds it for the packet it will open
+    uncovered = '0;
+    if (state.open && OUT_W'(state.need) > state.outstanding) begin
+      uncovered = state.need - NEED_W'(state.outstanding);
+    end else if (!state.open && s3.op.pick.fresh && state.outstanding < OUT_W'(RESERVE_CELLS)) begin
+      uncovered = NEED_W'(RESERVE_CELLS) - NEED_W'(state.outstanding);
+    end
     if (8'(uncovered) < 8'(draw_needed)) begin
       size = free_part + GRANT_W'(uncovered);
     end
-    if (s3.op.kind != OP_GRANT || !allowed) begin
+    // A flow that owes cells from grants made while it was served alone lets its turn in the
+    // round robin go by, and each turn pays off one quantum of the credit size. A flow that had
+    // stopped asking for credit comes back without debt.
+    if (!s3.requesting) begin
+      state.debt = '0;
+    end
+    pass = s3.op.kind == OP_GRANT && s3.op.pick.round && allowed && state.debt != '0;
+    if (s3.op.kind != OP_GRANT || !allowed || pass) begin
       size = '0;
     end
     draw_used = size > free_part ? size - free_part : '0;
@@ -620,6 +637,15 @@ module bcf_egr_credit_bank
       end
     end
 
+    if (pass) begin
+      state.debt = state.debt > DEBT_W'(s3.op.pick.cells) ? state.debt - DEBT_W'(s3.op.pick.cells) :
+          '0;
+    end
+    debt_sum = {1'b0, state.debt} + (DEBT_W + 1)'(size);
+    if (s3.op.kind == OP_GRANT && s3.op.pick.alone) begin
+      state.debt = debt_sum[DEBT_W] ? '1 : debt_sum[DEBT_W-1:0];
+    end
+
     if (state.outstanding == '0) begin
       state.aged = 1'b0;
       state.room = 1'b0;
@@ -629,7 +655,10 @@ module bcf_egr_credit_bank
     s3_next.state             = state;
     s3_next.result.flow       = row_flow(s3.op.row);
     s3_next.result.open       = state.open;
+    s3_next.result.closed     = s3.op.kind == OP_ITEM && s3.op.item.packet && s3.op.item.closed;
+    s3_next.result.holding    = state.open || state.room || state.outstanding != '0;
     s3_next.result.grant      = s3.op.kind == OP_GRANT;
+    s3_next.result.pass       = pass;
     s3_next.result.slow       = state.status == STATUS_SLOW;
     s3_next.result.extra      = size != '0 && extra;
     s3_next.result.issued     = size;
@@ -688,6 +717,7 @@ module bcf_egr_credit_bank
   assign mirror.open = s4.state.open;
   assign mirror.room = s4.state.room;
   assign mirror.waiting = s4.state.outstanding != '0 || s4.state.status == STATUS_OFF;
+  assign mirror.outstanding = s4.state.outstanding;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -733,6 +763,11 @@ module bcf_egr_credit_bank
   grant_within_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
     result_valid && result.grant |-> result.issued <= result.held);
+  pass_issues_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_valid && result.pass |-> result.grant && result.issued == '0);
+  pick_round_or_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !(pick.round && pick.alone));
 `endif
 
 endmodule

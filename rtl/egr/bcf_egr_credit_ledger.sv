@@ -24,6 +24,7 @@ module bcf_egr_credit_ledger
     input logic [   FLOW_W-1:0] pick_flow,
     input logic [PENDING_W-1:0] pick_held,
     input logic [  GRANT_W-1:0] pick_drawn,
+    input logic                 pick_reserve,
     input logic [  GRANT_W-1:0] credit_cells,
 
     input logic               [BANKS-1:0] result_valid,
@@ -118,7 +119,10 @@ module bcf_egr_credit_ledger
           if (result[b].grant) begin
             bank_refund[p] = bank_refund[p] + REFUND_W'(result[b].held - result[b].issued);
           end
-          if (holder_valid[p] && result[b].flow == holder_flow[p] && !result[b].open) begin
+          // The reserve goes with the packet, and the flow's next packet can open in the same
+          // cell that closes this one
+          if (holder_valid[p] && result[b].flow == holder_flow[p]
+              && (!result[b].holding || result[b].closed)) begin
             bank_release[p] = 1'b1;
           end
         end
@@ -225,7 +229,7 @@ module bcf_egr_credit_ledger
             - USED_W'(free_valid && free_port == PORT_W'(p));
         pending[p] <= pending[p] + (picked[p] ? pick_held : '0) - sum_released[p];
         claims[p] <= claims[p] + CLAIMS_W'($signed(sum_claim[p]));
-        if (picked[p] && pick_drawn != '0 && !holder_valid[p]) begin
+        if (picked[p] && (pick_drawn != '0 || pick_reserve) && !holder_valid[p]) begin
           holder_valid[p] <= 1'b1;
           holder_flow[p]  <= pick_flow;
         end else if (release_holder[p]) begin

@@ -32,6 +32,7 @@ package bcf_egr_credit_pkg;
   localparam int unsigned LOST_MAX = 511;
   localparam int unsigned BUSY_W = 10;
   localparam int unsigned BUSY_LIMIT = 512;
+  localparam int unsigned DEBT_W = 8;
 
   // Time stamps: grants in units of 16 cycles, activity in units of 4,096 cycles
   localparam int unsigned EPOCH_W = 2;
@@ -91,30 +92,40 @@ package bcf_egr_credit_pkg;
     logic                      open;
     logic [NEED_W-1:0]         need;
     logic                      room;
+    logic [DEBT_W-1:0]         debt;
   } bcf_flow_row_t;
 
   // A pick of the scheduler on its way to a bank. cells were held in the port's pending count,
-  // plus a maximum-size packet when fresh, and drawn came out of the port reserve.
+  // plus a maximum-size packet when fresh, and drawn came out of the port reserve. A pick in the
+  // round robin of its class pays off the flow's debt first, and a pick of an open flow served
+  // alone adds its cells to the debt.
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
     logic [GRANT_W-1:0]      cells;
     logic [GRANT_W-1:0]      drawn;
     logic                    fresh;
+    logic                    round;
+    logic                    alone;
   } bcf_credit_pick_t;
 
-  // What the scheduler sees of each flow
+  // What the scheduler sees of each flow. Only the first four bits are kept per flow, and
+  // outstanding serves the claim of the port's waiting flow.
   typedef struct packed {
     logic request;
     logic open;
     logic room;
     logic waiting;
+    logic [OUT_W-1:0] outstanding;
   } bcf_credit_mirror_t;
 
   // What one finished bank op changes in the port accounting
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
     logic                    open;
+    logic                    closed;
+    logic                    holding;
     logic                    grant;
+    logic                    pass;
     logic                    slow;
     logic                    extra;
     logic [GRANT_W-1:0]      issued;

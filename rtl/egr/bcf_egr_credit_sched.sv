@@ -1,5 +1,7 @@
 // Credit scheduler of bcf_egr_credit: ports in turn, classes by strict priority and DRR, flows
 // round-robin, with open packets served alone only while the store gate refuses the others.
+// Grants made while served alone become a debt in the flow's row, which its turns in the round
+// robin pay off, so the round robin acts as a deficit round robin with the credit size as quantum.
 // We keep four mirror bits per flow in flops, written by the bank pipelines. A pick takes four
 // cycles: per {port, class} summaries of the mirror, per port eligibility against the store gate,
 // the port and class choice, and the flow choice from the live mirror with the gate checked again.
@@ -11,8 +13,7 @@ module bcf_egr_credit_sched
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     localparam int unsigned FLOWS = CFG.flows,
     localparam int unsigned SOURCES = CFG.flows / SOURCE_FLOWS,
-    localparam int unsigned SOURCE_W = SOURCES > 1 ? $clog2(SOURCES) : 1,
-    localparam int unsigned INDEX_W = $clog2(FLOWS)
+    localparam int unsigned SOURCE_W = SOURCES > 1 ? $clog2(SOURCES) : 1
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -28,6 +29,9 @@ module bcf_egr_credit_sched
     input logic [BANKS-1:0][1:0]            busy_valid,
     input logic [BANKS-1:0][1:0][ROW_W-1:0] busy_row,
 
+    input logic                   pass_valid,
+    input logic [LOCAL_VOQ_W-1:0] pass_group,
+
     input logic [ PORTS-1:0][  HEAD_W-1:0] headroom,
     input logic [ PORTS-1:0][CLAIMS_W-1:0] claims,
     input logic [ PORTS-1:0][  NEED_W-1:0] reserve,
@@ -41,6 +45,7 @@ module bcf_egr_credit_sched
     output logic [   FLOW_W-1:0] pick_flow,
     output logic [PENDING_W-1:0] pick_held,
     output logic [  GRANT_W-1:0] pick_drawn,
+    output logic                 pick_reserve,
 
     output logic             pick_valid,
     output bcf_credit_pick_t pick,
@@ -53,23 +58,16 @@ module bcf_egr_credit_sched
   localparam int unsigned RECENT = 3;
   localparam logic signed [HEAD_W+1:0] ROOM_CELLS = (HEAD_W + 2)'(RESERVE_CELLS);
 
-  // The reduced build keeps the first sources only, so their upper source bits are always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [INDEX_W-1:0] index(logic [FLOW_W-1:0] flow);
-    return INDEX_W'(flow);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Gate arithmetic is signed, since headroom goes below zero
   function automatic logic signed [HEAD_W+1:0] wide(logic [CLAIMS_W-1:0] value);
     return $signed({{(HEAD_W + 2 - CLAIMS_W) {1'b0}}, value});
   endfunction
 
-  // Mirror, one word per {port, class} with a bit per source
+  // Mirror, one word per {port, class} with a bit per source, and the waiting flags in flow order
   logic [     GROUPS-1:0][    SOURCES-1:0] request;
   logic [     GROUPS-1:0][    SOURCES-1:0] open;
   logic [     GROUPS-1:0][    SOURCES-1:0] room;
-  logic [      FLOWS-1:0]                  waiting;
+  logic [    SOURCES-1:0][     GROUPS-1:0] waiting;
   logic [LOCAL_VOQ_W-1:0]                  clear_group;
   logic [   SOURCE_W-1:0]                  clear_source;
 
@@ -97,7 +95,7 @@ module bcf_egr_credit_sched
           request[write_group[b]][write_source[b]] <= mirror[b].request;
           open[write_group[b]][write_source[b]]    <= mirror[b].open;
           room[write_group[b]][write_source[b]]    <= mirror[b].room;
-          waiting[index(write_flow[b])]            <= mirror[b].waiting;
+          waiting[write_source[b]][write_group[b]] <= mirror[b].waiting;
         end
       end
       // The pick's clear comes last, so it wins over a bank write of the same cycle
@@ -107,6 +105,7 @@ module bcf_egr_credit_sched
     end
   end
 
+  // Flow numbers are {source, port, class}, the order of the flags
   assign flow_waiting = waiting;
 
   // Stage A: summaries per {port, class}
@@ -137,9 +136,10 @@ module bcf_egr_credit_sched
   logic [PORTS-1:0][CLASSES-1:0] class_open_next;
   logic                          global_ok;
 
-  // Waiting flow of each port, see stage D
+  // Waiting flow of each port and its claim, see stage D
   logic [PORTS-1:0]              waiting_valid;
   logic [PORTS-1:0][ FLOW_W-1:0] waiting_flow;
+  logic [PORTS-1:0][ NEED_W-1:0] waiting_claim;
 
   always_comb begin
     global_ok = $signed(global_headroom) >= $signed(HEAD_W'(credit_cells) + HEAD_W'(RESERVE_CELLS));
@@ -152,13 +152,15 @@ module bcf_egr_credit_sched
       logic                     fresh_ok;
       logic                     waiting_ok;
       whole = (HEAD_W + 2)'($signed(headroom[p]));
-      head = whole - (waiting_valid[p] ? ROOM_CELLS : '0);
+      head = whole - wide(CLAIMS_W'(waiting_claim[p]));
       free_room = head > 0 ? head : '0;
       basic = head >= wide(CLAIMS_W'(credit_cells));
       draw = whole >= 0 && free_room + wide(CLAIMS_W'(reserve[p])) >= wide(CLAIMS_W'(credit_cells));
       fresh_ok = head - wide(claims[p]) >= ROOM_CELLS;
-      waiting_ok = waiting_valid[p] && whole >= wide(CLAIMS_W'(credit_cells))
-          && whole - wide(claims[p]) >= ROOM_CELLS;
+      waiting_ok = waiting_valid[p] &&
+          (whole >= wide(CLAIMS_W'(credit_cells)) && whole - wide(claims[p]) >= ROOM_CELLS ||
+           !holder_valid[p] && whole >= 0 &&
+           whole + wide(CLAIMS_W'(reserve[p])) >= wide(CLAIMS_W'(credit_cells)));
       for (int c = 0; c < CLASSES; c++) begin
         class_open_next[p][c] = any_open[p*CLASSES+c] && (basic || draw
             && (!holder_valid[p] || holder_flow[p][CLASS_W-1:0] == CLASS_W'(c)));
@@ -298,6 +300,12 @@ module bcf_egr_credit_sched
     if (pick_fire && c_shared) begin
       deficit_next[c_port][c_class] = deficit_next[c_port][c_class] - DEFICIT_W'(credit_cells);
     end
+    // A pass issued nothing, so its class gets the charge back
+    if (pass_valid && !csr.class_strict[pass_group[CLASS_W-1:0]]) begin
+      deficit_next[pass_group[LOCAL_VOQ_W-1:CLASS_W]][pass_group[CLASS_W-1:0]] =
+          deficit_next[pass_group[LOCAL_VOQ_W-1:CLASS_W]][pass_group[CLASS_W-1:0]]
+          + DEFICIT_W'(credit_cells);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -340,6 +348,8 @@ module bcf_egr_credit_sched
   logic                                                    basic_now;
   logic                                                    draw_now;
   logic                                                    fresh_now;
+  logic                                                    waiting_room;
+  logic                                                    waiting_draw;
   logic                                                    waiting_now;
   logic        [ SOURCES-1:0]                              candidates;
   logic        [ SOURCES-1:0]                              eligible;
@@ -349,7 +359,10 @@ module bcf_egr_credit_sched
   logic        [SOURCE_W-1:0]                              d_source;
   logic        [  FLOW_W-1:0]                              d_flow;
   logic                                                    d_fresh;
+  logic                                                    d_round;
+  logic                                                    d_alone;
   logic        [ GRANT_W-1:0]                              d_drawn;
+  logic                                                    d_reserve;
 
   always_comb begin
     head_now   = (HEAD_W + 2)'($signed(headroom[c_port]));
@@ -363,14 +376,17 @@ module bcf_egr_credit_sched
       end
     end
     // Every grant but the waiting flow's own leaves the waiting flow's claim untouched
-    head_other = head_now - (waiting_valid[c_port] ? ROOM_CELLS : '0);
+    head_other = head_now - wide(CLAIMS_W'(waiting_claim[c_port]));
     room_other = head_other > 0 ? head_other : '0;
     basic_now = head_other >= wide(CLAIMS_W'(credit_cells));
     draw_now = head_now >= 0
         && room_other + wide(CLAIMS_W'(reserve[c_port])) >= wide(CLAIMS_W'(credit_cells));
     fresh_now = head_other - wide(claims[c_port]) >= ROOM_CELLS;
-    waiting_now = head_now >= wide(CLAIMS_W'(credit_cells))
-        && head_now - wide(claims[c_port]) >= ROOM_CELLS;
+    waiting_room = head_now >= wide(CLAIMS_W'(credit_cells)) &&
+        head_now - wide(claims[c_port]) >= ROOM_CELLS;
+    waiting_draw = !holder_valid[c_port] && head_now >= 0 &&
+        head_now + wide(CLAIMS_W'(reserve[c_port])) >= wide(CLAIMS_W'(credit_cells));
+    waiting_now = waiting_room || waiting_draw;
   end
 
   logic [LOCAL_VOQ_W-1:0] c_group;
@@ -482,9 +498,20 @@ module bcf_egr_credit_sched
   always_comb begin
     d_flow  = {NODE_W'(d_source), c_group};
     d_fresh = !open[c_group][d_source] && !room[c_group][d_source];
+    d_alone = open_only;
+    d_round = !waiting_pick && !open_only;
     d_drawn = '0;
+    d_reserve = 1'b0;
     if (open_only && !basic_now) begin
       d_drawn = GRANT_W'(wide(CLAIMS_W'(credit_cells)) - room_other);
+    end
+    // Without room for a maximum-size packet, the waiting flow takes the free reserve for the
+    // packet it will open, which keeps its place against open packets that chain one into the next
+    if (waiting_pick && !waiting_room) begin
+      d_reserve = 1'b1;
+      if (head_now < wide(CLAIMS_W'(credit_cells))) begin
+        d_drawn = GRANT_W'(wide(CLAIMS_W'(credit_cells)) - head_now);
+      end
     end
   end
 
@@ -495,6 +522,8 @@ module bcf_egr_credit_sched
   logic                refused_found;
   logic [SOURCE_W-1:0] refused_source;
   logic                waiting_set;
+  logic [  FLOW_W-1:0] refused_flow;
+  logic                refused_written;
 
   always_comb begin
     logic [SOURCE_W-1:0] at;
@@ -513,29 +542,52 @@ module bcf_egr_credit_sched
         refused_source = SOURCE_W'(s);
       end
     end
+    // A flow whose row reports back in this cycle is left for the next try, since its new state
+    // is not in the mirror yet
+    refused_flow = {NODE_W'(refused_source), c_group};
+    refused_written = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (mirror_valid[b] && write_flow[b] == refused_flow) begin
+        refused_written = 1'b1;
+      end
+    end
     waiting_set = enable && c_valid && !waiting_valid[c_port] && !(basic_now && fresh_now)
-        && refused_found;
+        && refused_found && !refused_written;
   end
+
+  // The claim is a maximum-size packet less the waiting flow's outstanding cells. It starts at a
+  // whole packet and follows the flow's row from its next write.
+  function automatic logic [NEED_W-1:0] claim_less(logic [OUT_W-1:0] outstanding);
+    return outstanding >= OUT_W'(RESERVE_CELLS) ? '0 :
+        NEED_W'(RESERVE_CELLS) - NEED_W'(outstanding);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_valid <= '0;
       waiting_flow  <= '0;
+      waiting_claim <= '0;
     end else begin
       for (int p = 0; p < PORTS; p++) begin
         for (int b = 0; b < BANKS; b++) begin
-          if (mirror_valid[b] && write_flow[b] == waiting_flow[p]
-              && (!mirror[b].request || mirror[b].open || mirror[b].room)) begin
-            waiting_valid[p] <= 1'b0;
+          if (waiting_valid[p] && mirror_valid[b] && write_flow[b] == waiting_flow[p]) begin
+            if (!mirror[b].request || mirror[b].open || mirror[b].room) begin
+              waiting_valid[p] <= 1'b0;
+              waiting_claim[p] <= '0;
+            end else begin
+              waiting_claim[p] <= claim_less(mirror[b].outstanding);
+            end
           end
         end
       end
       if (pick_fire && waiting_pick) begin
         waiting_valid[c_port] <= 1'b0;
+        waiting_claim[c_port] <= '0;
       end
       if (waiting_set) begin
         waiting_valid[c_port] <= 1'b1;
-        waiting_flow[c_port]  <= {NODE_W'(refused_source), c_group};
+        waiting_flow[c_port]  <= refused_flow;
+        waiting_claim[c_port] <= NEED_W'(RESERVE_CELLS);
       end
     end
   end
@@ -547,6 +599,7 @@ module bcf_egr_credit_sched
   assign pick_flow = d_flow;
   assign pick_held = PENDING_W'(credit_cells) + (d_fresh ? PENDING_W'(RESERVE_CELLS) : '0);
   assign pick_drawn = d_drawn;
+  assign pick_reserve = d_reserve;
 
   assign clear_group = c_group;
   assign clear_source = d_source;
@@ -582,6 +635,8 @@ module bcf_egr_credit_sched
     pick.cells <= credit_cells;
     pick.drawn <= d_drawn;
     pick.fresh <= d_fresh;
+    pick.round <= d_round;
+    pick.alone <= d_alone;
   end
 
   // Assertions
@@ -591,11 +646,18 @@ module bcf_egr_credit_sched
   pick_draws_within_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_fire |-> 32'(d_drawn) <= 32'(reserve[c_port]) && d_drawn <= credit_cells);
-  draw_only_for_open :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_fire && d_drawn != '0 |-> c_open);
+  draw_only_for_open_or_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_fire && d_drawn != '0 |-> c_open || d_reserve);
+  reserve_taken_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_fire && d_reserve |-> !holder_valid[c_port] && waiting_pick);
   draw_only_by_holder :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_fire && d_drawn != '0 && holder_valid[c_port] |-> holder_flow[c_port] == d_flow);
+  waiting_claim_only_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !waiting_valid[c_port] |-> waiting_claim[c_port] == '0);
   waiting_pick_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire && waiting_pick |-> waiting_now);
   pick_within_share :
