@@ -509,6 +509,57 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - Spray starts its control rotation at link (node number modulo 12) after reset.
      - ``make test-spray`` (node 17 places its first control cell on link 5); ``make tb-refresh-incast``
        not run here
+   * - FU-11
+     - A node that sends only control cells after reset (the egress side of a single heavy flow, or a
+       source still waiting for grants) stops the top-level run on spray's spread_bounded assertion. The
+       floor and ceiling of the deficits applied only once a data cell had been placed, so the control
+       bytes carried every count away from the last choice without limit. With uneven reach the counts
+       could drift more than half the modulus apart and be compared the wrong way.
+     - Minor
+     - In fabric mode the floor and ceiling hold for every link from reset on, around zero until the
+       first data cell.
+     - ``make test-spray`` (6,000 cycles of control cells alone from reset, with a third of the links
+       reaching every node and the others half of them)
+   * - FU-12
+     - The 12 data queues of 31 cells of 2,048 bits fell below the register file's 32 rows, so the RAM
+       wrapper kept them as packed flops, about 764 Kbit, and Yosys took over 30 minutes to elaborate
+       bcf_spray.
+     - Serious
+     - The data queues are 129 cells deep, so 128 of them sit in the RAM wrapper, which tiles each queue
+       from 33 fakeregfile_128x64 macros. The head register still gives one cell to the link per cycle.
+     - ``make elab-bcf_spray`` (40 s), ``make test-spray``
+   * - FU-13
+     - Four nodes are reached by link 5 alone, and link 5 goes under XOFF while all four are ready. Their
+       bits fall in the same cycle and each sends its 17 late cells, 68 in all, into a queue with room for
+       17 past the fill line. Cells are dropped and spray's placement assertion fires.
+     - Serious
+     - The queues are sized from the late cells of all destinations that fall together, at most 71 by the
+       issue stage's limits, so a link holds at most 85 cells. A data cell that has a link in the mask and
+       up is never dropped, which an assertion checks with no exemption after link changes.
+     - ``make test-spray`` (four nodes on one link under XOFF, 70 cells queued, none lost; link 5 under XOFF
+       through ten falls of a node that it shares with link 6)
+   * - FU-14
+     - A mode change removes link 3 from the mask while its peer holds it under XOFF. The drain times out,
+       but spray had no way to empty the link's TX queues, so LINK:0C0E stayed 0 and the queued cells left
+       late on a link outside the mask.
+     - Serious
+     - bcf_spray takes a flush request per link. The link leaves the candidates, its offered cells are
+       withdrawn and both queues are emptied one cell per class and cycle, counted in LINK:0C0E. bcf_link
+       accepts a withdrawn offer but still checks that an offered cell never changes.
+     - ``make test-spray`` (41 cells held under XOFF on link 5 flushed in 42 cycles, every one counted and
+       none sent, and the link used again afterwards)
+   * - FU-15
+     - Two adapters joined in mesh mode. By the specification a link stopped starting cells up to 32
+       cycles after an XOFF word arrived, while the receiver promised no loss only for cells started within
+       24 cycles of its XOFF word leaving, with 64 words of room. Two adapters back to back could thus
+       overflow each other's RX FIFO with no wire delay at all, and a harness could not size its peer
+       model's delay.
+     - Minor
+     - The specification now gives what bcf_link does: a reaction within 4 cycles and 96 words of room,
+       enough for cells started up to 60 cycles after the XOFF word left, or 28 cycles of latency each way
+       between two adapters. Mesh mode lists what a peer model must do.
+     - ``make test-link`` (a peer reacting within 4 cycles behind 28 cycles each way, and the DUT starting
+       no cell of a class 4 cycles after an XOFF word reaches it)
 
 Review of bcf_voq_ctl
 ---------------------
@@ -569,9 +620,34 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
        the test's stand-in egress grants each packet 600 cycles after its enqueue, 97% of the turn-on
        messages have not reached the egress when the grant arrives.
      - Serious
-     - None in bcf_voq_ctl. Granting slow flows only while the grants since their report do not cover the
-       reported backlog, as for normal flows, would make the off message unnecessary.
+     - A slow flow whose grant equals its reported backlog is covered at the egress and turns off when its
+       outstanding falls to 0, so the source may leave out the off message (Status at the source and
+       Status at the egress). The egress rule is not yet built in bcf_egr_credit or the model, so
+       bcf_voq_ctl still sends the off message.
      - Not run at the top level (found by reasoning and by the small-packet unit test)
+   * - VR-6
+     - A single VOQ toward a model adapter stays normal. bcf_voq_ctl sent a status only when the status
+       changed or a slow backlog changed, so once the grants covered the backlog of the last report (or
+       SLOW_THRESHOLD cells after a vector reported the VOQ normal) the egress stopped granting and the VOQ
+       waited for the next refresh vector. The single-VOQ run on the RTL top delivered 0.9 Gb/s.
+     - Serious
+     - Each row counts the grants of a normal VOQ down from the backlog it last reported, starting from
+       SLOW_THRESHOLD after a vector, and the VOQ sends a status when the count reaches zero and it is
+       still normal, as the specification states under Status at the source.
+     - ``make test-voq_ctl`` (normal reports: a report after grants of 16 and 14 cells cover 30, none
+       after 16, one after SLOW_THRESHOLD cells following a vector and none a cell earlier, and at every
+       checkpoint no normal VOQ whose grants cover its last report), ``make tb-single-voq TB_DUT=rtl``
+   * - VR-7
+     - The control delivery bound asks for a CONTROL_BOUND of at least 2 x (1,360 + 1,200) = 5,120 cycles
+       with the fabric delay of the targets, but the register reset to 4,096. The harness runs at reset
+       values, and on an earlier RTL whose grants reached bcf_voq_ctl 3,500 to 5,300 cycles after issue
+       the egress wrote off 248 grants that had arrived, and flows whose reports then ran ahead of their
+       grant counts were never granted again.
+     - Serious
+     - CONTROL_BOUND resets to 5,120, which covers fabric delays of up to 1,200 cycles. A longer delay
+       bound needs a larger value.
+     - ``make test-top`` (reset value of 0x0060), ``make tb-uniform TB_DUT=rtl`` (EGR:0201 lost-grant
+       write-offs stay 0)
 
 Registers and resets
 --------------------
@@ -616,6 +692,32 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
      - The outputs, ``irq`` included, stay low until NODE_CFG is written. Causes are still recorded and
        show on ``irq`` once it is written.
      - ``make test-top`` (outputs checked every cycle before NODE_CFG)
+   * - RR-5
+     - A class-count change closes classes 4 to 7 with packets queued in them. The specification dropped
+       every grant for a closed VOQ, so a VOQ whose balance did not cover its backlog could not drain,
+       and every such change ran into DRAIN_TIMEOUT and a flush.
+     - Serious
+     - Closed VOQs take grants during the drain, as bcf_voq_ctl already did. Only grants for flushed
+       VOQs (until their next enqueue) and for disabled classes are dropped, and they are left out of
+       the received count, so the egress writes them off and its conservation holds.
+     - Not run (a drain that ends without a flush needs the class occupancy of bcf_ing_buf)
+   * - RR-6
+     - bcf_voq_ctl answers ING 0x0206 to 0x020C, which the ING table did not list, so software saw seven
+       undocumented counters where the specification promised ERROR. The register header also lacked
+       ING 0x020D, 0x020E and CTL 0x0010.
+     - Minor
+     - The ING table lists the seven counters, and the header has every index of the tables.
+     - Not run (found by reading each unit's table port against the tables)
+   * - RR-7
+     - The mode sequencer flushed bcf_voq_ctl while the multicast engine could still hand a copy job of a
+       flushed class to bcf_ing_buf. Freeing the multicast queue at the same time would let that job read
+       freed buffers.
+     - Serious
+     - The flushes of bcf_voq_ctl and of the multicast engine go out together, and bcf_ing_buf is flushed
+       only after both have reported done. A multicast packet admitted before the close and enqueued
+       after the engine's flush is not handed to the engine, and the flush of bcf_ing_buf frees it.
+       Admission stays closed through the apply cycle, so a disabled class never reopens for a cycle.
+     - ``make test-top`` (flushed class-count change); the multicast side not run yet
 
 Multicast
 ---------
@@ -654,10 +756,123 @@ and the packer without an outcome.
      - Moderate
      - The stream's vcount moves on by the whole copy when it is issued, so the egress sees a gap and
        resynchronizes on the next copy's first_seg.
-     - ``make test-ing_mcast`` (vcount of every copy), the cut itself not run yet
+     - ``make test-ing_mcast`` (vcount of every copy), ``make test-egr_reasm`` (a copy stopped after 5 of
+       its 13 cells and the next copy on its stream)
    * - MC-4
      - A copy to the adapter's own node had no stated outcome at the egress.
      - Minor
      - It is sent like any other copy and accepted under the incarnation rules, which the status vectors
        a node sends to itself satisfy. In mesh mode the own node is never ready and the copy is dropped.
      - ``make test-ing_mcast`` (copy to the own node issued), the egress side not run yet
+
+Ingress buffer
+--------------
+
+Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turned up these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IB-1
+     - At 512 VOQs and 2,048 buffers the link RAM and the cap flags are addressed by fewer bits than a
+       buffer number or a pointer row carries, so the reduced build leaves the upper bits unread and its
+       lint fails.
+     - Minor
+     - The cap flag port and its write row take the width of the bank's own rows. The link RAM addresses
+       keep the full buffer number and are asserted to lie inside the buffer count.
+     - ``make lint-top-pnr``, ``make test-ing_buf`` (both sizes)
+   * - IB-2
+     - ENABLE is cleared with packets queued in classes 4 to 7, then classes8 goes from 1 to 0. After
+       DRAIN_TIMEOUT the VOQ balances are returned, but the packets stay linked in their queues, ING:0100
+       stays 0, and once the classes come back the old packets leave behind new ones on new credit.
+     - Serious
+     - bcf_ing_buf takes the sequencer's flush request. A walk through the pointer pipeline empties every
+       queue of the flushed classes, counts its packets in ING:0100 and parks its chain, and a later pass
+       hands the chains to the dequeue engine to be freed.
+     - ``make test-ing_buf`` (flush phases, every buffer freed once, counts against the model),
+       ``make test-top`` once bcf_top wires the request
+   * - IB-3
+     - A flush that waited for the dequeue engine to free each chain, or for every open pick to close,
+       hangs with ENABLE at 0: the packer cannot send, the pick in progress cannot end, and the chains
+       queue up behind it.
+     - Serious
+     - Chains are parked in their pointer rows and handed out after ``flush_done``. A queue held open by a
+       pick is tried in at most three passes and is otherwise left unflushed, which the specification
+       states.
+     - ``make test-ing_buf`` (a pick stalled through the whole flush, and one released after the first
+       pass)
+   * - IB-4
+     - A change of class count always waits the whole DRAIN_TIMEOUT, because no unit reports that a
+       class holds nothing.
+     - Minor
+     - bcf_ing_buf reports ``classes_empty`` per class: no buffer held and no admitted packet on its
+       way in.
+     - ``make test-ing_buf`` (classes holding packets read not empty, flushed classes read empty)
+   * - IB-5
+     - Admission did not close for a mode change, so packets of a class being drained kept arriving and
+       the closed counter ING:0005 stayed 0.
+     - Moderate
+     - bcf_ing_seg takes two close masks per class, for the VOQs and for the multicast queues, and drops
+       a packet of a closed queue as reason 4.
+     - ``make test-ing_buf`` (closed packets counted in the flush phases)
+   * - IB-6
+     - A flush of the queues of classes while packets of those classes are still being written would
+       pass their queues before their enqueue and leave them queued.
+     - Moderate
+     - bcf_ing_buf counts the admitted packets of each class until their last beat and starts the walk
+       only when none of the flushed classes is on its way in.
+     - ``make test-ing_buf`` (flush requested right after the close, with traffic)
+   * - IB-7
+     - The next packet's first multicast job opens its queue as soon as it is accepted, while the job
+       that frees the packet before it is still walking. The open reaches the pointer row ahead of that
+       job's close and returns the old head, so the next copy reads buffers that are being freed.
+     - Serious
+     - The dequeue engine takes a first multicast job only once every freeing multicast job has sent
+       its close, which the pointer bank serves ahead of a later open.
+     - ``make test-ing_buf`` (multicast jobs, every buffer read only while it holds its packet)
+   * - IB-8
+     - Two copies of one packet share a queue index. A stop meant for the first copy, raised after its
+       walk has ended, lands on the second copy, which then ends early without a stop of its own.
+     - Moderate
+     - Rows of a copy carry a tag index that alternates from multicast job to multicast job, and a stop
+       ends a walk only when the oldest row on its way carries the walk's own tag.
+     - ``make test-ing_buf`` (stops during copies), found by reasoning
+   * - IB-9
+     - The packer would need a ready on its copy port, and bcf_ing_sched instantiates the packer, so the
+       two units could not land in either order without a port left open.
+     - Minor
+     - The copy is taken with the job's first row, the only multicast row with ``pkt_first`` set, so
+       bcf_ing_sched pops the engine's copy queue from the row handshake and the packer's copy inputs
+       default to no copy.
+     - ``make test-ing_sched`` (copies through a second packer, every cell checked)
+
+Egress
+------
+
+Measuring bcf_egr_reord at a link cut and following multicast copies through bcf_egr_reasm turned up
+these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - EG-2
+     - The specification did not say on which ports of the egress a multicast packet leaves, nor how a
+       copy stopped at its source or emptied by a full multicast share ends at the egress.
+     - Minor
+     - A multicast packet is followed in its own context {source, class} and leaves once, on the port its
+       cells carry (the TUSER port at the source), with no packet event and with its store cells freed as
+       multicast. A stopped or emptied copy is discarded as a gap and the next copy starts clean.
+     - ``make test-egr_reasm`` (multicast: whole, stopped, idle and emptied copies beside unicast packets
+       of the same source, every free checked for its multicast mark)

@@ -575,8 +575,17 @@ bcf_ing_deq follows these rules for multicast jobs:
 * A release walks the packet's link entries without reading the buffer and delivers no row.
 * A stop from the packer ends a copy at the row being read, and the last row delivered carries
   ``job_last``. A copy with ``free`` then walks the rest of the packet without reading, to free it.
+  Consecutive copies of one packet share a queue, so the dequeue engine tells the rows of one copy from
+  those of the next by a tag that alternates from job to job, and a stop meant for a copy whose rows are
+  still on their way never ends the copy after it.
+* When a unicast pick and a multicast job wait together between picks, they take turns.
 
-The packer takes one copy for every job with ``send``, in order, when the job's first row arrives.
+The multicast queue stays open in the pointer pipeline from a packet's first job to the job that frees
+it, so a mode-change flush passes over it meanwhile (see Mode changes).
+
+The packer takes one copy for every job with ``send``, in order, with the first row of the job. That row
+is the only multicast row with ``pkt_first`` set, so bcf_ing_sched pops the copy port when such a row is
+accepted by the packer, and the packer has no ready of its own on that port.
 
 =========  =====  ================================================================================
 Field      Width  Meaning
@@ -589,11 +598,51 @@ cells      6      Cells of the whole copy, 1 to 39
 =========  =====  ================================================================================
 
 The packer starts the copy in a new cell with first_seg 0 and closes its last cell with the packet, so
-a copy takes exactly ``cells`` cells unless it is stopped. It sends no job report for multicast rows,
-because multicast queues have no credit. The group mask is read through a port of bcf_ing_sched's group
-table (``bcf_group_req_t`` with a valid/ready handshake, answered in order by ``bcf_group_rsp_t`` with a
-valid and no ready, one or more cycles after the request). The engine never has more than four reads
-outstanding. A GROUPS access from software goes first, and a read of the engine in the same cycle waits.
+a copy takes exactly ``cells`` cells unless it is stopped. Its cells carry mcast 1, the copy's node, port
+and class, the node's next sequence numbers (shared with unicast cells to that node) and vcount + i. The
+packer neither reads nor writes a VOQ's cell count for them. It sends no job report and no pick close for
+multicast rows, because multicast queues have no credit. The group mask is read through a port of
+bcf_ing_sched's group table (``bcf_group_req_t`` with a valid/ready handshake, answered in order by
+``bcf_group_rsp_t`` with a valid and no ready, one or more cycles after the request). The engine never has
+more than four reads outstanding. A GROUPS access from software goes first, and a read of the engine in
+the same cycle waits.
+
+The ports of bcf_ing_buf and the packer that carry multicast are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 8 18 34
+
+   * - Unit
+     - Port
+     - Dir
+     - Type
+     - Meaning
+   * - bcf_ing_buf
+     - ``mcast_enq_valid``, ``mcast_enq``
+     - out
+     - 1, ``bcf_mcast_enq_t``
+     - Descriptor of a multicast packet, in the cycle of its enqueue
+   * - bcf_ing_buf
+     - ``mcast_full``
+     - in
+     - ``[CLASSES-1:0]``
+     - Multicast packets of class c are refused at admission while bit c is set
+   * - bcf_ing_buf
+     - ``mcast_job_valid``, ``mcast_job_ready``
+     - in, out
+     - 1 each
+     - Multicast job handshake of the dequeue engine
+   * - bcf_ing_buf
+     - ``mcast_job``
+     - in
+     - ``bcf_mcast_job_t``
+     - The job
+   * - bcf_ing_pack
+     - ``copy_valid``, ``copy``
+     - in
+     - 1, ``bcf_mcast_copy_t``
+     - The copy at the head of the engine's copy queue, popped with the copy's first row
 
 Credit protocol
 ---------------
@@ -636,6 +685,13 @@ reported backlog of 511 means 511 cells or more, and the egress then grants a no
 in flight, so a single VOQ can reach 400 Gb/s. A
 VOQ is eligible to send while it holds data and a positive balance. Its cells each use one cell of balance.
 
+A slow VOQ that one grant turns off may leave out the off message when the grant's cells equal the backlog
+of its last report, status message or vector entry. The egress turns such a flow off by itself (see Status
+at the egress). A one-packet VOQ then costs one status message and one grant instead of two status messages
+and one grant, which matters because small packets spread over all VOQs make one such job per packet. If a
+later grant finds the VOQ still off after such an omission, the VOQ sends the off message after all, so that
+the extra grants of the slow rows stop.
+
 A status message is handed to bcf_ctl within 16,640 cycles of the event that changed the status, counting
 only the cycles in which bcf_ctl can take a message from bcf_voq_ctl. Each VOQ has at most one status
 change waiting, and the bound is approached only when statuses change faster than bcf_ctl takes them, for
@@ -668,6 +724,14 @@ The egress keeps, per flow, the status and backlog of the latest status message.
 status, and if it changes the status it also marks the backlog unknown. A flow never heard from is off.
 Messages carry no order, so an old status message can overtake a newer one. The wrong status then lasts at
 most until the next vector arrives, that is REFRESH_PERIOD plus the control latency.
+
+A slow flow is covered once a grant issued to it equals its backlog, taken as 1 when the backlog is known
+only from a vector. A covered flow turns off when its outstanding falls to 0, as if an off message had
+arrived, and until then the slow rows of the grant table apply to it as before, so only the timeout rule
+can grant it again. A status message or vector entry that arrives meanwhile sets the flow's status as
+usual. For example, a VOQ reports slow with a backlog of 1, gets a grant of 1 cell and sends its cell. The
+egress turns the flow off when that cell is consumed, and the source sends no off message. The egress must
+apply this rule, while leaving out the off message is the source's choice.
 
 Grants
 ~~~~~~
@@ -739,8 +803,8 @@ and the port holds only its rate times the round trip in the store, which leaves
 the other ports.
 
 At most one grant is issued per cycle. The source adds each grant it accepts to its balance and its
-received count. A grant for a VOQ that is closed by a mode change, flushed, or of a class that is not
-active is dropped and counted, and it is not added to the received count, so the egress will find it lost.
+received count. A grant for a VOQ that is flushed by a mode change, or of a class that is not active,
+is dropped and counted, and it is not added to the received count, so the egress will find it lost.
 
 Store gate and open packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -811,9 +875,9 @@ has either reached the source or been lost by the time the report is sent. When 
 more, or the flow is busy, the rule waits for a quieter report or leaves the loss to the backstop.
 
 The 512-cell limit keeps the 10-bit count unambiguous. A flow is busy when it is granted 512 cells within
-the copy's age, which is up to 2 x CONTROL_BOUND, that is about 54 Gb/s at a CONTROL_BOUND of 4,096 and 43
-Gb/s at 5,120. Note also that d is the loss less the cells the source has received of grants issued after
-the copy. A flow that keeps running has received such grants by the time it reports, so its loss is found
+the copy's age, which is up to 2 x CONTROL_BOUND, that is about 43 Gb/s at the reset value of 5,120. Note
+also that d is the loss less the cells the source has received of grants issued after the copy. A flow
+that keeps running has received such grants by the time it reports, so its loss is found
 only from a report sent once it has been quiet for about CONTROL_BOUND. Until then the lost cells stay
 outstanding and hold part of its FLOW_LIMIT, so a flow at full rate keeps a lost grant while it runs.
 
@@ -842,9 +906,9 @@ and the fabric share that time:
   one control cell at a time from the 12 links and hands on one grant and one other message per cycle, so
   its worst case is a full cell of 60 messages on every link at once.
 
-CONTROL_BOUND must therefore be at least 2 x (1,360 + the fabric delay bound). The reset value of 4,096
-covers a fabric delay of up to 688 cycles, and a fabric with delays of up to 1,200 cycles needs 5,120. A
-late grant would be written off as lost while its cells are on their way, and those cells would then
+CONTROL_BOUND must therefore be at least 2 x (1,360 + the fabric delay bound). The reset value of 5,120
+covers the fabric delay of up to 1,200 cycles that the targets assume, and a fabric with a longer delay
+bound needs a larger value. A late grant would be written off as lost while its cells are on their way, and those cells would then
 arrive as late cells. A dropped grant is found lost instead, and a dropped report is repaired by the next
 vector. Control held under XOFF for longer than the bound can still make grants late.
 
@@ -952,10 +1016,11 @@ therefore cost one timeout and not one each. The skip happens between REORDER_TI
 same skip. Entries that hold cells are released in order and missing ones are skipped until the cell fits.
 Each skipped entry is counted and raises IRQ_REORDER_SKIP.
 
-A multicast cell that finds MCAST_SHARE cells of the store already holding multicast cells is recorded as
-an empty entry. A cell that finds no free store cell at all (possible only for late cells) is recorded the
-same way. An empty entry is released like a cell that carries nothing, so its sequence number is not waited
-for. Both are counted.
+A multicast cell goes into the window of its source like any other cell, because multicast and unicast
+cells of a source share its sequence numbers. A multicast cell that finds MCAST_SHARE cells of the store
+already holding multicast cells is recorded as an empty entry. A cell that finds no free store cell at all
+(possible only for late cells) is recorded the same way. An empty entry is released like a cell that
+carries nothing, so its sequence number is not waited for. Both are counted.
 
 Two links can deliver cells of one source in the same cycle. They are taken in either order, and the
 outcome is the same because only the sequence number places a cell.
@@ -988,6 +1053,18 @@ first_seg 0xFF that reaches a context that is not synchronized is dropped whole.
 context starts unsynchronized in the same way and takes the vcount of the first cell it uses. A loss of
 exactly a multiple of 256 cells of one VOQ leaves no vcount gap, and the segment header checks then catch most
 cases.
+
+A multicast packet is followed in the multicast context {source, class} of its cells, apart from every
+unicast flow of the source, so a copy in progress never breaks a unicast packet of the same port and
+class. It leaves on the port that its cells carry, which is the egress port that TUSER gave at the
+source, so every node of the group sends the packet on that port number and on no other. It is queued
+with the unicast packets of that port and class, leaves in order of completion like them and has
+TUSER.mcast set.
+A multicast packet makes no packet event toward bcf_egr_credit, and the store cells it frees are marked
+as multicast, so the open packets and the store use of the unicast flows never count it. A copy that
+was stopped at its source leaves a partial packet, and the next copy on its stream shows a vcount gap,
+so the partial packet is discarded as a gap and the next copy is taken from its first_seg of 0. A copy
+with an empty entry is discarded the same way.
 
 The idle time of an open packet counts only while its flow has credit outstanding or its status at the
 egress is off. A packet that waits for credit therefore keeps its cells however long it waits. For a
@@ -1032,8 +1109,14 @@ never compares the deficits of two groups, which drift apart when the peers get 
 that is down follows the smallest deficit of its group, and a link whose peer changes starts at the
 smallest deficit of the other links of its new group.
 
-Each link has a data queue of 31 cells and a control queue of 4 cells. Each link queue sends control cells
+Each link has a data queue of 129 cells and a control queue of 4 cells. Each link queue sends control cells
 ahead of data cells at each cell boundary, and a due link-control word goes ahead of both.
+
+When a mode change flushes the TX queues of a link (step 3 of Mode changes), spray takes the link out of
+the candidates and out of the ready and reach vectors, withdraws the cells it offers to the link and
+drops one data and one control cell per cycle. Both queues are empty at most 131 cycles after the flush
+request, and the link is used again from the next cycle. The dropped cells are counted in LINK:0C0E and
+raise no interrupt of their own. A cell that the link had already started finishes.
 
 The ready bit of destination d, ``ready_vec[d]``, is 1 when some link that is set in the mask, up, reaches d
 and is not XOFF for data holds at most 2 data cells. It counts the cells that spray accepted up to two
@@ -1055,16 +1138,20 @@ has fallen. The data queues are sized from two bounds on the cells between that 
 * From the first cycle in which ``ready_vec[d]`` is 0, spray accepts at most 17 more data cells for d: the
   6 the packer may hold, one for the open cell of the job being packed, and the 10 that the issue stage
   lets bcf_ing_buf read ahead for one destination.
+* However many bits fall in one cycle, spray accepts at most 71 more data cells for all of those
+  destinations together: the 6 in the packer, the open cell, and 4 rows for each of the 16 jobs that the
+  issue stage can have in flight, which are the rows bcf_ing_buf may have read before the stop reached it.
 
 On top of these come at most three cells that the bit the scheduler read had not yet counted. A cell that
 passed the check therefore finds a link without XOFF that holds at most 2 + 3 + 5 = 10 cells, below the fill
 line, unless that link went under XOFF meanwhile, in which case the cell takes room past the fill line. The
-other destinations' cells stop at the fill line, so the late cells of a destination whose bit fell fill its
-link to at most 11 + 3 + 17 = 31 cells. A data cell thus always finds room, and a long XOFF on the only link
-toward one node keeps that node's cells in its queue while the other nodes' cells go on at their own rate.
-The bounds hold for one destination's late cells per link. When several destinations whose bits fell share a
-link and every other link they reach is past the fill line, their late cells can together overflow it, and
-the cell is dropped and counted.
+other destinations' cells stop at the fill line. When the bits of several destinations fall together
+because the one link they share filled up or went under XOFF, their late cells can all land on that link,
+which then holds at most 11 + 3 + 71 = 85 cells. The queues are deeper than that because the 128-row
+register file behind each one costs the same at any depth above 32. A data cell thus always finds room, and
+a data cell is dropped only when no link in the mask and up reaches its destination. A long XOFF on the
+only link toward one node keeps that node's cells in its queue while the other nodes' cells go on at their
+own rate.
 
 Links
 -----
@@ -1075,7 +1162,7 @@ Transmit
 A link sends its queued cells word by word. It inserts a link-control word when its XOFF state changes
 and at least every KEEPALIVE_INTERVAL cycles, at the first word boundary after KEEPALIVE_INTERVAL - 32 cycles
 since the previous one started. A link that has received XOFF for a class starts no new cell of that class
-later than 32 cycles after the link-control word arrived. The cell in progress always finishes, and
+later than 4 cycles after the link-control word arrived. The cell in progress always finishes, and
 link-control words are never held back by XOFF.
 
 A link sends link-control words whether or not it is up, set in the mask or enabled, as soon as NODE_CFG has
@@ -1109,10 +1196,11 @@ that follows the header of a cell belongs to it. A cell is discarded and counted
 
 A good cell goes to the RX FIFO of its class, data or control. Every good cell is accepted whether the link
 is up or not. A link raises XOFF for a class at a FIFO threshold that leaves room for the round trip. No
-cell is lost as long as no cell of that class starts on ``rx_data`` later than 24 cycles after our
-link-control word with XOFF set left ``tx_data``. The threshold is 64 words of free room, and a link
-partner with a longer round trip needs a larger one. A cell that finds its FIFO full anyway is dropped and
-counted.
+cell is lost as long as no cell of that class starts on ``rx_data`` later than 60 cycles after our
+link-control word with XOFF set left ``tx_data``. That covers a partner that reacts within 4 cycles, as
+an adapter does, behind 28 cycles of wire and PCS latency each way. The threshold is 96 words of free
+room, and a link partner with a longer round trip needs a larger one. A cell that finds its FIFO full
+anyway is dropped and counted.
 
 Keepalive and reachability
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1139,36 +1227,78 @@ Mesh mode
 ~~~~~~~~~
 
 In mesh mode (``mode`` 1 in MODE) two or three adapters are joined directly, without fabric elements. Each
-link is wired in both directions to one link of one peer adapter. The split of the 12 links among the peers
-is free, and each adapter learns it from the link-control words, so a testbench can wire links 0 to 5 to
-one peer and 6 to 11 to the other, or all 12 to a single peer. A peer's share of the payload rate follows
-its share of the links, which makes 324 Gb/s of cell payload for a peer with six links.
+link is wired in both directions to one link of one peer adapter, and the links toward one peer form that
+peer's group. Spray spreads a peer's data cells over its group by byte deficit and rotates its control
+cells over the same links, exactly as in fabric mode but with the deficits of each group kept level by
+themselves. A peer's share of the payload rate follows its share of the links, so a peer with six links
+gets 324 Gb/s of cell payload.
 
-Everything on a link works as in fabric mode. Each adapter sends link-control words with sender 0, its own
-node, reach_valid 0 and reach 0, at least every KEEPALIVE_INTERVAL cycles and whenever its XOFF state
-changes, and it follows the XOFF rules of Transmit and Receive. A testbench model of a peer adapter must do
-the same, and its wire and PCS delay must leave room for the XOFF round trip given under Receive.
+The split of the 12 links among the peers is free, and each adapter learns it from the link-control
+words. Nothing is configured per link. For three adapters (nodes 0, 1 and 2) a testbench can wire them as
+follows, and with two adapters all 12 links go to the one peer.
 
-A link's reachability is the node of the latest good link-control word from an adapter. Words from a fabric
-element give no reachability in mesh mode, and a change of mode clears reachability until the next word
-arrives. So ``ready_vec`` has bits only for the peers, and a packet for any other node is dropped at the
-ingress as an unready destination. Cells and messages keep their formats, and sequence numbers,
-incarnations, credit and reordering work per pair of adapters as in fabric mode. An adapter never forwards
-a cell. A cell that arrives for another node is dropped and counted like one misrouted by a fabric element.
+=============  ==================  ==================
+Node 0 links   Far end             Far-end links
+=============  ==================  ==================
+0 to 5         node 1              0 to 5
+6 to 11        node 2              0 to 5
+=============  ==================  ==================
+
+Links 6 to 11 of node 1 then go to links 6 to 11 of node 2. A link must not be looped back to its own
+adapter, since its words would make the adapter reach itself.
+
+Everything on a link works as in fabric mode, so a testbench model of a peer adapter must behave like an
+adapter on each of its links:
+
+* send link-control words with sender 0, its own node, reach_valid 0, reach 0 and a correct CRC, at least
+  every KEEPALIVE_INTERVAL cycles and whenever its XOFF state changes;
+* raise XOFF for a class by the rule of Receive, and stop starting cells of a class within 4 cycles of an
+  XOFF word from us, with at most 28 cycles of wire and PCS latency each way;
+* send cells with our node as dst, its own node as src, its own incarnation and sequence numbers per
+  destination, and take our cells as a remote adapter does in fabric mode.
+
+A link comes up as in Keepalive and reachability, after LINK_UP_WORDS good words and a good link-control
+word. Its reachability is then the node of the latest good link-control word from an adapter, one bit in
+the reach gauge (LINK index 0x80). A word from a fabric element gives no reachability in mesh mode, and a
+change of mode clears the reachability of every link until its next word arrives. A link whose words
+name another node moves to that node's group and starts at the smallest deficit of its new group's
+other links. A link that goes down leaves its group, and the group goes on with the links it has left.
+
+``ready_vec`` and ``reach_vec`` therefore have bits only for the peers. A packet for any other node is
+dropped at the ingress as an unready destination, and a multicast copy for a node that is not a peer is
+dropped as under Multicast. Cells and messages keep their formats, and sequence numbers, incarnations,
+credit, refresh vectors and reordering work per pair of adapters as in fabric mode. An adapter never
+forwards a cell. A cell that arrives for another node is dropped and counted like one misrouted by a
+fabric element.
+
+A testbench enters mesh mode after NODE_CFG by writing ``mode`` 1 into MODE_SHADOW and setting
+MODE_CTRL.REQUEST, then waits for MODE_CTRL.BUSY to clear and for LINK_UP and the READY bits of the peers
+before it sends traffic. It can check the following:
+
+* every data and control cell for a peer leaves on a link of that peer's group;
+* within each group the bytes of data and control cells sent per link stay within two cells (512 bytes)
+  of each other over any stretch of steady traffic;
+* nothing is sent to a node that is not a peer, and no cell is lost while the XOFF rules are kept;
+* every packet is delivered once and in order per source, port and class.
 
 Mode changes
 ------------
 
 Software writes new values into MODE_SHADOW and LINK_MASK_SHADOW and sets MODE_CTRL.REQUEST. The mode
-sequencer then runs these steps, with MODE_CTRL.BUSY set throughout:
+sequencer in bcf_regs then runs these steps, with MODE_CTRL.BUSY set throughout:
 
-1. Close. Admission closes for the affected queues, and their packets are dropped as closed. Spray stops
-   using links that leave the mask.
-2. Drain. The sequencer waits until the affected VOQs and TX queues are empty.
-3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, what is left is discarded and counted, the
-   balances of flushed VOQs are returned, and MODE_CTRL.FLUSHED is set.
+1. Close. Admission closes for the classes of the affected queues from the cycle after the REQUEST write,
+   and their packets are dropped as closed (ING:0005). Spray stops using links that leave the mask.
+2. Drain. The sequencer waits until bcf_ing_buf holds no buffer of an affected class and the TX queues of
+   the affected links are empty. Closed VOQs still take grants, since they drain only with credit.
+3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, MODE_CTRL.FLUSHED is set and what is left is
+   discarded and counted. The TX queues of the affected links are emptied (LINK:0C0E). bcf_voq_ctl clears
+   the backlog of the affected VOQs and returns their balances, and the multicast engine drops its
+   descriptors of the affected classes. Once both have finished, bcf_ing_buf frees every packet still
+   queued in those classes (ING:0100). A multicast packet admitted before the close that reaches its
+   queue after the engine's flush is not handed to the engine, and this flush frees it.
 4. Apply. All new values take effect together in one cycle.
-5. Reopen. Admission reopens, BUSY clears and IRQ_MODE_DONE is raised.
+5. Reopen. Admission reopens in the next cycle, BUSY clears and IRQ_MODE_DONE is raised once.
 
 ==========================  ======================================================================================
 Change                      Affected
@@ -1180,9 +1310,96 @@ link_mask                   TX queues of links that leave the mask
 mode                        every queue and every TX queue, and reachability is learned again
 ==========================  ======================================================================================
 
+A request that affects nothing goes straight to the apply step, so BUSY is set for one cycle. A change of
+mode keeps every link in use during the drain, because the VOQs drain through them and the credit protocol
+needs its control cells. Its TX queues count as drained at the first cycle in which all of them are empty
+together.
+
 The class count only concerns the ingress. The egress keeps serving all 8 classes. A grant that arrives for
-a closed, flushed or disabled VOQ is dropped and counted. REORDER_TIMEOUT and every other register take
-effect at once, without the sequencer.
+a flushed or disabled VOQ is dropped and counted (ING:0201) and is not added to the received count, so the
+egress writes it off as lost and its credit stays accounted for. A VOQ counts as flushed from the flush
+until its next enqueue. REORDER_TIMEOUT and every other register take effect at once, without the
+sequencer.
+
+Close, drain and flush at the ingress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer closes queues at bcf_ing_seg with two class masks, one for the unicast VOQs and one for the
+multicast queues, so a change of class count sets bits 4 to 7 of both and a change of mode sets all of
+them. A packet whose queue is closed at its first beat is dropped as closed (reason 4, ING:0005). Packets
+admitted before the close are still written and enqueued, and they belong to the drain.
+
+bcf_ing_buf tells the sequencer, for each class, when it holds no buffer of that class and no admitted
+packet of the class is still on its way in (``classes_empty``). The bit counts the VOQs and the multicast
+queue of the class together, and a buffer being freed in the background still counts. A drain of classes
+ends as soon as every affected class reads empty, so it waits for DRAIN_TIMEOUT only when packets are
+held, for example while ENABLE is 0.
+
+The flush request names classes (``bcf_voq_flush_t``). bcf_ing_buf first waits until no admitted packet of
+those classes is on its way in. It then steps through the VOQs of the classes, node by node, and after them
+through their multicast queues, one queue per cycle in which the queue's pointer bank has nothing else
+to do. A queue that holds packets is emptied at once, and its packets, a partly sent head packet
+included, are added to ING:0100. Its chain of buffers is parked in the queue's pointer row, so the queue
+can take new packets right away. A queue that a pick holds open is passed over, and the walk is repeated
+while a pass has met an open queue, three passes at most. The pick reads what it was granted, and the
+next pass flushes the rest. ``flush_done`` is raised for one cycle after the last pass. With 8,192 VOQs a
+pass over four classes takes about 4,100 cycles.
+
+A pick can stay open for as long as its rows cannot leave, for example while ENABLE is 0 or every link
+is under XOFF. Its queue is then left as it is after the third pass, and its packets are sent once the
+rows move again, later than the change. The flush never waits for a pick beyond those passes, so a
+stalled fabric cannot hold up a mode change.
+
+After ``flush_done`` a last pass hands the parked chains to the dequeue engine, which frees each one
+between picks in the way it frees cut packets. The buffers count as used, and against their class, until
+they are free, so ``classes_empty`` rises only then. This pass waits for the dequeue engine, and the next
+flush request is taken only when it has ended.
+
+The queues must be closed before the flush is requested, because a packet admitted after its queue has
+been passed stays queued. The multicast queues of a class may be flushed only once the replication
+engine has reported its own flush done (see Multicast), so bcf_top sends the request to bcf_ing_buf
+after that report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 8 18 36
+
+   * - Unit
+     - Port
+     - Dir
+     - Type
+     - Meaning
+   * - bcf_ing_seg
+     - ``close_voq``
+     - in
+     - ``[CLASSES-1:0]``
+     - Unicast VOQs of class c are closed while bit c is set
+   * - bcf_ing_seg
+     - ``close_mcast``
+     - in
+     - ``[CLASSES-1:0]``
+     - The multicast queue of class c is closed while bit c is set
+   * - bcf_ing_buf
+     - ``flush_valid``, ``flush_ready``
+     - in, out
+     - 1 each
+     - Flush request, taken when both are high. Ready is low from a request until the parked chains
+       have all been handed out
+   * - bcf_ing_buf
+     - ``flush``
+     - in
+     - ``bcf_voq_flush_t``
+     - Classes whose VOQs and multicast queues are flushed
+   * - bcf_ing_buf
+     - ``flush_done``
+     - out
+     - 1
+     - One-cycle pulse after the last marking pass
+   * - bcf_ing_buf
+     - ``classes_empty``
+     - out
+     - ``[CLASSES-1:0]``
+     - Bit c is set while no buffer of class c is held and no admitted packet of class c is on its way in
 
 Errors
 ------
@@ -1210,7 +1427,7 @@ the tables are listed under Tables and counters.
      - the packet
      - ING:0303
      - IRQ_DROP
-   * - Grant for a closed, flushed or disabled VOQ
+   * - Grant for a flushed or disabled VOQ
      - the grant
      - ING:0201
      - IRQ_DROP
@@ -1323,6 +1540,10 @@ Where two events meet on one address or resource, the outcome is as follows.
      - The new value applies from the next cycle to everything, the cells already waiting included.
    * - A GROUPS write while the group is being replicated
      - Each packet uses the mask it read, old or new, for all of its copies.
+   * - A mode-change flush of a queue that a pick holds open
+     - The pick reads the rows it was granted, and the next pass of the flush takes what is left once the
+       pick has closed the queue. A pick still open after the third pass keeps its queue unflushed. Every
+       packet is either sent or counted in ING:0100, never both.
    * - A grant and a flush for one VOQ
      - The order is free. Either the grant is applied and returned by the flush, or it is dropped and
        counted. Conservation holds both ways.
@@ -1454,7 +1675,7 @@ Register map
    * - 0x0060
      - CONTROL_BOUND
      - RW
-     - [15:0] ``control_bound``, cycles (4,096)
+     - [15:0] ``control_bound``, cycles (5,120)
    * - 0x0064
      - FLOW_LIMIT
      - RW
@@ -1626,11 +1847,18 @@ Index    Owner           Content
 0x0100   bcf_ing_buf     Packets flushed by a mode change
 0x0101   bcf_ing_buf     Gauge: free buffers in [15:0], used buffers in [47:32], same cycle
 0x0200   bcf_voq_ctl     Grant cells accepted
-0x0201   bcf_voq_ctl     Grants dropped: VOQ closed, flushed or disabled
+0x0201   bcf_voq_ctl     Grants dropped: VOQ flushed or disabled
 0x0202   bcf_voq_ctl     Cells returned
 0x0203   bcf_voq_ctl     Balance cells cleared at peer restarts
 0x0204   bcf_voq_ctl     Status messages sent
 0x0205   bcf_voq_ctl     Vector messages sent
+0x0206   bcf_voq_ctl     Grants dropped: not a grant, or VOQ outside the build
+0x0207   bcf_voq_ctl     Events dropped: queue outside the build, or a bank's event queue full
+0x0208   bcf_voq_ctl     Events that would take a balance below 0 (balance held at 0)
+0x0209   bcf_voq_ctl     Events that would take a backlog below 0 (backlog held at 0)
+0x020A   bcf_voq_ctl     Status messages deferred to the resend queue
+0x020B   bcf_voq_ctl     Eligibility events deferred to the retry queue
+0x020C   bcf_voq_ctl     Eligibility events sent to bcf_ing_sched
 0x020D   bcf_voq_ctl     Messages discarded: node not reachable
 0x020E   bcf_voq_ctl     Return cells discarded: node not reachable
 0x0300   bcf_ing_sched   Unicast data cells sent

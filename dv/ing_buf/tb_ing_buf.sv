@@ -21,10 +21,12 @@ module tb_ing_buf;
   localparam int unsigned SEG_BAD_PORT = 'h0002;
   localparam int unsigned SEG_BAD_CLASS = 'h0003;
   localparam int unsigned SEG_UNREADY = 'h0004;
+  localparam int unsigned SEG_CLOSED = 'h0005;
   localparam int unsigned SEG_BAD_KEEP = 'h0006;
   localparam int unsigned SEG_BAD_LENGTH = 'h0007;
   localparam int unsigned SEG_REFUSED = 'h0008;
   localparam int unsigned SEG_CUT = 'h0009;
+  localparam int unsigned BUF_FLUSHED = 'h0100;
   localparam int unsigned BUF_GAUGE = 'h0101;
 
   // Internal counts of bcf_ing_buf, read through the hierarchy
@@ -38,6 +40,7 @@ module tb_ing_buf;
     FATE_PORT,
     FATE_CLASS,
     FATE_UNREADY,
+    FATE_CLOSED,
     FATE_KEEP,
     FATE_LENGTH,
     FATE_ABORT_KEEP,
@@ -63,6 +66,13 @@ module tb_ing_buf;
   logic [KEEP_W-1:0] s_axis_tkeep;
   bcf_in_user_t s_axis_tuser;
   logic [NODES-1:0] ready_vec;
+  logic [CLASSES-1:0] close_voq, close_mcast, mcast_full, classes_empty;
+  logic mcast_enq_valid;
+  bcf_mcast_enq_t mcast_enq;
+  logic flush_valid, flush_ready, flush_done;
+  bcf_voq_flush_t flush;
+  logic mcast_job_valid, mcast_job_ready;
+  bcf_mcast_job_t mcast_job;
   logic adm_req_valid, adm_rsp_valid;
   bcf_adm_req_t adm_req;
   bcf_adm_rsp_t adm_rsp;
@@ -93,6 +103,8 @@ module tb_ing_buf;
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
       .ready_vec    (ready_vec),
+      .close_voq    (close_voq),
+      .close_mcast  (close_mcast),
       .adm_req_valid(adm_req_valid),
       .adm_req      (adm_req),
       .adm_rsp_valid(adm_rsp_valid),
@@ -121,14 +133,25 @@ module tb_ing_buf;
       .beat          (beat),
       .enq_valid     (enq_valid),
       .enq           (enq),
+      .mcast_enq_valid(mcast_enq_valid),
+      .mcast_enq     (mcast_enq),
+      .mcast_full    (mcast_full),
       .job_valid     (job_valid),
       .job_ready     (job_ready),
       .job           (job),
       .job_stop_valid(job_stop),
+      .mcast_job_valid(mcast_job_valid),
+      .mcast_job_ready(mcast_job_ready),
+      .mcast_job     (mcast_job),
       .row_valid     (row_valid),
       .row_ready     (row_ready),
       .row           (row),
       .cut_valid     (cut_valid),
+      .flush_valid   (flush_valid),
+      .flush_ready   (flush_ready),
+      .flush         (flush),
+      .flush_done    (flush_done),
+      .classes_empty (classes_empty),
       .tbl_req_valid (tbl_req_valid),
       .tbl_req       (tbl_req),
       .tbl_rsp_valid (buf_rsp_valid),
@@ -186,6 +209,8 @@ module tb_ing_buf;
   int job_cells_max = 16;
   int allowance_min = 1;
   int allowance_max = 40;
+  int mcast_pct = 6;
+  bit mcast_on = 1'b0;
   bit sched_on = 1'b1;
   int picks_ahead = 4;
   bit allowance_backlog = 1'b0;
@@ -227,8 +252,10 @@ module tb_ing_buf;
       return FATE_PORT;
     if (int'(p.user.tc) >= classes) return FATE_CLASS;
     if (!p.user.mcast && !ready_vec[p.user.node]) return FATE_UNREADY;
+    if (p.user.mcast ? close_mcast[p.user.tc] : close_voq[p.user.tc]) return FATE_CLOSED;
     if (p.keep_fault == 0) return FATE_KEEP;
     if (p.beats == 1 && p.len < PKT_MIN) return FATE_LENGTH;
+    if (p.user.mcast && mcast_full[p.user.tc]) return FATE_REFUSED;
     for (int index = 1; index < p.beats; index++) begin
       if (index == p.keep_fault) return FATE_ABORT_KEEP;
       if (index >= int'(MAX_BEATS)) return FATE_ABORT_LENGTH;
@@ -263,7 +290,7 @@ module tb_ing_buf;
             classes - 1
         ),
         $urandom_range(
-            15) == 0
+            99) < mcast_pct
     );
   endfunction
 
@@ -388,7 +415,17 @@ module tb_ing_buf;
         end
         p.enq_cycle = cycle;
         q_list[p.queue].push_back(p.id);
+        if (mcast_enq_valid != p.user.mcast) begin
+          fail($sformatf("packet %0d: multicast descriptor %0d", p.id, mcast_enq_valid));
+        end else if (mcast_enq_valid && (int'(mcast_enq.tc) != p.tc
+            || mcast_enq.port != p.user.port || mcast_enq.group != p.user.group
+            || int'(mcast_enq.len) != p.len)) begin
+          fail($sformatf("packet %0d: multicast descriptor %0d/%0h/%0h/%0d", p.id, mcast_enq.tc,
+                         mcast_enq.port, mcast_enq.group, mcast_enq.len));
+        end
       end
+    end else if (rst_n && mcast_enq_valid) begin
+      fail("multicast descriptor without an enqueue");
     end
   end
 
@@ -402,12 +439,21 @@ module tb_ing_buf;
   endclass
 
   class Job;
-    Pick pick;
-    int  cells;
-    bit  last;
-    bit  first;
-    int  used;
-    int  rows;
+    Pick   pick;
+    int    cells;
+    bit    last;
+    bit    first;
+    int    used;
+    int    rows;
+    // Multicast jobs: the packet, what the job does and how far its copy has come
+    bit    mcast;
+    Packet packet;
+    bit    mcast_first;
+    bit    send;
+    bit    free;
+    int    offset;
+    bit    stopped;
+    int    rows_after_stop;
   endclass
 
   Job to_issue[$];
@@ -418,13 +464,23 @@ module tb_ing_buf;
   int row_shown_cycle;
   bit row_shown;
 
+  // Classes whose queues get no new pick, while a flush is on its way
+  logic [CLASSES-1:0] hold_classes = '0;
+
+  function automatic int class_of(input int queue);
+    return queue >= int'(CFG.voqs) ? queue - int'(CFG.voqs) : queue % int'(CLASSES);
+  endfunction
+
   function automatic int backlog_queue();
     int start;
     start = $urandom_range(QUEUES - 1);
     for (int step = 0; step < int'(QUEUES); step++) begin
       int queue;
       queue = (start + step) % QUEUES;
-      if (!q_busy[queue] && q_list[queue].size() != 0) return queue;
+      if (!q_busy[queue] && q_list[queue].size() != 0 && !hold_classes[class_of(queue)]
+          && !(mcast_on && queue >= int'(CFG.voqs))) begin
+        return queue;
+      end
     end
     return -1;
   endfunction
@@ -560,6 +616,49 @@ module tb_ing_buf;
     return q_list[queue].size() != 0 && pkts[q_list[queue][0]].enq_cycle < limit;
   endfunction
 
+  // A copy delivers its packet whole, unless a stop ends it a few rows later
+  int copies = 0;
+  int copy_stops = 0;
+
+  task automatic check_copy_row(input Job current);
+    Packet p;
+    int left;
+    int bytes;
+    p = current.packet;
+    left = p.len - current.offset;
+    bytes = left > int'(ROW_BYTES) ? ROW_BYTES : left;
+    if (int'(row.queue) != MCAST_QUEUE_BASE + p.tc) begin
+      fail($sformatf("copy row of queue %0h, packet %0d is in class %0d", row.queue, p.id, p.tc));
+    end
+    if (int'(row.bytes) != bytes || row.pkt_first != (current.offset == 0)
+        || row.pkt_last != (left <= int'(ROW_BYTES)) || int'(row.pkt_len) != left
+        || int'(row.pkt_dp) != p.dp || row.queue_empty) begin
+      fail($sformatf("copy of packet %0d offset %0d: row bytes %0d first %0d last %0d len %0d",
+                     p.id, current.offset, row.bytes, row.pkt_first, row.pkt_last, row.pkt_len));
+    end
+    for (int index = 0; index < bytes; index++) begin
+      if (row.data[8*index+:8] != pkt_byte(p.id, current.offset + index)) begin
+        fail($sformatf("copy of packet %0d byte %0d differs", p.id, current.offset + index));
+        break;
+      end
+    end
+    current.offset += bytes;
+    rows_data++;
+    if (current.stopped) current.rows_after_stop++;
+    if (current.rows_after_stop > int'(STOP_ROWS)) fail("copy rows after the stop");
+    if (row.job_last) begin
+      if (!current.stopped && current.offset != p.len) fail("copy ended inside its packet");
+      void'(issued.pop_front());
+      copies++;
+    end else if (current.offset >= p.len) begin
+      fail($sformatf("copy of packet %0d: last row without job_last", p.id));
+    end else if (!current.stopped && $urandom_range(99) < stop_pct) begin
+      stop_next = 1'b1;
+      current.stopped = 1'b1;
+      copy_stops++;
+    end
+  endtask
+
   task automatic check_row();
     Job  current;
     Pick pick;
@@ -569,6 +668,10 @@ module tb_ing_buf;
       return;
     end
     current = issued[0];
+    if (current.mcast) begin
+      check_copy_row(current);
+      return;
+    end
     pick = current.pick;
     queue = pick.queue;
     if (model_queue(int'(row.queue)) != queue) begin
@@ -664,6 +767,10 @@ module tb_ing_buf;
     if (rst_n) begin
       if (row_valid && !row_shown) row_shown_cycle = cycle;
       row_shown = row_valid && !row_ready;
+      if (mcast_job_valid && mcast_job_ready) begin
+        if (mcast_shown.send) issued.push_back(mcast_shown);
+        mcast_shown = null;
+      end
       if (job_valid && job_ready) begin
         Job taken;
         taken = job_shown;
@@ -677,6 +784,70 @@ module tb_ing_buf;
     end
   end
 
+  // Replication engine stand-in: the jobs of one packet at a time, copies and releases in every
+  // order that the specification allows
+  Job mcast_plan[$];
+  Job mcast_shown;
+
+  function automatic Job mcast_job_of(input Packet p, input bit first, input bit send, input bit free);
+    Job next;
+    next = new();
+    next.mcast = 1'b1;
+    next.packet = p;
+    next.mcast_first = first;
+    next.send = send;
+    next.free = free;
+    next.last = 1'b1;
+    return next;
+  endfunction
+
+  task automatic plan_packet();
+    int start;
+    start = $urandom_range(CLASSES - 1);
+    for (int step = 0; step < int'(CLASSES); step++) begin
+      int queue;
+      queue = int'(CFG.voqs) + (start + step) % int'(CLASSES);
+      if (q_list[queue].size() != 0 && !hold_classes[class_of(queue)]) begin
+        Packet p;
+        int copies_planned;
+        p = pkts[q_list[queue].pop_front()];
+        copies_planned = $urandom_range(3);
+        if (copies_planned == 0) begin
+          mcast_plan.push_back(mcast_job_of(p, 1'b1, 1'b0, 1'b1));
+        end else begin
+          bit freed;
+          freed = 1'b0;
+          for (int copy = 0; copy < copies_planned; copy++) begin
+            freed = copy == copies_planned - 1 && $urandom_range(99) < 70;
+            mcast_plan.push_back(mcast_job_of(p, copy == 0, 1'b1, freed));
+          end
+          if (!freed) mcast_plan.push_back(mcast_job_of(p, 1'b0, 1'b0, 1'b1));
+        end
+        return;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      mcast_job_valid <= 1'b0;
+      mcast_shown = null;
+      mcast_plan.delete();
+    end else begin
+      if (mcast_on && mcast_plan.size() == 0 && mcast_shown == null) plan_packet();
+      if (mcast_shown == null && mcast_plan.size() != 0) begin
+        mcast_shown = mcast_plan.pop_front();
+        mcast_job_valid <= 1'b1;
+        mcast_job.tc <= CLASS_W'(mcast_shown.packet.tc);
+        mcast_job.first <= mcast_shown.mcast_first;
+        mcast_job.send <= mcast_shown.send;
+        mcast_job.free <= mcast_shown.free;
+      end else if (mcast_shown == null) begin
+        mcast_job_valid <= 1'b0;
+      end
+    end
+  end
+
   // Buffer life: free, written, read once, freed once
   typedef enum logic [1:0] {
     BUF_IS_FREE,
@@ -685,6 +856,7 @@ module tb_ing_buf;
   } buf_state_e;
 
   buf_state_e buf_state[BUFFERS];
+  bit buf_mcast[BUFFERS];
   int owned = 0;
   int reads = 0;
   int frees_unread = 0;
@@ -712,11 +884,13 @@ module tb_ing_buf;
           fail($sformatf("buffer %0d written while in use", u_buf.write_buffer));
         end
         buf_state[int'(u_buf.write_buffer)] = BUF_IS_WRITTEN;
+        buf_mcast[int'(u_buf.write_buffer)] = beat.queue[VOQ_W];
         owned++;
       end
       if (u_buf.read_valid) begin
         reads++;
-        if (buf_state[int'(u_buf.read_buffer)] != BUF_IS_WRITTEN) begin
+        if (buf_state[int'(u_buf.read_buffer)] != BUF_IS_WRITTEN
+            && !(buf_mcast[int'(u_buf.read_buffer)] && buf_state[int'(u_buf.read_buffer)] == BUF_IS_READ)) begin
           fail($sformatf(
                "buffer %0d read in state %0d", u_buf.read_buffer, buf_state[int'(u_buf.read_buffer)]
                ));
@@ -780,6 +954,8 @@ module tb_ing_buf;
     end
   end
 
+  int flushed_total = 0;
+
   // Model reset with the DUT
   task automatic reset_model();
     tx_list.delete();
@@ -794,6 +970,7 @@ module tb_ing_buf;
     pkts.delete();
     foreach (buf_state[buffer]) buf_state[buffer] = BUF_IS_FREE;
     foreach (fate_count[fate]) fate_count[fate] = 0;
+    flushed_total = 0;
     owned = 0;
     last_job_last = 1'b1;
     stop_next = 1'b0;
@@ -879,7 +1056,8 @@ module tb_ing_buf;
     while (waited < limit) begin
       bit busy;
       busy = tx_list.size() != 0 || tx_pkt != null || expect_enq.size() != 0
-           || to_issue.size() != 0 || issued.size() != 0 || job_shown != null;
+           || to_issue.size() != 0 || issued.size() != 0 || job_shown != null
+           || mcast_plan.size() != 0 || mcast_shown != null;
       foreach (q_list[queue]) if (q_list[queue].size() != 0) busy = 1'b1;
       if (!busy && u_buf.used_total == '0) break;
       @(negedge clk);
@@ -923,6 +1101,8 @@ module tb_ing_buf;
     allowance_backlog = 1'b0;
     pace = 1'b1;
     gap_fixed = 0;
+    mcast_pct = 6;
+    mcast_on = 1'b0;
   endtask
 
   // Counters against the model, for everything since the last reset
@@ -936,6 +1116,8 @@ module tb_ing_buf;
     expect_counter(SEG_BAD_PORT, fate_count[FATE_PORT], {phase, " bad port"});
     expect_counter(SEG_BAD_CLASS, fate_count[FATE_CLASS], {phase, " bad class"});
     expect_counter(SEG_UNREADY, fate_count[FATE_UNREADY], {phase, " unready"});
+    expect_counter(SEG_CLOSED, fate_count[FATE_CLOSED], {phase, " closed"});
+    expect_counter(BUF_FLUSHED, flushed_total, {phase, " flushed"});
     expect_counter(SEG_BAD_KEEP, fate_count[FATE_KEEP] + fate_count[FATE_ABORT_KEEP], {
                    phase, " bad keep"});
     expect_counter(SEG_BAD_LENGTH, fate_count[FATE_LENGTH] + fate_count[FATE_ABORT_LENGTH], {
@@ -1043,7 +1225,7 @@ module tb_ing_buf;
     send(make_packet(PKT_MAX + 1, good_user(0, 3, 2, 1'b0), MAX_BEATS));
     drain("drops");
     for (int fate = 0; fate < FATES; fate++) begin
-      if (fate != FATE_REFUSED && fate != FATE_CUT && fate_count[fate] == 0
+      if (fate != FATE_REFUSED && fate != FATE_CUT && fate != FATE_CLOSED && fate_count[fate] == 0
           && !(fate == FATE_PORT && NODE_LIMIT == NODES)) begin
         fail($sformatf("drop phase made no packet of fate %0d", fate));
       end
@@ -1381,6 +1563,190 @@ module tb_ing_buf;
     drain("exhaustion");
   endtask
 
+  // Multicast jobs beside unicast picks, with backpressure and stops
+  task automatic phase_mcast_jobs(input int count);
+    int copies_before;
+    default_knobs();
+    copies_before = copies;
+    gap_pct = 10;
+    ready_pct = 70;
+    stop_pct = 2;
+    mcast_pct = 35;
+    mcast_on = 1'b1;
+    picks_ahead = 6;
+    send_random(count, 4);
+    drain("multicast jobs", 2000000);
+    if (copies == copies_before) fail("no copy was sent");
+    $display("multicast jobs: %0d copies, %0d stopped", copies - copies_before, copy_stops);
+    mcast_on = 1'b0;
+  endtask
+
+  // Multicast admission: a class whose mcast_full bit is set refuses multicast packets only
+  task automatic phase_mcast_full();
+    int refused_before;
+    default_knobs();
+    refused_before = fate_count[FATE_REFUSED];
+    mcast_full = CLASSES'($urandom_range(254, 1));
+    for (int index = 0; index < 160; index++) begin
+      bcf_in_user_t user;
+      user = random_user();
+      user.mcast = 1'(index % 2);
+      send(make_packet(random_len(), user));
+    end
+    wait_sent();
+    repeat (10) @(negedge clk);
+    mcast_full = '0;
+    drain("multicast admission");
+    if (fate_count[FATE_REFUSED] == refused_before) fail("no multicast packet met mcast_full");
+    $display("multicast admission: %0d refused under mcast_full",
+             fate_count[FATE_REFUSED] - refused_before);
+  endtask
+
+  // Mode-change flush of some classes. A held pick keeps one flushed queue open with its rows
+  // stalled: released after the first pass has met it, the next pass flushes the rest, and
+  // stalled through the whole flush, the queue keeps its packets and the flush still ends.
+  typedef enum int {
+    FLUSH_TRAFFIC,
+    FLUSH_RELEASED,
+    FLUSH_STALLED
+  } flush_case_e;
+
+  int flush_busy_answers = 0;
+  int flush_dones = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_buf.answer_valid && u_buf.answer.busy) flush_busy_answers++;
+    if (rst_n && flush_done) flush_dones++;
+  end
+
+  function automatic bit held_jobs_waiting();
+    if (job_shown != null && hold_classes[class_of(job_shown.pick.queue)]) return 1'b1;
+    foreach (to_issue[index]) if (hold_classes[class_of(to_issue[index].pick.queue)]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit held_picks_busy();
+    foreach (q_busy[queue]) if (q_busy[queue] && hold_classes[class_of(queue)]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic phase_flush(input flush_case_e flush_case);
+    bit busy;
+    logic [CLASSES-1:0] mask;
+    logic [CLASSES-1:0] holding;
+    int flushed_model;
+    int flushed_before;
+    int busy_before;
+    int waited;
+    int busy_queue;
+    int dones_before;
+    busy = flush_case != FLUSH_TRAFFIC;
+    default_knobs();
+    sched_on = 1'b0;
+    send_random(BUFFERS / 80);
+    wait_sent();
+    while (expect_enq.size() != 0) @(negedge clk);
+    repeat (10) @(negedge clk);
+
+    // Classes that hold data read as not empty
+    holding = '0;
+    foreach (q_list[queue]) if (q_list[queue].size() != 0) holding[class_of(queue)] = 1'b1;
+    if ((classes_empty & holding) != '0) fail("a class holding packets reads as empty");
+
+    mask = CLASSES'($urandom_range(254, 1)) & holding;
+    if (mask == '0) mask = holding & -holding;
+    // The held pick takes part of its queue, more than the rows that fit between the walk and
+    // the stalled row port
+    busy_queue = -1;
+    if (busy) begin
+      foreach (q_list[queue]) begin
+        if (q_list[queue].size() != 0
+            && (busy_queue < 0 || backlog_cells(queue) > backlog_cells(busy_queue))) begin
+          busy_queue = queue;
+        end
+      end
+      if (backlog_cells(busy_queue) <= 12) fail("no queue for a held pick");
+      mask[class_of(busy_queue)] = 1'b1;
+      ready_pct = 0;
+      repeat (3) @(negedge clk);
+      allowance_min = 10;
+      allowance_max = 10;
+      plan_pick(busy_queue);
+      while (to_issue.size() != 0 || job_shown != null) @(negedge clk);
+    end
+
+    // Close, then flush while the other classes keep their traffic
+    hold_classes = mask;
+    close_voq = mask;
+    close_mcast = mask;
+    flushed_before = flushed_total;
+    busy_before = flush_busy_answers;
+    if (!busy) begin
+      sched_on = 1'b1;
+      send_random(150, 5);
+      while (held_jobs_waiting()) @(negedge clk);
+    end
+    if (!flush_ready) fail("the flush port is not ready");
+    dones_before = flush_dones;
+    flush_valid = 1'b1;
+    flush.classes = mask;
+    @(negedge clk);
+    flush_valid = 1'b0;
+    if (flush_case == FLUSH_RELEASED) begin
+      waited = 0;
+      while (flush_busy_answers == busy_before && waited < 100000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (flush_busy_answers == busy_before) fail("the flush never met the held pick");
+      ready_pct = 100;
+    end
+    waited = 0;
+    while (flush_dones == dones_before && waited < 400000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (flush_dones != dones_before + 1) fail("no flush_done");
+    if (flush_case == FLUSH_STALLED) begin
+      if (flush_busy_answers - busy_before != 3) fail("the stalled pick was not met in three passes");
+      ready_pct = 100;
+    end
+    wait_sent();
+    repeat (10) @(negedge clk);
+    while (held_picks_busy()) @(negedge clk);
+
+    // What the model still holds in the flushed classes is what the flush took
+    flushed_model = 0;
+    foreach (q_list[queue]) begin
+      if (mask[class_of(queue)] && !(flush_case == FLUSH_STALLED && queue == busy_queue)) begin
+        flushed_model += q_list[queue].size();
+        foreach (q_list[queue][index]) pkts.delete(q_list[queue][index]);
+        q_list[queue].delete();
+        q_off[queue] = 0;
+      end
+    end
+    flushed_total += flushed_model;
+    expect_counter(BUF_FLUSHED, flushed_total, "flushed packets");
+    waited = 0;
+    while ((classes_empty & mask) != mask && waited < 100000 && flush_case != FLUSH_STALLED) begin
+      @(negedge clk);
+      waited++;
+    end
+    if ((classes_empty & mask) != mask && flush_case != FLUSH_STALLED) begin
+      fail("flushed classes never read as empty");
+    end
+    $display("flush of classes %02h %s: %0d packets, %0d busy rows met", mask, flush_case.name(),
+             flushed_model, flush_busy_answers - busy_before);
+
+    close_voq = '0;
+    close_mcast = '0;
+    hold_classes = '0;
+    sched_on = 1'b1;
+    default_knobs();
+    drain("flush");
+    if (classes_empty != '1) fail("classes not empty after the drain");
+  endtask
+
   // Reset in the middle of traffic, then a packet and a job in the first cycle after it
   task automatic phase_reset();
     for (int round = 0; round < 3; round++) begin
@@ -1429,8 +1795,15 @@ module tb_ing_buf;
     s_axis_tkeep = '0;
     s_axis_tlast = 1'b0;
     s_axis_tuser = '0;
+    close_voq = '0;
+    close_mcast = '0;
+    mcast_full = '0;
+    flush_valid = 1'b0;
+    flush = '0;
     job_valid = 1'b0;
     job = '0;
+    mcast_job_valid = 1'b0;
+    mcast_job = '0;
     job_stop = 1'b0;
     row_ready = 1'b1;
     default_knobs();
@@ -1459,6 +1832,16 @@ module tb_ing_buf;
     restart(4);
     phase_exhaustion();
     check_counters("exhaustion");
+    phase_mcast_full();
+    check_counters("multicast admission");
+    phase_mcast_jobs(BUFFERS / 40);
+    check_counters("multicast jobs");
+    phase_flush(FLUSH_RELEASED);
+    check_counters("flush with a released pick");
+    phase_flush(FLUSH_STALLED);
+    check_counters("flush with a stalled pick");
+    phase_flush(FLUSH_TRAFFIC);
+    check_counters("flush under traffic");
     phase_reset();
     phase_random(800);
     check_counters("final");
@@ -1484,6 +1867,21 @@ module tb_ing_buf;
       $fatal(1);
     end
     $finish(0);
+  end
+
+  // Progress watchdog: something must move while the model still waits for traffic
+  localparam int unsigned STALL_LIMIT = 50_000;
+  int unsigned last_progress = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || s_axis_tvalid && s_axis_tready || row_valid && row_ready || enq_valid
+        || job_valid && job_ready || u_buf.flush_issue || u_buf.free_valid
+        || expect_enq.size() == 0 && issued.size() == 0 && tx_list.size() == 0) begin
+      last_progress = cycle;
+    end else if (cycle - last_progress > STALL_LIMIT) begin
+      $display("FAIL watchdog: no progress for %0d cycles", STALL_LIMIT);
+      $fatal(1);
+    end
   end
 
   // Cycle watchdog

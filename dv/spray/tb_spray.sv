@@ -11,6 +11,8 @@ module tb_spray;
   // its check at the latest, and LATE cells of a node can still come once its ready bit has fallen
   localparam int unsigned AHEAD = 6;
   localparam int unsigned LATE = 17;
+  localparam int unsigned LATE_TOTAL = 71;
+  localparam int unsigned FILL = 11;
   localparam int unsigned CELL_BYTES = CELL_WORDS * WORD_BYTES;
   localparam int unsigned BALANCE_LIMIT = 2 * CELL_BYTES;
   localparam int unsigned HOLD_CYCLES = 20000;
@@ -37,6 +39,7 @@ module tb_spray;
   logic [NODES-1:0] ready_vec;
   logic [NODES-1:0] reach_vec;
   bcf_link_state_t [LINKS-1:0] link_state;
+  logic [LINKS-1:0] flush_links = '0;
   logic [LINKS-1:0] tx_data_valid, tx_data_ready, tx_ctl_valid, tx_ctl_ready;
   bcf_cell_t [LINKS-1:0] tx_data, tx_ctl;
   logic tbl_req_valid, tbl_rsp_valid;
@@ -57,6 +60,7 @@ module tb_spray;
       .ready_vec      (ready_vec),
       .reach_vec      (reach_vec),
       .link_state     (link_state),
+      .flush_links    (flush_links),
       .tx_data_valid  (tx_data_valid),
       .tx_data_ready  (tx_data_ready),
       .tx_data        (tx_data),
@@ -97,6 +101,8 @@ module tb_spray;
   int cells_left = -1;
   logic [NODE_W-1:0] hold_node = 6'd9;
   longint unsigned other_delivered = 0;
+  // A flushed link leaves the ready and reach vectors until its queues are empty
+  bit flush_hold = 0;
 
   // Scoreboard, by cell id
   entry_t board[int];
@@ -385,7 +391,7 @@ module tb_spray;
       end
       if (quiet > 8) ready_checks++;
       quiet = data_cell_valid || ctl_cell_valid || tx_data_valid != '0 || tx_ctl_valid != '0
-            || state_before != link_state || mask_before != csr.link_mask ? 0 : quiet + 1;
+            || state_before != link_state || mask_before != csr.link_mask || flush_hold ? 0 : quiet + 1;
     end else begin
       quiet = 0;
       if (ready_vec != '0 || data_cell_ready || ctl_cell_ready) fail("spray active in reset");
@@ -421,7 +427,8 @@ module tb_spray;
         reach_checks++;
         reach_unready_checks += $countones(reached_open & ~ready_vec);
       end
-      steady = mask_before != csr.link_mask || state_changed(state_before, link_state) ? 0 : steady + 1;
+      steady = mask_before != csr.link_mask || state_changed(state_before, link_state) || flush_hold
+             ? 0 : steady + 1;
     end else begin
       steady = 0;
       if (reach_vec != '0) fail("reach vector set in reset");
@@ -475,6 +482,7 @@ module tb_spray;
   // Every cell the spray took is sent or counted as dropped, and only cells that could be lost
   // were lost
   int unsigned last_lost_data;
+  int unsigned mode_flushed;
   longint burst_start;
 
   task automatic settle(input string phase);
@@ -495,6 +503,8 @@ module tb_spray;
       read_counter(LINKS * 256 + 'h0C + cls, value);
       dropped[cls] += value;
     end
+    read_counter(LINKS * 256 + 'h0E, value);
+    mode_flushed = value;
     lost = '{0, 0};
     foreach (board[id]) begin
       if (!board[id].delivered) begin
@@ -504,8 +514,12 @@ module tb_spray;
         end
       end
     end
+    if (lost[0] + lost[1] != dropped[0] + dropped[1] + mode_flushed) begin
+      fail($sformatf("%s: %0d cells lost, %0d counted", phase, lost[0] + lost[1],
+                     dropped[0] + dropped[1] + mode_flushed));
+    end
     for (int cls = 0; cls < 2; cls++) begin
-      if (lost[cls] != dropped[cls]) begin
+      if (mode_flushed == 0 && lost[cls] != dropped[cls]) begin
         fail($sformatf(
              "%s: %0d %s cells lost, %0d counted",
              phase,
@@ -547,6 +561,18 @@ module tb_spray;
   int unsigned shared_on_xoff = 0;
   int unsigned hold_peak = 0;
   int first_ctl_link = -1;
+  int unsigned flush_start;
+  int unsigned flush_queued;
+  int unsigned flush_took;
+  localparam logic [NODES-1:0] SHARED_LATE_NODES = NODES'(64'h0000_0000_0000_1e00);
+  bit shared_late_watch = 0;
+  int unsigned shared_late_peak = 0;
+
+  always @(posedge clk) begin
+    if (shared_late_watch && 32'(dut.data_count[5]) > shared_late_peak) begin
+      shared_late_peak = 32'(dut.data_count[5]);
+    end
+  end
 
   // Link of the first control cell placed after a reset
   always @(posedge clk) begin
@@ -630,7 +656,21 @@ module tb_spray;
     @(negedge clk);
     rst_n = 1'b1;
 
-    // Balance from reset, every link up and reaching every node
+    // Control cells alone from reset, with half the links reaching half the nodes, so that the
+    // links take uneven control loads before the first data cell
+    set_links('1, '1);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) begin
+      link_state[link].reach = link % 3 == 0 ? '1 : {32'h0, 32'hffff_ffff};
+    end
+    topology_change();
+    ctl_pct = 100;
+    run(6000);
+    settle("control only");
+    $display("Control only: %0d to %0d control cells per link", link_ctl_cells[1],
+             link_ctl_cells[0]);
+
+    // Balance, every link up and reaching every node
     set_links('1, '1);
     clear_bytes();
     data_pct = 55;
@@ -801,6 +841,124 @@ module tb_spray;
     $display("Shared hold: the link under XOFF held up to %0d cells", hold_peak);
     if (hold_xoff * 12 * 100 < hold_base * 11 * 99) fail("shared hold: other nodes slowed down");
     if (shared_on_xoff != 0) fail("shared hold: other nodes' cells queued behind the XOFF");
+
+    // Four nodes reached by link 5 alone fall unready together when it goes under XOFF, and each
+    // sends its LATE cells, 68 in all, which must all find room in that one queue
+    set_links('1, '0);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = ~SHARED_LATE_NODES;
+    link_state[5].reach = SHARED_LATE_NODES;
+    topology_change();
+    late_mask = SHARED_LATE_NODES;
+    fixed_words = CELL_WORDS;
+    dst_mask = '1;
+    data_pct = 100;
+    run(5000);
+    for (int step = 0; step < 2000 && (ready_vec & SHARED_LATE_NODES) != SHARED_LATE_NODES; step++) begin
+      run(1);
+    end
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b1;
+    shared_late_peak = 0;
+    shared_late_watch = 1;
+    run(3000);
+    shared_late_watch = 0;
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b0;
+    late_mask = '0;
+    fixed_words = 0;
+    settle("shared late");
+    $display("Shared late: link 5 held up to %0d cells for %0d nodes", shared_late_peak,
+             $countones(SHARED_LATE_NODES));
+    if (last_lost_data != 0) fail("shared late: late cells of several nodes dropped on one link");
+    if (shared_late_peak < 3 * LATE) fail("shared late: the late cells of the four nodes did not come");
+
+    // Node 20 is reached by links 5 and 6. Link 5 stays under XOFF while link 6 goes off and on ten
+    // times, and each time node 20 falls unready and sends its late cells. Link 5 must not collect
+    // them round after round.
+    set_links('1, '0);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = ~(NODES'(1) << 20);
+    link_state[5].reach = NODES'(1) << 20;
+    link_state[6].reach = NODES'(1) << 20;
+    link_state[5].xoff_data = 1'b1;
+    topology_change();
+    late_mask = NODES'(1) << 20;
+    fixed_words = CELL_WORDS;
+    dst_mask = NODES'(1) << 20;
+    data_pct = 100;
+    shared_late_peak = 0;
+    shared_late_watch = 1;
+    for (int round = 0; round < 10; round++) begin
+      run(600);
+      @(negedge clk);
+      link_state[6].xoff_data = 1'b1;
+      run(300);
+      @(negedge clk);
+      link_state[6].xoff_data = 1'b0;
+    end
+    shared_late_watch = 0;
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b0;
+    late_mask = '0;
+    fixed_words = 0;
+    dst_mask = '1;
+    settle("repeated late");
+    $display("Repeated late: link 5 held up to %0d cells after ten falls of node 20", shared_late_peak);
+    if (last_lost_data != 0) fail("repeated late: late cells dropped");
+    if (shared_late_peak > FILL + 3 + LATE_TOTAL) fail("repeated late: link 5 collected the late cells");
+
+    // A mode change flushes link 5 while XOFF holds 40 cells in it: every one is counted as flushed
+    // and none is sent, within one cycle per cell, and the link takes cells again afterwards
+    set_links('1, '0);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = ~(NODES'(1) << 20);
+    link_state[5].reach = '1;
+    topology_change();
+    dst_mask = NODES'(1) << 20;
+    unchecked_pct = 100;
+    data_pct = 100;
+    ctl_pct = 5;
+    fixed_words = CELL_WORDS;
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b1;
+    link_state[5].xoff_ctl = 1'b1;
+    cells_left = 40;
+    for (int step = 0; step < 1000 && cells_left != 0; step++) run(1);
+    run(20);
+    data_pct = 0;
+    ctl_pct = 0;
+    topology_change();
+    flush_start = delivered[0] + delivered[1];
+    flush_queued = 32'(dut.data_count[5]) + 32'(dut.ctl_count[5]);
+    @(negedge clk);
+    flush_links[5] = 1'b1;
+    flush_hold = 1;
+    @(negedge clk);
+    flush_links[5] = 1'b0;
+    link_state[5].xoff_data = 1'b0;
+    link_state[5].xoff_ctl = 1'b0;
+    flush_took = 0;
+    while (dut.flushing[5] && flush_took < 1000) begin
+      run(1);
+      flush_took++;
+    end
+    flush_hold = 0;
+    if (delivered[0] + delivered[1] != flush_start) fail("flush: a flushed cell was sent");
+    cells_left = -1;
+    unchecked_pct = 0;
+    settle("flush");
+    $display("Flush: %0d cells of link 5 flushed in %0d cycles, %0d counted", flush_queued, flush_took,
+             mode_flushed);
+    if (mode_flushed != flush_queued) fail("flush: flushed cells not counted");
+    if (flush_took > 129 + 2) fail("flush: took more than one cycle per cell");
+    fixed_words = 0;
+    dst_mask = NODES'(1) << 20;
+    data_pct = 50;
+    run(500);
+    settle("after flush");
+    if (link_bytes[5] == 0) fail("after flush: link 5 took no cell");
+    dst_mask = '1;
 
     // Everything at once: reachability, XOFF, links and mask coming and going
     set_links('1, '1);

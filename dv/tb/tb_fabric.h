@@ -24,6 +24,12 @@ struct FabricConfig {
   uint32_t keepalive_interval = 64;
   int xoff_words = 0;
   uint64_t seed = 1;
+
+  // Mesh mode: link l of node n is wired to link far_link[n][l] of node far_node[n][l] (-1 for none), and
+  // link-control words toward a DUT come from that adapter
+  bool mesh = false;
+  std::vector<std::array<int, bcf::kLinks>> far_node;
+  std::vector<std::array<int, bcf::kLinks>> far_link;
 };
 
 struct FabricCounters {
@@ -72,6 +78,12 @@ class Fabric {
   void set_bring_up(bool fast) { fast_link_words_ = fast; }
   void add_fault(const LinkFault& fault) { link_faults_.push_back(fault); }
 
+  // Every link of a remote node goes down from a cycle on, and the cells toward it are lost
+  void isolate(int node, uint64_t cycle) {
+    isolate_node_ = node;
+    isolate_at_ = cycle;
+  }
+
   // A DUT in core reset cuts its cells in progress short, which is then expected
   void node_reset(int node, uint64_t cycle) { reset_until_[node] = cycle + 1000; }
   bool fault_done(const LinkFault& fault) const {
@@ -106,6 +118,7 @@ class Fabric {
   struct Flight {
     bcf::Cell cell;
     int src = 0;
+    int src_plane = 0;
     int dst = 0;
     int plane = 0;
     bool control = false;
@@ -173,6 +186,12 @@ class Fabric {
   bool control_fault(int link, uint64_t cycle, const bcf::Cell& cell, bool toward);
   void link_word(int node, int link, uint64_t cycle, LinkBus* bus);
   void update_reach(Plane& plane);
+  void isolate_now(uint64_t cycle);
+  void mesh_ports_changed();
+  uint64_t mesh_reach(int node, int link) const {
+    int far = config_.far_node[node][link];
+    return far >= 0 && planes_[link].ports[node].up ? uint64_t{1} << far : 0;
+  }
 
   FabricConfig config_;
   std::vector<bcf::Adapter*> adapters_;
@@ -193,6 +212,8 @@ class Fabric {
   std::array<double, bcf::kLinks> drop_rate_{};
   std::vector<LinkFault> link_faults_;
   std::array<uint64_t, bcf::kNodes> reset_until_{};
+  int isolate_node_ = -1;
+  uint64_t isolate_at_ = 0;
   bool fast_link_words_ = true;
   std::function<void(const bcf::Cell&, int, uint64_t)> cut_loss_;
   std::function<void(const bcf::Cell&)> sent_;
