@@ -72,8 +72,8 @@ def sections(path):
             parts[name] = []
         elif name is not None:
             parts[name].append(line)
-    for needed in ("constraint checks", "as mapped", "worst setup slack", "unit paths", "failing paths",
-                   "loop ing_deq", "loop spray_pick", "crossings", "end"):
+    for needed in ("as mapped", "worst setup slack", "unit paths", "failing paths", "loop ing_deq",
+                   "loop spray_pick", "crossings", "end"):
         if needed not in parts:
             fail(f"{path}: section '{needed}' missing")
     return parts
@@ -119,17 +119,6 @@ def describe(check):
     }
 
 
-UNIT_INSTANCE = re.compile(r"^(?:g_\w+\[\d+\]\.)?u_(\w+)$")
-
-
-def unit_of_instance(name):
-    """Unit of a unit instance (u_spray, g_link[3].u_link) or of a cell or pin inside one; the rest is top."""
-    match = UNIT_INSTANCE.match(name.split("/", 1)[0])
-    if match and ("/" in name or name.count(".") <= 1):
-        return match.group(1)
-    return "top"
-
-
 def worst(lines, name):
     found = re.search(r"^worst slack (max )?(-?[\d.]+)", "\n".join(lines), re.MULTILINE)
     total = re.search(r"^tns (max )?(-?[\d.]+)", "\n".join(lines), re.MULTILINE)
@@ -138,19 +127,29 @@ def worst(lines, name):
     return float(found.group(2)), float(total.group(2))
 
 
-def unit_paths(lines):
-    paths = {}
-    name = None
-    block = []
-    for line in lines + ["unit <end>"]:
-        if line.startswith("unit "):
-            if name is not None:
-                paths[name] = [describe(check) for check in json_checks(block, f"unit {name}")]
-            name = line.split(" ", 1)[1]
-            block = []
-        else:
-            block.append(line)
-    return paths
+def read_timing(out):
+    """Worst slacks, paths, loops and crossings of every unit from its own timing log (bcf_link has 12)."""
+    timing = defaultdict(lambda: {"mapped": [], "slack": [], "tns": 0.0, "paths": [], "failing": [],
+                                  "loops": {}, "crossings": []})
+    for path in sorted(out.glob("sta-*-*.log")):
+        lines = path.read_text().splitlines()
+        if not lines or not lines[0].startswith("module "):
+            fail(f"{path}: no module line")
+        unit = unit_of(lines[0].split(" ", 1)[1])
+        parts = sections(path)
+        entry = timing[unit]
+        entry["mapped"].append(worst(parts["as mapped"], f"{path} as mapped")[0])
+        slack, tns = worst(parts["worst setup slack"], f"{path} after repair_design")
+        entry["slack"].append(slack)
+        entry["tns"] += tns
+        entry["paths"] += [describe(check) for check in json_checks(parts["unit paths"], f"{path} unit paths")]
+        entry["failing"] += [describe(check) for check in json_checks(parts["failing paths"], f"{path} failing")]
+        for loop in ("loop ing_deq", "loop spray_pick"):
+            found = [describe(check) for check in json_checks(parts[loop], f"{path} {loop}")]
+            if found:
+                entry["loops"][loop] = found[0]
+        entry["crossings"] += [line.split() for line in parts["crossings"] if line.startswith("crossing ")]
+    return timing
 
 
 def main():
@@ -162,73 +161,63 @@ def main():
             if not (out / f"{report}-{group}.txt").exists():
                 fail(f"{report}-{group}.txt missing")
     units = read_stat([out / f"stat-{group}.txt" for group in groups])
-    parts = sections(out / "sta.log")
-
-    mapped_slack, mapped_tns = worst(parts["as mapped"], "as mapped")
-    slack, tns = worst(parts["worst setup slack"], "after repair_design")
-
-    paths = unit_paths(parts["unit paths"])
-    by_unit = defaultdict(list)
-    for instance, found in paths.items():
-        by_unit[unit_of_instance(instance)].extend(found)
+    timing = read_timing(out)
     for unit in units:
-        if unit not in by_unit:
-            fail(f"no timing section for unit {unit}")
+        if unit != "top" and unit not in timing:
+            fail(f"no timing log for unit {unit}")
 
-    failing = [describe(check) for check in json_checks(parts["failing paths"], "failing paths")]
-    failing_by_unit = defaultdict(list)
-    for path in failing:
-        failing_by_unit[unit_of_instance(path["end"])].append(path)
-    for name, found in failing_by_unit.items():
+    print(f"Synthesis of bcf_top ({target}), each unit timed alone at the slow corner, clk 2,222 ps")
+    print(f"{'unit':<12} {'cells':>9} {'area um2':>12} {'mapped ps':>9} {'worst ps':>9} {'TNS ps':>10}  RAM macros")
+    total_cells = 0
+    total_area = 0.0
+    for name in sorted(units, key=lambda unit: (unit == "top", unit)):
+        unit = units[name]
+        entry = timing.get(name)
+        mapped = f"{min(entry['mapped']):.0f}" if entry else "-"
+        worst_slack = f"{min(entry['slack']):.0f}" if entry else "not timed"
+        tns = f"{entry['tns']:.0f}" if entry else "-"
+        macros = ", ".join(f"{count} {macro}" for macro, count in sorted(unit["macros"].items())) or "-"
+        count = f" (x{unit['instances']})" if unit["instances"] > 1 else ""
+        print(f"{name + count:<12} {unit['cells']:>9} {unit['area']:>12.0f} {mapped:>9} {worst_slack:>9} {tns:>10}  {macros}")
+        total_cells += unit["cells"]
+        total_area += unit["area"]
+    print(f"{'total':<12} {total_cells:>9} {total_area:>12.0f}")
+    print("mapped: worst slack as Yosys left it; worst and TNS: after repair_design. Unit ports are budgeted a third "
+          "of the period each side; the glue of bcf_top (top) is not timed.")
+
+    print("\nWorst setup paths by unit (slack ps, logic levels, start -> end)")
+    for name in sorted(timing):
+        for path in sorted(timing[name]["paths"], key=lambda path: path["slack"])[:3]:
+            print(f"{name:<12} {path['slack']:>7.0f} {path['levels']:>3}  {path['start']} -> {path['end']}")
+
+    print("\nEndpoints with negative slack by unit")
+    for name in sorted(timing):
+        found = timing[name]["failing"]
+        if not found:
+            continue
+        limit = " (report limit reached)" if len(found) >= 5000 else ""
+        print(f"{name:<12} {len(found):>6}{limit}, listed in {out}/failing-{name}.txt")
         with (out / f"failing-{name}.txt").open("w") as handle:
             handle.write("slack_ps\tlevels\tstart\tend\n")
             for path in sorted(found, key=lambda path: path["slack"]):
                 handle.write(f"{path['slack']:.0f}\t{path['levels']}\t{path['start']}\t{path['end']}\n")
 
-    print(f"Synthesis of bcf_top ({target})")
-    print(f"{'unit':<12} {'cells':>9} {'area um2':>12} {'worst ps':>9}  RAM macros")
-    total_cells = 0
-    total_area = 0.0
-    for name in sorted(units, key=lambda unit: (unit == "top", unit)):
-        unit = units[name]
-        found = sorted(by_unit[name], key=lambda path: path["slack"])
-        worst = f"{found[0]['slack']:.0f}" if found else "none"
-        macros = ", ".join(f"{count} {macro}" for macro, count in sorted(unit["macros"].items())) or "-"
-        count = f" (x{unit['instances']})" if unit["instances"] > 1 else ""
-        print(f"{name + count:<12} {unit['cells']:>9} {unit['area']:>12.0f} {worst:>9}  {macros}")
-        total_cells += unit["cells"]
-        total_area += unit["area"]
-    print(f"{'total':<12} {total_cells:>9} {total_area:>12.0f} {slack:>9.0f}  TNS {tns:.0f} ps")
-    print(f"Worst slack as mapped, before repair_design: {mapped_slack:.0f} ps, TNS {mapped_tns:.0f} ps")
-
-    print(f"\nEndpoints with negative slack: {len(failing)}" + (" (report limit reached)" if len(failing) >= 5000 else ""))
-    for name in sorted(failing_by_unit):
-        found = failing_by_unit[name]
-        print(f"{name:<12} {len(found):>6} endpoints, worst {min(path['slack'] for path in found):.0f} ps, "
-              f"listed in {out}/failing-{name}.txt")
-
-    print("\nWorst setup paths by unit (slack ps, logic levels, start -> end)")
-    for name in sorted(by_unit):
-        for path in sorted(by_unit[name], key=lambda path: path["slack"])[:3]:
-            print(f"{name:<12} {path['slack']:>7.0f} {path['levels']:>3}  {path['start']} -> {path['end']}")
-
     print("\nLoops closed in one cycle")
-    for loop in ("loop ing_deq", "loop spray_pick"):
-        found = [describe(check) for check in json_checks(parts[loop], loop)]
-        if not found:
-            fail(f"{loop}: no path found")
-        path = found[0]
+    for unit, loop in (("ing_buf", "loop ing_deq"), ("spray", "loop spray_pick")):
+        if unit not in timing:
+            continue
+        path = timing[unit]["loops"].get(loop)
+        if path is None:
+            fail(f"{loop}: no path found in {unit}")
         verdict = "closes" if path["slack"] >= 0 else "FAILS"
         print(f"{loop[5:]:<12} {path['slack']:>7.0f} {path['levels']:>3}  {path['start']} -> {path['end']}  {verdict}")
 
-    # The APB handshake and the buses it holds end in bcf_regs, and the reset synchronizers sit in the glue
-    print("\nClock crossings (clk and pclk, groups lifted)")
-    crossings = [line.split() for line in parts["crossings"] if line.startswith("crossing ")]
-    outside = [line for line in crossings
-               if not line[3].startswith("u_regs/") and not re.match(r"u_\w+_rst\.", line[3])]
-    print(f"{len(crossings)} endpoints, {len(outside)} outside bcf_regs and the reset synchronizers")
-    for line in outside:
-        print(f"  crossing outside the synchronizers: {' '.join(line[1:])}")
+    # The APB handshake and the buses it holds end in bcf_regs
+    print("\nClock crossings in bcf_regs (clk and pclk, groups lifted)")
+    crossings = timing.get("regs", {"crossings": []})["crossings"]
+    print(f"{len(crossings)} endpoints")
+    for line in crossings:
+        print(f"  {' '.join(line[1:])}")
 
     memories = []
     for group in groups:

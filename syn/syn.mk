@@ -50,8 +50,22 @@ $(SYN_OUT)/bcf_top.v: $(SYN_GROUPS:%=$(SYN_OUT)/netlist-%.v)
 synth-netlist:
 	$(MAKE) -j $(SYN_JOBS) $(SYN_OUT)/bcf_top.v
 
-synth: synth-netlist syn/sta.tcl syn/bcf_top.sdc syn/summary.py
-	SYN_OUT=$(SYN_OUT) SYN_PLATFORM=$(SYN_PLATFORM) SYN_MACROS="$(SYN_MACROS)" \
-	  SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB) $(SYN_MACRO_LIBS)" \
-	  $(OPENROAD) -no_init -no_splash -exit syn/sta.tcl > $(SYN_OUT)/sta.log 2>&1 || { tail -n 20 $(SYN_OUT)/sta.log; exit 1; }
+# Each unit is timed alone after repair_design, with its ports budgeted. The full top does not fit in
+# the machine's memory as one OpenROAD design, and the glue of bcf_top is not timed.
+SYN_STA_ENV = SYN_PLATFORM=$(SYN_PLATFORM) SYN_MACROS="$(SYN_MACROS)" SYN_PERIOD=$(SYN_PERIOD) \
+  SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB) $(SYN_MACRO_LIBS)"
+
+$(SYN_OUT)/sta-%.done: $(SYN_OUT)/netlist-%.v syn/unit_sta.tcl
+	@rm -f $(SYN_OUT)/sta-$*-*.log
+	index=0; for module in $$(sed -n 's/^module \\\?\([^ (]*\).*/\1/p' $< | grep -v '^bcf_top$$'); do \
+	  index=$$((index + 1)); \
+	  echo "module $$module" > $(SYN_OUT)/sta-$*-$$index.log; \
+	  $(SYN_STA_ENV) SYN_NETLIST=$< SYN_MODULE="$$module" SYN_REPAIRED=$(SYN_OUT)/repaired-$*-$$index.v \
+	    $(OPENROAD) -no_init -no_splash -exit syn/unit_sta.tcl >> $(SYN_OUT)/sta-$*-$$index.log 2>&1 \
+	    || { tail -n 20 $(SYN_OUT)/sta-$*-$$index.log; exit 1; }; \
+	done
+	touch $@
+
+synth: synth-netlist syn/unit_sta.tcl syn/summary.py
+	$(MAKE) -j $(SYN_JOBS) $(SYN_GROUPS:%=$(SYN_OUT)/sta-%.done)
 	$(PYTHON) syn/summary.py $(SYN_OUT) "$(SYN_GROUPS)" make synth SYN_CONFIG=$(SYN_CONFIG)
