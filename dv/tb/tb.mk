@@ -176,13 +176,13 @@ tb-uniform-2down: $(TB_BIN)
 	$(TB_RUN) --mode=fabric --links=0xfff --tcs=8 --credit=2048 --traffic=uniform,load=0.95 --seed=11 \
 		--fault=linkdown:4@0,linkdown:9@0 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
-# Unicast at 95% load beside multicast of class 6 from every node, 0.03 beats per cycle at the DUT to groups of
-# four, which asks about three times the class's MCAST_RATE of 2,048 (4 bytes per cycle). Each copy is read
-# from the buffer again, and the buffer reads one row per cycle, so beside 95% unicast a budget much above
-# 5 bytes per cycle takes reads from unicast.
+# Unicast at 95% load beside multicast of class 6 from every node, 0.006 beats per cycle at the DUT to groups
+# of four, which asks about 1.4 times the class's MCAST_RATE of 1,024 (2 bytes per cycle), so the class stays
+# backlogged and still drains within the run. Each copy is read from the buffer again, and the buffer reads
+# one row per cycle, so beside 95% unicast the copies have only the few percent of reads that unicast leaves.
 tb-mcast-uniform: $(TB_BIN)
 	$(TB_RUN) --mode=fabric --links=0xfff --tcs=8 --credit=2048 \
-		--traffic=uniform,load=0.95,mcast=0.03,fanout=4,mtc=6,mrate=2048 \
+		--traffic=uniform,load=0.95,mcast=0.006,fanout=4,mtc=6,mrate=1024 \
 		--seed=11 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
 tb-mesh: $(TB_BIN)

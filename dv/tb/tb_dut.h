@@ -53,6 +53,9 @@ class Dut {
   // A fatal DUT event (a failed assertion, $finish) stops the run
   virtual bool stopped(std::string* why) const = 0;
 
+  // What the DUT still waits for while it is brought up, for the message when it never gets ready
+  virtual std::string waiting_for() const { return ""; }
+
   // A core reset from this cycle on, and the restart by a NODE_CFG write with the given incarnation.
   // Returns false when the DUT cannot do it.
   virtual bool reset(uint64_t cycle, int incarnation) = 0;

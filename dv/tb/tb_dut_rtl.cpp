@@ -169,6 +169,12 @@ class RtlDut : public Dut {
 
   bool ready_for_traffic() const override { return bring_up_done_ && ops_.empty() && !in_transfer_; }
 
+  std::string waiting_for() const override {
+    std::string text = ops_.empty() ? std::string("nothing") : ops_.front().what;
+    for (const std::string& problem : problems_) text += "; " + problem;
+    return text;
+  }
+
   bool can_offer(uint64_t) const override { return !ingress_busy_; }
 
   uint64_t offer(const bcf::Packet& packet, uint64_t cycle, bcf::DropReason* reason) override {

@@ -882,6 +882,10 @@ int Run::execute() {
   if (cycle_ >= limit || !why.empty()) {
     std::cout << "bcf_tb: FAIL, the DUT was not ready for traffic after " << grouped(cycle_) << " cycles"
               << (why.empty() ? "" : " (" + why + ")") << "\n";
+    for (size_t i = 0; i < duts_.size(); ++i) {
+      std::string waiting = duts_[i]->waiting_for();
+      if (!waiting.empty()) std::cout << "  node " << dut_nodes_[i] << " waits for " << waiting << "\n";
+    }
     return kExitMismatch;
   }
 
