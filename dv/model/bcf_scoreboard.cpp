@@ -547,6 +547,14 @@ int Scoreboard::report(std::ostream& log, std::ostream& console) {
           record.mismatch = true;
           record.verdict = record.state == Impl::State::skipped ? "MISMATCH lost, later packets of the flow arrived"
                                                                  : "MISMATCH never delivered";
+          if (record.cells.empty()) {
+            record.verdict += " (no cell of it seen leaving the source)";
+          } else {
+            const Impl::SentCell& first = record.cells.front();
+            record.verdict += " (" + std::to_string(record.cells.size()) + " cells sent, the first at cycle " +
+                              std::to_string(first.cycle) + " on link " + std::to_string(first.link) +
+                              " to incarnation " + std::to_string(first.dst_inc) + ")";
+          }
         } else {
           record.verdict = why;
           std::string category = why.substr(0, why.find_first_of(":("));
