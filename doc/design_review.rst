@@ -528,6 +528,15 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        sizing checks in bcf_spray cover both modes.
      - ``make test-spray`` (a peer of six links stays ready through 300 cycles of full cells at 0.53 cells
        per cycle; it fell unready on 46 of them before)
+   * - FU-17
+     - 128-byte packets at 95% load over all VOQs. Every packet is its own job, so the node must send about
+       2.2 control messages per cycle (grants, turn-on statuses and vectors), while bcf_ctl takes one per
+       cycle. Messages back up, grants arrive after the egress has written them off and flows stall.
+     - Serious
+     - None yet. The specification states the rate bcf_ctl supports. Taking a grant and a status in one
+       cycle needs two writes per cycle into the gathering rings, and the receive side must hand on more
+       than one status or vector per cycle.
+     - None, a known issue (seen in ``obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=128-128``)
 
 Review of bcf_voq_ctl
 ---------------------
