@@ -1236,8 +1236,8 @@ to do. A queue that holds packets is emptied at once, and its packets, a partly 
 included, are added to ING:0100. Its chain of buffers is parked in the queue's pointer row, so the queue
 can take new packets right away. A queue that a pick holds open is passed over, and the walk is repeated
 while a pass has met an open queue, three passes at most. The pick reads what it was granted, and the
-next pass flushes the rest. ``flush_done`` is raised for one cycle after the last pass. With 8,192 VOQs a
-pass over four classes takes about 4,100 cycles.
+next pass flushes the rest. ``flush_done`` is raised for one cycle after the last pass. A pass over four
+classes of 8,192 VOQs is 4,100 ops, at most one a cycle.
 
 A pick can stay open for as long as its rows cannot leave, for example while ENABLE is 0 or every link
 is under XOFF. Its queue is then left as it is after the third pass, and its packets are sent once the

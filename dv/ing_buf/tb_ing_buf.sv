@@ -1834,7 +1834,7 @@ module tb_ing_buf;
     check_counters("exhaustion");
     phase_mcast_full();
     check_counters("multicast admission");
-    phase_mcast_jobs(BUFFERS / 40);
+    phase_mcast_jobs(BUFFERS / 40 < 300 ? 300 : BUFFERS / 40);
     check_counters("multicast jobs");
     phase_flush(FLUSH_RELEASED);
     check_counters("flush with a released pick");
