@@ -112,7 +112,7 @@
 #define BCF_SLOW_THRESHOLD_RESET        16u
 #define BCF_AGE_LIMIT_RESET             65536u
 #define BCF_WRITEOFF_LIMIT_RESET        524288u
-#define BCF_CONTROL_BOUND_RESET         5120u
+#define BCF_CONTROL_BOUND_RESET         5632u
 #define BCF_FLOW_LIMIT_RESET            1023u
 #define BCF_IDLE_LIMIT_RESET            131072u
 #define BCF_VOQ_CAP_RESET               8192u
