@@ -42,6 +42,7 @@ module bcf_ing_sched
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [NODES-1:0] ready_vec,
+    input logic [NODES-1:0] peer_known,
 
     output logic job_valid,
     input  logic job_ready,
@@ -151,6 +152,8 @@ module bcf_ing_sched
   );
 
   // Multicast replication
+  // A node takes copies only once we know its incarnation. Before that the egress drops them, and
+  // the sequence numbers they used would later look stale there.
   logic                  group_req_valid;
   logic                  group_req_ready;
   bcf_group_req_t        group_req;
@@ -176,7 +179,7 @@ module bcf_ing_sched
       .enq_valid      (mcast_enq_valid),
       .enq            (mcast_enq),
       .mcast_full     (mcast_full),
-      .ready_vec      (ready_vec),
+      .ready_vec      (ready_vec & peer_known),
       .group_req_valid(group_req_valid),
       .group_req_ready(group_req_ready),
       .group_req      (group_req),

@@ -458,6 +458,7 @@ module bcf_top
       .enq_valid        (enq_valid),
       .enq              (enq),
       .ready_vec        (ready_vec),
+      .peer_known       (peer_known),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job              (job),
