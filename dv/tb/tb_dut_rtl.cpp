@@ -323,6 +323,8 @@ class RtlDut : public Dut {
     for (uint32_t k = 0; k < kCtlCounters; ++k) console << " " << low(ctl_slot_[k]);
     console << "\n  DUT egress counters:";
     for (uint32_t k = 0; k < kEgrCounters; ++k) console << " " << std::hex << kEgrIndex[k] << std::dec << "=" << low(egr_slot_[k]);
+    console << "\n  DUT ingress counters:";
+    for (uint32_t k = 0; k < kIngCounters; ++k) console << " " << std::hex << kIngIndex[k] << std::dec << "=" << low(ing_slot_[k]);
     console << "\n  DUT READY_LO: 0x" << std::hex << low(ready_slot_) << std::dec << "\n";
   }
 
@@ -712,7 +714,9 @@ class RtlDut : public Dut {
                                            0x0200, 0x0201, 0x0202, 0x0203, 0x0204, 0x0205};
   static constexpr uint32_t kEgrCounters = sizeof(kEgrIndex) / sizeof(kEgrIndex[0]);
   int egr_slot_[kEgrCounters] = {};
-  static constexpr uint32_t kIngIndex[] = {BCF_ING_SCHED_JOB_STOPS, BCF_ING_UNICAST_CELLS, BCF_ING_MCAST_CELLS,
+  static constexpr uint32_t kIngIndex[] = {BCF_ING_PACKETS,         BCF_ING_FLUSHED_PACKETS,
+                                           BCF_ING_SCHED_JOB_STOPS, BCF_ING_SCHED_PICK_CANCELS,
+                                           BCF_ING_UNICAST_CELLS,   BCF_ING_MCAST_CELLS,
                                            BCF_ING_MCAST_COPIES_DROPPED, BCF_ING_MCAST_EMPTY_GROUP};
   static constexpr uint32_t kIngCounters = sizeof(kIngIndex) / sizeof(kIngIndex[0]);
   int ing_slot_[kIngCounters] = {};
