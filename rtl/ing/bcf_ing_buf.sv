@@ -4,9 +4,9 @@
 // engine does not read in that cycle, and link each buffer to its successor one beat later.
 // A packet becomes visible when its enqueue passes the pointer pipeline, which also links it
 // behind the queue's tail. A packet cut short by an empty free list, or aborted by bcf_ing_seg,
-// goes onto a discard queue that the dequeue engine walks and frees between picks. A mode-change
-// flush steps through the queues of its classes in the pointer pipeline, empties each one and
-// hands its list to the dequeue engine, which frees it in the same way.
+// goes onto a discard queue that the dequeue engine walks and frees between picks, and a
+// mode-change flush parks the chains of the queues it empties in their pointer rows and later
+// hands them to the same walk.
 module bcf_ing_buf
   import bcf_pkg::*;
   import bcf_ing_pkg::*;

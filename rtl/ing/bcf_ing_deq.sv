@@ -5,11 +5,9 @@
 // walk a pick with the link RAM output fed straight back to its read address, one row a cycle, and
 // fix each buffer read a cycle ahead so that the writer can keep out of that bank. A job ends at a
 // row boundary before it would overrun its cell budget, and the pick is closed in the pointer
-// pipeline when its last job ends, at its tail or at a stop. Lists handed over by a mode-change
-// flush are walked like the discard queue, but they belong to no pointer row, so their tail is
-// freed with the rest and no close follows. A multicast job walks one packet of its class queue
-// from the packet's first row to its last, so every copy starts again from a kept head, and only
-// the job that frees the packet closes the queue.
+// pipeline when its last job ends. A multicast job walks one packet from a kept head and only the
+// job that frees it closes the queue, while a flushed chain is walked like the discard queue but
+// belongs to no row, so its tail is freed with the rest.
 module bcf_ing_deq
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
