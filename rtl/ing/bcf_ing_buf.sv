@@ -39,9 +39,9 @@ module bcf_ing_buf
     output logic enq_valid,
     output enq_t enq,
 
-    output logic               mcast_enq_valid,
-    output mcast_enq_t         mcast_enq,
-    input  logic [CLASSES-1:0] mcast_full,
+    output logic                     mcast_enq_valid,
+    output mcast_enq_t               mcast_enq,
+    input  logic       [CLASSES-1:0] mcast_full,
 
     input  logic job_valid,
     output logic job_ready,
@@ -413,24 +413,24 @@ module bcf_ing_buf
         .OPEN_DEPTH (OPEN_DEPTH),
         .CLOSE_DEPTH(CLOSE_DEPTH)
     ) u_ptr (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .voq_cap     (csr.voq_cap),
-        .enq_valid   (enq_op_valid && enq_op_bank == bank),
-        .enq_row     (ptr_row(enq_op_index)),
-        .enq         (enq_op),
-        .open_valid  (open_valid[bank]),
-        .open_op     (open_op),
-        .open_count  (open_count[bank]),
-        .close_valid (close_valid[bank]),
-        .close_op    (close_op),
-        .close_count (close_count[bank]),
-        .link_we     (ptr_link_we[bank]),
-        .link_waddr  (ptr_link_waddr[bank]),
-        .link_wdata  (ptr_link_wdata[bank]),
-        .opened_valid(opened_valid[bank]),
-        .opened      (opened[bank]),
-        .closed_valid(closed_valid[bank]),
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .voq_cap      (csr.voq_cap),
+        .enq_valid    (enq_op_valid && enq_op_bank == bank),
+        .enq_row      (ptr_row(enq_op_index)),
+        .enq          (enq_op),
+        .open_valid   (open_valid[bank]),
+        .open_op      (open_op),
+        .open_count   (open_count[bank]),
+        .close_valid  (close_valid[bank]),
+        .close_op     (close_op),
+        .close_count  (close_count[bank]),
+        .link_we      (ptr_link_we[bank]),
+        .link_waddr   (ptr_link_waddr[bank]),
+        .link_wdata   (ptr_link_wdata[bank]),
+        .opened_valid (opened_valid[bank]),
+        .opened       (opened[bank]),
+        .closed_valid (closed_valid[bank]),
         .closed_tag   (closed_tag[bank]),
         .flush_valid  (flush_op_valid[bank]),
         .flush_ready  (flush_op_ready[bank]),
@@ -438,8 +438,8 @@ module bcf_ing_buf
         .flush_take   (flush_op_take),
         .flushed_valid(flushed_valid[bank]),
         .flushed      (flushed[bank]),
-        .cap_row     (PTR_ADDR_W'(ptr_row(adm_index))),
-        .cap_flag    (cap_flag[bank])
+        .cap_row      (PTR_ADDR_W'(ptr_row(adm_index))),
+        .cap_flag     (cap_flag[bank])
     );
 
     assign open_room[bank] = 32'(open_count[bank]) < OPEN_DEPTH;
@@ -469,18 +469,18 @@ module bcf_ing_buf
   always_ff @(posedge clk) begin
     enq_next_queue <= enq_op_queue;
     enq_next_index <= enq_op_index;
-    enq_next_len   <= enq_op.len;
-    enq_next_port  <= enq_op_port;
+    enq_next_len <= enq_op.len;
+    enq_next_port <= enq_op_port;
     enq_next_group <= enq_op_group;
-    mcast_enq      <= '{
+    mcast_enq <= '{
         tc: enq_next_queue[CLASS_W-1:0],
         port: enq_next_port,
         group: enq_next_group,
         len: enq_next_len
     };
-    enq.queue      <= enq_next_queue;
-    enq.bytes      <= enq_next_len;
-    enq_index      <= enq_next_index;
+    enq.queue <= enq_next_queue;
+    enq.bytes <= enq_next_len;
+    enq_index <= enq_next_index;
   end
 
   // Mode-change flush
@@ -502,34 +502,34 @@ module bcf_ing_buf
 
   localparam int unsigned MARK_PASSES = 3;
 
-  flush_state_e                      flush_state;
-  logic         [       CLASSES-1:0] flush_classes;
-  logic         [        UNIT_W-1:0] flush_unit;
-  logic         [       CLASS_W-1:0] flush_tc;
-  logic                              flush_mcast;
-  logic                              flush_retry;
-  logic         [               1:0] flush_passes;
-  logic         [               1:0] flush_quiet;
-  logic         [      QINDEX_W-1:0] flush_index;
-  logic         [    PTR_BANK_W-1:0] flush_bank;
-  logic                              flush_walking;
-  logic                              flush_issue;
-  logic                              flush_last;
-  logic         [               1:0] flush_pending;
-  logic         [       CLASS_W-1:0] flush_pending_tc    [2];
-  logic         [       CLASS_W-1:0] flush_first_tc;
-  logic         [       CLASS_W-1:0] flush_next_tc;
-  logic                              flush_tc_wraps;
-  logic         [       CLASSES-1:0] inflight_any;
-  logic                              answer_valid;
-  bcf_ing_flushed_t                  answer;
-  logic                              list_valid;
-  logic                              list_ready;
-  logic                              list_in_ready;
-  bcf_ing_flush_list_t               list_head;
-  logic         [  LIST_COUNT_W-1:0] list_count;
-  logic                              list_room;
-  logic         [              31:0] flushed_packets;
+  flush_state_e                           flush_state;
+  logic                [     CLASSES-1:0] flush_classes;
+  logic                [      UNIT_W-1:0] flush_unit;
+  logic                [     CLASS_W-1:0] flush_tc;
+  logic                                   flush_mcast;
+  logic                                   flush_retry;
+  logic                [             1:0] flush_passes;
+  logic                [             1:0] flush_quiet;
+  logic                [    QINDEX_W-1:0] flush_index;
+  logic                [  PTR_BANK_W-1:0] flush_bank;
+  logic                                   flush_walking;
+  logic                                   flush_issue;
+  logic                                   flush_last;
+  logic                [             1:0] flush_pending;
+  logic                [     CLASS_W-1:0] flush_pending_tc[2];
+  logic                [     CLASS_W-1:0] flush_first_tc;
+  logic                [     CLASS_W-1:0] flush_next_tc;
+  logic                                   flush_tc_wraps;
+  logic                [     CLASSES-1:0] inflight_any;
+  logic                                   answer_valid;
+  bcf_ing_flushed_t                       answer;
+  logic                                   list_valid;
+  logic                                   list_ready;
+  logic                                   list_in_ready;
+  bcf_ing_flush_list_t                    list_head;
+  logic                [LIST_COUNT_W-1:0] list_count;
+  logic                                   list_room;
+  logic                [            31:0] flushed_packets;
 
   // Next class of the mask above the current one, or the lowest one when none is above
   always_comb begin
@@ -626,9 +626,9 @@ module bcf_ing_buf
         FLUSH_MARK_END: begin
           if (flush_pending == '0) begin
             flush_state <= flush_retry && 32'(flush_passes) < MARK_PASSES ? FLUSH_MARK : FLUSH_TAKE;
-            flush_done  <= !(flush_retry && 32'(flush_passes) < MARK_PASSES);
-            flush_unit  <= '0;
-            flush_tc    <= flush_first_tc;
+            flush_done <= !(flush_retry && 32'(flush_passes) < MARK_PASSES);
+            flush_unit <= '0;
+            flush_tc <= flush_first_tc;
             flush_mcast <= 1'b0;
             flush_retry <= 1'b0;
           end
@@ -697,46 +697,46 @@ module bcf_ing_buf
       .row_t      (row_t),
       .CLOSE_DEPTH(CLOSE_DEPTH)
   ) u_deq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .job_valid      (job_valid),
-      .job_ready      (job_ready),
-      .job            (job),
-      .job_stop       (job_stop_valid),
-      .mcast_job_valid(mcast_job_valid),
-      .mcast_job_ready(mcast_job_ready),
-      .mcast_job      (mcast_job),
-      .row_valid      (row_valid),
-      .row_ready      (row_ready),
-      .row            (row),
-      .discard_waiting(discard_used != '0),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job             (job),
+      .job_stop        (job_stop_valid),
+      .mcast_job_valid (mcast_job_valid),
+      .mcast_job_ready (mcast_job_ready),
+      .mcast_job       (mcast_job),
+      .row_valid       (row_valid),
+      .row_ready       (row_ready),
+      .row             (row),
+      .discard_waiting (discard_used != '0),
       .flush_list_valid(list_valid),
       .flush_list_ready(list_ready),
-      .flush_list     (list_head),
-      .open_valid     (open_valid),
-      .open_op        (open_op),
-      .open_room      (open_room),
-      .close_valid    (close_valid),
-      .close_op       (close_op),
-      .close_count    (close_count),
-      .opened_valid   (opened_valid),
-      .opened         (opened),
-      .closed_valid   (closed_valid),
-      .closed_tag     (closed_tag),
-      .enq_seen_valid (enq_valid),
-      .enq_seen       (enq_index),
-      .link_re        (link_re),
-      .link_raddr     (link_raddr),
-      .link_rdata     (link_rdata),
-      .read_valid     (read_valid),
-      .read_buffer    (read_buffer),
-      .read_data      (bank_rdata),
-      .free_valid     (free_valid),
-      .free           (free),
-      .tail_free_valid(tail_free_valid),
-      .tail_free_ready(tail_free_ready),
-      .tail_free      (tail_free),
-      .job_taken      (job_taken)
+      .flush_list      (list_head),
+      .open_valid      (open_valid),
+      .open_op         (open_op),
+      .open_room       (open_room),
+      .close_valid     (close_valid),
+      .close_op        (close_op),
+      .close_count     (close_count),
+      .opened_valid    (opened_valid),
+      .opened          (opened),
+      .closed_valid    (closed_valid),
+      .closed_tag      (closed_tag),
+      .enq_seen_valid  (enq_valid),
+      .enq_seen        (enq_index),
+      .link_re         (link_re),
+      .link_raddr      (link_raddr),
+      .link_rdata      (link_rdata),
+      .read_valid      (read_valid),
+      .read_buffer     (read_buffer),
+      .read_data       (bank_rdata),
+      .free_valid      (free_valid),
+      .free            (free),
+      .tail_free_valid (tail_free_valid),
+      .tail_free_ready (tail_free_ready),
+      .tail_free       (tail_free),
+      .job_taken       (job_taken)
   );
 
   // Buffers are charged to a class when written and returned when freed. A lost packet moves its

@@ -484,7 +484,7 @@ module bcf_ing_deq
   assign mcast_stop = walk_mcast && b_walk && stop_now && !walk_discard;
   assign closing = b_walk && (walk_mcast ? walk_new_packet || mcast_stop && walk_keep
                                          : !cand_exists || !cand_fits || stop_now);
-  assign ending  = closing && (job_final || !cand_exists || stop_now);
+  assign ending = closing && (job_final || !cand_exists || stop_now);
 
   // Room downstream
   logic [PTR_BANK_W-1:0] walk_bank;
@@ -744,7 +744,7 @@ module bcf_ing_deq
     end
   end
 
-  assign read_valid  = b_valid && b_read;
+  assign read_valid = b_valid && b_read;
   assign read_buffer = b_buffer;
 
   // Every row read is freed at once, except the tail, which an enqueue may still link behind
@@ -889,8 +889,7 @@ module bcf_ing_deq
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(slot_count) + 32'(accept || inject) <= JOBS);
   closes_never_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(close_slots) + 32'(close_now) <= CLOSES);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(close_slots) + 32'(close_now) <= CLOSES);
   close_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     close_now |-> 32'(close_count[walk_bank]) < CLOSE_DEPTH);

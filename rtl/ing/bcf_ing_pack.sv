@@ -127,32 +127,32 @@ module bcf_ing_pack
   end
 
   // Row acceptance
-  logic                 accept;
-  logic [   NODE_W-1:0] row_node;
-  logic [   SPAN_W-1:0] row_span;
-  logic [   SPAN_W-1:0] total;
-  logic                 overflow;
-  logic [   FILL_W-1:0] rest;
-  logic                 emit_first;
-  logic                 emit_second;
-  logic [          1:0] row_cells;
-  logic [PAYLOAD_W-1:0] first_seg;
-  logic                 pick_start;
-  logic                 stop_now;
-  logic                 row_mcast;
-  logic                 copy_start;
-  copy_t                copy_held;
-  copy_t                copy_now;
-  logic [    VOQ_W-1:0] row_voq;
+  logic                  accept;
+  logic  [   NODE_W-1:0] row_node;
+  logic  [   SPAN_W-1:0] row_span;
+  logic  [   SPAN_W-1:0] total;
+  logic                  overflow;
+  logic  [   FILL_W-1:0] rest;
+  logic                  emit_first;
+  logic                  emit_second;
+  logic  [          1:0] row_cells;
+  logic  [PAYLOAD_W-1:0] first_seg;
+  logic                  pick_start;
+  logic                  stop_now;
+  logic                  row_mcast;
+  logic                  copy_start;
+  copy_t                 copy_held;
+  copy_t                 copy_now;
+  logic  [    VOQ_W-1:0] row_voq;
 
-  logic                 job_open;
-  logic                 job_stopped;
-  logic [   FILL_W-1:0] fill;
-  logic [PAYLOAD_W-1:0] open_first;
-  logic [  CELLS_W-1:0] pick_cells;
-  logic [  BYTES_W-1:0] pick_bytes;
-  logic [  CELLS_W-1:0] pick_cells_next;
-  logic [  BYTES_W-1:0] pick_bytes_next;
+  logic                  job_open;
+  logic                  job_stopped;
+  logic  [   FILL_W-1:0] fill;
+  logic  [PAYLOAD_W-1:0] open_first;
+  logic  [  CELLS_W-1:0] pick_cells;
+  logic  [  BYTES_W-1:0] pick_bytes;
+  logic  [  CELLS_W-1:0] pick_cells_next;
+  logic  [  BYTES_W-1:0] pick_bytes_next;
 
   assign accept = row_valid && row_ready;
   assign row_mcast = row.queue[VOQ_W];
@@ -223,7 +223,7 @@ module bcf_ing_pack
       job_stop    <= 1'b0;
       close_valid <= 1'b0;
     end else begin
-      job_stop    <= stop_now;
+      job_stop <= stop_now;
       close_valid <= stop_now && !row_mcast
                    || accept && row.job_last && row.queue_empty && !track_last && !row_mcast;
     end

@@ -41,15 +41,15 @@ module bcf_ing_ptr
     output logic                        closed_valid,
     output logic            [TAG_W-1:0] closed_tag,
 
-    input  logic                         flush_valid,
-    output logic                         flush_ready,
-    input  logic         [PTR_ROW_W-1:0] flush_row,
-    input  logic                         flush_take,
-    output logic                         flushed_valid,
-    output bcf_ing_flushed_t             flushed,
+    input  logic                             flush_valid,
+    output logic                             flush_ready,
+    input  logic             [PTR_ROW_W-1:0] flush_row,
+    input  logic                             flush_take,
+    output logic                             flushed_valid,
+    output bcf_ing_flushed_t                 flushed,
 
     input  logic [ADDR_W-1:0] cap_row,
-    output logic                 cap_flag
+    output logic              cap_flag
 );
 
   typedef enum logic [1:0] {
@@ -69,8 +69,8 @@ module bcf_ing_ptr
   logic              take_close;
   logic              take_open;
 
-  assign take_close = !enq_valid && close_head_valid;
-  assign take_open  = !enq_valid && !close_head_valid && open_head_valid;
+  assign take_close  = !enq_valid && close_head_valid;
+  assign take_open   = !enq_valid && !close_head_valid && open_head_valid;
   assign flush_ready = !enq_valid && !close_head_valid && !open_head_valid;
 
   bcf_fifo #(
@@ -264,10 +264,10 @@ module bcf_ing_ptr
   assign unpark = write_valid && write_kind == OP_FLUSH && write_take && parked[ADDR_W'(write_row)];
 
   // Occupancy flags. The cap flag follows a cycle later to keep its compare off the RAM path.
-  logic                 cap_valid;
-  logic [   ADDR_W-1:0] cap_write_row;
-  logic [  COUNT_W-1:0] cap_count;
-  logic                 cap_filled;
+  logic               cap_valid;
+  logic [ ADDR_W-1:0] cap_write_row;
+  logic [COUNT_W-1:0] cap_count;
+  logic               cap_filled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,12 +311,12 @@ module bcf_ing_ptr
   end
 
   always_ff @(posedge clk) begin
-    opened.tag   <= write_tag;
+    opened.tag <= write_tag;
     opened.empty <= !filled;
-    opened.head  <= current.head;
-    opened.tail  <= current.tail;
-    closed_tag   <= write_tag;
-    flushed      <= '{
+    opened.head <= current.head;
+    opened.tail <= current.tail;
+    closed_tag <= write_tag;
+    flushed <= '{
         taken: park,
         busy: !write_take && filled && current.open,
         listed: unpark,
