@@ -5,11 +5,9 @@
 // walk a pick with the link RAM output fed straight back to its read address, one row a cycle, and
 // fix each buffer read a cycle ahead so that the writer can keep out of that bank. A job ends at a
 // row boundary before it would overrun its cell budget, and the pick is closed in the pointer
-// pipeline when its last job ends, at its tail or at a stop. Lists handed over by a mode-change
-// flush are walked like the discard queue, but they belong to no pointer row, so their tail is
-// freed with the rest and no close follows. A multicast job walks one packet of its class queue
-// from the packet's first row to its last, so every copy starts again from a kept head, and only
-// the job that frees the packet closes the queue.
+// pipeline when its last job ends. A multicast job walks one packet from a kept head and only the
+// job that frees it closes the queue, while a flushed chain is walked like the discard queue but
+// belongs to no row, so its tail is freed with the rest.
 module bcf_ing_deq
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
@@ -486,7 +484,7 @@ module bcf_ing_deq
   assign mcast_stop = walk_mcast && b_walk && stop_now && !walk_discard;
   assign closing = b_walk && (walk_mcast ? walk_new_packet || mcast_stop && walk_keep
                                          : !cand_exists || !cand_fits || stop_now);
-  assign ending  = closing && (job_final || !cand_exists || stop_now);
+  assign ending = closing && (job_final || !cand_exists || stop_now);
 
   // Room downstream
   logic [PTR_BANK_W-1:0] walk_bank;
@@ -746,7 +744,7 @@ module bcf_ing_deq
     end
   end
 
-  assign read_valid  = b_valid && b_read;
+  assign read_valid = b_valid && b_read;
   assign read_buffer = b_buffer;
 
   // Every row read is freed at once, except the tail, which an enqueue may still link behind
@@ -891,8 +889,7 @@ module bcf_ing_deq
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(slot_count) + 32'(accept || inject) <= JOBS);
   closes_never_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(close_slots) + 32'(close_now) <= CLOSES);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(close_slots) + 32'(close_now) <= CLOSES);
   close_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     close_now |-> 32'(close_count[walk_bank]) < CLOSE_DEPTH);
