@@ -555,6 +555,7 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - ``make test-voq_ctl`` (normal reports: a report after grants of 16 and 14 cells cover 30, none
        after 16, one after SLOW_THRESHOLD cells following a vector and none a cell earlier, and at every
        checkpoint no normal VOQ whose grants cover its last report), ``make tb-single-voq TB_DUT=rtl``
+       (427.6 Gb/s), ``make tb-cell-boundary TB_DUT=rtl`` (all 81 packets delivered)
    * - VR-7
      - The control delivery bound asked for a CONTROL_BOUND of at least 2 x (1,360 + 1,200) = 5,120 cycles
        with the fabric delay of the targets, but the register reset to 4,096. The bound also counted a
@@ -569,6 +570,22 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
        bound, that is 5,380 for fabric delays of up to 1,200 cycles, and CONTROL_BOUND resets to 5,632.
      - ``make test-top`` (reset value of 0x0060), ``make tb-uniform TB_DUT=rtl`` (EGR:0201 lost-grant
        write-offs stay 0)
+   * - VR-8
+     - 128-byte packets over all VOQs at 95% load on the RTL top delivered 0.430 of the offered load into the
+       DUT and 0.684 out of it with 12 links (0.442 and 0.685 with links 10 and 11 off), and 64-byte packets
+       0.536 and 0.714 (0.564 and 0.713). Between 62,000 and 93,000 packets were never delivered. Each
+       packet is a one-packet job, so the DUT's bcf_ctl must take about 3.1 messages per cycle (0.95 grants,
+       0.95 turn-on and 0.95 turn-off statuses, 0.25 vector messages) and takes one, which it did for the
+       whole run. Grants and reports then outlast CONTROL_BOUND, the egresses write off grants that had
+       arrived (2,018 in the DUT, 125,061 in the remote adapters), and a flow whose report then runs ahead
+       of its grant count is never granted again.
+     - Serious
+     - Partly settled. The covering rule of VR-5 removes the off message once the egresses apply it (about
+       2.15 messages per cycle), and VR-7 sizes the bound. bcf_ctl must still take more than one message
+       per cycle on both sides, and the egress must repair its grant count after a wrongful write-off, so
+       the figures stand as a known issue.
+     - ``obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=128-128 --seed=11``, the same with
+       ``len=64-64``, each with and without ``--links=0x3ff``
 
 Registers and resets
 --------------------
