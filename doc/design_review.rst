@@ -579,6 +579,16 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        cycle needs two writes per cycle into the gathering rings, and the receive side must hand on more
        than one status or vector per cycle.
      - None, a known issue (seen in ``obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=128-128``)
+   * - FU-18
+     - The first part of FU-17. bcf_ctl took one outgoing message per cycle, grants and statuses in turn,
+       so a grant waited behind statuses even where the two together came to less than two per cycle.
+     - Serious
+     - A grant and a message of bcf_voq_ctl are taken in the same cycle, each into its own gathering ring
+       with its own lane RAMs, and a cell carries the node's grants first. The full small-packet mix still
+       needs 1.2 messages per cycle from bcf_voq_ctl and 1.2 other messages per cycle on receive, which
+       stays a known issue.
+     - ``make test-ctl`` (0.95 grants and 0.95 other messages per cycle to 63 nodes for 100,000 cycles,
+       every message delivered in order per input); ``make test-ctl-rate`` (2.2 per cycle, a known issue)
 
 Review of bcf_voq_ctl
 ---------------------

@@ -669,11 +669,21 @@ GATHER_WAIT must stay well below 512 for messages to be sent at all. Spray and a
 85 cycles (one data cell in progress and three control cells ahead in the link's control queue), unless
 the peer holds the control class under XOFF.
 
-bcf_ctl takes one outgoing message per cycle, grants and bcf_voq_ctl's messages in turn when both wait,
-and hands on at most one grant and one other message per cycle from received cells. That covers uniform
-traffic of mixed sizes, but not small packets spread over all VOQs: 128-byte packets at 95% load make
-every packet its own job and need about 2.2 outgoing messages per cycle, so messages back up, grants
-arrive late and are written off. This is a known limit of the design.
+bcf_ctl takes one grant and one message of bcf_voq_ctl in the same cycle. Each of the two inputs gathers
+in its own ring per node, with its own four lane RAMs, so every lane RAM still sees at most one write per
+cycle. The 60-message limit and the send rules above apply to the two rings of a node together. When a
+node's cell is built, both rings are read in step, and the cell carries the node's grants first and the
+messages of bcf_voq_ctl behind them. Order is therefore kept per input and node, but not between a grant
+and a status of the same node, which no receiver relies on, since the receiving bcf_ctl hands grants and
+other messages to different units. When a grant and a message of bcf_voq_ctl both go to a node that has
+one free place left, the grant takes it and the other message waits for the next cycle.
+
+That is up to two outgoing messages per cycle. Small packets spread over all VOQs need more: 128-byte
+packets at 95% load make every packet its own job, so a node sends about 0.95 grants, 0.95 turn-on
+statuses and 0.25 vector messages per cycle, and 1.2 of those come from bcf_voq_ctl, which hands over one
+per cycle. On receive, bcf_ctl hands on at most one grant and one other message per cycle, and
+bcf_egr_credit takes one status, vector or return per cycle, against about 1.2 arriving. Messages then
+back up, grants arrive late and are written off. This is a known limit of the design.
 
 Status at the source
 ~~~~~~~~~~~~~~~~~~~~
@@ -911,7 +921,7 @@ CONTROL_BOUND. The two adapters and the fabric share that time:
 
 * bcf_voq_ctl hands a report to bcf_ctl within 260 cycles of taking its received count. Up to 8 statuses
   wait in each of the 8 banks, statuses take every other message of bcf_voq_ctl, and bcf_ctl takes a
-  message of bcf_voq_ctl at least every other cycle. A vector message waits less.
+  message of bcf_voq_ctl every cycle unless the node's gathering is full. A vector message waits less.
 * The sending adapter puts the message's cell on a link within 640 cycles of the grant's issue or of the
   handover to bcf_ctl, GATHER_WAIT included, unless the peer holds the control class under XOFF. bcf_ctl
   drops and counts a message that it could not send in time instead of sending it late.

@@ -84,13 +84,14 @@ module tb_ctl;
     end
   endtask
 
-  // Transmit model: messages in order per node, some dropped while unreachable or aged
+  // Transmit model: grants and other messages each in order per node, some dropped while unreachable or
+  // aged. A cell carries its grants first.
   typedef struct {
     logic [MSG_W-1:0] msg;
     int unsigned      taken;
   } queued_t;
 
-  queued_t sent_queue[NODES][$];
+  queued_t sent_queue[2][NODES][$];
   int unsigned oldest_sent = 0;
   int unsigned first_wait[NODES];
   int unsigned offered = 0;
@@ -129,6 +130,9 @@ module tb_ctl;
   int unsigned last_reach[NODES];
   logic status_taken = 1'b0;
   logic grant_taken = 1'b0;
+  // Reserved bits of an outgoing grant carry a serial number, so that a dropped grant is never taken for a
+  // later one of the same content
+  logic [16:0] grant_serial = '0;
 
   always @(posedge clk) begin
     status_taken <= status_msg_valid && status_msg_ready;
@@ -145,7 +149,8 @@ module tb_ctl;
       if (!grant_msg_valid || grant_taken) begin
         grant_msg_valid <= stimulus_on && $urandom_range(3) == 0;
         grant_msg.node  <= NODE_W'($urandom_range(7));
-        grant_msg.msg   <= random_grant();
+        grant_msg.msg   <= random_grant() | MSG_W'(grant_serial);
+        grant_serial    <= grant_serial + 1;
       end
       // Long stalls now and then, so that the next cell is built while one waits
       ctl_cell_ready <= cycle % 300 < 240 ? $urandom_range(3) != 0 : 1'b0;
@@ -160,7 +165,7 @@ module tb_ctl;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
-      foreach (sent_queue[node]) begin
+      foreach (first_wait[node]) begin
         if (!phase_unreachable && dut.u_tx.count[node] != 0 && cycle - first_wait[node] > 600) begin
           fail($sformatf("node %0d waited past the gather bound", node));
           first_wait[node] = cycle;
@@ -169,12 +174,12 @@ module tb_ctl;
       if (status_msg_valid && status_msg_ready) begin
         offered++;
         if (dut.u_tx.count[status_msg.node] == 0) first_wait[status_msg.node] = cycle;
-        sent_queue[status_msg.node].push_back('{status_msg.msg, cycle});
+        sent_queue[0][status_msg.node].push_back('{status_msg.msg, cycle});
       end
       if (grant_msg_valid && grant_msg_ready) begin
         offered++;
         if (dut.u_tx.count[grant_msg.node] == 0) first_wait[grant_msg.node] = cycle;
-        sent_queue[grant_msg.node].push_back('{grant_msg.msg, cycle});
+        sent_queue[1][grant_msg.node].push_back('{grant_msg.msg, cycle});
       end
       if (ctl_cell_valid && ctl_cell_ready) begin
         check_tx_cell(ctl_cell);
@@ -185,6 +190,7 @@ module tb_ctl;
   task automatic check_tx_cell(input bcf_cell_t sent);
     bcf_cell_hdr_t header;
     int unsigned   messages;
+    bit            seen_other;
     header   = sent.data[WORD_W-1:0];
     messages = header.len / 4;
     tx_cells++;
@@ -200,26 +206,37 @@ module tb_ctl;
     // The node was reachable when the cell was chosen, a few cycles back
     if (cycle - last_reach[header.dst] > 8)
       fail($sformatf("cell sent to unreachable node %0d", header.dst));
+    seen_other = 1'b0;
     for (int index = 0; index < int'(messages); index++) begin
-      logic [MSG_W-1:0] seen;
+      logic           [MSG_W-1:0] seen;
+      bcf_msg_grant_t             as_grant;
+      int unsigned                kind;
       seen = sent.data[WORD_W+MSG_W*index+:MSG_W];
+      as_grant = seen;
+      kind = !as_grant.vector && as_grant.kind == MSG_GRANT;
+      if (kind == 1 && seen_other)
+        fail($sformatf("node %0d grant behind another message", header.dst));
+      if (kind == 0) seen_other = 1'b1;
       // Messages lost to an unreachable full node are skipped in the expected order
-      while (sent_queue[header.dst].size() != 0 && sent_queue[header.dst][0].msg != seen) begin
-        void'(sent_queue[header.dst].pop_front());
+      while (sent_queue[kind][header.dst].size() != 0 && sent_queue[kind][header.dst][0].msg != seen) begin
+        void'(sent_queue[kind][header.dst].pop_front());
         dropped++;
       end
-      if (sent_queue[header.dst].size() == 0) begin
+      if (sent_queue[kind][header.dst].size() == 0) begin
         fail($sformatf("node %0d message %h not expected", header.dst, seen));
         return;
       end
-      if (cycle - sent_queue[header.dst][0].taken > oldest_sent) begin
-        oldest_sent = cycle - sent_queue[header.dst][0].taken;
+      if (cycle - sent_queue[kind][header.dst][0].taken > oldest_sent) begin
+        oldest_sent = cycle - sent_queue[kind][header.dst][0].taken;
       end
-      if (cycle - sent_queue[header.dst][0].taken > SEND_BOUND) begin
-        fail($sformatf("node %0d message sent %0d cycles after it was taken", header.dst,
-                       cycle - sent_queue[header.dst][0].taken));
+      if (cycle - sent_queue[kind][header.dst][0].taken > SEND_BOUND) begin
+        fail($sformatf(
+             "node %0d message sent %0d cycles after it was taken",
+             header.dst,
+             cycle - sent_queue[kind][header.dst][0].taken
+             ));
       end
-      void'(sent_queue[header.dst].pop_front());
+      void'(sent_queue[kind][header.dst].pop_front());
       delivered++;
     end
     first_wait[header.dst] = cycle;
@@ -424,9 +441,9 @@ module tb_ctl;
     repeat (2000) @(negedge clk);
 
     // Messages dropped after the last delivery to their node are still queued in the model
-    foreach (sent_queue[node]) begin
+    foreach (first_wait[node]) begin
       if (dut.u_tx.count[node] != 0) fail($sformatf("node %0d kept messages", node));
-      dropped += sent_queue[node].size();
+      dropped += sent_queue[0][node].size() + sent_queue[1][node].size();
     end
     // Gauge of a peer heard from, and an index past every entry
     read_counter('h100 + 2, counter_value);
@@ -457,8 +474,9 @@ module tb_ctl;
     end
     if (dropped == 0 || delivered < offered / 2) fail("unreachable phase did not exercise drops");
     if (aged == 0) fail("no message aged out while its node was unreachable");
-    $display("tx: %0d messages offered, %0d delivered, %0d dropped while unreachable (%0d aged), %0d cells",
-             offered, delivered, dropped, aged, tx_cells);
+    $display(
+        "tx: %0d messages offered, %0d delivered, %0d dropped while unreachable (%0d aged), %0d cells",
+        offered, delivered, dropped, aged, tx_cells);
     $display("tx: oldest message sent %0d cycles after it was taken, bound %0d", oldest_sent,
              SEND_BOUND);
     $display("rx: %0d cells, %0d restarts", rx_cells, restarts_seen);

@@ -82,7 +82,7 @@ module bcf_ctl
 
   logic              cell_sent;
   logic [STEP_W-2:0] msg_sent;
-  logic              msg_dropped;
+  logic [       1:0] msg_dropped;
   logic [STEP_W-2:0] msg_discarded;
   logic [STEP_W-2:0] msg_aged;
   logic              cell_received;
@@ -222,7 +222,7 @@ module bcf_ctl
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_PEER_RESTART] = restart_valid;
-    irq_event[IRQ_DROP] = msg_dropped || msg_aged != '0 || cell_stale || cell_wrong_inc || cell_misrouted || cell_malformed
+    irq_event[IRQ_DROP] = msg_dropped != '0 || msg_aged != '0 || cell_stale || cell_wrong_inc || cell_misrouted || cell_malformed
         || |msg_malformed;
   end
 

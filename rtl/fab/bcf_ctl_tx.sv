@@ -1,10 +1,12 @@
 // Control message gathering per destination node
 //
-// Outgoing messages are written into a ring of 32 rows of four messages per node, spread over four lane
-// RAMs so that one row (one cell word) is read per cycle. A node is due when it holds a cell's worth of
-// messages or its oldest message has waited csr.gather_wait cycles, and only reachable nodes are served. One
-// emitter reads the due node's rows into a cell as long as its messages, then hands it to spray. A node
-// whose oldest message has waited AGE_LIMIT cycles unsent loses its waiting messages, which are counted.
+// Grants and bcf_voq_ctl's messages gather in two separate rings per node, so that one of each
+// is taken every cycle. Each ring has 32 rows of four messages per node in its own four lane RAMs.
+// A node is due when both rings together hold a cell's worth of messages or its oldest message has
+// waited csr.gather_wait cycles, and only reachable nodes are served. One emitter reads the due
+// node's rows from both rings in step and packs the grants first and the other messages behind
+// them into a cell as long as its messages. A node whose oldest message has waited AGE_LIMIT
+// cycles unsent loses its waiting messages, which are counted.
 module bcf_ctl_tx
   import bcf_pkg::*;
 #(
@@ -40,7 +42,7 @@ module bcf_ctl_tx
     // Count events
     output logic               cell_sent,
     output logic [COUNT_W-1:0] msg_sent,
-    output logic               msg_dropped,
+    output logic [        1:0] msg_dropped,
     output logic [COUNT_W-1:0] msg_discarded,
     output logic [COUNT_W-1:0] msg_aged
 );
@@ -59,37 +61,55 @@ module bcf_ctl_tx
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(MSGS_PER_CELL);
 
-  // Per-node ring state
-  logic [ NODES-1:0][COUNT_W-1:0] count;
-  logic [ NODES-1:0][  ROW_W-1:0] head;
-  logic [ NODES-1:0][  AGE_W-1:0] stamp;
-  logic [ NODES-1:0]              expired;
-  logic [ AGE_W-1:0]              now;
+  // Message sources, one ring each
+  localparam int unsigned SOURCES = 2;
+  localparam int unsigned SOURCE_GRANT = 0;
+  localparam int unsigned SOURCE_STATUS = 1;
 
-  // Input choice, alternating when both inputs wait
-  logic                           prefer_grant;
-  logic                           running;
-  logic                           take_grant;
-  msg_t                           in_msg;
-  logic                           in_valid;
-  logic [NODE_W-1:0]              in_node;
-  logic                           in_full;
-  logic                           in_drop;
-  logic                           in_write;
-  logic                           discard;
+  // Per-node state, the total over both rings in count
+  logic [SOURCES-1:0][  NODES-1:0][COUNT_W-1:0] ring_count;
+  logic [SOURCES-1:0][  NODES-1:0][  ROW_W-1:0] ring_head;
+  logic [  NODES-1:0][COUNT_W-1:0]              count;
+  logic [  NODES-1:0][  AGE_W-1:0]              stamp;
+  logic [  NODES-1:0]                           expired;
+  logic [  AGE_W-1:0]                           now;
 
-  assign take_grant = grant_msg_valid && (prefer_grant || !status_msg_valid);
-  assign in_valid = running && (status_msg_valid || grant_msg_valid);
-  assign in_msg = take_grant ? grant_msg : status_msg;
-  assign in_node = in_msg.node;
-  assign in_full = count[in_node] == FULL_COUNT;
-  assign discard = restart_valid && restart_node == in_node;
-  // A full unreachable node would stall every other node behind it, so its message is dropped
-  assign in_drop = in_valid && (in_full && !reach_vec[in_node] || discard);
-  assign in_write = in_valid && !in_full && !discard;
+  // Intake, one message per source and cycle
+  logic                                         running;
+  msg_t [SOURCES-1:0]                           in_msg;
+  logic [SOURCES-1:0]                           in_valid;
+  logic [SOURCES-1:0][ NODE_W-1:0]              in_node;
+  logic [SOURCES-1:0]                           in_full;
+  logic                                         in_blocked;
+  logic [SOURCES-1:0]                           in_drop;
+  logic [SOURCES-1:0]                           in_write;
+  logic [SOURCES-1:0]                           discard;
+  logic                                         same_node;
 
-  assign grant_msg_ready = take_grant && (in_write || in_drop);
-  assign status_msg_ready = !take_grant && status_msg_valid && (in_write || in_drop);
+  assign in_msg[SOURCE_GRANT] = grant_msg;
+  assign in_msg[SOURCE_STATUS] = status_msg;
+  assign in_valid[SOURCE_GRANT] = running && grant_msg_valid;
+  assign in_valid[SOURCE_STATUS] = running && status_msg_valid;
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_intake
+    assign in_node[source] = in_msg[source].node;
+    assign in_full[source] = count[in_node[source]] == FULL_COUNT;
+    assign discard[source] = restart_valid && restart_node == in_node[source];
+    // A full unreachable node would stall every other node behind it, so its message is dropped
+    assign in_drop[source] = in_valid[source]
+        && (in_full[source] && !reach_vec[in_node[source]] || discard[source]);
+  end
+
+  // The grant takes the last free slot of a node when both messages go there
+  assign same_node = in_node[SOURCE_GRANT] == in_node[SOURCE_STATUS];
+  assign in_blocked = in_write[SOURCE_GRANT] && same_node
+      && count[in_node[SOURCE_STATUS]] == FULL_COUNT - 1'b1;
+  assign in_write[SOURCE_GRANT] = in_valid[SOURCE_GRANT] && !in_full[SOURCE_GRANT] && !discard[SOURCE_GRANT];
+  assign in_write[SOURCE_STATUS] = in_valid[SOURCE_STATUS] && !in_full[SOURCE_STATUS]
+      && !discard[SOURCE_STATUS] && !in_blocked;
+
+  assign grant_msg_ready = in_write[SOURCE_GRANT] || in_drop[SOURCE_GRANT];
+  assign status_msg_ready = in_write[SOURCE_STATUS] || in_drop[SOURCE_STATUS];
 
   // Nothing is taken in reset or in the first cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -100,31 +120,25 @@ module bcf_ctl_tx
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_grant <= 1'b0;
-    end else if (in_write || in_drop) begin
-      prefer_grant <= !take_grant;
-    end
+  // Emission start
+  logic                            start;
+  logic [ NODE_W-1:0]              start_node;
+  logic [SOURCES-1:0][COUNT_W-1:0] start_count;
+  logic [SOURCES-1:0][  ROW_W-1:0] start_head;
+  logic [SOURCES-1:0][  ROW_W-1:0] start_rows;
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_start
+    assign start_count[source] = ring_count[source][start_node];
+    assign start_head[source]  = ring_head[source][start_node];
+    assign start_rows[source]  = ROW_W'((start_count[source] + COUNT_W'(LANES - 1)) >> 2);
   end
 
-  // Emission start
-  logic               start;
-  logic [ NODE_W-1:0] start_node;
-  logic [COUNT_W-1:0] start_count;
-  logic [  ROW_W-1:0] start_rows;
-  logic [  ROW_W-1:0] start_head;
-
-  assign start_count = count[start_node];
-  assign start_head  = head[start_node];
-  assign start_rows  = ROW_W'((start_count + COUNT_W'(LANES - 1)) >> 2);
-
   // Aged node, one a cycle, taken when the emitter does not start in that cycle
-  logic [  NODES-1:0] aged;
-  logic [  NODES-1:0] aged_q;
-  logic               drop_valid;
-  logic [ NODE_W-1:0] drop_node;
-  logic               drop;
+  logic [ NODES-1:0] aged;
+  logic [ NODES-1:0] aged_q;
+  logic              drop_valid;
+  logic [NODE_W-1:0] drop_node;
+  logic              drop;
 
   for (genvar node = 0; node < NODES; node++) begin : g_aged
     assign aged[node] = count[node] != 0 && now - stamp[node] >= AGE_W'(AGE_LIMIT);
@@ -154,35 +168,50 @@ module bcf_ctl_tx
              && !(restart_valid && restart_node == drop_node);
 
   // A start or a drop clears a node's waiting messages
-  logic               clear;
-  logic [ NODE_W-1:0] clear_node;
-  logic [COUNT_W-1:0] clear_count;
-  logic [  ROW_W-1:0] clear_head;
-  logic [  ROW_W-1:0] clear_rows;
+  logic                          clear;
+  logic [ NODE_W-1:0]            clear_node;
+  logic [COUNT_W-1:0]            clear_count;
+  logic [SOURCES-1:0][ROW_W-1:0] clear_head;
+  logic [SOURCES-1:0][ROW_W-1:0] clear_rows;
 
   assign clear       = start || drop;
   assign clear_node  = start ? start_node : drop_node;
   assign clear_count = count[clear_node];
-  assign clear_head  = head[clear_node];
-  assign clear_rows  = ROW_W'((clear_count + COUNT_W'(LANES - 1)) >> 2);
 
-  // Write slot, moved past the rows leaving when the node is cleared in the same cycle
-  logic              write_restart;
-  logic [SLOT_W-1:0] write_slot;
-  logic [ ROW_W-1:0] write_row;
-  logic [       1:0] write_lane;
+  for (genvar source = 0; source < SOURCES; source++) begin : g_clear
+    assign clear_head[source] = ring_head[source][clear_node];
+    assign clear_rows[source] = ROW_W'((ring_count[source][clear_node] + COUNT_W'(LANES - 1)) >> 2);
+  end
 
-  assign write_restart = clear && clear_node == in_node;
-  assign write_slot = write_restart ? {clear_head + clear_rows, 2'b00}
-                                    : {head[in_node], 2'b00} + SLOT_W'(count[in_node]);
-  assign write_row = write_slot[SLOT_W-1:2];
-  assign write_lane = write_slot[1:0];
+  // Write slots, moved past the rows leaving when the node is cleared in the same cycle
+  logic [SOURCES-1:0]             write_restart;
+  logic [SOURCES-1:0][SLOT_W-1:0] write_slot;
+  logic [SOURCES-1:0][ ROW_W-1:0] write_row;
+  logic [SOURCES-1:0][       1:0] write_lane;
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_slot
+    assign write_restart[source] = clear && clear_node == in_node[source];
+    assign write_slot[source] = write_restart[source]
+        ? {clear_head[source] + clear_rows[source], 2'b00}
+        : {ring_head[source][in_node[source]], 2'b00} + SLOT_W'(ring_count[source][in_node[source]]);
+    assign write_row[source] = write_slot[source][SLOT_W-1:2];
+    assign write_lane[source] = write_slot[source][1:0];
+  end
+
+  // Node totals after this cycle's writes
+  logic [SOURCES-1:0][COUNT_W-1:0] total_next;
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_total
+    assign total_next[source] = (write_restart[source] ? '0 : count[in_node[source]])
+        + COUNT_W'(in_write[source]) + COUNT_W'(in_write[SOURCES-1-source] && same_node);
+  end
 
   // Ring state update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ring_count <= '0;
+      ring_head <= '0;
       count <= '0;
-      head <= '0;
       stamp <= '0;
       expired <= '0;
       now <= '0;
@@ -194,42 +223,54 @@ module bcf_ctl_tx
         end
       end
       if (clear) begin
-        head[clear_node] <= clear_head + clear_rows;
-        count[clear_node] <= '0;
+        for (int source = 0; source < SOURCES; source++) begin
+          ring_head[source][clear_node]  <= clear_head[source] + clear_rows[source];
+          ring_count[source][clear_node] <= '0;
+        end
+        count[clear_node]   <= '0;
         expired[clear_node] <= 1'b0;
       end
       if (restart_valid) begin
+        for (int source = 0; source < SOURCES; source++) begin
+          ring_count[source][restart_node] <= '0;
+        end
         count[restart_node]   <= '0;
         expired[restart_node] <= 1'b0;
       end
-      if (in_write) begin
-        count[in_node] <= write_restart ? COUNT_W'(1) : count[in_node] + 1'b1;
-        if (write_restart || count[in_node] == 0) begin
-          stamp[in_node]   <= now;
-          expired[in_node] <= 1'b0;
+      for (int source = 0; source < SOURCES; source++) begin
+        if (in_write[source]) begin
+          ring_count[source][in_node[source]] <= write_restart[source] ? COUNT_W'(1)
+              : ring_count[source][in_node[source]] + 1'b1;
+          count[in_node[source]] <= total_next[source];
+          if (write_restart[source] || count[in_node[source]] == 0) begin
+            stamp[in_node[source]]   <= now;
+            expired[in_node[source]] <= 1'b0;
+          end
         end
       end
     end
   end
 
-  // Lane RAMs
-  logic [     LANES-1:0][MSG_W-1:0] lane_rdata;
-  logic                             read_enable;
-  logic [RAM_ADDR_W-1:0]            read_addr;
+  // Lane RAMs, one set per ring
+  logic [SOURCES-1:0][     LANES-1:0][MSG_W-1:0] lane_rdata;
+  logic                                          read_enable;
+  logic [SOURCES-1:0][RAM_ADDR_W-1:0]            read_addr;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    bcf_ram_1r1w #(
-        .WIDTH(MSG_W),
-        .DEPTH(RAM_DEPTH)
-    ) u_ram (
-        .clk  (clk),
-        .we   (in_write && write_lane == 2'(lane)),
-        .waddr({in_node, write_row}),
-        .wdata(in_msg.msg),
-        .re   (read_enable),
-        .raddr(read_addr),
-        .rdata(lane_rdata[lane])
-    );
+  for (genvar source = 0; source < SOURCES; source++) begin : g_ring
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      bcf_ram_1r1w #(
+          .WIDTH(MSG_W),
+          .DEPTH(RAM_DEPTH)
+      ) u_ram (
+          .clk  (clk),
+          .we   (in_write[source] && write_lane[source] == 2'(lane)),
+          .waddr({in_node[source], write_row[source]}),
+          .wdata(in_msg[source].msg),
+          .re   (read_enable),
+          .raddr(read_addr[source]),
+          .rdata(lane_rdata[source][lane])
+      );
+    end
   end
 
   // Due nodes, registered
@@ -248,24 +289,25 @@ module bcf_ctl_tx
     end
   end
 
-  // Emitter: one node at a time
+  // Emitter: one node at a time, both rings read in step
   typedef enum logic [1:0] {
     EMIT_IDLE,
     EMIT_READ,
     EMIT_DONE
   } emit_state_e;
 
-  emit_state_e                     emit_state;
-  logic        [       NODE_W-1:0] emit_node;
-  logic        [      COUNT_W-1:0] emit_count;
-  logic        [        ROW_W-1:0] emit_head;
-  logic        [        ROW_W-1:0] emit_rows;
-  logic        [        ROW_W-1:0] emit_row;
-  logic                            data_valid;
-  logic        [        ROW_W-1:0] data_row;
-  logic        [CELL_W-WORD_W-1:0] build;
-  logic                            out_free;
-  logic        [        NODES-1:0] grant;
+  emit_state_e                                  emit_state;
+  logic        [       NODE_W-1:0]              emit_node;
+  logic        [      SOURCES-1:0][COUNT_W-1:0] emit_count;
+  logic        [      SOURCES-1:0][  ROW_W-1:0] emit_head;
+  logic        [      COUNT_W-1:0]              emit_total;
+  logic        [        ROW_W-1:0]              emit_rows;
+  logic        [        ROW_W-1:0]              emit_row;
+  logic                                         data_valid;
+  logic        [        ROW_W-1:0]              data_row;
+  logic        [CELL_W-WORD_W-1:0]              build;
+  logic                                         out_free;
+  logic        [        NODES-1:0]              grant;
 
   bcf_rr_arb #(
       .N(NODES)
@@ -289,7 +331,10 @@ module bcf_ctl_tx
   assign start = emit_state == EMIT_IDLE && |grant && count[start_node] != 0 && csr.enable
       && !(restart_valid && restart_node == start_node);
   assign read_enable = emit_state == EMIT_READ;
-  assign read_addr = {emit_node, emit_head + emit_row};
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_read
+    assign read_addr[source] = {emit_node, emit_head[source] + emit_row};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,6 +342,7 @@ module bcf_ctl_tx
       emit_node  <= '0;
       emit_count <= '0;
       emit_head  <= '0;
+      emit_total <= '0;
       emit_rows  <= '0;
       emit_row   <= '0;
       data_valid <= 1'b0;
@@ -308,11 +354,13 @@ module bcf_ctl_tx
         EMIT_IDLE: begin
           if (start) begin
             emit_state <= EMIT_READ;
-            emit_node  <= start_node;
+            emit_node <= start_node;
             emit_count <= start_count;
-            emit_head  <= start_head;
-            emit_rows  <= start_rows;
-            emit_row   <= '0;
+            emit_head <= start_head;
+            emit_total <= count[start_node];
+            emit_rows  <= start_rows[SOURCE_GRANT] > start_rows[SOURCE_STATUS]
+                        ? start_rows[SOURCE_GRANT] : start_rows[SOURCE_STATUS];
+            emit_row <= '0;
           end
         end
         EMIT_READ: begin
@@ -331,14 +379,32 @@ module bcf_ctl_tx
     end
   end
 
-  // Cell words, lanes past the message count zeroed
+  // Cell words: grants from slot 0, the other messages right behind them, slots past the total zeroed
+  localparam int unsigned SLOTS = (CELL_W - WORD_W) / MSG_W;
+
+  logic [SLOTS-1:0]           slot_grant;
+  logic [SLOTS-1:0]           slot_status;
+  logic [SLOTS-1:0][     1:0] slot_status_lane;
+  logic [SLOTS-1:0][SLOT_W:0] slot_status_index;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_pick
+    assign slot_grant[slot] = slot / LANES == int'(data_row) && slot < int'(emit_count[SOURCE_GRANT]);
+    assign slot_status_index[slot] = (SLOT_W + 1)'(slot) - (SLOT_W + 1)'(emit_count[SOURCE_GRANT]);
+    assign slot_status_lane[slot] = slot_status_index[slot][1:0];
+    assign slot_status[slot] = slot >= int'(emit_count[SOURCE_GRANT])
+        && slot_status_index[slot][SLOT_W:2] == (SLOT_W - 1)'(data_row)
+        && slot_status_index[slot] < (SLOT_W + 1)'(emit_count[SOURCE_STATUS]);
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       build <= '0;
     end else if (data_valid) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if ({data_row, 2'(lane)} < SLOT_W'(emit_count)) begin
-          build[WORD_W*int'(data_row)+MSG_W*lane+:MSG_W] <= lane_rdata[lane];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_grant[slot]) begin
+          build[MSG_W*slot+:MSG_W] <= lane_rdata[SOURCE_GRANT][slot%LANES];
+        end else if (slot_status[slot]) begin
+          build[MSG_W*slot+:MSG_W] <= lane_rdata[SOURCE_STATUS][slot_status_lane[slot]];
         end
       end
     end
@@ -354,7 +420,7 @@ module bcf_ctl_tx
     header.dst = emit_node;
     header.src_inc = csr.incarnation;
     header.dst_inc = peer_inc[emit_node];
-    header.len = PAYLOAD_W'({emit_count, 2'b00});
+    header.len = PAYLOAD_W'({emit_total, 2'b00});
   end
 
   assign out_free = !ctl_cell_valid || ctl_cell_ready;
@@ -372,7 +438,7 @@ module bcf_ctl_tx
   always_ff @(posedge clk) begin
     if (emit_state == EMIT_DONE && !data_valid && out_free) begin
       ctl_cell.data  <= {build, header};
-      ctl_cell.words <= WORDS_W'(emit_rows) + 1'b1;
+      ctl_cell.words <= WORDS_W'((emit_total + COUNT_W'(LANES - 1)) >> 2) + 1'b1;
     end
   end
 
@@ -381,9 +447,12 @@ module bcf_ctl_tx
 
   assign sent_header = ctl_cell.data[WORD_W-1:0];
   assign msg_sent = cell_sent ? COUNT_W'(sent_header.len >> 2) : '0;
-  assign msg_dropped = in_drop && !discard;
+  assign msg_dropped = 2'(in_drop[SOURCE_GRANT] && !discard[SOURCE_GRANT])
+      + 2'(in_drop[SOURCE_STATUS] && !discard[SOURCE_STATUS]);
   assign msg_aged = drop ? clear_count : '0;
-  assign msg_discarded = restart_valid ? count[restart_node] + COUNT_W'(discard && in_valid) : '0;
+  assign msg_discarded = restart_valid
+      ? count[restart_node] + COUNT_W'(in_drop[SOURCE_GRANT] && discard[SOURCE_GRANT])
+      + COUNT_W'(in_drop[SOURCE_STATUS] && discard[SOURCE_STATUS]) : '0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -393,10 +462,14 @@ module bcf_ctl_tx
     assert property (@(posedge clk) disable iff (!rst_n)
       count[node] != 0 |-> now - stamp[node] < AGE_W'(AGE_LIMIT + 2 * NODES));
   end
-  count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count[in_node] <= FULL_COUNT);
+  for (genvar node = 0; node < NODES; node++) begin : g_count_check
+    count_is_total :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      count[node] <= FULL_COUNT
+      && count[node] == ring_count[SOURCE_GRANT][node] + ring_count[SOURCE_STATUS][node]);
+  end
   start_has_messages :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> start_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> count[start_node] != 0);
   cell_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_cell_valid && !ctl_cell_ready |=> ctl_cell_valid && $stable(
