@@ -599,7 +599,8 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
        only after both have reported done. A multicast packet admitted before the close and enqueued
        after the engine's flush is not handed to the engine, and the flush of bcf_ing_buf frees it.
        Admission stays closed through the apply cycle, so a disabled class never reopens for a cycle.
-     - ``make test-top`` (flushed class-count change); the multicast side not run yet
+     - ``make test-top`` (a class-count change that cannot drain is flushed, ING:0100 counts the packets
+       and the node runs on afterwards); the multicast side not run yet
 
 Multicast
 ---------
