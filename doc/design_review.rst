@@ -601,6 +601,15 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
        Admission stays closed through the apply cycle, so a disabled class never reopens for a cycle.
      - ``make test-top`` (a class-count change that cannot drain is flushed, ING:0100 counts the packets
        and the node runs on afterwards); the multicast side not run yet
+   * - RR-8
+     - A link leaves the mask while its peer holds XOFF for longer than DRAIN_TIMEOUT. The sequencer
+       applied the new mask with the link's cells still queued, and they left late on a link outside the
+       mask, past the reorder timeout of their destination.
+     - Minor
+     - At the timeout the sequencer pulses a flush for the affected links (``link_flush``), which spray
+       must answer by emptying their queues into LINK:0C0E. Spray has no such input yet, so the pulse is
+       unused in bcf_top and the cells are still sent late.
+     - Not run (no flush in spray)
 
 Multicast
 ---------
