@@ -13,17 +13,46 @@ read_verilog $::env(SYN_NETLIST)
 link_design $::env(SYN_MODULE)
 
 # Every unit runs on clk. Its inputs arrive and its outputs are needed at a third of the period, which
-# leaves the rest for the wires and glue between units; bcf_regs also has the APB clock.
+# leaves the rest for the wires and glue between units. The APB ports of bcf_regs run on pclk.
 create_clock -name clk -period $period [get_ports clk]
-set inputs [delete_from_list [all_inputs] [get_ports {clk pclk}]]
-set_input_delay -clock clk [expr {$period / 3.0}] $inputs
-set_output_delay -clock clk [expr {$period / 3.0}] [all_outputs]
-if {[llength [get_ports -quiet pclk]] > 0} {
+set clocks {}
+set core_ports {}
+set apb_ports {}
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {$name in {clk pclk}} {
+    lappend clocks $port
+  } elseif {[llength [get_ports -quiet pclk]] > 0 && ([string match p* $name] || $name eq "bridge_rst_n")} {
+    lappend apb_ports $port
+  } else {
+    lappend core_ports $port
+  }
+}
+proc budget {clock period ports} {
+  set inputs {}
+  set outputs {}
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock [expr {$period / 3.0}] $inputs
+    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock [expr {$period / 3.0}] $outputs
+    set_load 3.9 $outputs
+  }
+}
+budget clk $period $core_ports
+if {[llength $apb_ports] > 0} {
   create_clock -name pclk -period 5000 [get_ports pclk]
   set_clock_groups -asynchronous -name core_apb -group [get_clocks clk] -group [get_clocks pclk]
+  budget pclk 5000 $apb_ports
 }
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
-set_load 3.9 [all_outputs]
 
 # Before placement only data pins are timed, because the reset nets are not yet buffered
 set sta_recovery_removal_checks_enabled 0
@@ -93,7 +122,7 @@ section "crossings"
 if {[llength [get_ports -quiet pclk]] > 0} {
   unset_clock_groups -asynchronous -name core_apb
   foreach {from to} {clk pclk pclk clk} {
-    foreach path [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -group_path_count 1000 \
+    foreach path [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -group_path_count 5000 \
         -endpoint_path_count 1] {
       puts "crossing $from $to [get_full_name [$path pin]]"
     }
