@@ -876,7 +876,8 @@ int Run::execute() {
   std::cout << "bcf_tb: " << describe() << "\n";
 
   // Bring-up: reset, configuration, links up and every node ready
-  uint64_t limit = options_.dut == DutKind::rtl ? 200000 : 20000;
+  // A mode change at bring-up can take up to DRAIN_TIMEOUT (262,144 cycles at reset) on the RTL
+  uint64_t limit = options_.dut == DutKind::rtl ? 400000 : 20000;
   std::string why;
   while (cycle_ < limit && !ready_for_traffic() && !stopped(&why)) step();
   if (cycle_ >= limit || !why.empty()) {
