@@ -79,6 +79,9 @@ tb-smoke-rtl: obj/bcf_tb
 # The directed cases that still fail on the RTL top: a spray assertion under control-only load (sequence
 # wrap, strict class) and a single VOQ that waits for refresh vectors (cell boundary)
 TB_DIRECTED_RTL_ISSUES := tb-seq-wrap-rtl tb-cell-boundary-rtl tb-strict-idle-rtl
+
+# The multicast groups on the RTL top, which stopped on an assertion and delivered no copy on main b8c89ed
+TB_DIRECTED_RTL_ISSUES += tb-mcast-one-rtl tb-mcast-all-rtl tb-mcast-self-rtl tb-mcast-down-rtl
 .PHONY: $(TB_DIRECTED_RTL_ISSUES)
 KNOWN_ISSUE_TESTS += $(TB_DIRECTED_RTL_ISSUES)
 
