@@ -22,6 +22,17 @@ module tb_top_link
     input  logic                         hold_xoff_data,
     input  logic                         corrupt_lcw,
     input  int unsigned                  keepalive_limit,
+    input  logic                         hold_control,
+    input  logic                         release_held,
+    input  logic                         drop_data,
+    input  logic                         peer_mode,
+    input  logic            [NODE_W-1:0] peer_node,
+    output int unsigned                  held_cells,
+    output int unsigned                  released_cells,
+    output int unsigned                  dropped_cells,
+    output int unsigned                  peer_cells,
+    output int unsigned                  data_cells_seen,
+    output longint unsigned              last_data_cycle,
     output int unsigned                  lcw_seen,
     output int unsigned                  lcw_corrupted,
     output longint unsigned              last_out_lcw
@@ -51,6 +62,12 @@ module tb_top_link
   int unsigned                  words_expected = 0;
   int unsigned                  words_taken = 0;
   logic            [CELL_W-1:0] tx_cell = '0;
+
+  // Control cells held back by the test, and the one data cell to lose
+  logic            [CELL_W-1:0] held_cell             [$];
+  int unsigned                  held_words            [$];
+  bit                           drop_armed = 1'b0;
+  bit                           drop_data_last = 1'b0;
 
   // Cells on their way back
   logic            [CELL_W-1:0] queue_cell            [$];
@@ -107,7 +124,8 @@ module tb_top_link
               tx_cell, words_expected
           )
           ));
-    check(header.src == own_node && header.dst == own_node && header.src_inc == own_inc, $sformatf(
+    check(header.src == own_node && header.src_inc == own_inc &&
+              (header.dst == own_node || peer_mode && header.dst == peer_node), $sformatf(
           "%s cell src %0d dst %0d src_inc %0d, expected node %0d incarnation %0d",
           where_text(),
           header.src,
@@ -137,7 +155,28 @@ module tb_top_link
         break;
       end
     end
-    if (header.kind == KIND_DATA) sent_data_cells.push_back(tx_cell);
+    if (header.kind == KIND_DATA) begin
+      data_cells_seen++;
+      last_data_cycle = cycle;
+      sent_data_cells.push_back(tx_cell);
+    end
+
+    // A peer adapter takes its own cells and sends none back
+    if (peer_mode && header.dst == peer_node) begin
+      peer_cells++;
+      return;
+    end
+    if (header.kind == KIND_CONTROL && hold_control) begin
+      held_cell.push_back(tx_cell);
+      held_words.push_back(words_expected);
+      held_cells++;
+      return;
+    end
+    if (header.kind == KIND_DATA && drop_armed) begin
+      drop_armed = 1'b0;
+      dropped_cells++;
+      return;
+    end
     queue_cell.push_back(tx_cell);
     queue_words.push_back(words_expected);
     queue_due.push_back(cycle + DELAY);
@@ -226,8 +265,12 @@ module tb_top_link
       if (want_lcw) begin
         valid = 1'b1;
         start = 1'b1;
-        word = make_lcw(SENDER_FABRIC, '0, xoff_data, xoff_ctl, 1'b1, NODES'(1) << own_node,
-                        out_keepalive);
+        if (peer_mode) begin
+          word = make_lcw(SENDER_ADAPTER, peer_node, xoff_data, xoff_ctl, 1'b0, '0, out_keepalive);
+        end else begin
+          word = make_lcw(SENDER_FABRIC, '0, xoff_data, xoff_ctl, 1'b1, NODES'(1) << own_node,
+                          out_keepalive);
+        end
         if (corrupt_lcw) begin
           word[WORD_W-1] = !word[WORD_W-1];
           lcw_corrupted++;
@@ -258,9 +301,28 @@ module tb_top_link
     lcw_seen = 0;
     lcw_corrupted = 0;
     last_out_lcw = 0;
+    held_cells = 0;
+    released_cells = 0;
+    dropped_cells = 0;
+    peer_cells = 0;
+    data_cells_seen = 0;
+    last_data_cycle = 0;
     forever begin
       @(cb);
       cycle++;
+      if (drop_data && !drop_data_last) drop_armed = 1'b1;
+      drop_data_last = drop_data;
+
+      // Held cells survive a core reset, so that they can arrive after it
+      if (release_held && held_cell.size() != 0) begin
+        while (held_cell.size() != 0) begin
+          queue_cell.push_back(held_cell.pop_front());
+          queue_words.push_back(held_words.pop_front());
+          queue_due.push_back(cycle + DELAY);
+          released_cells++;
+        end
+        held_cells = 0;
+      end
       if (powered_up) take_tx_word(cb.tx_valid, cb.tx_start, cb.tx_data);
 
       // The link counts restart with the core

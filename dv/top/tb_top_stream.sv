@@ -33,6 +33,10 @@ module tb_top_stream
   int unsigned gap_percent = 10;
   bit loss_allowed = 1'b0;
   int unsigned next_length = 0;
+  int unsigned class_limit = CLASSES;
+  bit mcast = 1'b0;
+  logic [GROUP_W-1:0] mcast_group = '0;
+  bit mcast_to_self = 1'b0;
 
   // Statistics
   int unsigned sent = 0;
@@ -41,6 +45,9 @@ module tb_top_stream
   int unsigned delivered = 0;
   int unsigned lost = 0;
   int unsigned losses_seen = 0;
+  int unsigned written_off = 0;
+  int unsigned sent_mcast = 0;
+  int unsigned delivered_mcast = 0;
   int unsigned next_id = 1;
 
   clocking cb @(posedge clk);
@@ -54,6 +61,8 @@ module tb_top_stream
   int unsigned expected[FLOWS_HERE][$];
   int unsigned length_of[int unsigned];
   int unsigned flow_of[int unsigned];
+  bit mcast_of[int unsigned];
+  int unsigned expected_mcast[FLOWS_HERE][$];
 
   // Packet being sent
   bit in_packet = 1'b0;
@@ -88,12 +97,29 @@ module tb_top_stream
     rx_open   = 1'b0;
     rx_bytes.delete();
     stall_seen = 1'b0;
-    for (int flow = 0; flow < FLOWS_HERE; flow ++) expected[flow].delete();
+    for (int flow = 0; flow < FLOWS_HERE; flow ++) begin
+      expected[flow].delete();
+      expected_mcast[flow].delete();
+    end
   endfunction
 
   function automatic int unsigned pending();
     int unsigned count = 0;
-    for (int flow = 0; flow < FLOWS_HERE; flow ++) count += expected[flow].size();
+    for (int flow = 0; flow < FLOWS_HERE; flow ++) begin
+      count += expected[flow].size() + expected_mcast[flow].size();
+    end
+    return count;
+  endfunction
+
+  // Packets still expected are given up as lost, for a test that accounts for its drops
+  function automatic int unsigned write_off_pending();
+    int unsigned count;
+    count = pending();
+    written_off += count;
+    for (int flow = 0; flow < FLOWS_HERE; flow ++) begin
+      expected[flow].delete();
+      expected_mcast[flow].delete();
+    end
     return count;
   endfunction
 
@@ -109,7 +135,9 @@ module tb_top_stream
     packet_user = '0;
     packet_user.node = own_node;
     packet_user.port = PORT_W'($urandom_range(PORTS - 1));
-    packet_user.tc = CLASS_W'($urandom_range(CLASSES - 1));
+    packet_user.tc = CLASS_W'($urandom_range(class_limit - 1));
+    packet_user.mcast = mcast;
+    packet_user.group = mcast ? mcast_group : '0;
     in_packet = 1'b1;
   endfunction
 
@@ -145,8 +173,14 @@ module tb_top_stream
       end else if (packet_beat == beat_count(packet_len)) begin
         length_of[packet_id] = packet_len;
         flow_of[packet_id]   = int'({packet_user.port, packet_user.tc});
-        expected[{packet_user.port, packet_user.tc}].push_back(packet_id);
-        sent++;
+        mcast_of[packet_id]  = packet_user.mcast;
+        if (!packet_user.mcast) begin
+          expected[{packet_user.port, packet_user.tc}].push_back(packet_id);
+          sent++;
+        end else begin
+          if (mcast_to_self) expected_mcast[{packet_user.port, packet_user.tc}].push_back(packet_id);
+          sent_mcast++;
+        end
         in_packet = 1'b0;
       end
       valid_out = 1'b0;
@@ -160,6 +194,30 @@ module tb_top_stream
       cb.s_axis_tlast  <= 1'b0;
     end
   endtask
+
+  // A copy to the own node must come once, in the order of its class
+  function automatic void take_copy(input string head, input int unsigned id,
+                                    input int unsigned flow);
+    int position;
+    position = -1;
+    foreach (expected_mcast[flow][index]) begin
+      if (expected_mcast[flow][index] == id) begin
+        position = index;
+        break;
+      end
+    end
+    if (position < 0) begin
+      check(1'b0, $sformatf("%s multicast copy not expected, or delivered twice", head));
+      return;
+    end
+    if (position > 0 && !loss_allowed) begin
+      check(1'b0, $sformatf("%s multicast copy overtakes %0d earlier copies of its flow", head,
+                            position));
+    end
+    lost += position;
+    for (int index = 0; index <= position; index++) void'(expected_mcast[flow].pop_front());
+    delivered_mcast++;
+  endfunction
 
   function automatic void finish_packet();
     int unsigned id;
@@ -182,7 +240,7 @@ module tb_top_stream
       return;
     end
     flow = int'({rx_dest, rx_user.tc});
-    check(flow == flow_of[id] && rx_user.src == own_node && !rx_user.mcast, $sformatf(
+    check(flow == flow_of[id] && rx_user.src == own_node && rx_user.mcast == mcast_of[id], $sformatf(
           "%s src %0d mcast %0d flow %0d, expected flow %0d from node %0d",
           head,
           rx_user.src,
@@ -208,6 +266,10 @@ module tb_top_stream
       end
     end
     flow = flow_of[id];
+    if (mcast_of[id]) begin
+      take_copy(head, id, flow);
+      return;
+    end
     position = -1;
     foreach (expected[flow][index]) begin
       if (expected[flow][index] == id) begin

@@ -4,9 +4,16 @@ TOP_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 TOP_TB := dv/top/tb_top_pkg.sv dv/top/tb_top_apb.sv dv/top/tb_top_link.sv dv/top/tb_top_stream.sv \
 	dv/top/tb_top.sv dv/top/tb_top_errors.cpp dv/top/tb_top_header.cpp
 
-.PHONY: test-top
+# Directed runs of one case each, after power-up and NODE_CFG (test-top-<name> runs +test=<name>
+# with dashes for underscores)
+TOP_DIRECTED := mode-flush mode-link-mask mode-classes mode-credit mode-mesh reorder-timeout \
+	flushed-credit restart-credit mcast
+
+.PHONY: test-top top-build $(addprefix test-top-,$(TOP_DIRECTED))
 # It still finds faults in the integrated top, so it runs as a known issue
 KNOWN_ISSUE_TESTS += test-top
+# Mode changes, flushed credit and multicast that the RTL does not handle yet
+KNOWN_ISSUE_TESTS += $(addprefix test-top-,$(TOP_DIRECTED))
 UNIT_TOPS += bcf_regs bcf_top
 
 # The reduced build (512 VOQs, 2,048 buffers) keeps the run short
@@ -16,6 +23,15 @@ $(TOP_BUILD)/Vtb_top: $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f) $(TOP_TB) include/
 	  --top-module tb_top -CFLAGS -I$(CURDIR)/include \
 	  --Mdir $(TOP_BUILD) -o Vtb_top
 
+# The runs share one build and may start together, so the build is taken under a lock and a second
+# make finds it done
+top-build:
+	@mkdir -p build
+	flock build/top.lock $(MAKE) --no-print-directory $(TOP_BUILD)/Vtb_top
+
 # Design assertions are counted rather than fatal, so that one run reports every failure
-test-top: $(TOP_BUILD)/Vtb_top
+test-top: top-build
 	$(TOP_BUILD)/Vtb_top $(RUN_FLAGS) +verilator+seed+11 +verilator+error+limit+2000
+
+$(addprefix test-top-,$(TOP_DIRECTED)): test-top-%: top-build
+	$(TOP_BUILD)/Vtb_top $(RUN_FLAGS) +verilator+seed+11 +verilator+error+limit+2000 +test=$(subst -,_,$*)
