@@ -1904,8 +1904,8 @@ module tb_top;
     check(irq_rises == rises + 1, $sformatf(
           "%s: irq rose %0d times with only IRQ_MODE_DONE enabled, 500 cycles after its W1C",
           test_name, irq_rises - rises));
-    $display("[%0t] %s: MODE 0x%0h LINK_MASK 0x%03h after %0d cycles, FLUSHED %0d", $realtime,
-             test_name, new_mode, new_mask, busy_cycles, flushed, first_busy);
+    $display("[%0t] %s: MODE 0x%0h LINK_MASK 0x%03h after %0d cycles, FLUSHED %0d, first read BUSY %0d",
+             $realtime, test_name, new_mode, new_mask, busy_cycles, flushed, first_busy);
   endtask
 
   function automatic logic [31:0] with_classes8(input logic [31:0] mode, input bit classes8);
@@ -1970,7 +1970,8 @@ module tb_top;
     // All links again, with nothing to drain
     stream.run = 1'b1;
     open_account(account);
-    mode_change("link mask 0x1FF to 0xFFF", shadow[REG_MODE_SHADOW], 32'hFFF, 2000, busy_cycles, flushed, first_busy);
+    mode_change("link mask 0x1FF to 0xFFF", shadow[REG_MODE_SHADOW], 32'hFFF, 2000, busy_cycles,
+                flushed, first_busy);
     check(!flushed && !first_busy, $sformatf(
           "link mask 0x1FF to 0xFFF with nothing to drain: FLUSHED %0d, BUSY %0d at the first read",
           flushed, first_busy));
