@@ -2350,12 +2350,13 @@ module tb_top;
   endtask
 
   // Multicast groups of the own node alone, of all 64 nodes, of one unready node and of none
+  typedef struct {
+    logic [63:0] nodes;
+    bit          to_self;
+    int unsigned unready;
+  } group_case_t;
+
   task automatic test_mcast();
-    typedef struct {
-      logic [63:0] nodes;
-      bit          to_self;
-      int unsigned unready;
-    } group_case_t;
     group_case_t cases[4];
     entry_t entry;
     longint unsigned copies_dropped;
