@@ -584,11 +584,13 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        so a grant waited behind statuses even where the two together came to less than two per cycle.
      - Serious
      - A grant and a message of bcf_voq_ctl are taken in the same cycle, each into its own gathering ring
-       with its own lane RAMs, and a cell carries the node's grants first. The full small-packet mix still
-       needs 1.2 messages per cycle from bcf_voq_ctl and 1.2 other messages per cycle on receive, which
-       stays a known issue.
+       with its own lane RAMs, and a cell carries the node's grants first. On receive, up to two other
+       messages per cycle enter a queue of 8 in front of bcf_egr_credit. The full small-packet mix still
+       needs 1.2 messages per cycle from bcf_voq_ctl and into bcf_egr_credit, which each take one per
+       cycle, so it stays a known issue.
      - ``make test-ctl`` (0.95 grants and 0.95 other messages per cycle to 63 nodes for 100,000 cycles,
-       every message delivered in order per input); ``make test-ctl-rate`` (2.2 per cycle, a known issue)
+       every message delivered in order per input, and received cells with pairs of other messages
+       queued in one cycle); ``make test-ctl-rate`` (2.2 per cycle, a known issue)
 
 Review of bcf_voq_ctl
 ---------------------

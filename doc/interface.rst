@@ -678,12 +678,14 @@ and a status of the same node, which no receiver relies on, since the receiving 
 other messages to different units. When a grant and a message of bcf_voq_ctl both go to a node that has
 one free place left, the grant takes it and the other message waits for the next cycle.
 
-That is up to two outgoing messages per cycle. Small packets spread over all VOQs need more: 128-byte
-packets at 95% load make every packet its own job, so a node sends about 0.95 grants, 0.95 turn-on
-statuses and 0.25 vector messages per cycle, and 1.2 of those come from bcf_voq_ctl, which hands over one
-per cycle. On receive, bcf_ctl hands on at most one grant and one other message per cycle, and
-bcf_egr_credit takes one status, vector or return per cycle, against about 1.2 arriving. Messages then
-back up, grants arrive late and are written off. This is a known limit of the design.
+That is up to two outgoing messages per cycle. On receive, bcf_ctl walks a control cell one word at a time
+and hands on one grant and up to two other messages per cycle. The other messages enter a queue of 8 in
+front of bcf_egr_credit, which takes one status, vector or return per cycle, and the walk waits while
+fewer than two places are free. Small packets spread over all VOQs need more than this: 128-byte packets
+at 95% load make every packet its own job, so a node sends about 0.95 grants, 0.95 turn-on statuses and
+0.25 vector messages per cycle. Of those, 1.2 come from bcf_voq_ctl, which hands over one per cycle, and
+about 1.2 other messages per cycle arrive for bcf_egr_credit. Messages then back up, grants arrive late
+and are written off. This is a known limit of the design.
 
 Status at the source
 ~~~~~~~~~~~~~~~~~~~~
@@ -927,8 +929,8 @@ CONTROL_BOUND. The two adapters and the fabric share that time:
   drops and counts a message that it could not send in time instead of sending it late.
 * The fabric delivers the cell within its own delay bound, up to 1,200 cycles in the fabric element models.
 * The receiving adapter applies the message within 720 cycles of the cell's last word. Its bcf_ctl takes
-  one control cell at a time from the 12 links and hands on one grant and one other message per cycle, so
-  its worst case is a full cell of 60 messages on every link at once.
+  one control cell at a time from the 12 links, hands on one grant per cycle and gives bcf_egr_credit one
+  other message per cycle, so its worst case is a full cell of 60 messages on every link at once.
 
 A grant is therefore delivered within 1,360 cycles plus the fabric delay bound and a report within 1,620
 plus that bound, and CONTROL_BOUND must be at least 2,980 plus twice the fabric delay bound. That is 5,380

@@ -263,6 +263,7 @@ module tb_ctl;
   int unsigned restarts_expected = 0;
   int unsigned restarts_seen = 0;
   int unsigned rx_cells = 0;
+  int unsigned rx_pairs = 0;
 
   task automatic send_rx_cell(input int link, input logic [NODE_W-1:0] source,
                               input logic [INC_W-1:0] inc, input int unsigned messages,
@@ -361,6 +362,7 @@ module tb_ctl;
         end
       end
       if (restart_valid) restarts_seen++;
+      if (dut.u_rx.second_push) rx_pairs++;
     end
   end
 
@@ -479,7 +481,9 @@ module tb_ctl;
         offered, delivered, dropped, aged, tx_cells);
     $display("tx: oldest message sent %0d cycles after it was taken, bound %0d", oldest_sent,
              SEND_BOUND);
-    $display("rx: %0d cells, %0d restarts", rx_cells, restarts_seen);
+    if (rx_pairs == 0) fail("no cycle handed two other messages to the queue");
+    $display("rx: %0d cells, %0d restarts, %0d cycles queued two other messages", rx_cells,
+             restarts_seen, rx_pairs);
     if (errors == 0) $display("PASS");
     else begin
       $display("FAIL %0d errors", errors);

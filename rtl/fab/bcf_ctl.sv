@@ -92,9 +92,9 @@ module bcf_ctl
   logic              cell_misrouted;
   logic              cell_malformed;
   logic              msg_grant;
-  logic              msg_return;
-  logic              msg_status;
-  logic              msg_vector;
+  logic [       1:0] msg_return;
+  logic [       1:0] msg_status;
+  logic [       1:0] msg_vector;
   logic [       2:0] msg_malformed;
 
   bcf_ctl_tx #(

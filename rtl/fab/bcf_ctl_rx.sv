@@ -3,8 +3,8 @@
 // Good control cells from the 12 links are taken one at a time by round robin. The header is checked
 // against our node and incarnation and against the newest incarnation seen from the sender, and a sender
 // that moved to the successor incarnation is announced as a restart. The cell is then walked one word of
-// four messages at a time, and each cycle the first grant and the first other message still waiting in the
-// word go to their own output FIFOs.
+// four messages at a time, and each cycle the first grant and the first two other messages still waiting
+// in the word go to their own output queues.
 module bcf_ctl_rx
   import bcf_pkg::*;
 #(
@@ -44,9 +44,9 @@ module bcf_ctl_rx
     output logic cell_misrouted,
     output logic cell_malformed,
     output logic msg_grant,
-    output logic msg_return,
-    output logic msg_status,
-    output logic msg_vector,
+    output logic [1:0] msg_return,
+    output logic [1:0] msg_status,
+    output logic [1:0] msg_vector,
     output logic [2:0] msg_malformed
 );
 
@@ -155,10 +155,11 @@ module bcf_ctl_rx
   logic [        LANES-1:0]            is_bad;
   logic [        LANES-1:0]            pick_grant;
   logic [        LANES-1:0]            pick_credit;
+  logic [        LANES-1:0]            pick_second;
   logic                                grant_fifo_ready;
-  logic                                credit_fifo_ready;
   logic                                grant_push;
   logic                                credit_push;
+  logic                                second_push;
   logic [        LANES-1:0]            done;
   logic                                word_done;
   logic [        CLASS_W:0]            classes;
@@ -179,23 +180,25 @@ module bcf_ctl_rx
     assign is_bad[lane] = !is_grant[lane] && !is_credit[lane];
   end
 
-  // First waiting grant and first waiting other message
+  // First waiting grant and first two waiting other messages
   always_comb begin
     pick_grant  = '0;
     pick_credit = '0;
+    pick_second = '0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (waiting[lane] && is_grant[lane]) begin
         pick_grant = LANES'(1) << lane;
       end
       if (waiting[lane] && is_credit[lane]) begin
+        pick_second = pick_credit;
         pick_credit = LANES'(1) << lane;
       end
     end
   end
 
   assign grant_push = |pick_grant && grant_fifo_ready;
-  assign credit_push = |pick_credit && credit_fifo_ready;
-  assign done = (grant_push ? pick_grant : '0) | (credit_push ? pick_credit : '0) | (waiting & is_bad);
+  assign done = (grant_push ? pick_grant : '0) | (credit_push ? pick_credit : '0)
+      | (second_push ? pick_second : '0) | (waiting & is_bad);
   assign word_done = (waiting & ~done) == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -234,21 +237,27 @@ module bcf_ctl_rx
 
   assign msg_malformed = busy ? 3'($countones(waiting & is_bad)) : 3'd0;
 
-  // Output FIFOs
+  // Output queues
   msg_t grant_in;
   msg_t credit_in;
+  msg_t second_in;
 
   always_comb begin
     grant_in = '0;
     credit_in = '0;
+    second_in = '0;
     grant_in.node = source;
     credit_in.node = source;
+    second_in.node = source;
     for (int lane = 0; lane < LANES; lane++) begin
       if (pick_grant[lane]) begin
         grant_in.msg = lanes[lane];
       end
       if (pick_credit[lane]) begin
         credit_in.msg = lanes[lane];
+      end
+      if (pick_second[lane]) begin
+        second_in.msg = lanes[lane];
       end
     end
   end
@@ -269,29 +278,55 @@ module bcf_ctl_rx
       .almost_full()
   );
 
-  bcf_fifo #(
-      .data_t(msg_t),
-      .DEPTH (FIFO_DEPTH)
-  ) u_credit_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (busy && |pick_credit),
-      .in_ready   (credit_fifo_ready),
-      .in         (credit_in),
-      .out_valid  (credit_msg_valid),
-      .out_ready  (credit_msg_ready),
-      .out        (credit_msg),
-      .count      (),
-      .almost_full()
-  );
+  // The other messages enter two a cycle and leave one a cycle toward bcf_egr_credit, so the walk
+  // stalls while fewer than two places are free rather than split a pair.
+  localparam int unsigned SPOT_W = $clog2(FIFO_DEPTH);
+
+  msg_t [FIFO_DEPTH-1:0] credit_queue;
+  logic [    SPOT_W-1:0] queue_write;
+  logic [    SPOT_W-1:0] queue_read;
+  logic [      SPOT_W:0] queue_count;
+  logic                  queue_pop;
+
+  assign credit_push = busy && |pick_credit && queue_count <= (SPOT_W + 1)'(FIFO_DEPTH - 2);
+  assign second_push = credit_push && |pick_second;
+  assign queue_pop = credit_msg_valid && credit_msg_ready;
+  assign credit_msg_valid = queue_count != 0;
+  assign credit_msg = credit_queue[queue_read];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_write <= '0;
+      queue_read  <= '0;
+      queue_count <= '0;
+    end else begin
+      queue_write <= queue_write + SPOT_W'(credit_push) + SPOT_W'(second_push);
+      queue_read <= queue_read + SPOT_W'(queue_pop);
+      queue_count <= queue_count + (SPOT_W + 1)'(credit_push) + (SPOT_W + 1)'(second_push)
+          - (SPOT_W + 1)'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (credit_push) begin
+      credit_queue[queue_write] <= credit_in;
+    end
+    if (second_push) begin
+      credit_queue[queue_write+1'b1] <= second_in;
+    end
+  end
 
   bcf_msg_grant_t as_credit;
+  bcf_msg_grant_t as_second;
 
-  assign as_credit  = credit_in.msg;
-  assign msg_grant  = busy && grant_push;
-  assign msg_vector = busy && credit_push && as_credit.vector;
-  assign msg_return = busy && credit_push && !as_credit.vector && as_credit.kind == MSG_RETURN;
-  assign msg_status = busy && credit_push && !as_credit.vector && as_credit.kind == MSG_STATUS;
+  assign as_credit = credit_in.msg;
+  assign as_second = second_in.msg;
+  assign msg_grant = busy && grant_push;
+  assign msg_vector = 2'(credit_push && as_credit.vector) + 2'(second_push && as_second.vector);
+  assign msg_return = 2'(credit_push && !as_credit.vector && as_credit.kind == MSG_RETURN)
+      + 2'(second_push && !as_second.vector && as_second.kind == MSG_RETURN);
+  assign msg_status = 2'(credit_push && !as_credit.vector && as_credit.kind == MSG_STATUS)
+      + 2'(second_push && !as_second.vector && as_second.kind == MSG_STATUS);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -307,6 +342,11 @@ module bcf_ctl_rx
     grant_valid && !grant_ready |=> grant_valid && $stable(
       grant
   ));
+  queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= (SPOT_W + 1)'(FIFO_DEPTH));
+  second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |pick_second |-> |pick_credit && pick_second > pick_credit);
   credit_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     credit_msg_valid && !credit_msg_ready |=> credit_msg_valid && $stable(
