@@ -591,6 +591,15 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - ``make test-ctl`` (0.95 grants and 0.95 other messages per cycle to 63 nodes for 100,000 cycles,
        every message delivered in order per input, and received cells with pairs of other messages
        queued in one cycle); ``make test-ctl-rate`` (2.2 per cycle, a known issue)
+   * - FU-19
+     - Control bytes at the small-packet message rate. With GATHER_WAIT 64 and 1.9 messages per cycle
+       spread over 63 nodes, bcf_ctl's control cells take 12.2 bytes per cycle, 6.3% of the 192 bytes
+       per cycle of 12 links, against the 5% of the requirements. The messages alone are 4% of that at
+       1.9 per cycle and 4.6% at 2.2, so headers and padding must shrink as well.
+     - Moderate
+     - None yet. A longer GATHER_WAIT fills cells further but adds to the control delivery time. A known
+       issue.
+     - ``make test-ctl`` prints the share (unit level, bcf_ctl's own cells, not measured on the links)
 
 Review of bcf_voq_ctl
 ---------------------
