@@ -274,12 +274,6 @@ module bcf_top
   logic           [  LINKS-1:0] link_flush;
   logic                         regs_irq;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                         mode_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign mode_unused = |link_flush;
-
   // Causes still collect before NODE_CFG, but the line stays low until the node runs
   assign irq = regs_irq && running;
 
@@ -514,7 +508,7 @@ module bcf_top
       .ready_vec      (ready_vec),
       .reach_vec      (reach_vec),
       .link_state     (link_state),
-      .flush_links    ('0),
+      .flush_links    (link_flush),
       .tx_data_valid  (link_tx_data_valid),
       .tx_data_ready  (link_tx_data_ready),
       .tx_data        (link_tx_data),
