@@ -37,8 +37,6 @@ module tb_ing_sched;
   logic                                       elig_valid;
   logic                                       elig_ready;
   bcf_elig_t                                  elig;
-  logic                                       enq_valid;
-  bcf_enq_t                                   enq;
   logic            [    NODES-1:0]            ready_vec;
   logic                                       job_valid;
   logic                                       job_ready;
@@ -55,6 +53,10 @@ module tb_ing_sched;
   logic                                       restart_valid;
   bcf_restart_t                               restart;
   logic            [    NODES-1:0][INC_W-1:0] peer_inc;
+  logic            [  CLASSES-1:0]            mcast_full;
+  logic                                       mcast_job_valid;
+  bcf_mcast_job_t                             mcast_job;
+  logic                                       mcast_flush_done;
   logic                                       tbl_req_valid;
   bcf_tbl_req_t                               tbl_req;
   logic                                       tbl_rsp_valid;
@@ -70,13 +72,21 @@ module tb_ing_sched;
       .elig_valid      (elig_valid),
       .elig_ready      (elig_ready),
       .elig            (elig),
-      .enq_valid       (enq_valid),
-      .enq             (enq),
       .ready_vec       (ready_vec),
+      .peer_known      ('1),
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job             (job),
       .job_stop        (job_stop),
+      .mcast_enq_valid  (1'b0),
+      .mcast_enq        ('0),
+      .mcast_full       (mcast_full),
+      .mcast_job_valid  (mcast_job_valid),
+      .mcast_job_ready  (1'b0),
+      .mcast_job        (mcast_job),
+      .mcast_flush_valid(1'b0),
+      .mcast_flush      ('0),
+      .mcast_flush_done (mcast_flush_done),
       .row_valid       (row_valid),
       .row_ready       (row_ready),
       .row             (row),
@@ -92,7 +102,8 @@ module tb_ing_sched;
       .tbl_req         (tbl_req),
       .tbl_rsp_valid   (tbl_rsp_valid),
       .tbl_rsp         (tbl_rsp),
-      .irq_event       (irq_event)
+      .irq_event       (irq_event),
+      .init_done       ()
   );
 
   // The clock stops after a pass, so the run ends on the PASS line
@@ -928,8 +939,6 @@ module tb_ing_sched;
     csr.node = OWN_NODE;
     csr.incarnation = OWN_INC;
     csr.enable = 1'b1;
-    enq_valid = 1'b0;
-    enq = '0;
     ready_state = '0;
     for (int node = 0; node < NODES; node++) begin
       peer_state[node] = $urandom_range(0, 3);
