@@ -34,14 +34,7 @@ all: lint test elab
 TOP_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 RAM_MODELS := $(wildcard syn/models/*.sv)
 
-# Units not yet instantiated in bcf_top are linted and elaborated as their own tops
-UNITS_OUTSIDE_TOP := bcf_ing_mcast
-
-lint: lint-bcf_pkg lint-top-full lint-ram-macros $(addprefix lint-,$(UNITS_OUTSIDE_TOP))
-
-# The reduced build leaves the upper bits of some row and address widths unread, which -Wall
-# reports, so its lint runs as a known issue until those units mark the bits
-KNOWN_ISSUE_TESTS += lint-top-pnr
+lint: lint-bcf_pkg lint-top-full lint-top-pnr lint-ram-macros
 
 lint-bcf_pkg:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt rtl/bcf_pkg.sv
@@ -70,10 +63,10 @@ lint-%:
 # size. Loops that cross module boundaries are found in the flat reduced build, which differs from the
 # full build only in table depths.
 ELAB_CHECK := check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
-ELAB_JOBS ?= 3
+ELAB_JOBS ?= 2
 
 elab:
-	$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-top-full elab-top-pnr $(addprefix elab-,$(UNITS_OUTSIDE_TOP))
+	$(MAKE) --no-print-directory -j $(ELAB_JOBS) elab-top-full elab-top-pnr
 
 ELAB_FULL_READ := read_slang -D SYNTHESIS --best-effort-hierarchy $(TOP_LISTS) --top bcf_top
 ELAB_PNR_READ := read_slang -D SYNTHESIS -D BCF_PNR $(TOP_LISTS) --top bcf_top
@@ -108,9 +101,9 @@ endif
 
 # List of CI checks, one make target a line, the longest first. A check written name@other starts
 # after the other check and reuses what it built; known issues are written known:name. Runs on the RTL
-# top wait for the harness build, and a variant of a unit test (test-x-name) for the unit test's build.
+# top wait for the harness build, and a variant of a test (test-x-name) for that test's build.
 ci_after = $(firstword $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
-  $(foreach test,$(TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
+  $(foreach test,$(TESTS) $(KNOWN_ISSUE_TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
 ci_check = $(1)$(if $(call ci_after,$(1)),@$(call ci_after,$(1)))
 CI_FIRST := tb-smoke-rtl test-egr_credit test-egr_reasm test-egr_reord
 checks:
