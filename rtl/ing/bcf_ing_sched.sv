@@ -13,7 +13,6 @@ module bcf_ing_sched
 #(
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     parameter type elig_t = bcf_elig_t,
-    parameter type enq_t = bcf_enq_t,
     parameter type mcast_enq_t = bcf_mcast_enq_t,
     parameter type job_t = bcf_job_t,
     parameter type mcast_job_t = bcf_mcast_job_t,
@@ -34,12 +33,6 @@ module bcf_ing_sched
     input  logic  elig_valid,
     output logic  elig_ready,
     input  elig_t elig,
-
-    // Unicast enqueues are bcf_voq_ctl's. The port stays until the unit testbench drops it.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic enq_valid,
-    input enq_t enq,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [NODES-1:0] ready_vec,
     input logic [NODES-1:0] peer_known,

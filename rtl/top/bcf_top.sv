@@ -449,8 +449,6 @@ module bcf_top
       .elig_valid       (elig_valid),
       .elig_ready       (elig_ready),
       .elig             (elig),
-      .enq_valid        (enq_valid),
-      .enq              (enq),
       .ready_vec        (ready_vec),
       .peer_known       (peer_known),
       .job_valid        (job_valid),
