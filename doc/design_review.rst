@@ -586,6 +586,18 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
        the figures stand as a known issue.
      - ``obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=128-128 --seed=11``, the same with
        ``len=64-64``, each with and without ``--links=0x3ff``
+   * - VR-9
+     - Traffic starts once the links are up, before every peer has learned our incarnation. The first status
+       of a VOQ then carries dst_inc 0 and is dropped at the egress, and bcf_voq_ctl, which had no input
+       for first contact, sent no vector when it learned the peer's incarnation. The VOQ stayed normal
+       with nothing reported until the next refresh vector. In the single-VOQ run on the RTL top the first
+       packet took 15,445 cycles against 4,513 on the model, and the VOQ reached its cap during warm-up
+       (200 packets refused at the ingress against 9).
+     - Minor
+     - bcf_voq_ctl takes the known-peer vector from bcf_ctl, and a reachable node that becomes known gets a
+       status vector, as the specification states under Status at the source.
+     - ``make test-voq_ctl`` (first contact: one vector to the new peer, none before and none to an
+       unreachable node), not yet run on the RTL top
 
 Registers and resets
 --------------------

@@ -66,6 +66,7 @@ module tb_voq_ctl;
   bcf_restart_t                    restart_done;
   logic                            link_down_event;
   logic            [    NODES-1:0] reach_vec;
+  logic            [    NODES-1:0] peer_known;
   logic                            flush_valid;
   logic                            flush_ready;
   bcf_voq_flush_t                  flush;
@@ -101,6 +102,7 @@ module tb_voq_ctl;
       .restart_done      (restart_done),
       .link_down_event   (link_down_event),
       .reach_vec         (reach_vec),
+      .peer_known        (peer_known),
       .flush_valid       (flush_valid),
       .flush_ready       (flush_ready),
       .flush             (flush),
@@ -294,6 +296,7 @@ module tb_voq_ctl;
   longint  return_cells_seen;
   longint  status_seen;
   longint  vectors_total;
+  longint  vectors_to        [  NODES];
   int      queue_peak;
   longint  activity_cycle;
 
@@ -447,6 +450,7 @@ module tb_voq_ctl;
       view_granted[v_even] = 0;
       view_granted[v_odd]  = 0;
       vectors_total++;
+      vectors_to[m.node]++;
       if (collect_vectors) begin
         bcf_status_e s;
         int unc;
@@ -1565,6 +1569,49 @@ module tb_voq_ctl;
     settle(2 * LAP);
   endtask
 
+  // A reachable node that becomes known gets a vector, because statuses sent before we knew its
+  // incarnation were dropped there. A node known while unreachable gets nothing until it is reachable.
+  task automatic test_first_contact();
+    int     node;
+    longint count0;
+    longint other0;
+    longint start;
+    node = 23;
+    peer_known[node] = 1'b0;
+    peer_known[node+1] = 1'b0;
+    reach_vec[node+1] = 1'b0;
+    block_enq_node[node+1] = 1'b1;
+    block_grant_node[node+1] = 1'b1;
+    block_pick_node[node+1] = 1'b1;
+    voq_set.delete();
+    for (int i = 0; i < 128; i++) voq_set.push_back(node * 128 + i);
+    run_random("before first contact", 128, 3000, 60, 0, 60, 100, 100);
+    set_rates(0, 0, 100, 100, 100);
+    settle(200);
+    count0 = vectors_to[node];
+    other0 = vectors_to[node+1];
+    wait_cycles(LAP);
+    if (vectors_to[node] != count0) fail("vector to a node not yet known");
+    start = cycle;
+    peer_known[node] = 1'b1;
+    peer_known[node+1] = 1'b1;
+    while (vectors_to[node] - count0 < 64) begin
+      @(posedge clk);
+      if (cycle > start + 4000) begin
+        fail($sformatf("%0d vector messages after first contact", vectors_to[node] - count0));
+      end
+    end
+    $display("first contact: vector to the new peer after %0d cycles", cycle - start);
+    settle(200);
+    if (vectors_to[node] - count0 != 64) fail("more than one vector at first contact");
+    if (vectors_to[node+1] != other0) fail("vector to an unreachable node at first contact");
+    reach_vec[node+1] = 1'b1;
+    block_enq_node[node+1] = 1'b0;
+    block_grant_node[node+1] = 1'b0;
+    block_pick_node[node+1] = 1'b0;
+    checkpoint("first contact", 1'b1, 1'b0);
+  endtask
+
   // Every VOQ turns on at once
   task automatic test_all_on();
     longint start;
@@ -1686,6 +1733,8 @@ module tb_voq_ctl;
     offers          = 0;
     link_down_event = 1'b0;
     reach_vec       = '1;
+    peer_known      = '1;
+    for (int n = 0; n < NODES; n++) vectors_to[n] = 0;
     restart_valid   = 1'b0;
     base_csr();
     clear_blocks();
@@ -1720,6 +1769,7 @@ module tb_voq_ctl;
     test_aging();
     test_refresh();
     test_unreachable_nodes();
+    test_first_contact();
     test_all_on();
     test_reset();
     test_four_classes();

@@ -1,9 +1,8 @@
-// Per-VOQ occupancy, credit balance and status for the unicast VOQs.
-// Enqueues, job reports and grants are combined per VOQ and sent to one of eight
-// bcf_voq_bank pipelines, chosen by a hash of the VOQ number. bcf_voq_walk steps all banks
-// through their rows in lockstep for aging, status vectors and flushes, and bcf_voq_restart
-// borrows the same scan slots for peer restarts and for vectors to nodes that become reachable.
-// bcf_voq_merge hands the banks' offers and messages on, sending nothing to unreachable nodes.
+// Per-VOQ occupancy, credit balance and status for the unicast VOQs. Enqueues, job reports and
+// grants are combined per VOQ and sent to one of eight bcf_voq_bank pipelines, chosen by a hash of
+// the VOQ number. bcf_voq_walk steps all banks in lockstep for aging, status vectors and flushes,
+// and bcf_voq_restart borrows its scan slots for peer restarts and for vectors to nodes that become
+// reachable or known. bcf_voq_merge hands offers and messages on, none to unreachable nodes.
 module bcf_voq_ctl
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -51,6 +50,7 @@ module bcf_voq_ctl
 
     input logic             link_down_event,
     input logic [NODES-1:0] reach_vec,
+    input logic [NODES-1:0] peer_known,
 
     input  logic   flush_valid,
     output logic   flush_ready,
@@ -314,6 +314,7 @@ module bcf_voq_ctl
       .restart_valid     (restart_valid),
       .restart           (restart),
       .reach_vec         (reach_vec),
+      .peer_known        (peer_known),
       .grants_drained    (!slot_grant_pending && !(|bank_grant_queued)),
       .step_request      (step_request),
       .step_kind         (step_kind),
@@ -465,9 +466,8 @@ module bcf_voq_ctl
   assign sent        = msg_out_valid && msg_out_ready;
   assign sent_return = bcf_msg_return_t'(msg_out.msg);
 
-  // Return cells discarded toward unreachable nodes are left to the egress write-off
+  // Discarded returns are left to the egress write-off, and only their cells are counted
   logic [31:0] discarded_cells;
-  // Only the cells of a discarded return are counted
   /* verilator lint_off UNUSEDSIGNAL */
   bcf_msg_return_t discarded[BANKS];
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,8 +1,8 @@
 // Peer sequencer of bcf_voq_ctl. A restart of a peer waits for the grants already taken to
 // land, steps the peer's 16 rows with restart ops that clear them and send the vector, then
 // lets every offer queued before the last op leave before it reports done. A node whose reach
-// bit rises gets the same 16 row steps as plain vector ops, because statuses toward it were
-// held back while it was not reachable.
+// bit rises, or that becomes known while reachable, gets the same 16 row steps as plain vector
+// ops, because statuses toward it were held back or dropped for want of its incarnation.
 module bcf_voq_restart
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -23,6 +23,7 @@ module bcf_voq_restart
     input restart_t             restart,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     [NODES-1:0] reach_vec,
+    input logic     [NODES-1:0] peer_known,
     input logic                 grants_drained,
 
     output logic                    step_request,
@@ -69,6 +70,7 @@ module bcf_voq_restart
   logic           [ NODES-1:0] restart_pending;
   logic           [ NODES-1:0] vector_owed;
   logic           [ NODES-1:0] reach_q;
+  logic           [ NODES-1:0] known_q;
   logic           [ NODES-1:0] in_table;
   logic                        restart_any;
   logic                        vector_any;
@@ -123,12 +125,14 @@ module bcf_voq_restart
     end
   end
 
-  // Reach edges
+  // Reach and first-contact edges
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reach_q <= '1;
+      known_q <= '1;
     end else begin
       reach_q <= reach_vec;
+      known_q <= peer_known;
     end
   end
 
@@ -213,7 +217,8 @@ module bcf_voq_restart
       if (restart_valid) begin
         restart_pending[restart.node] <= 1'b1;
       end
-      vector_owed <= vector_owed & ~vector_clear | reach_vec & ~reach_q & in_table;
+      vector_owed <= vector_owed & ~vector_clear
+          | (reach_vec & ~reach_q | reach_vec & peer_known & ~known_q) & in_table;
     end
   end
 

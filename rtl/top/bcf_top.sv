@@ -382,6 +382,7 @@ module bcf_top
       .restart_done      (),
       .link_down_event   (link_down_event),
       .reach_vec         (reach_vec),
+      .peer_known        (peer_known),
       .flush_valid       (flush_valid),
       .flush_ready       (flush_ready),
       .flush             (flush),
