@@ -428,6 +428,7 @@ module bcf_top
       .restart_done      (),
       .link_down_event   (link_down_event),
       .reach_vec         (reach_vec),
+      .peer_known        (peer_known),
       .flush_valid       (voq_flush_valid),
       .flush_ready       (voq_flush_ready),
       .flush             (voq_flush),
