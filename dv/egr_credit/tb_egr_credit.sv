@@ -111,6 +111,9 @@ module tb_egr_credit;
     int dut_status;
     int dut_backlog;
     bit dut_known;
+    bit covered;
+    bit maybe_unknown;
+    bit omit_off;
     seen_t seen[$];
     longint last_grant;
     longint grant_flight;
@@ -335,11 +338,14 @@ module tb_egr_credit;
     status = u == 0 ? 0 : u < slow_threshold ? 1 : 2;
     if (status != fl.reported || status == 1 && u != fl.reported_u
         || status == 2 && fl.accepted >= (fl.reported_u > 511 ? 511 : fl.reported_u)) begin
+      bit omit;
+      // A slow VOQ that a grant turned off may leave the off message out
+      omit = fl.omit_off && status == 0 && fl.reported == 1;
       fl.reported = status;
       fl.reported_u = u;
       fl.accepted = 0;
       m = '{fl.src, status_word(fl, status, u), UP_STATUS, fl.id, 0, node_gen[fl.src], cycle};
-      send_up(m, 1'b1);
+      if (!omit) send_up(m, 1'b1);
     end
   endfunction
 
@@ -396,7 +402,28 @@ module tb_egr_credit;
     end
   endfunction
 
+  // A slow flow whose grant equals its backlog (1 when known only from a vector) is covered, and
+  // the DUT turns it off once nothing is outstanding
+  function automatic void uncover(flow_c fl);
+    if (fl.covered && out_upper(fl) == 0) begin
+      fl.covered = 1'b0;
+      fl.dut_status = 0;
+      fl.dut_backlog = 0;
+      fl.dut_known = 1'b1;
+      fl.req_since = -1;
+      fl.seen.push_back('{cycle, 0, 0, 1'b1});
+    end
+  endfunction
+
   function automatic void seen_status(flow_c fl, int status, int backlog, bit vector);
+    // A covered flow whose lost grants the DUT may already have written off may be off there, and
+    // then a vector that reports it slow leaves its backlog unknown
+    if (vector && fl.covered && out_lower(fl) <= 0) begin
+      fl.maybe_unknown = 1'b1;
+    end else if (!vector) begin
+      fl.maybe_unknown = 1'b0;
+    end
+    fl.covered = 1'b0;
     if (vector) begin
       if (status != fl.dut_status) begin
         fl.dut_known = 1'b0;
@@ -455,6 +482,7 @@ module tb_egr_credit;
       applied_port.push_back(flows[m.flow].port);
       applied_cells.push_back(m.cells);
       flows[m.flow].ep_returned += m.cells;
+      uncover(flows[m.flow]);
       note_request(flows[m.flow]);
     end else if (m.kind == UP_STATUS) begin
       bcf_msg_status_t s;
@@ -512,6 +540,7 @@ module tb_egr_credit;
       if (fl.seen[i].status == 2) could_be_normal = 1'b1;
       if (fl.seen[i].t < cycle - WINDOW) break;
     end
+    if (fl.maybe_unknown && fl.dut_status == 1 && n == 1) size_ok = 1'b1;
     if (!size_ok) begin
       foreach (fl.seen[i]) begin
         $display("  seen at %0d: status %0d backlog %0d known %0d", fl.seen[i].t,
@@ -544,6 +573,9 @@ module tb_egr_credit;
     end
     fl.last_grant = cycle;
     if (fl.first_grant < 0) fl.first_grant = cycle;
+    if (fl.dut_status == 1 && n == (fl.dut_known && fl.dut_backlog > 0 ? fl.dut_backlog : 1)) begin
+      fl.covered = 1'b1;
+    end
 
     if (fl.req_since >= 0) begin
       longint wait_cycles;
@@ -772,6 +804,7 @@ module tb_egr_credit;
       used[fl.port]++;
       live[fl.port]--;
       fl.cell_arrival[c.seq] = cycle;
+      uncover(fl);
       note_request(fl);
     end
 
@@ -1529,6 +1562,29 @@ module tb_egr_credit;
     if (data[31:0] != '0) fail("a loss already written off by the backstop was written off again");
   endtask
 
+  // A one-cell VOQ that leaves out its off message: its grant covers the backlog it reported, and
+  // the flow turns off once the cell is consumed, with no extra grant after the reorder timeout
+  task automatic test_covered();
+    flow_c        fl;
+    logic  [63:0] data;
+    default_settings();
+    csr.reorder_timeout = 16'd1000;
+    refresh = 0;
+    begin_test("covered");
+    fl = add_flow(5, 6, 3, 1, 1);
+    fl.sizes = '{1};
+    fl.omit_off = 1'b1;
+    while (fl.delivered == 0) wait_cycles(16);
+    wait_cycles(3 * int'(csr.reorder_timeout));
+    table_read(TABLE_FLOW_STATE, fl.id, data);
+    $display("  covered: %0d grant, flow status %0d after %0d cycles", fl.grants, data[1:0],
+             3 * int'(csr.reorder_timeout));
+    if (data[1:0] != 2'd0) fail("the covered flow did not turn off");
+    if (fl.grants != 1) fail("the covered flow was granted again");
+    settle(100000, 1000);
+    check_end(1'b1);
+  endtask
+
   // Isolation: 8 sources with deep VOQs oversubscribe a 100 Gb/s port while two other ports run
   // unpaced. The cells of each source that reach the egress in every 50,000-cycle window stay within
   // 3% of one eighth: of the port rate when the egress keeps up, and of what the port took in that
@@ -1916,6 +1972,7 @@ module tb_egr_credit;
     if (only == "" || only == "late_report") test_late_report();
     if (only == "" || only == "late_cell") test_late_cell();
     if (only == "" || only == "cm1") test_cm1();
+    if (only == "" || only == "covered") test_covered();
     if (only == "" || only == "isolation") test_isolation();
     if (only == "isolation_held") test_isolation_held();
     if (only == "" || only == "busy_loss") test_busy_loss();

@@ -519,12 +519,14 @@ module bcf_egr_credit_bank
       state.status  = s2.op.item.msg_status;
       state.backlog = s2.op.item.msg_backlog;
       state.known   = 1'b1;
+      state.covered = 1'b0;
     end
     if (s2.op.kind == OP_ITEM && s2.op.item.vec_valid) begin
       if (s2.op.item.vec_status != state.status) begin
         state.known = 1'b0;
       end
-      state.status = s2.op.item.vec_status;
+      state.status  = s2.op.item.vec_status;
+      state.covered = 1'b0;
     end
 
     // A report behind the old copy of the grant count shows cells that were lost
@@ -646,6 +648,19 @@ module bcf_egr_credit_bank
       state.debt = debt_sum[DEBT_W] ? '1 : debt_sum[DEBT_W-1:0];
     end
 
+    // A slow grant that covers the reported backlog turns the flow off once its cells are used,
+    // since the source may leave out its off message
+    if (size != '0 && state.status == STATUS_SLOW
+        && BACKLOG_W'(size) == (state.known ? state.backlog : BACKLOG_W'(1))) begin
+      state.covered = 1'b1;
+    end
+    if (state.covered && state.outstanding == '0) begin
+      state.status  = STATUS_OFF;
+      state.backlog = '0;
+      state.known   = 1'b1;
+      state.covered = 1'b0;
+    end
+
     if (state.outstanding == '0) begin
       state.aged = 1'b0;
       state.room = 1'b0;
@@ -757,6 +772,9 @@ module bcf_egr_credit_bank
     s4_valid |-> 32'(s4.state.need) <= OPEN_NEED);
   room_only_without_open :
   assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> !(s4.state.room && s4.state.open));
+  covered_only_while_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s4_valid |-> !s4.state.covered || s4.state.outstanding != '0 && s4.state.status == STATUS_SLOW);
   room_only_with_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
     s4_valid |-> !s4.state.room || s4.state.outstanding != '0);

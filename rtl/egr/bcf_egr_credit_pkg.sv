@@ -93,6 +93,7 @@ package bcf_egr_credit_pkg;
     logic [NEED_W-1:0]         need;
     logic                      room;
     logic [DEBT_W-1:0]         debt;
+    logic                      covered;
   } bcf_flow_row_t;
 
   // A pick of the scheduler on its way to a bank. cells were held in the port's pending count,
