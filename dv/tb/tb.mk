@@ -76,16 +76,17 @@ tb-smoke-rtl: obj/bcf_tb
 	obj/bcf_tb --dut=rtl $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-rtl.log; status=$$?; \
 		[ $$status -eq 0 ] || [ $$status -eq 3 ]
 
-# The directed cases that still fail on the RTL top: a spray assertion under control-only load (sequence
-# wrap, strict class) and a single VOQ that waits for refresh vectors (cell boundary)
-TB_DIRECTED_RTL_ISSUES := tb-seq-wrap-rtl tb-cell-boundary-rtl tb-strict-idle-rtl
+# Directed cases on the RTL top that pass
+TB_DIRECTED_RTL := tb-seq-wrap-rtl tb-cell-boundary-rtl tb-strict-idle-rtl tb-link-break-rtl tb-control-loss-rtl \
+	tb-mesh-short-rtl
+TESTS += $(TB_DIRECTED_RTL)
 
-# The multicast groups on the RTL top, which stopped on an assertion and delivered no copy on main b8c89ed
-TB_DIRECTED_RTL_ISSUES += tb-mcast-one-rtl tb-mcast-all-rtl tb-mcast-self-rtl tb-mcast-down-rtl
-.PHONY: $(TB_DIRECTED_RTL_ISSUES)
+# The multicast groups on the RTL top, where the engine takes packets and issues no copy
+TB_DIRECTED_RTL_ISSUES := tb-mcast-one-rtl tb-mcast-all-rtl tb-mcast-self-rtl tb-mcast-down-rtl
 KNOWN_ISSUE_TESTS += $(TB_DIRECTED_RTL_ISSUES)
+.PHONY: $(TB_DIRECTED_RTL) $(TB_DIRECTED_RTL_ISSUES)
 
-$(TB_DIRECTED_RTL_ISSUES): tb-%-rtl: obj/bcf_tb
+$(TB_DIRECTED_RTL) $(TB_DIRECTED_RTL_ISSUES): tb-%-rtl: obj/bcf_tb
 	$(MAKE) tb-$* TB_DUT=rtl
 endif
 
