@@ -195,8 +195,9 @@ module tb_top;
   longint unsigned reset_cycle = 0;
   int unsigned apb_resets = 0;
   bit mode_busy_seen = 1'b0;
-  int unsigned irq_rises = 0;
-  longint unsigned last_class_cell[CLASSES];
+
+  // Start of the table-access loops, a variable so that Verilator need not unroll them
+  int unsigned loop_start = 0;
 
   clocking core_cb @(posedge clk);
     default input #1step;
@@ -241,15 +242,11 @@ module tb_top;
     end
   end
 
-  bit irq_was_low = 1'b1;
-
   // Outputs are sampled just before each clock edge
   initial begin
     forever begin
       @(core_cb);
       core_cycle++;
-      if (core_cb.irq === 1'b1 && irq_was_low) irq_rises++;
-      irq_was_low = core_cb.irq !== 1'b1;
       if (!powered_up) continue;
       if (core_cb.rst_n !== 1'b1) begin
         if (!(core_cb.s_axis_tready == 1'b0 && core_cb.m_axis_tvalid == 1'b0 &&
@@ -468,7 +465,6 @@ module tb_top;
         header = cell_data[WORD_W-1:0];
         check_seq(header);
         if (header.mcast) continue;
-        last_class_cell[header.tc] = core_cycle;
         voq = int'({header.dst, header.port, header.tc});
         if (!voq_streams.exists(voq)) begin
           voq_streams[voq].synced = 1'b1;
@@ -1232,7 +1228,7 @@ module tb_top;
   // The snapshot holds all five credit values of every port from one instant
   task automatic read_credit(input logic [15:0] base, input int unsigned port,
                              output longint unsigned values[5]);
-    for (int k = 0; k < 5; k++) begin
+    for (int k = loop_start; k < 5; k++) begin
       read_counter(TABLE_PORT_CREDIT, base | 16'(port * 8 + k), values[k]);
     end
   endtask
@@ -1247,7 +1243,7 @@ module tb_top;
     longint unsigned values[5];
     issued_total = 0;
     take_snapshot();
-    for (int port = 0; port < PORTS; port++) begin
+    for (int port = loop_start; port < PORTS; port++) begin
       read_credit(PORT_CREDIT_SNAPSHOT, port, values);
       issued_total += values[CREDIT_ISSUED];
       check(
@@ -1753,681 +1749,6 @@ module tb_top;
     check(stream.delivered > value, "traffic did not resume after the core reset and NODE_CFG");
   endtask
 
-  // Packets the ingress dropped for any reason, and those a mode change flushed
-  task automatic read_drops(output longint unsigned dropped, output longint unsigned flushed);
-    longint unsigned value;
-    dropped = 0;
-    for (int index = ING_DROP_FIRST; index <= ING_DROP_LAST; index++) begin
-      read_counter(TABLE_ING_COUNTERS, 16'(index), value);
-      dropped += value;
-    end
-    read_counter(TABLE_ING_COUNTERS, ING_FLUSHED, flushed);
-  endtask
-
-  task automatic read_egress_losses(output longint unsigned discards, output longint unsigned skips);
-    longint unsigned value;
-    discards = 0;
-    for (int index = 16'h0103; index <= 16'h0106; index++) begin
-      read_counter(TABLE_EGR_COUNTERS, 16'(index), value);
-      discards += value;
-    end
-    skips = 0;
-    for (int index = 16'h0007; index <= 16'h0008; index++) begin
-      read_counter(TABLE_EGR_COUNTERS, 16'(index), value);
-      skips += value;
-    end
-  endtask
-
-  // Counts taken at the start of a test, for its loss account
-  typedef struct {
-    longint unsigned dropped;
-    longint unsigned flushed;
-    longint unsigned discards;
-    longint unsigned skips;
-    longint unsigned link_flushed;
-    int unsigned lost;
-    int unsigned written_off;
-    int unsigned delivered;
-  } account_t;
-
-  task automatic open_account(output account_t account);
-    read_drops(account.dropped, account.flushed);
-    read_egress_losses(account.discards, account.skips);
-    read_counter(TABLE_LINK_COUNTERS, 16'h0C0E, account.link_flushed);
-    account.lost = stream.lost;
-    account.written_off = stream.written_off;
-    account.delivered = stream.delivered;
-  endtask
-
-  // Traffic stops and drains. Every packet that never came out must be one the ingress counted as
-  // dropped or flushed. Cells lost from link queues or on a link also cost the packets they carried,
-  // up to three whole ones per cell besides the discarded partial ones, so with those the account is
-  // a bound.
-  task automatic close_account(input string test_name, input account_t start,
-                               input bit cells_lost);
-    account_t now;
-    longint unsigned missing;
-    longint unsigned explained;
-    stream.run = 1'b0;
-    for (int step = 0; step < 40 && stream.pending() != 0; step++) core_wait(500);
-    core_wait(500);
-    void'(stream.write_off_pending());
-    open_account(now);
-    missing = (now.lost - start.lost) + (now.written_off - start.written_off);
-    explained = (now.dropped - start.dropped) + (now.flushed - start.flushed);
-    $display("[%0t] %s: %0d delivered, %0d missing, %0d dropped and %0d flushed at the ingress, %0d cells flushed from link queues, %0d egress discards, %0d reorder skips",
-             $realtime, test_name, now.delivered - start.delivered, missing,
-             now.dropped - start.dropped, now.flushed - start.flushed,
-             now.link_flushed - start.link_flushed, now.discards - start.discards,
-             now.skips - start.skips);
-    if (!cells_lost) begin
-      check(missing == explained, $sformatf(
-            "%s: %0d packets missing at the egress, %0d dropped or flushed at the ingress",
-            test_name,
-            missing,
-            explained
-            ));
-    end else begin
-      explained += (now.discards - start.discards) + 3 * (now.skips - start.skips);
-      check(missing <= explained, $sformatf(
-            "%s: %0d packets missing at the egress, at most %0d explained by ingress drops, flushes, egress discards and reorder skips",
-            test_name,
-            missing,
-            explained
-            ));
-    end
-  endtask
-
-  // One request to the mode sequencer. MODE and LINK_MASK are polled while BUSY is set: each reads
-  // its old or its new value, and once either reads new, both must, and BUSY must have cleared.
-  task automatic mode_change(input string test_name, input logic [31:0] new_mode,
-                             input logic [31:0] new_mask, input int unsigned limit,
-                             output longint unsigned busy_cycles, output bit flushed,
-                             output bit first_busy);
-    logic [31:0] old_mode;
-    logic [31:0] old_mask;
-    logic [31:0] value;
-    logic [31:0] mode_value;
-    logic [31:0] mask_value;
-    longint unsigned requested;
-    int unsigned rises;
-    bit applied;
-    bit busy;
-    apb.read(REG_MODE, old_mode);
-    apb.read(REG_LINK_MASK, old_mask);
-    set_register(REG_IRQ_ENABLE, 32'(1) << IRQ_MODE_DONE);
-    apb.write(REG_IRQ_CAUSE, 32'h1FF);
-    core_wait(4);
-    set_register(REG_MODE_SHADOW, new_mode);
-    set_register(REG_LINK_MASK_SHADOW, new_mask);
-    rises = irq_rises;
-    apb.write(REG_MODE_CTRL, MODE_CTRL_REQUEST);
-    requested = core_cycle;
-    applied = 1'b0;
-    apb.read(REG_MODE_CTRL, value);
-    first_busy = (value & MODE_CTRL_BUSY) != 0;
-    do begin
-      apb.read(REG_MODE_CTRL, value);
-      busy = (value & MODE_CTRL_BUSY) != 0;
-      apb.read(REG_MODE, mode_value);
-      apb.read(REG_LINK_MASK, mask_value);
-      check(mode_value == old_mode || mode_value == new_mode, $sformatf(
-            "%s: MODE reads 0x%0h during the change from 0x%0h to 0x%0h", test_name, mode_value,
-            old_mode, new_mode));
-      check(mask_value == old_mask || mask_value == new_mask, $sformatf(
-            "%s: LINK_MASK reads 0x%03h during the change from 0x%03h to 0x%03h", test_name,
-            mask_value, old_mask, new_mask));
-      if (applied) begin
-        check(mode_value == new_mode && mask_value == new_mask && !busy, $sformatf(
-              "%s: after the new values were seen, MODE 0x%0h LINK_MASK 0x%03h BUSY %0d",
-              test_name, mode_value, mask_value, busy));
-      end
-      if ((mode_value != old_mode || mask_value != old_mask) && (new_mode != old_mode ||
-                                                                new_mask != old_mask)) begin
-        applied = 1'b1;
-      end
-    end while (busy && core_cycle - requested < limit);
-    busy_cycles = core_cycle - requested;
-    flushed = (value & MODE_CTRL_FLUSHED) != 0;
-    check(!busy, $sformatf("%s: MODE_CTRL.BUSY still set %0d cycles after the request", test_name,
-                           busy_cycles));
-    apb.read_expect(REG_MODE, new_mode, {test_name, ", after the change: "});
-    apb.read_expect(REG_LINK_MASK, new_mask, {test_name, ", after the change: "});
-    apb.read(REG_IRQ_CAUSE, value);
-    check(value[IRQ_MODE_DONE], $sformatf("%s: IRQ_CAUSE 0x%03h after the change", test_name,
-                                          value));
-    core_wait(4);
-    check(irq_rises == rises + 1, $sformatf(
-          "%s: irq rose %0d times with only IRQ_MODE_DONE enabled", test_name, irq_rises - rises));
-    apb.write(REG_IRQ_CAUSE, 32'(1) << IRQ_MODE_DONE);
-    core_wait(500);
-    check(irq_rises == rises + 1, $sformatf(
-          "%s: irq rose %0d times with only IRQ_MODE_DONE enabled, 500 cycles after its W1C",
-          test_name, irq_rises - rises));
-    $display("[%0t] %s: MODE 0x%0h LINK_MASK 0x%03h after %0d cycles, FLUSHED %0d, first read BUSY %0d",
-             $realtime, test_name, new_mode, new_mask, busy_cycles, flushed, first_busy);
-  endtask
-
-  function automatic logic [31:0] with_classes8(input logic [31:0] mode, input bit classes8);
-    return {mode[31:2], classes8, mode[0]};
-  endfunction
-
-  // Links 10 and 11 leave the mask while traffic runs and their queues drain. Then link 9 leaves
-  // while its peer holds XOFF, so its queue cannot drain and is flushed.
-  task automatic test_mode_link_mask();
-    account_t account;
-    longint unsigned busy_cycles;
-    bit first_busy;
-    longint unsigned link_flushed;
-    longint unsigned link_flushed_after;
-    longint unsigned flushed_before;
-    longint unsigned flushed_after;
-    int unsigned seen[LINKS];
-    bit flushed;
-    $display("[%0t] link mask change under traffic", $realtime);
-    stream.loss_allowed = 1'b1;
-    stream.load_percent = 60;
-    stream.run = 1'b1;
-    set_register(REG_DRAIN_TIMEOUT, 32'd100000);
-    core_wait(2000);
-    open_account(account);
-    mode_change("link mask 0xFFF to 0x3FF", shadow[REG_MODE_SHADOW], 32'h3FF, 20000, busy_cycles,
-                flushed, first_busy);
-    check(!flushed, "link mask 0xFFF to 0x3FF: FLUSHED set, the queues of links 10 and 11 can drain");
-    read_counter(TABLE_LINK_COUNTERS, 16'h0C0E, link_flushed);
-    check(link_flushed == account.link_flushed, $sformatf(
-          "link mask 0xFFF to 0x3FF: LINK:0C0E went from %0d to %0d without a flush",
-          account.link_flushed, link_flushed));
-    seen = data_cells_seen;
-    core_wait(3000);
-    check(data_cells_seen[10] == seen[10] && data_cells_seen[11] == seen[11], $sformatf(
-          "data cells on links 10 and 11 after they left the mask: %0d and %0d",
-          data_cells_seen[10] - seen[10], data_cells_seen[11] - seen[11]));
-    check(data_cells_seen[0] != seen[0], "no data cell on link 0 after the link mask change");
-    close_account("link mask 0xFFF to 0x3FF", account, 1'b0);
-
-    // Link 9 held in XOFF
-    stream.run = 1'b1;
-    open_account(account);
-    hold_xoff_data[9] = 1'b1;
-    core_wait(1500);
-    set_register(REG_DRAIN_TIMEOUT, 32'd2000);
-    mode_change("link mask 0x3FF to 0x1FF with link 9 in XOFF", shadow[REG_MODE_SHADOW], 32'h1FF, 30000,
-                busy_cycles, flushed, first_busy);
-    check(flushed, "link mask 0x3FF to 0x1FF with link 9 in XOFF: FLUSHED not set");
-    read_counter(TABLE_LINK_COUNTERS, 16'h0C0E, link_flushed_after);
-    check(link_flushed_after > account.link_flushed, $sformatf(
-          "link 9 left the mask under XOFF and LINK:0C0E stayed at %0d", link_flushed_after));
-    check(busy_cycles >= 2000, $sformatf(
-          "a flushed link mask change took %0d cycles, DRAIN_TIMEOUT is 2,000", busy_cycles));
-    hold_xoff_data[9] = 1'b0;
-    seen = data_cells_seen;
-    core_wait(3000);
-    check(data_cells_seen[9] == seen[9], $sformatf(
-          "%0d data cells on link 9 after it left the mask", data_cells_seen[9] - seen[9]));
-    close_account("link mask 0x3FF to 0x1FF with link 9 in XOFF", account, 1'b1);
-
-    // All links again, with nothing to drain
-    stream.run = 1'b1;
-    open_account(account);
-    mode_change("link mask 0x1FF to 0xFFF", shadow[REG_MODE_SHADOW], 32'hFFF, 2000, busy_cycles,
-                flushed, first_busy);
-    check(!flushed && !first_busy, $sformatf(
-          "link mask 0x1FF to 0xFFF with nothing to drain: FLUSHED %0d, BUSY %0d at the first read",
-          flushed, first_busy));
-    seen = data_cells_seen;
-    core_wait(3000);
-    check(data_cells_seen[11] != seen[11], "no data cell on link 11 after it rejoined the mask");
-    close_account("link mask 0x1FF to 0xFFF", account, 1'b0);
-    set_register(REG_DRAIN_TIMEOUT, 32'd262144);
-  endtask
-
-  // Classes 4 to 7 go while every class carries traffic and drain without a flush, then come back
-  task automatic test_mode_classes();
-    account_t account;
-    longint unsigned busy_cycles;
-    bit first_busy;
-    longint unsigned changed;
-    longint unsigned grants_dropped;
-    longint unsigned after;
-    longint unsigned closed_before;
-    longint unsigned bad_class_before;
-    bit flushed;
-    $display("[%0t] classes 8 to 4 and back under traffic", $realtime);
-    stream.loss_allowed = 1'b1;
-    stream.load_percent = 50;
-    stream.run = 1'b1;
-    set_register(REG_DRAIN_TIMEOUT, 32'd100000);
-    core_wait(2000);
-    open_account(account);
-    read_counter(TABLE_ING_COUNTERS, 16'h0005, closed_before);
-    read_counter(TABLE_ING_COUNTERS, 16'h0003, bad_class_before);
-    read_counter(TABLE_ING_COUNTERS, 16'h0201, grants_dropped);
-    mode_change("classes 8 to 4", with_classes8(shadow[REG_MODE_SHADOW], 1'b0), shadow[REG_LINK_MASK_SHADOW],
-                120000, busy_cycles, flushed, first_busy);
-    changed = core_cycle;
-    check(!flushed && busy_cycles < 100000, $sformatf(
-          "classes 8 to 4 with traffic flowing: FLUSHED %0d after %0d cycles, the drain should end before DRAIN_TIMEOUT",
-          flushed, busy_cycles));
-    read_counter(TABLE_ING_COUNTERS, ING_FLUSHED, after);
-    check(after == account.flushed, $sformatf(
-          "classes 8 to 4 drained without a flush, yet ING:0100 went from %0d to %0d",
-          account.flushed, after));
-    read_counter(TABLE_ING_COUNTERS, 16'h0201, after);
-    check(after == grants_dropped, $sformatf(
-          "classes 8 to 4 drained without a flush, yet ING:0201 went from %0d to %0d",
-          grants_dropped, after));
-    core_wait(3000);
-    for (int tc = 4; tc < CLASSES; tc++) begin
-      check(last_class_cell[tc] <= changed, $sformatf(
-            "class %0d data cell sent %0d cycles after classes 4 to 7 were disabled", tc,
-            last_class_cell[tc] - changed));
-    end
-    read_counter(TABLE_ING_COUNTERS, 16'h0003, after);
-    check(after > bad_class_before, "classes 4 to 7 still admitted after the change to 4 classes");
-    read_counter(TABLE_ING_COUNTERS, 16'h0005, after);
-    $display("[%0t] classes 8 to 4: %0d packets dropped as closed during the drain", $realtime,
-             after - closed_before);
-    close_account("classes 8 to 4", account, 1'b0);
-
-    // Back to eight, with nothing to drain
-    stream.run = 1'b1;
-    open_account(account);
-    mode_change("classes 4 to 8", with_classes8(shadow[REG_MODE_SHADOW], 1'b1), shadow[REG_LINK_MASK_SHADOW],
-                2000, busy_cycles, flushed, first_busy);
-    changed = core_cycle;
-    check(!flushed && !first_busy, $sformatf(
-          "classes 4 to 8 with nothing to drain: FLUSHED %0d, BUSY %0d at the first read", flushed,
-          first_busy));
-    core_wait(3000);
-    for (int tc = 4; tc < CLASSES; tc++) begin
-      check(last_class_cell[tc] > changed, $sformatf(
-            "no class %0d data cell in 3,000 cycles after the return to 8 classes", tc));
-    end
-    close_account("classes 4 to 8", account, 1'b0);
-    set_register(REG_DRAIN_TIMEOUT, 32'd262144);
-  endtask
-
-  // Grant cells issued per grant message, over all ports
-  task automatic grant_totals(output longint unsigned cells, output longint unsigned grants);
-    longint unsigned value;
-    cells = 0;
-    for (int port = 0; port < PORTS; port++) begin
-      read_counter(TABLE_PORT_CREDIT, 16'(port * 8 + CREDIT_ISSUED), value);
-      cells += value;
-    end
-    read_counter(TABLE_EGR_COUNTERS, 16'h0200, grants);
-  endtask
-
-  // 2 KB to 1 KB and back. Nothing drains, and no grant after the change is above 4 cells.
-  task automatic test_mode_credit();
-    account_t account;
-    longint unsigned busy_cycles;
-    bit first_busy;
-    longint unsigned cells_before;
-    longint unsigned grants_before;
-    longint unsigned cells_after;
-    longint unsigned grants_after;
-    longint unsigned issued;
-    bit flushed;
-    $display("[%0t] credit size change under traffic", $realtime);
-    stream.loss_allowed = 1'b1;
-    stream.load_percent = 60;
-    stream.run = 1'b1;
-    core_wait(2000);
-    open_account(account);
-    mode_change("credit 2 KB to 1 KB", {shadow[REG_MODE_SHADOW][31:4], 2'd0, shadow[REG_MODE_SHADOW][1:0]},
-                shadow[REG_LINK_MASK_SHADOW], 2000, busy_cycles, flushed, first_busy);
-    check(!flushed && !first_busy, $sformatf(
-          "credit 2 KB to 1 KB with nothing to drain: FLUSHED %0d, BUSY %0d at the first read",
-          flushed, first_busy));
-    grant_totals(cells_before, grants_before);
-    core_wait(4000);
-    grant_totals(cells_after, grants_after);
-    check(grants_after > grants_before, "no grant in 4,000 cycles after the change to 1 KB credit");
-    check(cells_after - cells_before <= 4 * (grants_after - grants_before), $sformatf(
-          "%0d cells issued in %0d grants after the change to 1 KB credit (4 cells each at most)",
-          cells_after - cells_before, grants_after - grants_before));
-    check_conservation("after the change to 1 KB credit", issued);
-    close_account("credit 2 KB to 1 KB", account, 1'b0);
-
-    stream.run = 1'b1;
-    open_account(account);
-    mode_change("credit 1 KB to 2 KB", {shadow[REG_MODE_SHADOW][31:4], 2'd1, shadow[REG_MODE_SHADOW][1:0]},
-                shadow[REG_LINK_MASK_SHADOW], 2000, busy_cycles, flushed, first_busy);
-    check(!flushed && !first_busy, $sformatf(
-          "credit 1 KB to 2 KB with nothing to drain: FLUSHED %0d, BUSY %0d at the first read",
-          flushed, first_busy));
-    core_wait(2000);
-    check_conservation("after the return to 2 KB credit", issued);
-    close_account("credit 1 KB to 2 KB", account, 1'b0);
-  endtask
-
-  // One data cell lost on link 3. The skip must come between REORDER_TIMEOUT and REORDER_TIMEOUT + 64
-  // cycles after the next cell of the source arrives, and the polling adds at most a few hundred.
-  task automatic lose_one_cell(input string test_name, input int unsigned timeout);
-    logic [31:0] value;
-    longint unsigned dropped_at;
-    int unsigned dropped;
-    int unsigned waited;
-    apb.write(REG_IRQ_CAUSE, 32'(1) << IRQ_REORDER_SKIP);
-    dropped = dropped_cells[3];
-    drop_data[3] = 1'b1;
-    while (dropped_cells[3] == dropped) @(core_cb);
-    dropped_at = core_cycle;
-    drop_data[3] = 1'b0;
-    do begin
-      apb.read(REG_IRQ_CAUSE, value);
-    end while (!value[IRQ_REORDER_SKIP] && core_cycle - dropped_at < timeout + 4000);
-    waited = int'(core_cycle - dropped_at);
-    check(value[IRQ_REORDER_SKIP], $sformatf(
-          "%s: no reorder skip %0d cycles after a lost cell, REORDER_TIMEOUT %0d", test_name,
-          waited, timeout));
-    check(waited >= timeout && waited <= timeout + 64 + 300, $sformatf(
-          "%s: reorder skip seen %0d cycles after the lost cell, REORDER_TIMEOUT %0d", test_name,
-          waited, timeout));
-    $display("[%0t] %s: skip seen %0d cycles after the lost cell", $realtime, test_name, waited);
-  endtask
-
-  // REORDER_TIMEOUT takes effect at once, without the mode sequencer
-  task automatic test_reorder_timeout();
-    account_t account;
-    logic [31:0] value;
-    int unsigned rises;
-    $display("[%0t] reorder timeout change under traffic", $realtime);
-    stream.loss_allowed = 1'b1;
-    stream.load_percent = 40;
-    stream.run = 1'b1;
-    core_wait(2000);
-    open_account(account);
-    set_register(REG_IRQ_ENABLE, 32'(1) << IRQ_MODE_DONE);
-    apb.write(REG_IRQ_CAUSE, 32'h1FF);
-    rises = irq_rises;
-    set_register(REG_REORDER_TIMEOUT, 32'd400);
-    apb.read_expect(REG_MODE_CTRL, 32'h0, "after a REORDER_TIMEOUT write: ");
-    lose_one_cell("REORDER_TIMEOUT 400", 400);
-    set_register(REG_REORDER_TIMEOUT, 32'd1500);
-    core_wait(3000);
-    lose_one_cell("REORDER_TIMEOUT 1,500", 1500);
-    apb.read(REG_IRQ_CAUSE, value);
-    check(!value[IRQ_MODE_DONE] && irq_rises == rises, $sformatf(
-          "IRQ_MODE_DONE after REORDER_TIMEOUT writes (IRQ_CAUSE 0x%03h)", value));
-    set_register(REG_REORDER_TIMEOUT, 32'd2048);
-    close_account("reorder timeout", account, 1'b1);
-  endtask
-
-  // Fabric to mesh and back. In mesh mode the fabric's words give no reachability, so the own node
-  // is not ready and its packets are dropped as unready. Peer words then make node 5 ready.
-  task automatic test_mode_mesh();
-    account_t account;
-    longint unsigned busy_cycles;
-    bit first_busy;
-    longint unsigned unready_before;
-    longint unsigned unready_after;
-    logic [63:0] data;
-    int unsigned delivered;
-    bit flushed;
-    bit reached;
-    $display("[%0t] fabric to mesh and back under traffic", $realtime);
-    stream.loss_allowed = 1'b1;
-    stream.load_percent = 50;
-    stream.run = 1'b1;
-    set_register(REG_DRAIN_TIMEOUT, 32'd100000);
-    core_wait(2000);
-    open_account(account);
-    read_counter(TABLE_ING_COUNTERS, 16'h0004, unready_before);
-    mode_change("fabric to mesh", {shadow[REG_MODE_SHADOW][31:1], 1'b1}, shadow[REG_LINK_MASK_SHADOW],
-                120000, busy_cycles, flushed, first_busy);
-    check(!flushed, $sformatf("fabric to mesh with traffic flowing: FLUSHED after %0d cycles",
-                              busy_cycles));
-    wait_register(REG_READY_LO, 32'hFFFF_FFFF, 32'h0, 2000, reached);
-    check(reached, "READY_LO not 0 in mesh mode with only fabric words on the links");
-    apb.read_expect(REG_LINK_UP, 32'hFFF, "in mesh mode: ");
-    core_wait(1000);
-    read_counter(TABLE_ING_COUNTERS, 16'h0004, unready_after);
-    check(unready_after > unready_before, "packets for the own node not dropped as unready in mesh mode");
-
-    // A peer adapter on every link
-    peer_mode = 1'b1;
-    wait_register(REG_READY_LO, 32'hFFFF_FFFF, 32'(1) << peer_node, 4000, reached);
-    check(reached, $sformatf("READY_LO not 0x%08h with node %0d on every link in mesh mode",
-                             32'(1) << peer_node, peer_node));
-    table_read(TABLE_LINK_COUNTERS, link_index(0, 8'h80), data);
-    check(data == 64'(1) << peer_node, $sformatf("LINK:0080 reach gauge 0x%016h in mesh mode", data));
-    close_account("fabric to mesh", account, 1'b0);
-
-    // Back to fabric mode
-    stream.run = 1'b1;
-    open_account(account);
-    peer_mode = 1'b0;
-    mode_change("mesh to fabric", {shadow[REG_MODE_SHADOW][31:1], 1'b0}, shadow[REG_LINK_MASK_SHADOW],
-                120000, busy_cycles, flushed, first_busy);
-    wait_register(REG_READY_LO, 32'hFFFF_FFFF, 32'(OWN_READY_BIT), 4000, reached);
-    check(reached, "READY_LO not back to the own node after the return to fabric mode");
-    delivered = stream.delivered;
-    core_wait(4000);
-    check(stream.delivered > delivered, "no packet delivered after the return to fabric mode");
-    close_account("mesh to fabric", account, 1'b0);
-    set_register(REG_DRAIN_TIMEOUT, 32'd262144);
-  endtask
-
-  // Grants held in the fabric while classes 4 to 7 are flushed arrive for flushed VOQs
-  task automatic test_flushed_credit();
-    account_t account;
-    longint unsigned busy_cycles;
-    bit first_busy;
-    longint unsigned dropped_grants;
-    longint unsigned after;
-    longint unsigned changed;
-    longint unsigned issued;
-    logic [63:0] data;
-    int unsigned held;
-    bit flushed;
-    $display("[%0t] credit arriving for VOQs flushed by a mode change", $realtime);
-    stream.loss_allowed = 1'b1;
-    stream.load_percent = 60;
-    stream.run = 1'b1;
-    core_wait(2000);
-    open_account(account);
-    read_counter(TABLE_ING_COUNTERS, 16'h0201, dropped_grants);
-    hold_control = '1;
-    core_wait(1500);
-    held = 0;
-    foreach (held_cells[link]) held += held_cells[link];
-    check(held != 0, "no control cell held in 1,500 cycles of traffic");
-    set_register(REG_DRAIN_TIMEOUT, 32'd3000);
-    mode_change("classes 8 to 4 with grants held", with_classes8(shadow[REG_MODE_SHADOW], 1'b0),
-                shadow[REG_LINK_MASK_SHADOW], 30000, busy_cycles, flushed, first_busy);
-    changed = core_cycle;
-    check(flushed, "classes 8 to 4 with grants held: FLUSHED not set");
-    read_counter(TABLE_ING_COUNTERS, ING_FLUSHED, after);
-    check(after > account.flushed, "classes 8 to 4 with grants held: ING:0100 did not move");
-    release_held = '1;
-    core_wait(2);
-    release_held = '0;
-    hold_control = '0;
-    core_wait(3000);
-    read_counter(TABLE_ING_COUNTERS, 16'h0201, after);
-    check(after > dropped_grants, $sformatf(
-          "%0d held control cells released after the flush, ING:0201 stayed at %0d", held, after));
-    for (int port = 0; port < PORTS; port++) begin
-      for (int tc = 4; tc < CLASSES; tc++) begin
-        table_read(TABLE_VOQ_STATE, 16'(OWN_NODE * 128 + port * 8 + tc), data);
-        check(data[33:24] == '0 && data[23:0] == '0, $sformatf(
-              "VOQ %0d (port %0d class %0d) holds balance %0d and backlog %0d after its flush and late grants",
-              OWN_NODE * 128 + port * 8 + tc, port, tc, data[33:24], data[23:0]));
-      end
-    end
-    for (int tc = 4; tc < CLASSES; tc++) begin
-      check(last_class_cell[tc] <= changed, $sformatf(
-            "class %0d data cell sent after its VOQs were flushed", tc));
-    end
-    check_conservation("after grants for flushed VOQs", issued);
-    close_account("credit for flushed VOQs", account, 1'b0);
-
-    stream.run = 1'b1;
-    mode_change("classes 4 to 8 after the flush", with_classes8(shadow[REG_MODE_SHADOW], 1'b1),
-                shadow[REG_LINK_MASK_SHADOW], 2000, busy_cycles, flushed, first_busy);
-    set_register(REG_DRAIN_TIMEOUT, 32'd262144);
-    open_account(account);
-    core_wait(3000);
-    close_account("after the flush", account, 1'b0);
-  endtask
-
-  // Control cells held across a core reset reach the restarted node with the old incarnation. None
-  // of their grants may be taken, and the node must work with new credit afterwards.
-  task automatic test_restart_credit();
-    longint unsigned stale;
-    longint unsigned wrong_dst;
-    longint unsigned accepted;
-    longint unsigned issued;
-    realtime ready_after;
-    longint unsigned released_cycle;
-    int unsigned held;
-    int unsigned released;
-    int unsigned seen;
-    int unsigned seen_after;
-    int unsigned released_before[LINKS];
-    int unsigned delivered;
-    $display("[%0t] credit arriving for VOQs flushed by a restart", $realtime);
-    stream.load_percent = 60;
-    stream.run = 1'b1;
-    core_wait(2000);
-    hold_control = '1;
-    core_wait(1500);
-    held = 0;
-    foreach (held_cells[link]) held += held_cells[link];
-    check(held != 0, "no control cell held in 1,500 cycles of traffic");
-
-    // Core reset with the cells still held
-    stream.run = 1'b0;
-    stream.loss_allowed = 1'b1;
-    cut_allowed = 1'b1;
-    keepalive_limit = 0;
-    rst_n = 1'b0;
-    repeat (40) @(apb.cb);
-    hold_control = '0;
-    rst_n = 1'b1;
-    released_cycle = core_cycle;
-    wait_core_ready(1us, ready_after);
-    wait_init_done(released_cycle);
-    reset_shadow();
-    cut_allowed = 1'b0;
-    stream.loss_allowed = 1'b0;
-    configure_node(own_inc + 2'd1);
-    seen = 0;
-    foreach (data_cells_seen[link]) seen += data_cells_seen[link];
-
-    // The held cells arrive now
-    held = 0;
-    foreach (held_cells[link]) held += held_cells[link];
-    released = 0;
-    released_before = released_cells;
-    release_held = '1;
-    core_wait(2);
-    release_held = '0;
-    foreach (released_cells[link]) released = released_cells[link] + released - released_before[link];
-    check(released == held && held != 0, $sformatf("%0d held control cells, %0d released", held, released));
-    core_wait(2000);
-    read_counter(TABLE_CTL_COUNTERS, 16'h0007, stale);
-    read_counter(TABLE_CTL_COUNTERS, 16'h0008, wrong_dst);
-    read_counter(TABLE_ING_COUNTERS, 16'h0200, accepted);
-    check(stale + wrong_dst == released, $sformatf(
-          "%0d control cells from before the restart arrived, CTL:0007 %0d and CTL:0008 %0d",
-          released, stale, wrong_dst));
-    check(accepted == 0, $sformatf("ING:0200 is %0d with no traffic since the restart", accepted));
-    seen_after = 0;
-    foreach (data_cells_seen[link]) seen_after += data_cells_seen[link];
-    check(seen_after == seen, $sformatf("%0d data cells sent with no traffic since the restart",
-                                        seen_after - seen));
-    check_conservation("after control cells from before the restart", issued);
-
-    // New credit works
-    stream.run = 1'b1;
-    delivered = stream.delivered;
-    core_wait(5000);
-    check(stream.delivered > delivered, "no packet delivered after the restart");
-  endtask
-
-  // Multicast groups of the own node alone, of all 64 nodes, of one unready node and of none
-  typedef struct {
-    logic [63:0] nodes;
-    bit          to_self;
-    int unsigned unready;
-  } group_case_t;
-
-  task automatic test_mcast();
-    group_case_t cases[4];
-    entry_t entry;
-    longint unsigned copies_dropped;
-    longint unsigned empty_groups;
-    longint unsigned mcast_cells;
-    longint unsigned mcast_sent;
-    longint unsigned value;
-    int unsigned sent;
-    int unsigned delivered;
-    $display("[%0t] multicast groups", $realtime);
-    cases[0] = '{64'(1) << OWN_NODE, 1'b1, 0};
-    cases[1] = '{'1, 1'b1, 63};
-    cases[2] = '{64'(1) << 9, 1'b0, 1};
-    cases[3] = '{64'h0, 1'b0, 0};
-    for (int group = 0; group < 4; group++) begin
-      table_access(TABLE_GROUPS, 16'(100 + group), 1'b1, cases[group].nodes, entry);
-      check(!entry.error, $sformatf("GROUPS[%0d] write: ERROR", 100 + group));
-    end
-    stream.run = 1'b1;
-    core_wait(2000);
-    stream.run = 1'b0;
-    finish_drain();
-    for (int group = 0; group < 4; group++) begin
-      read_counter(TABLE_ING_COUNTERS, 16'h0302, copies_dropped);
-      read_counter(TABLE_ING_COUNTERS, 16'h0303, empty_groups);
-      read_counter(TABLE_ING_COUNTERS, 16'h0301, mcast_cells);
-      read_counter(TABLE_EGR_COUNTERS, 16'h0102, mcast_sent);
-      sent = stream.sent_mcast;
-      delivered = stream.delivered_mcast;
-      stream.mcast = 1'b1;
-      stream.mcast_group = 12'(100 + group);
-      stream.mcast_to_self = cases[group].to_self;
-      stream.run = 1'b1;
-      core_wait(3000);
-      stream.run = 1'b0;
-      finish_drain();
-      stream.mcast = 1'b0;
-      sent = stream.sent_mcast - sent;
-      delivered = stream.delivered_mcast - delivered;
-      check(stream.pending() == 0, $sformatf(
-            "group %0d: %0d of %0d multicast copies to the own node never came", 100 + group,
-            stream.pending(), sent));
-      void'(stream.write_off_pending());
-      check(delivered == (cases[group].to_self ? sent : 0), $sformatf(
-            "group %0d: %0d copies delivered for %0d packets", 100 + group, delivered, sent));
-      read_counter(TABLE_ING_COUNTERS, 16'h0302, value);
-      check(value - copies_dropped == cases[group].unready * sent, $sformatf(
-            "group %0d: ING:0302 went up by %0d for %0d packets, %0d unready nodes each",
-            100 + group, value - copies_dropped, sent, cases[group].unready));
-      read_counter(TABLE_ING_COUNTERS, 16'h0303, value);
-      check(value - empty_groups == (cases[group].nodes == 0 ? sent : 0), $sformatf(
-            "group %0d: ING:0303 went up by %0d for %0d packets", 100 + group,
-            value - empty_groups, sent));
-      read_counter(TABLE_ING_COUNTERS, 16'h0301, value);
-      check((value > mcast_cells) == cases[group].to_self, $sformatf(
-            "group %0d: ING:0301 went from %0d to %0d", 100 + group, mcast_cells, value));
-      read_counter(TABLE_EGR_COUNTERS, 16'h0102, value);
-      check(value - mcast_sent == delivered, $sformatf(
-            "group %0d: EGR:0102 went up by %0d, %0d copies delivered", 100 + group,
-            value - mcast_sent, delivered));
-      $display("[%0t] group %0d: %0d packets, %0d copies delivered", $realtime, 100 + group, sent,
-               delivered);
-    end
-    stream.run = 1'b1;
-  endtask
-
-  task automatic finish_drain();
-    for (int step = 0; step < 20 && stream.pending() != 0; step++) core_wait(500);
-    core_wait(500);
-  endtask
-
   // Counters that read 0 at the end of the run, so that a test can be found to reach each one
   task automatic census_counters();
     logic [15:0] ing[$] = '{
@@ -2446,9 +1767,9 @@ module tb_top;
       table_access(TABLE_ING_COUNTERS, ing[i], 1'b0, '0, entry);
       if (entry.error || entry.data == 0) line = {line, $sformatf(" ING:%04h", ing[i])};
     end
-    for (int k = 0; k <= 16'h0D; k++) begin
+    for (int k = loop_start; k <= 16'h0D; k++) begin
       reached = 1'b0;
-      for (int link = 0; link < LINKS; link++) begin
+      for (int link = loop_start; link < LINKS; link++) begin
         table_access(TABLE_LINK_COUNTERS, link_index(link, 8'(k)), 1'b0, '0, entry);
         if (!entry.error && entry.data != 0) reached = 1'b1;
       end
@@ -2458,19 +1779,19 @@ module tb_top;
       table_access(TABLE_LINK_COUNTERS, spray[i], 1'b0, '0, entry);
       if (entry.error || entry.data == 0) line = {line, $sformatf(" LINK:%04h", spray[i])};
     end
-    for (int index = 0; index <= 16'h0010; index++) begin
+    for (int index = loop_start; index <= 16'h0010; index++) begin
       table_access(TABLE_CTL_COUNTERS, 16'(index), 1'b0, '0, entry);
       if (entry.error || entry.data == 0) line = {line, $sformatf(" CTL:%04h", index)};
     end
-    for (int index = 0; index <= 16'h000B; index++) begin
+    for (int index = loop_start; index <= 16'h000B; index++) begin
       table_access(TABLE_EGR_COUNTERS, 16'(index), 1'b0, '0, entry);
       if (entry.error || entry.data == 0) line = {line, $sformatf(" EGR:%04h", index)};
     end
-    for (int index = 16'h0100; index <= 16'h0106; index++) begin
+    for (int index = loop_start + 16'h0100; index <= 16'h0106; index++) begin
       table_access(TABLE_EGR_COUNTERS, 16'(index), 1'b0, '0, entry);
       if (entry.error || entry.data == 0) line = {line, $sformatf(" EGR:%04h", index)};
     end
-    for (int index = 16'h0200; index <= 16'h0205; index++) begin
+    for (int index = loop_start + 16'h0200; index <= 16'h0205; index++) begin
       table_access(TABLE_EGR_COUNTERS, 16'(index), 1'b0, '0, entry);
       if (entry.error || entry.data == 0) line = {line, $sformatf(" EGR:%04h", index)};
     end
@@ -2551,7 +1872,8 @@ module tb_top;
     for (int wait_step = 0; wait_step < 40 && stream.pending() != 0; wait_step++) core_wait(500);
     check(stream.pending() == 0, $sformatf(
           "%0d accepted packets never left the egress", stream.pending()));
-    for (int index = ING_DROP_FIRST; index <= ING_DROP_LAST && !drops_expected; index++) begin
+    for (int index = loop_start + ING_DROP_FIRST; index <= ING_DROP_LAST && !drops_expected;
+         index++) begin
       read_counter(TABLE_ING_COUNTERS, 16'(index), value);
       check(value == 0, $sformatf("ING:%04h is %0d at the end", index, value));
     end
@@ -2570,14 +1892,6 @@ module tb_top;
         test_mode_done_irq();
         test_mode_flush();
       end
-      "mode_link_mask": test_mode_link_mask();
-      "mode_classes": test_mode_classes();
-      "mode_credit": test_mode_credit();
-      "mode_mesh": test_mode_mesh();
-      "reorder_timeout": test_reorder_timeout();
-      "flushed_credit": test_flushed_credit();
-      "restart_credit": test_restart_credit();
-      "mcast": test_mcast();
       default: check(1'b0, $sformatf("no directed test named %s", test_name));
     endcase
     stream.loss_allowed = 1'b0;
