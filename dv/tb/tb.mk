@@ -78,15 +78,19 @@ tb-smoke-rtl: obj/bcf_tb
 
 # Directed cases on the RTL top that pass
 TB_DIRECTED_RTL := tb-seq-wrap-rtl tb-cell-boundary-rtl tb-strict-idle-rtl tb-link-break-rtl tb-control-loss-rtl \
-	tb-mesh-short-rtl
+	tb-mesh-short-rtl tb-mcast-one-rtl tb-mcast-self-rtl
 TESTS += $(TB_DIRECTED_RTL)
 
-# The multicast groups on the RTL top, where the engine takes packets and issues no copy
-TB_DIRECTED_RTL_ISSUES := tb-mcast-one-rtl tb-mcast-all-rtl tb-mcast-self-rtl tb-mcast-down-rtl
-KNOWN_ISSUE_TESTS += $(TB_DIRECTED_RTL_ISSUES)
-.PHONY: $(TB_DIRECTED_RTL) $(TB_DIRECTED_RTL_ISSUES)
+# The group of all 64 nodes passes on the RTL top but takes about 20 minutes, so it stays outside CI
+TB_DIRECTED_RTL_LONG := tb-mcast-all-rtl
 
-$(TB_DIRECTED_RTL) $(TB_DIRECTED_RTL_ISSUES): tb-%-rtl: obj/bcf_tb
+# Multicast toward a node whose links all go down: the last copy of the run is neither delivered nor
+# counted as dropped
+TB_DIRECTED_RTL_ISSUES := tb-mcast-down-rtl
+KNOWN_ISSUE_TESTS += $(TB_DIRECTED_RTL_ISSUES)
+.PHONY: $(TB_DIRECTED_RTL) $(TB_DIRECTED_RTL_LONG) $(TB_DIRECTED_RTL_ISSUES)
+
+$(TB_DIRECTED_RTL) $(TB_DIRECTED_RTL_LONG) $(TB_DIRECTED_RTL_ISSUES): tb-%-rtl: obj/bcf_tb
 	$(MAKE) tb-$* TB_DUT=rtl
 endif
 
