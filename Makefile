@@ -110,8 +110,8 @@ checks:
 	@echo tb-build-rtl
 	@echo elab
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
-	@$(foreach t,$(filter known:test-top,$(KNOWN_ISSUE_TESTS:%=known:%)),echo $(t);)
-	@$(foreach t,$(filter $(CI_FIRST),$(TESTS)) $(filter-out $(CI_FIRST),$(TESTS)),echo $(call ci_check,$(t));)
+	@$(foreach t,$(filter test-top,$(TESTS)),echo $(t);)
+	@$(foreach t,$(filter $(CI_FIRST),$(TESTS)) $(filter-out $(CI_FIRST) test-top,$(TESTS)),echo $(call ci_check,$(t));)
 	@echo lint
 	@$(foreach t,$(filter-out test-top,$(KNOWN_ISSUE_TESTS)),echo known:$(call ci_check,$(t));)
 

@@ -9,8 +9,7 @@ TOP_TB := dv/top/tb_top_pkg.sv dv/top/tb_top_apb.sv dv/top/tb_top_link.sv dv/top
 TOP_DIRECTED := mode-flush
 
 .PHONY: test-top top-build $(addprefix test-top-,$(TOP_DIRECTED))
-# It still finds faults in the integrated top, so it runs as a known issue
-KNOWN_ISSUE_TESTS += test-top
+TESTS += test-top
 # The mode change with a flush, which the RTL does not finish yet
 KNOWN_ISSUE_TESTS += $(addprefix test-top-,$(TOP_DIRECTED))
 UNIT_TOPS += bcf_regs bcf_top

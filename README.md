@@ -76,8 +76,9 @@ node, of all 64 nodes and of nodes that include the adapter itself, with every p
 reference model (`make tb-smoke-rtl`, `make tb-mesh-short-rtl`, `make tb-mcast-one-rtl`,
 `make tb-mcast-all-rtl`, `make tb-mcast-self-rtl`). The mode sequencer closes admission per class, ends a drain on class occupancy,
 flushes bcf_voq_ctl, the multicast engine, bcf_ing_buf and the link queues after DRAIN_TIMEOUT, applies the
-new values together and raises IRQ_MODE_DONE once; the top-level tests of it are listed below. Each unit below also runs in its own testbench against a
-model written from the specification.
+new values together and raises IRQ_MODE_DONE once. Its parts are tested in the unit testbenches below, and
+at the top level only by the cases of `make test-top` (see the known issues). Each unit below also runs in
+its own testbench against a model written from the specification.
 
 | Unit | Test | Shown there |
 | --- | --- | --- |
@@ -91,7 +92,7 @@ model written from the specification.
 | bcf_egr_reord | `make test-egr_reord` | in-order release at one cell per cycle, two losses skipped within one timeout, sequence wrap with a missing cell, segment maps of padded packets, a link cut at full load with every skip within the timeout plus 64 cycles while the release is busy |
 | bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit at lengths 65, 66, 67, 1,499 and 9,215, a packet ending on a cell boundary next to a 39-cell packet, discards, one egress beat per cycle, multicast contexts beside unicast flows (whole, stopped, idle and emptied copies, the port of each copy, no packet events, frees marked multicast) |
 | bcf_egr_credit | `make test-egr_credit` | the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
-| bcf_regs, bcf_top | `make test-top` (a known issue, see below) | reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, the mode sequencer's drain, flush request and refusals while busy |
+| bcf_regs, bcf_top | `make test-top` | reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, the mode sequencer's drain, flush request and refusals while busy |
 | wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
 | reference model | `make test-model` | per-packet verdicts through a 12-plane fabric stand-in |
 | harness | `make tb-link-break` and the other directed cases | a link cut mid-cell, lost control cells, all 8,192 VOQs at once, cell boundaries next to 39-cell packets, sequence wrap with a lost cell, a partial packet behind a strict class, each with every loss tied to a fault |
@@ -170,7 +171,7 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Copies before first contact | Copies to a node whose incarnation the source does not know yet are dropped and counted (ING:0302), and copies that reach a destination before it knows the source's incarnation are dropped there (32 in `make tb-mcast-uniform TB_DUT=rtl`). |
 | Multicast inside bcf_ing_sched's unit test | `make test-ing_sched` sends copies through the packer but does not drive the engine inside bcf_ing_sched. |
 | Mesh mode at full load | On the model, `make tb-mesh` delivers 0.9957 of offered into the DUT and 0.9813 out of it, because a destination's ready bit falls during bursts and about 1% of packets are refused as unready. It was not run on the RTL to its end. |
-| Top-level tests of mode changes | Directed top-level tests for each mode change in mid-traffic, the reorder timeout, credit arriving for VOQs flushed by a mode change or a restart, and multicast groups at the SV level were written but are not in `dv/top`, because with them Verilator's elaboration of the testbench did not finish within 15 minutes. The flush case runs as `make test-top-mode-flush`, a known-issue check. A queue held open by a stalled pick through three flush passes keeps its packets, as the specification states. |
+| Top-level tests of mode changes | Directed top-level tests for each mode change in mid-traffic, the reorder timeout, credit arriving for VOQs flushed by a mode change or a restart, and multicast groups at the SV level were written but are not in `dv/top`, because with them Verilator's elaboration of the testbench did not finish within 15 minutes. The flush case runs as `make test-top-mode-flush`, a known-issue check, which ends with one accepted packet that never left the egress. A queue held open by a stalled pick through three flush passes keeps its packets, as the specification states. |
 | Counters no test reaches | Not known yet. Each run of `make test-top` prints the counters still at 0. |
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone, as the specification now states. It is found once the flow pauses. Finding it sooner needs reports that say which grants arrived. |
@@ -181,7 +182,7 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Timing at 450 MHz | bcf_ctl fails by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps between flops from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM, 66 levels), and bcf_spray by 206 ps (from the link state port). |
 | Files past the 600-line guide | bcf_ing_buf (about 770 lines of logic), bcf_ing_deq (about 750) and bcf_top (657). |
 | No coverage, formal or layout results | `make coverage`, `make formal` and `make pnr` do not exist yet. |
-| CI takes longer than ten minutes | CI_TIME_PLACEHOLDER |
+| CI takes longer than ten minutes | The `.ci/run` made for this landing took 2,263 s. `make test-top` alone took 2,173 s, because one generated C++ file of its testbench (14.5 MB) compiles for over 20 minutes; `make elab` took 642 s, the harness build 321 s and the mutants 323 s. |
 
 ## Tools
 
