@@ -256,7 +256,6 @@ module bcf_top
   end
 
   // Mode changes
-  // Spray has no queue flush yet, so cells of a link that leaves the mask are sent late.
   logic           [CLASSES-1:0] mode_closed;
   logic           [CLASSES-1:0] flush_classes;
   logic           [CLASSES-1:0] classes_empty;
@@ -333,7 +332,6 @@ module bcf_top
   logic buf_mcast_enq_valid;
 
   assign mcast_enq_valid = buf_mcast_enq_valid && !flush_classes[mcast_enq.tc];
-
 
   bcf_ing_seg #(
       .CFG(CFG)
