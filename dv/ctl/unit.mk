@@ -6,15 +6,16 @@ CTL_RTL := rtl/fab/bcf_ctl_tx.sv rtl/fab/bcf_ctl_rx.sv rtl/fab/bcf_ctl.sv
 TESTS += test-ctl
 UNIT_TOPS += bcf_ctl
 
-$(CTL_BUILD)/Vtb_ctl: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/fab/bcf_ctl*.sv) dv/ctl/tb_ctl.sv
+$(CTL_BUILD)/Vtb_ctl: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/fab/bcf_ctl*.sv) dv/ctl/tb_ctl.sv \
+  dv/ctl/tb_ctl_dut.svh
 	@mkdir -p $(CTL_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) $(COMMON_F) $(CTL_RTL) \
+	$(VERILATOR) $(VSIM_FLAGS) +incdir+dv/ctl $(COMMON_F) $(CTL_RTL) \
 	  dv/ctl/tb_ctl.sv --top-module tb_ctl --Mdir $(CTL_BUILD) -o Vtb_ctl
 
 $(CTL_BUILD)/rate/Vtb_ctl_rate: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/fab/bcf_ctl*.sv) \
-  dv/ctl/tb_ctl_rate.sv
+  dv/ctl/tb_ctl_rate.sv dv/ctl/tb_ctl_dut.svh
 	@mkdir -p $(CTL_BUILD)/rate
-	$(VERILATOR) $(VSIM_FLAGS) $(COMMON_F) $(CTL_RTL) \
+	$(VERILATOR) $(VSIM_FLAGS) +incdir+dv/ctl $(COMMON_F) $(CTL_RTL) \
 	  dv/ctl/tb_ctl_rate.sv --top-module tb_ctl_rate --Mdir $(CTL_BUILD)/rate -o Vtb_ctl_rate
 
 # One grant and one other message offered nearly every cycle (0.95 each) to 63 nodes
