@@ -77,6 +77,9 @@ constexpr CounterName kCounterNames[] = {
     {EGR_EXTRA_GRANTS, "EGR:0203"},
     {EGR_EXCESS_RETURN, "EGR:0204"},
     {EGR_RESTART_WRITEOFFS, "EGR:0205"},
+    {EGR_STALE_RETURNS, "EGR:0206"},
+    {EGR_RESYNCS, "EGR:0207"},
+    {CTL_RX_AGED, "CTL:0011"},
 };
 
 }  // namespace
@@ -95,6 +98,7 @@ void Adapter::Impl::tick(uint64_t cycle) {
   update_ready();
   refresh_scan();
   release_scan();
+  control_lanes();
   pick_grant();
   mcast_engine();
   schedule();

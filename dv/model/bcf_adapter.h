@@ -71,6 +71,9 @@ enum Counter : int {
   EGR_EXTRA_GRANTS,
   EGR_EXCESS_RETURN,
   EGR_RESTART_WRITEOFFS,
+  EGR_STALE_RETURNS,
+  EGR_RESYNCS,
+  CTL_RX_AGED,
   ING_JOB_STOPS,
   ING_UNICAST_CELLS,
   ING_MCAST_CELLS,
@@ -113,6 +116,9 @@ struct Voq {
   Status reported = Status::off;
   int reported_uncovered = 0;
   int granted_since_status = 0;
+  bool off_omitted = false;
+  int returned_total = 0;
+  bool return_repeat = false;
   uint64_t last_use = 0;
   int buffers = 0;
   bool listed = false;
@@ -177,6 +183,14 @@ struct TimedCell {
 
 struct GatherBuffer {
   std::deque<std::pair<uint64_t, uint32_t>> messages;
+};
+
+// A message between two control-path stages, with the cycle it entered the queue
+struct QueuedMessage {
+  uint64_t since = 0;
+  int node = 0;
+  int inc = 0;
+  uint32_t word = 0;
 };
 
 // Links
@@ -251,7 +265,9 @@ struct Flow {
   Status status = Status::off;
   bool backlog_known = false;
   int backlog = 0;
+  bool covered = false;
   int reported_received = 0;
+  int returned = 0;
   int outstanding = 0;
   int grant_count = 0;
   uint64_t epoch = 0;
@@ -331,7 +347,14 @@ struct Adapter::Impl {
   bool copy_turn = false;
   std::array<int, kNodes * kClasses> mcast_vcount{};
 
-  // Control
+  // Control: messages of bcf_voq_ctl on their way to the gather buffers, two a cycle, and received
+  // messages on their way to bcf_voq_ctl (grants) and bcf_egr_credit (the others), two a cycle each
+  std::deque<QueuedMessage> voq_out;
+  std::deque<int> vector_out;
+  uint64_t vector_pending = 0;
+  int vector_index = 0;
+  std::deque<QueuedMessage> rx_grants;
+  std::deque<QueuedMessage> rx_others;
   std::array<GatherBuffer, kNodes> gather;
   uint64_t gather_mask = 0;
   int gather_pointer = 0;
@@ -393,6 +416,8 @@ struct Adapter::Impl {
   void return_balance(int index, int cells);
   void grant_received(int src, int port, int tc, int cells);
   void send_vector(int node);
+  uint32_t vector_message(int node, int index);
+  void repeat_returns(int node);
   void age_scan();
   void refresh_scan();
   void schedule();
@@ -405,6 +430,9 @@ struct Adapter::Impl {
 
   // Control and links (bcf_link.cpp)
   void message(int node, uint32_t word);
+  void source_message(int node, uint32_t word);
+  void control_lanes();
+  void apply_message(int node, uint32_t word);
   void gather_scan();
   void spray();
   void link_tick();
@@ -436,8 +464,9 @@ struct Adapter::Impl {
   void unlist(int flow_index);
   void credit_message(int src, const Message& message);
   void received_report(int flow_index, int received);
+  void credit_returned(int flow_index, int cells);
+  void outstanding_fell(int flow_index);
   void write_off(int flow_index, int cells, Counter reason);
-  void release_set_aside(int flow_index);
   void consume(int flow_index);
   void store_changed(int port, int delta);
   void packet_opened(int flow_index, int need);
@@ -448,7 +477,9 @@ struct Adapter::Impl {
   bool try_port(int port);
   bool try_class(int port, int tc, int64_t budget, int* granted);
   bool try_open_alone(int port, int tc, int64_t budget, int* granted);
-  bool gate_open(int flow_index, int cells, int* draw);
+  bool gate_open(int flow_index, int* cells, int* draw);
+  bool gate_waiting(int flow_index, int* cells, int* draw);
+  bool draw_reserve(int flow_index, int64_t free, int64_t need, int* cells, int* draw);
   bool gate_other(int flow_index, int cells);
   int64_t waiting_claim(int port, int flow_index);
   void issue(int flow_index, int cells, int draw);

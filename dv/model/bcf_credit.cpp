@@ -101,10 +101,20 @@ void Adapter::Impl::advance_copy(Flow& flow) {
   flow.epoch = epoch;
 }
 
+// A report whose received count runs ahead of the grant count (a grant written off as lost arrived after
+// all) resynchronizes the counts to it. Otherwise a gap behind the older copy is a loss.
 void Adapter::Impl::received_report(int index, int received) {
   Flow& flow = flows[index];
   advance_copy(flow);
   flow.reported_received = received;
+  int ahead = (received - flow.grant_count) & 1023;
+  if (ahead >= 1 && ahead <= 511) {
+    flow.grant_count = received;
+    flow.old_copy = received;
+    flow.snapshot = received;
+    count(EGR_RESYNCS);
+    return;
+  }
   int lost = (flow.old_copy - received) & 1023;
   if (lost >= 1 && lost <= 511 && lost <= flow.outstanding && flow.since_old < 512) {
     write_off(index, lost, EGR_LOST_GRANTS);
@@ -124,16 +134,47 @@ void Adapter::Impl::write_off(int index, int cells, Counter reason) {
   port.credit.written_off += static_cast<uint64_t>(cells);
   reserved_total -= cells;
   count(reason);
-  release_set_aside(index);
+  outstanding_fell(index);
 }
 
-// The room set aside for a flow without an open packet also ends when its credit comes back or is written
-// off before any cell arrived. Without this the room of a returned grant would stay claimed for good.
-void Adapter::Impl::release_set_aside(int index) {
+// When a flow's outstanding falls to 0 the room set aside for it without an open packet ends, and so does a
+// reserve it won as the waiting flow, since its credit came back unused. Without this the room of a returned
+// grant would stay claimed for good. A covered slow flow turns off, as if an off message had arrived.
+void Adapter::Impl::outstanding_fell(int index) {
   Flow& flow = flows[index];
-  if (!flow.set_aside || flow.outstanding > 0) return;
-  flow.set_aside = false;
-  if (!flow.open) ports[port_of(index)].claimants.erase(index);
+  if (flow.outstanding > 0) return;
+  CreditPort& port = ports[port_of(index)];
+  if (flow.set_aside) {
+    flow.set_aside = false;
+    if (!flow.open) port.claimants.erase(index);
+  }
+  if (!flow.open && port.owner == index) port.owner = -1;
+  if (flow.covered) {
+    flow.covered = false;
+    flow.status = Status::off;
+  }
+}
+
+// A return applies the difference between its total and the flow's returned count. A repeat (0) and a
+// stale total that an older return overtook (512 or more) change nothing.
+void Adapter::Impl::credit_returned(int index, int total) {
+  Flow& flow = flows[index];
+  int cells = (total - flow.returned) & 1023;
+  if (cells == 0) return;
+  if (cells >= 512) {
+    count(EGR_STALE_RETURNS);
+    return;
+  }
+  flow.returned = total;
+  int taken = std::min(cells, flow.outstanding);
+  CreditPort& port = ports[port_of(index)];
+  flow.outstanding -= taken;
+  port.credit.outstanding -= taken;
+  port.credit.returned += static_cast<uint64_t>(taken);
+  reserved_total -= taken;
+  count(EGR_EXCESS_RETURN, static_cast<uint64_t>(cells - taken));
+  flow.last_activity = now;
+  outstanding_fell(index);
 }
 
 // Status, vector and return messages from source src
@@ -147,6 +188,7 @@ void Adapter::Impl::credit_message(int src, const Message& msg) {
       if (entries[half]->status != flow.status) {
         flow.status = entries[half]->status;
         flow.backlog_known = false;
+        flow.covered = false;
       }
       received_report(index, entries[half]->received);
       refresh_flow(index);
@@ -160,17 +202,10 @@ void Adapter::Impl::credit_message(int src, const Message& msg) {
     flow.status = msg.status;
     flow.backlog_known = true;
     flow.backlog = msg.backlog;
+    flow.covered = false;
     received_report(index, msg.received);
   } else if (msg.kind == MsgKind::ret) {
-    int taken = std::min(msg.cells, flow.outstanding);
-    CreditPort& port = ports[port_of(index)];
-    flow.outstanding -= taken;
-    port.credit.outstanding -= taken;
-    port.credit.returned += static_cast<uint64_t>(taken);
-    reserved_total -= taken;
-    count(EGR_EXCESS_RETURN, static_cast<uint64_t>(msg.cells - taken));
-    flow.last_activity = now;
-    release_set_aside(index);
+    credit_returned(index, msg.total);
   }
   refresh_flow(index);
 }
@@ -189,10 +224,7 @@ void Adapter::Impl::consume(int index) {
   reserved_total--;
   flow.last_activity = now;
 
-  if (flow.set_aside) {
-    flow.set_aside = false;
-    if (!flow.open) port.claimants.erase(index);
-  }
+  outstanding_fell(index);
   refresh_flow(index);
 }
 
@@ -253,20 +285,44 @@ int64_t Adapter::Impl::waiting_claim(int p, int index) {
   return std::max(0, kPacketMaxCells - flow.outstanding);
 }
 
-// Store gate for a flow with an open packet, which can also draw on the reserve once it owns it
-bool Adapter::Impl::gate_open(int index, int cells, int* draw) {
-  CreditPort& port = ports[port_of(index)];
-  int64_t room = static_cast<int64_t>(cfg.port_share[port_of(index)]) - port.credit.store_used -
-                 port.credit.outstanding - port.credit.reserve - waiting_claim(port_of(index), index);
+// Store gate for a flow with an open packet, which can also draw on the reserve once it owns it. A grant
+// that draws on the reserve is cut to the free room plus the reserve the packet may still take.
+bool Adapter::Impl::gate_open(int index, int* cells, int* draw) {
+  int p = port_of(index);
+  CreditPort& port = ports[p];
+  int64_t room = static_cast<int64_t>(cfg.port_share[p]) - port.credit.store_used - port.credit.outstanding -
+                 port.credit.reserve - waiting_claim(p, index);
   int64_t global = static_cast<int64_t>(kStoreCells) - cfg.mcast_share - reserved_total;
   *draw = 0;
-  if (room >= cells && global >= cells) return true;
+  if (room >= *cells && global >= *cells) return true;
   if (port.owner >= 0 && port.owner != index) return false;
-  int64_t limit = std::min<int64_t>(port.credit.reserve, claim(index));
-  int64_t needed = std::max<int64_t>({0, cells - room, cells - global});
-  if (limit <= 0 || needed > limit || needed > cells) return false;
-  *draw = static_cast<int>(needed);
+  return draw_reserve(index, std::min<int64_t>(room, global), claim(index), cells, draw);
+}
+
+bool Adapter::Impl::draw_reserve(int index, int64_t free, int64_t need, int* cells, int* draw) {
+  CreditPort& port = ports[port_of(index)];
+  int64_t limit = std::min<int64_t>(port.credit.reserve, need);
+  free = std::max<int64_t>(0, free);
+  if (limit <= 0) return false;
+  int size = static_cast<int>(std::min<int64_t>(*cells, free + limit));
+  if (size <= 0) return false;
+  *draw = static_cast<int>(std::max<int64_t>(0, size - free));
+  *cells = size;
   return true;
+}
+
+// While no packet holds the reserve the waiting flow may take it, ahead of the open packets, for the packet
+// it will open
+bool Adapter::Impl::gate_waiting(int index, int* cells, int* draw) {
+  int p = port_of(index);
+  CreditPort& port = ports[p];
+  *draw = 0;
+  if (port.waiting != index || port.owner >= 0) return false;
+  int64_t room = static_cast<int64_t>(cfg.port_share[p]) - port.credit.store_used - port.credit.outstanding -
+                 port.credit.reserve;
+  int64_t global = static_cast<int64_t>(kStoreCells) - cfg.mcast_share - reserved_total;
+  int64_t need = std::max(0, kPacketMaxCells - flows[index].outstanding);
+  return draw_reserve(index, std::min(room, global), need, cells, draw);
 }
 
 // A flow without an open packet needs room for a maximum-size packet after the claims of the others
@@ -291,6 +347,7 @@ void Adapter::Impl::issue(int index, int cells, int draw) {
   CreditPort& port = ports[p];
   advance_copy(flow);
   bool extra = flow.status == Status::slow && flow.outstanding > 0;
+  if (flow.status == Status::slow && cells == (flow.backlog_known ? std::max(flow.backlog, 1) : 1)) flow.covered = true;
   flow.outstanding += cells;
   port.credit.outstanding += cells;
   port.credit.issued += static_cast<uint64_t>(cells);
@@ -352,12 +409,13 @@ bool Adapter::Impl::try_class(int p, int tc, int64_t budget, int* granted) {
       return false;
     }
     int draw = 0;
-    bool allowed = flow.open ? gate_open(index, cells, &draw) : gate_other(index, cells);
-    if (!allowed) {
-      if (!flow.open) waiting_claim(p, index);
-      if (!flow.open && port.waiting < 0) port.waiting = index;
-      return try_open_alone(p, tc, budget, granted);
+    bool allowed = flow.open ? gate_open(index, &cells, &draw) : gate_other(index, cells);
+    if (!allowed && !flow.open) {
+      waiting_claim(p, index);
+      if (port.waiting < 0) port.waiting = index;
+      allowed = gate_waiting(index, &cells, &draw);
     }
+    if (!allowed) return try_open_alone(p, tc, budget, granted);
     if (port.waiting == index) port.waiting = -1;
     flow.deficit -= cells;
     if (flow.deficit < cells) {
@@ -388,7 +446,7 @@ bool Adapter::Impl::try_open_alone(int p, int tc, int64_t budget, int* granted) 
       return false;
     }
     int draw = 0;
-    if (gate_open(index, cells, &draw)) {
+    if (gate_open(index, &cells, &draw)) {
       flow.deficit -= cells;
       issue(index, cells, draw);
       *granted = cells;
@@ -478,6 +536,8 @@ void Adapter::Impl::peer_restart_credit(int node) {
     write_off(index, flow.outstanding, EGR_RESTART_WRITEOFFS);
     flow.grant_count = 0;
     flow.reported_received = 0;
+    flow.returned = 0;
+    flow.covered = false;
     flow.snapshot = 0;
     flow.old_copy = 0;
     flow.since_snapshot = 0;

@@ -173,10 +173,10 @@ uint32_t make_grant(int port, int tc, int cells) {
          (static_cast<uint32_t>(cells - 1) << 17);
 }
 
-uint32_t make_return(int port, int tc, int cells) {
-  if (cells < 1 || cells > 511) throw std::invalid_argument("bcf: return of 1 to 511 cells");
+uint32_t make_return(int port, int tc, int cells, int total) {
+  if (cells < 0 || cells > 511) throw std::invalid_argument("bcf: return of 0 to 511 cells");
   return (2u << 28) | (static_cast<uint32_t>(port & 15) << 24) | (static_cast<uint32_t>(tc & 7) << 21) |
-         (static_cast<uint32_t>(cells) << 12);
+         (static_cast<uint32_t>(cells) << 12) | (static_cast<uint32_t>(total & 1023) << 2);
 }
 
 uint32_t make_status(int port, int tc, Status status, int received, int backlog) {
@@ -223,7 +223,7 @@ Message parse_message(uint32_t word) {
     case 2:
       m.kind = MsgKind::ret;
       m.cells = (word >> 12) & 511;
-      if (m.cells == 0) m.kind = MsgKind::malformed;
+      m.total = (word >> 2) & 1023;
       break;
     case 3: {
       int status = (word >> 19) & 3;

@@ -280,21 +280,73 @@ void Adapter::Impl::rx_control(const CellHeader& header, const Cell& cell) {
         break;
       case MsgKind::grant:
         count(CTL_GRANTS);
-        grant_received(header.src, msg.port, msg.tc, msg.cells);
+        rx_grants.push_back({now, header.src, peer.inc, word});
         break;
       case MsgKind::ret:
         count(CTL_RETURNS);
-        credit_message(header.src, msg);
+        rx_others.push_back({now, header.src, peer.inc, word});
         break;
       case MsgKind::status:
         count(CTL_STATUS);
-        credit_message(header.src, msg);
+        rx_others.push_back({now, header.src, peer.inc, word});
         break;
       case MsgKind::vector:
         count(CTL_VECTORS);
-        credit_message(header.src, msg);
+        rx_others.push_back({now, header.src, peer.inc, word});
         break;
     }
+  }
+}
+
+// Messages of bcf_voq_ctl pass to the gather buffers two a cycle, vectors after the others. Received grants go to the source side and
+// the other messages to the credit scheduler, two a cycle each. A received message that has waited
+// kMessageAge cycles is dropped and counted, so that none is applied late, and so is one from a sender that
+// restarted meanwhile.
+void Adapter::Impl::source_message(int node, uint32_t word) { voq_out.push_back({now, node, 0, word}); }
+
+void Adapter::Impl::control_lanes() {
+  // Statuses and returns go ahead of vector messages
+  for (int lane = 0; lane < 2; ++lane) {
+    if (!voq_out.empty()) {
+      QueuedMessage entry = voq_out.front();
+      voq_out.pop_front();
+      if ((reachable >> entry.node) & 1) {
+        message(entry.node, entry.word);
+      } else {
+        count(ING_MESSAGES_UNREADY);
+      }
+      continue;
+    }
+    if (vector_out.empty()) break;
+    int node = vector_out.front();
+    if ((reachable >> node) & 1) message(node, vector_message(node, vector_index));
+    if ((reachable >> node) & 1 && ++vector_index < kLocalVoqs / 2) continue;
+    vector_out.pop_front();
+    vector_pending &= ~(uint64_t{1} << node);
+    vector_index = 0;
+    if ((reachable >> node) & 1) repeat_returns(node);
+  }
+  for (auto* queue : {&rx_grants, &rx_others}) {
+    int taken = 0;
+    while (!queue->empty() && taken < 2) {
+      QueuedMessage entry = queue->front();
+      queue->pop_front();
+      if (now >= entry.since + kMessageAge || peers[entry.node].inc != entry.inc) {
+        count(CTL_RX_AGED);
+        continue;
+      }
+      ++taken;
+      apply_message(entry.node, entry.word);
+    }
+  }
+}
+
+void Adapter::Impl::apply_message(int node, uint32_t word) {
+  Message msg = parse_message(word);
+  if (msg.kind == MsgKind::grant) {
+    grant_received(node, msg.port, msg.tc, msg.cells);
+  } else {
+    credit_message(node, msg);
   }
 }
 

@@ -145,13 +145,15 @@ struct Message {
   Status status = Status::off;
   int received = 0;
   int backlog = 0;
+  int total = 0;
   int index = 0;
   VectorEntry even;
   VectorEntry odd;
 };
 
 uint32_t make_grant(int port, int tc, int cells);
-uint32_t make_return(int port, int tc, int cells);
+// A return carries the VOQ's cumulative returned count modulo 1,024. cells 0 is the repeat sent with a vector.
+uint32_t make_return(int port, int tc, int cells, int total);
 uint32_t make_status(int port, int tc, Status status, int received, int backlog);
 uint32_t make_vector(int index, VectorEntry even, VectorEntry odd);
 Message parse_message(uint32_t word);
@@ -173,7 +175,7 @@ struct Settings {
   uint32_t slow_threshold = 16;
   uint32_t age_limit = 65536;
   uint32_t writeoff_limit = 524288;
-  uint32_t control_bound = 5120;
+  uint32_t control_bound = 5632;
   uint32_t flow_limit = 1023;
   uint32_t idle_limit = 131072;
   uint32_t voq_cap = 8192;
@@ -279,16 +281,20 @@ class Adapter {
   std::unique_ptr<Impl> impl_;
 };
 
-enum class FaultKind { link_cut, cell_dropped, cell_corrupted, reset };
+enum class FaultKind { link_cut, cell_dropped, cell_corrupted, reset, flush };
 
 // A fault the testbench injected. For a link cut, node and link name the adapter end of the link. For a
-// cell fault, cell is the cell as it was sent. For a reset, node restarts with incarnation.
+// cell fault, cell is the cell as it was sent. For a reset, node restarts with incarnation. For the flush of a
+// mode change, requested at cycle and done at until, node flushed its queues of the classes in the mask, and
+// the packets it counted in ING:0100 (given by node_count) are tied to it.
 struct Fault {
   FaultKind kind = FaultKind::cell_dropped;
   uint64_t cycle = 0;
   int node = 0;
   int link = 0;
   int incarnation = 0;
+  uint64_t until = 0;
+  uint32_t classes = 0;
   Cell cell;
 };
 

@@ -354,6 +354,12 @@ struct Scoreboard::Impl {
                  std::to_string(sent.cycle) + " to its old incarnation";
       }
     }
+    for (const Fault& f : faults) {
+      if (f.kind != FaultKind::flush || f.node != p.src || !((f.classes >> p.tc) & 1) || p.offered_cycle > f.until)
+        continue;
+      if (take("ING:0100", p.src))
+        return "flushed by the mode change requested at cycle " + std::to_string(f.cycle) + " (counted in ING:0100)";
+    }
     if (record.source_gap || record.cells.empty()) {
       for (const Fault& f : faults) {
         if (f.kind == FaultKind::link_cut && f.node == p.src && p.offered_cycle <= f.cycle + 10000)
@@ -569,6 +575,17 @@ int Scoreboard::report(std::ostream& log, std::ostream& console) {
     }
     log << (p.mcast ? "copy " : "packet ") << p.id << " src " << p.src << " dst " << p.dst << " port " << p.port << " tc " << p.tc << " len "
         << record.len << " offered " << p.offered_cycle << ": " << record.verdict << "\n";
+  }
+  // Every packet a flush counted must be one that was lost
+  for (const Fault& f : m.faults) {
+    if (f.kind != FaultKind::flush) continue;
+    auto it = m.node_counts.find("ING:0100");
+    uint64_t left = it == m.node_counts.end() ? 0 : it->second[static_cast<size_t>(f.node)];
+    if (left) {
+      m.errors.push_back("node " + std::to_string(f.node) + " counted " + std::to_string(left) +
+                         " flushed packets more than were lost");
+      it->second[static_cast<size_t>(f.node)] = 0;
+    }
   }
   for (const std::string& what : m.unexpected) log << "MISMATCH " << what << "\n";
   for (const std::string& what : m.errors) log << "ERROR " << what << "\n";

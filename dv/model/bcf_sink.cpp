@@ -10,8 +10,6 @@ namespace {
 
 int record_length(int len) { return 4 + 4 * ((len + 3) / 4); }
 
-int row_need(int remaining) { return (remaining + kBeatBytes - 1) / kBeatBytes + 1; }
-
 }  // namespace
 
 // Data cell checks, credit consumption and the reorder window
@@ -226,7 +224,7 @@ void Adapter::Impl::reassemble(int slot) {
     if (context.record_left == 0) {
       finish_packet(flow);
     } else if (!mcast) {
-      packet_need(flow, row_need(context.len - context.got));
+      packet_need(flow, std::max(0, flows[flow].need - 1));
     }
   }
 
@@ -262,7 +260,7 @@ void Adapter::Impl::reassemble(int slot) {
     context.slots.push_back(slot);
     stored.refs++;
     position += take;
-    if (!mcast) packet_opened(flow, row_need(context.len - context.got));
+    if (!mcast) packet_opened(flow, kPacketMaxCells - 1);
     if (context.record_left == 0) finish_packet(flow);
   }
   store_release(slot);

@@ -155,12 +155,25 @@ void Adapter::Impl::voq_changed(int index) {
   // Nothing goes to an unreachable node. The change is kept and reaches it in the vector sent when it becomes
   // reachable again.
   bool node_ready = (reachable >> node) & 1;
-  if (node_ready &&
-      (status != voq.reported || (status == Status::slow && uncovered != voq.reported_uncovered) || covered)) {
+  bool changed = status != voq.reported || (status == Status::slow && uncovered != voq.reported_uncovered) || covered;
+
+  // A slow VOQ that one grant of exactly its reported backlog turns off leaves out the off message, since the
+  // egress turns the flow off by itself. A later grant that finds it still off sends the message after all.
+  if (node_ready && changed && status == Status::off && voq.reported == Status::slow && !voq.off_omitted &&
+      voq.granted_since_status == voq.reported_uncovered && voq.granted_since_status > 0) {
+    voq.reported = Status::off;
+    voq.off_omitted = true;
+    voq.granted_since_status = 0;
+    changed = false;
+  } else if (node_ready && status == Status::off && voq.off_omitted && voq.granted_since_status > 0) {
+    changed = true;
+  }
+  if (node_ready && changed) {
     voq.reported = status;
     voq.reported_uncovered = std::min(uncovered, 511);
     voq.granted_since_status = 0;
-    message(node, make_status(local / kClasses, local % kClasses, status, voq.received, uncovered));
+    voq.off_omitted = false;
+    source_message(node, make_status(local / kClasses, local % kClasses, status, voq.received, uncovered));
     count(ING_STATUS_SENT);
   }
 
@@ -173,20 +186,24 @@ void Adapter::Impl::voq_changed(int index) {
   if (voq.balance > 0 && !voq.empty()) age_timers.push({voq.last_use + cfg.age_limit, index});
 }
 
+// The cells of a return count in the VOQ's returned total even when the node is unreachable and the message
+// is discarded, so the repeat with the next vector carries them
 void Adapter::Impl::return_balance(int index, int cells) {
   Voq& voq = voqs[index];
   int local = index % kLocalVoqs;
   voq.balance -= cells;
+  voq.return_repeat = true;
   count(ING_RETURNED, cells);
   if (!((reachable >> (index / kLocalVoqs)) & 1)) {
-    // The egress writes these cells off by its backstop
+    voq.returned_total = (voq.returned_total + cells) & 1023;
     count(ING_RETURNS_UNREADY, static_cast<uint64_t>(cells));
     count(ING_MESSAGES_UNREADY, static_cast<uint64_t>((cells + 510) / 511));
     return;
   }
   while (cells > 0) {
     int part = std::min(cells, 511);
-    message(index / kLocalVoqs, make_return(local / kClasses, local % kClasses, part));
+    voq.returned_total = (voq.returned_total + part) & 1023;
+    source_message(index / kLocalVoqs, make_return(local / kClasses, local % kClasses, part, voq.returned_total));
     cells -= part;
   }
 }
@@ -206,25 +223,41 @@ void Adapter::Impl::grant_received(int src, int port, int tc, int cells) {
   voq_changed(index);
 }
 
+// A vector is queued once per node and built one message at a time as bcf_ctl takes it, so every entry
+// carries the VOQ's state at the handover
 void Adapter::Impl::send_vector(int node) {
-  if (!((reachable >> node) & 1)) return;
-  for (int index = 0; index < kLocalVoqs / 2; ++index) {
-    VectorEntry entries[2];
-    for (int half = 0; half < 2; ++half) {
-      int local = 2 * index + half;
-      Voq& voq = voqs[node * kLocalVoqs + local];
-      int uncovered = 0;
-      Status status = class_active(local % kClasses) ? voq_status(voq, &uncovered) : Status::off;
-      voq.reported = status;
-      if (status == Status::normal) {
-        voq.reported_uncovered = static_cast<int>(cfg.slow_threshold);
-        voq.granted_since_status = 0;
-      }
-      entries[half].status = status;
-      entries[half].received = voq.received;
+  if (!((reachable >> node) & 1) || ((vector_pending >> node) & 1)) return;
+  vector_pending |= uint64_t{1} << node;
+  vector_out.push_back(node);
+}
+
+uint32_t Adapter::Impl::vector_message(int node, int index) {
+  VectorEntry entries[2];
+  for (int half = 0; half < 2; ++half) {
+    int local = 2 * index + half;
+    Voq& voq = voqs[node * kLocalVoqs + local];
+    int uncovered = 0;
+    Status status = class_active(local % kClasses) ? voq_status(voq, &uncovered) : Status::off;
+    voq.reported = status;
+    voq.off_omitted = false;
+    if (status == Status::normal) {
+      voq.reported_uncovered = static_cast<int>(cfg.slow_threshold);
+      voq.granted_since_status = 0;
     }
-    message(node, make_vector(index, entries[0], entries[1]));
-    count(ING_VECTORS_SENT);
+    entries[half].status = status;
+    entries[half].received = voq.received;
+  }
+  count(ING_VECTORS_SENT);
+  return make_vector(index, entries[0], entries[1]);
+}
+
+// The latest return of every VOQ that returned credit since the last vector, again with 0 cells
+void Adapter::Impl::repeat_returns(int node) {
+  for (int local = 0; local < kLocalVoqs; ++local) {
+    Voq& voq = voqs[node * kLocalVoqs + local];
+    if (!voq.return_repeat) continue;
+    voq.return_repeat = false;
+    source_message(node, make_return(local / kClasses, local % kClasses, 0, voq.returned_total));
   }
 }
 
@@ -566,6 +599,9 @@ void Adapter::Impl::peer_restart_source(int node) {
     voq.reported = Status::off;
     voq.reported_uncovered = 0;
     voq.granted_since_status = 0;
+    voq.off_omitted = false;
+    voq.returned_total = 0;
+    voq.return_repeat = false;
   }
   send_vector(node);
   for (int local = 0; local < kLocalVoqs; ++local) voq_changed(node * kLocalVoqs + local);

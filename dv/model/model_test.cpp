@@ -81,15 +81,16 @@ void test_formats() {
   expect_true(status.kind == bcf::MsgKind::status && status.port == 15 && status.tc == 7 &&
                   status.status == bcf::Status::slow && status.received == 1000 && status.backlog == 511,
               "status round trip with saturated backlog");
-  bcf::Message ret = bcf::parse_message(bcf::make_return(3, 4, 300));
-  expect_true(ret.kind == bcf::MsgKind::ret && ret.cells == 300, "return round trip");
+  bcf::Message ret = bcf::parse_message(bcf::make_return(3, 4, 300, 1001));
+  expect_true(ret.kind == bcf::MsgKind::ret && ret.cells == 300 && ret.total == 1001, "return round trip");
+  bcf::Message repeat = bcf::parse_message(bcf::make_return(3, 4, 0, 7));
+  expect_true(repeat.kind == bcf::MsgKind::ret && repeat.cells == 0 && repeat.total == 7, "return repeat is well formed");
   bcf::Message vector = bcf::parse_message(
       bcf::make_vector(37, {bcf::Status::normal, 5}, {bcf::Status::off, 1023}));
   expect_true(vector.kind == bcf::MsgKind::vector && vector.index == 37 && vector.even.status == bcf::Status::normal &&
                   vector.even.received == 5 && vector.odd.status == bcf::Status::off && vector.odd.received == 1023,
               "vector round trip");
   expect_true(bcf::parse_message(0x30180000u).kind == bcf::MsgKind::malformed, "status value 3 is malformed");
-  expect_true(bcf::parse_message(0x20000000u).kind == bcf::MsgKind::malformed, "return of 0 cells is malformed");
   expect_true(bcf::parse_message(0x50000000u).kind == bcf::MsgKind::malformed, "kind 5 is malformed");
 
   std::vector<bcf::LinkWord> words = bcf::to_words(cell);
@@ -326,13 +327,85 @@ void test_set_aside_returned() {
     bench.run(300);
     int cells = bench.granted(src, 4, 0);
     if (cells == 16) ++served;
-    bench.receive(src, 0, {bcf::make_return(4, 0, cells > 0 ? cells : 1), bcf::make_status(4, 0, bcf::Status::off, cells, 0)});
+    bench.receive(src, 0, {bcf::make_return(4, 0, cells > 0 ? cells : 1, cells > 0 ? cells : 1), bcf::make_status(4, 0, bcf::Status::off, cells, 0)});
     bench.run(10);
   }
   expect_true(served == 40, "set-aside: 40 flows whose grants came back are each served, got " +
                                 std::to_string(served));
   const bcf::PortCredit& credit = bench.adapter.port_credit(4);
   expect_true(credit.outstanding == 0 && bcf::conserved(credit), "set-aside: port 4 conserved with nothing outstanding");
+}
+
+// Returns apply their total against the flow's returned count: a lost return is repaired by the next one, a
+// repeat and an overtaken total change nothing. A report that runs ahead of the grant count resynchronizes.
+void test_return_totals() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  Bench bench(s, ~uint64_t{0});
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 0, 16)});
+  bench.run(300);
+  int granted = bench.granted(5, 2, 3);
+  expect_true(granted == 16 && bench.adapter.flow_outstanding(5, 2, 3) == 16, "return totals: 16 cells granted");
+  bench.receive(5, 1, {bcf::make_return(2, 3, 5, 5)});
+  bench.run(10);
+  bench.receive(5, 1, {bcf::make_return(2, 3, 0, 5), bcf::make_return(2, 3, 200, (5 - 100) & 1023)});
+  bench.run(10);
+  expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 11 && bench.adapter.counters().get("EGR:0206") == 1,
+              "return totals: a repeat and an overtaken total change nothing, the overtaken one counted, outstanding " +
+                  std::to_string(bench.adapter.flow_outstanding(5, 2, 3)) + ", stale " +
+                  std::to_string(bench.adapter.counters().get("EGR:0206")));
+  bench.receive(5, 1, {bcf::make_return(2, 3, 1, 9)});
+  bench.run(10);
+  expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 7,
+              "return totals: a return after a lost one takes both off, outstanding " +
+                  std::to_string(bench.adapter.flow_outstanding(5, 2, 3)));
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 20, 16)});
+  bench.run(300);
+  expect_true(bench.adapter.counters().get("EGR:0207") == 1 && bench.granted(5, 2, 3) > granted,
+              "resync: a report 4 cells ahead of the grant count is counted and the flow is granted again");
+  const bcf::PortCredit& credit = bench.adapter.port_credit(2);
+  expect_true(bcf::conserved(credit), "return totals: port 2 conserved");
+}
+
+// A slow flow whose grant equals its backlog turns off once its outstanding falls to 0, with no off message
+void test_covered_slow() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  Bench bench(s, ~uint64_t{0});
+  bench.receive(7, 0, {bcf::make_status(1, 0, bcf::Status::slow, 0, 1)});
+  bench.run(100);
+  expect_true(bench.granted(7, 1, 0) == 1, "covered: one cell granted to a slow flow of backlog 1");
+  bench.receive(7, 0, {bcf::make_return(1, 0, 1, 1)});
+  bench.run(3 * s.reorder_timeout);
+  expect_true(bench.granted(7, 1, 0) == 1 && bench.adapter.flow_outstanding(7, 1, 0) == 0,
+              "covered: the flow is off once its outstanding is 0, granted " + std::to_string(bench.granted(7, 1, 0)));
+}
+
+// A source repeats the latest return of a VOQ with its next vector, as a return of 0 cells
+void test_return_repeat() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  s.refresh_period = 3000;
+  Bench bench(s, ~uint64_t{0});
+  bench.receive(9, 0, {bcf::make_grant(4, 2, 8)});
+  bench.run(200);
+  int returns = 0;
+  for (const Bench::Sent& sent : bench.sent) {
+    if (sent.node == 9 && sent.message.kind == bcf::MsgKind::ret && sent.message.cells == 8 && sent.message.total == 8)
+      ++returns;
+  }
+  expect_true(returns == 1, "return repeat: the unused grant comes back with total 8");
+  bench.run(4000);
+  int repeats = 0;
+  for (const Bench::Sent& sent : bench.sent) {
+    if (sent.node == 9 && sent.message.kind == bcf::MsgKind::ret && sent.message.port == 4 && sent.message.tc == 2 &&
+        sent.message.cells == 0 && sent.message.total == 8)
+      ++repeats;
+  }
+  expect_true(repeats == 1, "return repeat: sent once with the next vector, seen " + std::to_string(repeats));
 }
 
 // The grant bucket pays 240 bytes per cell at issue, so a 100 Gb/s port gets its rate in grants even while
@@ -1053,6 +1126,9 @@ int main(int argc, char** argv) {
     test_scoreboard_cell_drops();
     test_grants_in_flight();
     test_set_aside_returned();
+    test_return_totals();
+    test_covered_slow();
+    test_return_repeat();
     test_grant_bucket();
     test_spray_wait();
     test_cell_boundary(log);
