@@ -168,6 +168,93 @@ tb-refresh-incast: $(TB_BIN)
 	$(TB_RUN) --traffic=single,node=1,port=0 --sync-refresh=1 --warmup=0 --cycles=20000 --seed=1 \
 		--log=$(TB_BUILD)/$@-$(TB_DUT).log
 
+# Returns lost each way on two links. Their cells are repaired by the totals of later returns and of the
+# repeats sent with the next vector, so the run ends with nothing outstanding and credit conserved per port.
+.PHONY: tb-return-loss
+TESTS += tb-return-loss
+
+tb-return-loss: $(TB_BIN)
+	$(TB_RUN) $(TB_SHORT) --fault=retdrop:2@10000,retdrop:8@20000 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# Status incasts beside uniform 128-byte traffic: every remote adapter turns its 128 VOQs toward the DUT on
+# at once, or the DUT turns on all 8,192 of its VOQs at once. Messages may be dropped by age and throughput
+# may fall, but nothing accepted is lost and every VOQ empties after the drain.
+TB_INCAST := tb-incast-remote tb-incast-dut
+TB_INCAST_RUN := --warmup=5000 --cycles=40000 --seed=5
+.PHONY: $(TB_INCAST)
+TESTS += $(TB_INCAST)
+
+tb-incast-remote: $(TB_BIN)
+	$(TB_RUN) --traffic=uniform,load=0.5,len=128-128,incast=remote,at=10000 $(TB_INCAST_RUN) \
+		--log=$(TB_BUILD)/$@-$(TB_DUT).log; status=$$?; [ $$status -eq 0 ] || [ $$status -eq 3 ]
+	grep -q "incast, VOQs emptied .* met " $(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-incast-dut: $(TB_BIN)
+	$(TB_RUN) --traffic=uniform,load=0.5,len=128-128,incast=dut,at=10000 $(TB_INCAST_RUN) \
+		--log=$(TB_BUILD)/$@-$(TB_DUT).log; status=$$?; [ $$status -eq 0 ] || [ $$status -eq 3 ]
+	grep -q "incast, VOQs emptied .* met " $(TB_BUILD)/$@-$(TB_DUT).log
+
+# 128-byte packets over every VOQ at 95% load, short enough for CI: no mismatch and at least 0.99 of offered
+# delivered each way with 12 links. The control byte share is printed and judged, but this check does not
+# depend on it.
+TB_SMALL_RUN := --traffic=uniform,load=0.95,len=128-128 --seed=11 --warmup=10000 --cycles=60000 --drain=60000
+.PHONY: tb-small
+TESTS += tb-small
+
+tb-small: $(TB_BIN)
+	$(TB_RUN) $(TB_SMALL_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log; status=$$?; [ $$status -eq 0 ] || [ $$status -eq 3 ]
+	grep -q "small-packet throughput .* met " $(TB_BUILD)/$@-$(TB_DUT).log
+
+# The long small-packet runs, outside CI: 128 and 64 bytes with 12 and 10 links, 200,000 cycles after warm-up
+TB_SMALL_LONG := tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down
+.PHONY: $(TB_SMALL_LONG)
+
+tb-small-128 tb-small-64: tb-small-%: $(TB_BIN)
+	$(TB_RUN) --traffic=uniform,load=0.95,len=$*-$* --links=0xfff --seed=11 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-small-128-2down tb-small-64-2down: tb-small-%-2down: $(TB_BIN)
+	$(TB_RUN) --traffic=uniform,load=0.95,len=$*-$* --links=0x3ff --seed=11 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# The same cases on the RTL top, and mode changes in mid-traffic through the registers, which only the RTL top
+# makes: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout,
+# and mesh mode to fabric and back. In tb-mode-xoff the link that leaves the mask is held under XOFF from
+# just before the request for 30,000 cycles, so its cells wait in its queue and the drain must wait for them.
+ifeq ($(TB_RTL),1)
+TB_RTL_NEW := tb-incast-remote-rtl tb-incast-dut-rtl
+TB_RTL_NEW_ISSUES := tb-return-loss-rtl tb-small-rtl
+TB_MODE_RTL := tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl \
+	tb-mode-mesh-rtl
+TB_MODE_RTL_ISSUES :=
+TESTS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL)) $(TB_RTL_NEW)
+KNOWN_ISSUE_TESTS += $(TB_MODE_RTL_ISSUES) $(TB_RTL_NEW_ISSUES)
+.PHONY: $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES) $(TB_MODE_RTL)
+
+$(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
+	$(MAKE) tb-$* TB_DUT=rtl
+
+TB_MODE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3
+
+tb-mode-links-rtl: obj/bcf_tb
+	obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=links:0xeff@15000 --log=$(TB_BUILD)/$@.log
+
+tb-mode-tcs-rtl: obj/bcf_tb
+	obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=tcs:4@15000,tcs:8@30000 --log=$(TB_BUILD)/$@.log
+
+tb-mode-credit-rtl: obj/bcf_tb
+	obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=credit:4096@15000,credit:1024@30000 --log=$(TB_BUILD)/$@.log
+
+tb-mode-reorder-rtl: obj/bcf_tb
+	obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=reorder:1024@15000 --log=$(TB_BUILD)/$@.log
+
+tb-mode-xoff-rtl: obj/bcf_tb
+	obj/bcf_tb --dut=rtl --nodes=16 --traffic=uniform,load=0.9 --warmup=5000 --cycles=40000 --seed=3 \
+		--fault=xoff:8@14000 --mode-change=links:0xeff@15000 --log=$(TB_BUILD)/$@.log
+
+tb-mode-mesh-rtl: obj/bcf_tb
+	obj/bcf_tb --dut=rtl --mode=mesh --peers=2 --tcs=4 --traffic=mix:64-9216 --seed=4 --warmup=5000 --cycles=30000 \
+		--mode-change=mode:fabric@10000,mode:mesh@20000 --log=$(TB_BUILD)/$@.log
+endif
+
 # The runs of the requirements and the long directed runs, outside make test. Each exits non-zero on a
 # mismatch (1), a refused option (2) or a missed target (3). TB_DUT=rtl runs them on the RTL top.
 TB_LONG_RUNS := tb-uniform tb-uniform-2down tb-mcast-uniform tb-mesh tb-hotspot tb-isolation tb-single-voq \

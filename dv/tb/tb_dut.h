@@ -6,6 +6,7 @@
 #include <memory>
 #include <ostream>
 #include <string>
+#include <vector>
 
 #include "bcf_model.h"
 #include "tb_link.h"
@@ -21,6 +22,17 @@ struct DutSetup {
   uint64_t seed = 1;
   int argc = 0;
   char** argv = nullptr;
+};
+
+// What the harness saw of one mode change: the cycles of the request and of BUSY seen clear, FLUSHED, and
+// the problems found (IRQ_MODE_DONE not raised exactly once, new values not applied)
+struct ModeResult {
+  ModeChange change;
+  uint64_t requested = 0;
+  uint64_t done = 0;
+  bool finished = false;
+  bool flushed = false;
+  std::vector<std::string> problems;
 };
 
 class Dut {
@@ -62,6 +74,13 @@ class Dut {
 
   // A counter of the specification read at the end of the run (for example "LINK:0308", "EGR:0007")
   virtual bool counter(const std::string& name, uint64_t* value) const = 0;
+
+  // A mode change through the registers from this cycle on. Returns false when the DUT cannot do it.
+  virtual bool mode_change(const ModeChange& change, uint64_t cycle) = 0;
+  virtual const std::vector<ModeResult>& mode_results() const = 0;
+
+  // Credit outstanding on every port together, from the end-of-run PORT_CREDIT snapshot
+  virtual bool outstanding(int64_t* cells) const = 0;
 
   // What only the model stand-in reports
   virtual bool peak_reservation(uint64_t* cells) const = 0;

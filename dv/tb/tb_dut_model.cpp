@@ -152,6 +152,28 @@ class ModelDut : public Dut {
 
   bool stopped(std::string*) const override { return false; }
 
+  // Only the reorder timeout, which takes effect at once without the sequencer
+  bool mode_change(const ModeChange& change, uint64_t cycle) override {
+    if (change.kind != ModeChange::Kind::reorder) return false;
+    bcf::Settings settings = adapter_->settings();
+    settings.reorder_timeout = change.value;
+    adapter_->update(settings);
+    ModeResult result;
+    result.change = change;
+    result.requested = result.done = cycle;
+    result.finished = true;
+    results_.push_back(result);
+    return true;
+  }
+
+  const std::vector<ModeResult>& mode_results() const override { return results_; }
+
+  bool outstanding(int64_t* cells) const override {
+    *cells = 0;
+    for (int p = 0; p < bcf::kPorts; ++p) *cells += adapter_->port_credit(p).outstanding;
+    return true;
+  }
+
   bool peak_reservation(uint64_t* cells) const override {
     *cells = peak_;
     return true;
@@ -291,6 +313,7 @@ class ModelDut : public Dut {
   uint64_t framing_ = 0;
   uint64_t bad_link_words_ = 0;
   std::vector<std::string> problems_;
+  std::vector<ModeResult> results_;
 };
 
 }  // namespace

@@ -55,6 +55,12 @@ struct ApbOp {
   uint64_t tries = 0;
   uint64_t limit = 1;
   std::string what;
+
+  // Steps of a mode change, checked as they finish
+  enum class Step { none, request, busy_clear, flushed, irq_set, irq_clear, mode, mask, reorder };
+  int change = -1;
+  Step step = Step::none;
+  uint32_t expect = 0;
 };
 
 class RtlDut : public Dut {
@@ -110,6 +116,7 @@ class RtlDut : public Dut {
 
   void step(uint64_t cycle, const LinkBus& rx, LinkBus* tx) override {
         Vbcf_top& top = *top_;
+    now_ = cycle;
     if (cycle == 2) context_.assertOn(true);
     if (cycle == kResetCycles) {
       top.rst_n = 1;
@@ -279,6 +286,8 @@ class RtlDut : public Dut {
     for (uint32_t k = 0; k < kCtlCounters; ++k) ctl_slot_[k] = table_read(BCF_TABLE_CTL_COUNTERS, k);
     for (uint32_t k = 0; k < kEgrCounters; ++k) egr_slot_[k] = table_read(BCF_TABLE_EGR_COUNTERS, kEgrIndex[k]);
     for (uint32_t k = 0; k < kIngCounters; ++k) ing_slot_[k] = table_read(BCF_TABLE_ING_COUNTERS, kIngIndex[k]);
+    for (uint32_t k = 0; k < kSprayCounters; ++k)
+      spray_slot_[k] = table_read(BCF_TABLE_LINK_COUNTERS, BCF_LINK_INDEX(BCF_LINK_SPRAY, kSprayIndex[k]));
     ready_slot_ = read(BCF_REG_READY_LO, "READY_LO");
   }
 
@@ -306,6 +315,17 @@ class RtlDut : public Dut {
     uint64_t drops = 0;
     for (int slot : drop_slot_) drops += low(slot);
     scoreboard->drop_count(setup_.settings.node, drops);
+
+    // Data cells the DUT counted as dropped before a link (no spray candidate, link down, TX queue flushed),
+    // and the packets a mode change flushed
+    uint64_t cell_drops = 0;
+    for (uint32_t k = 0; k < kSprayCounters; ++k) {
+      if (kSprayIndex[k] != BCF_SPRAY_CTL_NO_LINK && kSprayIndex[k] != BCF_SPRAY_CTL_DROPPED_DOWN) cell_drops += low(spray_slot_[k]);
+    }
+    scoreboard->cell_drop_count(setup_.settings.node, cell_drops);
+    for (uint32_t i = 0; i < kIngCounters; ++i) {
+      if (kIngIndex[i] == BCF_ING_FLUSHED_PACKETS) scoreboard->node_count(setup_.settings.node, "ING:0100", low(ing_slot_[i]));
+    }
     console << "  DUT counters: " << drops << " ingress drops, " << low(skip_slot_) << " reorder skips, "
             << low(packets_slot_) << " packets sent, " << BCF_GAUGE_USED(buffers) << " buffers and "
             << BCF_GAUGE_USED(store) << " store cells still used\n";
@@ -351,6 +371,14 @@ class RtlDut : public Dut {
       *value = low(link_slot_[link][k - BCF_LINK_CELL_CRC_ERRORS]);
       return true;
     }
+    if (std::sscanf(name.c_str(), "LINK:%2x%2x", &link, &k) == 2 && link == BCF_LINK_SPRAY) {
+      for (uint32_t i = 0; i < kSprayCounters; ++i) {
+        if (kSprayIndex[i] == k) {
+          *value = low(spray_slot_[i]);
+          return true;
+        }
+      }
+    }
     if (std::sscanf(name.c_str(), "EGR:%4x", &index) == 1) {
       for (uint32_t i = 0; i < kEgrCounters; ++i) {
         if (kEgrIndex[i] == index) {
@@ -374,6 +402,55 @@ class RtlDut : public Dut {
     return false;
   }
 
+  // The shadow registers and the request, BUSY polled clear, then FLUSHED, IRQ_MODE_DONE set once and cleared,
+  // and the active values. The reorder timeout is a plain register write.
+  bool mode_change(const ModeChange& change, uint64_t) override {
+    bcf::Settings& s = setup_.settings;
+    int index = static_cast<int>(mode_results_.size());
+    ModeResult result;
+    result.change = change;
+    mode_results_.push_back(result);
+    if (change.kind == ModeChange::Kind::reorder) {
+      s.reorder_timeout = change.value;
+      mode_write(BCF_REG_REORDER_TIMEOUT, change.value, "REORDER_TIMEOUT", index, ApbOp::Step::request);
+      mode_read(BCF_REG_REORDER_TIMEOUT, BCF_REORDER_TIMEOUT_MASK, change.value, "REORDER_TIMEOUT", index,
+                ApbOp::Step::reorder);
+      return true;
+    }
+    switch (change.kind) {
+      case ModeChange::Kind::links: s.link_mask = change.value; break;
+      case ModeChange::Kind::classes: s.classes8 = change.value == 8; break;
+      case ModeChange::Kind::credit: s.credit = change.value == 1024 ? 0 : change.value == 4096 ? 2 : 1; break;
+      case ModeChange::Kind::mode: s.mode = change.value ? bcf::Mode::mesh : bcf::Mode::fabric; break;
+      default: break;
+    }
+    uint32_t mode = (s.mode == bcf::Mode::mesh ? 1u : 0u) << BCF_MODE_MODE_SHIFT |
+                    (s.classes8 ? 1u : 0u) << BCF_MODE_CLASSES8_SHIFT | static_cast<uint32_t>(s.credit) << BCF_MODE_CREDIT_SHIFT;
+    mode_write(BCF_REG_IRQ_CAUSE, BCF_IRQ_MODE_DONE, "IRQ_CAUSE", index, ApbOp::Step::none);
+    mode_write(BCF_REG_MODE_SHADOW, mode, "MODE_SHADOW", index, ApbOp::Step::none);
+    mode_write(BCF_REG_LINK_MASK_SHADOW, s.link_mask, "LINK_MASK_SHADOW", index, ApbOp::Step::none);
+    mode_write(BCF_REG_MODE_CTRL, BCF_MODE_CTRL_REQUEST, "MODE_CTRL", index, ApbOp::Step::request);
+    poll(BCF_REG_MODE_CTRL, BCF_MODE_CTRL_BUSY, 0, 400000, false, "MODE_CTRL.BUSY to clear");
+    ops_.back().change = index;
+    ops_.back().step = ApbOp::Step::busy_clear;
+    mode_read(BCF_REG_MODE_CTRL, 0, 0, "MODE_CTRL", index, ApbOp::Step::flushed);
+    mode_read(BCF_REG_IRQ_CAUSE, BCF_IRQ_MODE_DONE, BCF_IRQ_MODE_DONE, "IRQ_CAUSE", index, ApbOp::Step::irq_set);
+    mode_write(BCF_REG_IRQ_CAUSE, BCF_IRQ_MODE_DONE, "IRQ_CAUSE", index, ApbOp::Step::none);
+    mode_read(BCF_REG_IRQ_CAUSE, BCF_IRQ_MODE_DONE, 0, "IRQ_CAUSE", index, ApbOp::Step::irq_clear);
+    mode_read(BCF_REG_MODE, 0xF, mode, "MODE", index, ApbOp::Step::mode);
+    mode_read(BCF_REG_LINK_MASK, BCF_LINK_MASK_MASK, s.link_mask, "LINK_MASK", index, ApbOp::Step::mask);
+    return true;
+  }
+
+  const std::vector<ModeResult>& mode_results() const override { return mode_results_; }
+
+  bool outstanding(int64_t* cells) const override {
+    if (!final_started_ || !final_done()) return false;
+    *cells = 0;
+    for (int p = 0; p < bcf::kPorts; ++p) *cells += static_cast<int32_t>(low(credit_slot_[p][BCF_PORT_CREDIT_OUTSTANDING]));
+    return true;
+  }
+
   bool peak_reservation(uint64_t*) const override { return false; }
   const bcf::Adapter* adapter() const override { return nullptr; }
 
@@ -395,6 +472,53 @@ class RtlDut : public Dut {
     op.data = data;
     op.what = what;
     ops_.push_back(op);
+  }
+
+  void mode_write(uint16_t addr, uint32_t data, const std::string& what, int change, ApbOp::Step step) {
+    write(addr, data, what);
+    ops_.back().change = change;
+    ops_.back().step = step;
+  }
+
+  void mode_read(uint16_t addr, uint32_t mask, uint32_t value, const std::string& what, int change, ApbOp::Step step) {
+    ApbOp op;
+    op.kind = ApbOp::Kind::read;
+    op.addr = addr;
+    op.mask = mask;
+    op.expect = value;
+    op.what = what;
+    op.change = change;
+    op.step = step;
+    ops_.push_back(op);
+  }
+
+  void mode_step(const ApbOp& op, uint32_t data) {
+    ModeResult& result = mode_results_[static_cast<size_t>(op.change)];
+    auto expect = [&](const std::string& what) {
+      if ((data & op.mask) != op.expect)
+        result.problems.push_back(what + " read 0x" + std::to_string(data) + " after the change");
+    };
+    switch (op.step) {
+      case ApbOp::Step::request:
+        result.requested = now_;
+        if (result.change.kind == ModeChange::Kind::reorder) result.done = now_;
+        break;
+      case ApbOp::Step::busy_clear:
+        result.done = now_;
+        result.finished = (data & BCF_MODE_CTRL_BUSY) == 0;
+        if (!result.finished) result.problems.push_back("MODE_CTRL.BUSY never cleared");
+        break;
+      case ApbOp::Step::flushed: result.flushed = (data & BCF_MODE_CTRL_FLUSHED) != 0; break;
+      case ApbOp::Step::irq_set: expect("IRQ_MODE_DONE not raised: IRQ_CAUSE"); break;
+      case ApbOp::Step::irq_clear: expect("IRQ_MODE_DONE raised again or not cleared: IRQ_CAUSE"); break;
+      case ApbOp::Step::mode: expect("MODE"); break;
+      case ApbOp::Step::mask: expect("LINK_MASK"); break;
+      case ApbOp::Step::reorder:
+        expect("REORDER_TIMEOUT");
+        result.finished = true;
+        break;
+      case ApbOp::Step::none: break;
+    }
   }
 
   void read_check(uint16_t addr, uint32_t mask, uint32_t value, const std::string& what) {
@@ -565,6 +689,7 @@ class RtlDut : public Dut {
         }
         break;
     }
+    if (done && op.change >= 0) mode_step(op, data);
     if (done) ops_.pop_front();
     if (ops_.empty() && bring_up_queued_) {
       bring_up_queued_ = false;
@@ -720,6 +845,10 @@ class RtlDut : public Dut {
                                            BCF_ING_MCAST_COPIES_DROPPED, BCF_ING_MCAST_EMPTY_GROUP};
   static constexpr uint32_t kIngCounters = sizeof(kIngIndex) / sizeof(kIngIndex[0]);
   int ing_slot_[kIngCounters] = {};
+  static constexpr uint32_t kSprayIndex[] = {BCF_SPRAY_DATA_NO_LINK, BCF_SPRAY_CTL_NO_LINK, BCF_SPRAY_DATA_DROPPED_DOWN,
+                                             BCF_SPRAY_CTL_DROPPED_DOWN, BCF_SPRAY_FLUSHED};
+  static constexpr uint32_t kSprayCounters = sizeof(kSprayIndex) / sizeof(kSprayIndex[0]);
+  int spray_slot_[kSprayCounters] = {};
   int ready_slot_ = -1;
   bool gauge_pending_ = false;
   bool empty_ = false;
@@ -740,6 +869,8 @@ class RtlDut : public Dut {
   std::deque<bcf::Packet> done_;
 
   std::vector<std::string> problems_;
+  std::vector<ModeResult> mode_results_;
+  uint64_t now_ = 0;
 };
 
 }  // namespace

@@ -298,6 +298,7 @@ bool Fabric::break_cell(int l, uint64_t cycle, LinkBus* bus) {
   Port& port = planes_[l].ports[config_.dut];
   for (LinkFault& fault : link_faults_) {
     if (fault.done_to || fault.link != l || cycle < fault.cycle || fault.kind == LinkFault::Kind::control_drop ||
+        fault.kind == LinkFault::Kind::return_drop ||
         fault.kind == LinkFault::Kind::seq_drop)
       continue;
     fault.done_to = true;
@@ -338,18 +339,27 @@ bool Fabric::control_fault(int l, uint64_t cycle, const bcf::Cell& cell, bool to
       ++counters_.sequence_dropped;
       return true;
     }
-    if (fault.kind != LinkFault::Kind::control_drop || fault.link != l || header.kind != bcf::CellKind::control) continue;
+    bool returns_only = fault.kind == LinkFault::Kind::return_drop;
+    if ((fault.kind != LinkFault::Kind::control_drop && !returns_only) || fault.link != l ||
+        header.kind != bcf::CellKind::control)
+      continue;
     bool& done = toward ? fault.done_to : fault.done_from;
     if (done) continue;
-    done = true;
-    ++counters_.control_dropped;
+    std::array<uint64_t, 3> kinds{};
     for (int m = 0; m < header.len / 4; ++m) {
       uint32_t word = 0;
       for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
       bcf::Message message = bcf::parse_message(word);
-      if (message.kind == bcf::MsgKind::grant) ++counters_.grants_dropped;
-      if (message.kind == bcf::MsgKind::status || message.kind == bcf::MsgKind::vector) ++counters_.statuses_dropped;
+      if (message.kind == bcf::MsgKind::grant) ++kinds[0];
+      if (message.kind == bcf::MsgKind::status || message.kind == bcf::MsgKind::vector) ++kinds[1];
+      if (message.kind == bcf::MsgKind::ret && message.cells > 0) ++kinds[2];
     }
+    if (returns_only && kinds[2] == 0) continue;
+    done = true;
+    ++counters_.control_dropped;
+    counters_.grants_dropped += kinds[0];
+    counters_.statuses_dropped += kinds[1];
+    counters_.returns_dropped += kinds[2];
     return true;
   }
   return false;
@@ -549,6 +559,7 @@ void Fabric::end_cycle(uint64_t cycle) {
     for (int n = 0; n < config_.nodes; ++n) {
       Port& port = plane.ports[n];
       bool data = port.xoff_data ? port.held_words > xoff_off_ : port.held_words > xoff_on_;
+      if (n == config_.dut && cycle >= xoff_from_[l] && cycle < xoff_until_[l]) data = true;
       bool control = port.xoff_ctl ? port.held_words > xoff_on_ : port.held_words > xoff_ctl_on_;
       if (data == port.xoff_data && control == port.xoff_ctl) continue;
       if (data && !port.xoff_data) ++(word_port(n) ? counters_.xoff_to_dut : counters_.xoff_to_remote);

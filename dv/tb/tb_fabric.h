@@ -47,6 +47,7 @@ struct FabricCounters {
   uint64_t control_dropped = 0;
   uint64_t grants_dropped = 0;
   uint64_t statuses_dropped = 0;
+  uint64_t returns_dropped = 0;
   uint64_t sequence_dropped = 0;
   std::array<uint64_t, bcf::kLinks> cut_short_expected{};
 };
@@ -54,7 +55,7 @@ struct FabricCounters {
 // A directed fault on a link toward the DUT, or on its control cells both ways, taken at the first chance
 // from its cycle on
 struct LinkFault {
-  enum class Kind { cut_cell, gap, early_start, pcs_low, control_drop, seq_drop };
+  enum class Kind { cut_cell, gap, early_start, pcs_low, control_drop, return_drop, seq_drop };
   Kind kind = Kind::gap;
   int link = 0;
   uint64_t cycle = 0;
@@ -78,6 +79,12 @@ class Fabric {
   void set_bring_up(bool fast) { fast_link_words_ = fast; }
   void add_fault(const LinkFault& fault) { link_faults_.push_back(fault); }
 
+  // XOFF for data toward the DUT on a link, held from one cycle until another
+  void hold_xoff(int link, uint64_t from, uint64_t until) {
+    xoff_from_[link] = from;
+    xoff_until_[link] = until;
+  }
+
   // Every link of a remote node goes down from a cycle on, and the cells toward it are lost
   void isolate(int node, uint64_t cycle) {
     isolate_node_ = node;
@@ -89,7 +96,9 @@ class Fabric {
   bool fault_done(const LinkFault& fault) const {
     for (const LinkFault& held : link_faults_) {
       if (held.kind == fault.kind && held.link == fault.link && held.cycle == fault.cycle && held.seq == fault.seq)
-        return held.kind == LinkFault::Kind::control_drop ? held.done_to && held.done_from : held.done_to;
+        return held.kind == LinkFault::Kind::control_drop || held.kind == LinkFault::Kind::return_drop
+                   ? held.done_to && held.done_from
+                   : held.done_to;
     }
     return false;
   }
@@ -206,6 +215,8 @@ class Fabric {
   int64_t in_flight_ = 0;
 
   std::array<uint64_t, bcf::kLinks> cut_at_{};
+  std::array<uint64_t, bcf::kLinks> xoff_from_{};
+  std::array<uint64_t, bcf::kLinks> xoff_until_{};
   std::array<bool, bcf::kLinks> cut_armed_{};
   std::array<bool, bcf::kLinks> cut_{};
   std::array<double, bcf::kLinks> corrupt_rate_{};

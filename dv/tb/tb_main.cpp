@@ -153,6 +153,26 @@ class Run {
   std::vector<uint64_t> offered_at_;
   uint64_t offered_out_bytes_ = 0;
   uint64_t delivered_out_bytes_ = 0;
+  // Words on the DUT's links in the window, into the DUT [0] and out of it [1]: control cells, data cells and
+  // link-control words
+  void count_words(const LinkBus& bus, int side);
+  std::array<uint64_t, 2> control_words_{};
+  std::array<uint64_t, 2> data_words_{};
+  std::array<uint64_t, 2> link_words_{};
+
+  // Mode changes: which are requested, the link mask the DUT may send on once a link change is done, and the
+  // grants the DUT sent after a credit change
+  void mode_changes();
+  void mode_checks();
+  std::vector<bool> changes_issued_;
+  uint32_t sending_mask_ = 0xFFF;
+  uint64_t mask_violations_ = 0;
+  uint64_t grants_checked_ = 0;
+  uint64_t grants_too_big_ = 0;
+
+  // Nodes still holding data after the drain, and the control messages the remote adapters dropped unsent
+  std::string busy_after_drain_;
+  uint64_t remote_aged_ = 0;
   std::vector<uint32_t> latency_in_;
   std::vector<uint32_t> latency_out_;
   std::vector<uint8_t> group_of_;
@@ -306,6 +326,7 @@ Run::Run(const Options& options, int argc, char** argv)
       case FaultType::early_start: fault.kind = LinkFault::Kind::early_start; break;
       case FaultType::pcs_low: fault.kind = LinkFault::Kind::pcs_low; break;
       case FaultType::control_drop: fault.kind = LinkFault::Kind::control_drop; break;
+      case FaultType::return_drop: fault.kind = LinkFault::Kind::return_drop; break;
       case FaultType::seq_drop: fault.kind = LinkFault::Kind::seq_drop; break;
       default: continue;
     }
@@ -315,6 +336,8 @@ Run::Run(const Options& options, int argc, char** argv)
   for (int l = 0; l < bcf::kLinks; ++l) {
     if ((cut_at_start_ >> l) & 1) fabric_->cut(l, 0);
   }
+  sending_mask_ = options_.link_mask;
+  changes_issued_.assign(options_.mode_changes.size(), false);
 }
 
 bool Run::ready_for_traffic() const {
@@ -476,6 +499,11 @@ void Run::step() {
     duts_[i]->step(cycle, to_dut_[i], &from_dut_[i]);
     fabric_->from_dut(dut_nodes_[i], cycle, from_dut_[i]);
   }
+  if (cycle >= window_from_ && cycle < window_to_) {
+    count_words(to_dut_[0], 0);
+    count_words(from_dut_[0], 1);
+  }
+  if (!options_.mode_changes.empty()) mode_changes();
   fabric_->collect(cycle);
   fabric_->serve(cycle);
   fabric_->end_cycle(cycle);
@@ -526,6 +554,87 @@ void Run::step() {
   ++cycle_;
 }
 
+// Each change is requested at its traffic cycle. Once a link change is done, no cell may start on a link
+// outside the new mask.
+void Run::mode_changes() {
+  for (size_t i = 0; i < options_.mode_changes.size(); ++i) {
+    const ModeChange& change = options_.mode_changes[i];
+    if (changes_issued_[i] || !traffic_.running() || cycle_ != origin_ + change.cycle) continue;
+    changes_issued_[i] = true;
+    if (!dut_->mode_change(change, cycle_)) scoreboard_.error("the DUT cannot make mode change " + std::to_string(i));
+  }
+  for (const ModeResult& result : dut_->mode_results()) {
+    if (result.change.kind == ModeChange::Kind::links && result.finished && result.done <= cycle_)
+      sending_mask_ = result.change.value;
+  }
+  const LinkBus& bus = from_dut_[0];
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    if (!bus.has(l) || !bus.word[l].start || ((sending_mask_ >> l) & 1)) continue;
+    bcf::CellKind kind = word_kind(bus.word[l]);
+    if (kind == bcf::CellKind::data || kind == bcf::CellKind::control) ++mask_violations_;
+  }
+}
+
+// The flush of each finished change is a fault that its counted packets are tied to
+void Run::mode_checks() {
+  const std::vector<ModeResult>& results = dut_->mode_results();
+  for (size_t i = 0; i < options_.mode_changes.size(); ++i) {
+    const ModeChange& change = options_.mode_changes[i];
+    std::string name = "mode change " + std::to_string(i + 1);
+    if (i >= results.size()) {
+      add(name, "never requested", Verdict::missed, "the change is made in mid-traffic");
+      scoreboard_.error(name + " was never requested");
+      continue;
+    }
+    const ModeResult& result = results[i];
+    uint32_t classes = 0;
+    if (change.kind == ModeChange::Kind::classes && change.value == 4) classes = 0xF0;
+    if (change.kind == ModeChange::Kind::mode) classes = 0xFF;
+    if (result.finished && classes) {
+      bcf::Fault fault;
+      fault.kind = bcf::FaultKind::flush;
+      fault.node = dut_node_;
+      fault.cycle = result.requested;
+      fault.until = result.done;
+      fault.classes = classes;
+      scoreboard_.fault(fault);
+    }
+    for (const std::string& problem : result.problems) scoreboard_.error(name + ": " + problem);
+    if (!result.finished) scoreboard_.error(name + " did not finish");
+    std::string measured = result.finished ? "done " + grouped(result.done - result.requested) + " cycles after the request" +
+                                                 (result.flushed ? ", flushed" : ", drained")
+                                           : std::string("not finished");
+    add(name, measured, result.finished && result.problems.empty() ? Verdict::met : Verdict::missed,
+        "drain, flush and IRQ_MODE_DONE once, then the new values");
+  }
+  if (mask_violations_)
+    scoreboard_.error(grouped(mask_violations_) + " cells started on links outside the mask after a link change");
+  if (grants_too_big_)
+    scoreboard_.error(grouped(grants_too_big_) + " grants of more than the new credit size after a credit change");
+  uint64_t flushed = 0;
+  uint64_t cells = 0;
+  dut_->counter("ING:0100", &flushed);
+  dut_->counter("LINK:0C0E", &cells);
+  std::cout << "  mode changes: " << grouped(flushed) << " packets flushed (ING:0100), " << grouped(cells)
+            << " cells flushed from link queues (LINK:0C0E), " << grouped(grants_checked_)
+            << " grants checked against a new credit size\n";
+}
+
+// A cell's words are counted at its first word from the kind and len fields of its header
+void Run::count_words(const LinkBus& bus, int side) {
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    if (!bus.has(l) || !bus.word[l].start) continue;
+    const bcf::LinkWord& word = bus.word[l];
+    uint64_t words = static_cast<uint64_t>(bcf::cell_words(word.bytes[7]));
+    switch (word_kind(word)) {
+      case bcf::CellKind::control: control_words_[side] += words; break;
+      case bcf::CellKind::data: data_words_[side] += words; break;
+      case bcf::CellKind::link: ++link_words_[side]; break;
+      default: break;
+    }
+  }
+}
+
 void Run::add(const std::string& name, const std::string& measured, Verdict verdict, const std::string& requirement) {
   targets_.push_back({name, measured, verdict, requirement});
 }
@@ -558,11 +667,26 @@ std::string Run::describe() const {
       case FaultType::early_start: out << "early:" << fault.link << "@" << fault.cycle; break;
       case FaultType::pcs_low: out << "pcs:" << fault.link << "@" << fault.cycle; break;
       case FaultType::control_drop: out << "ctldrop:" << fault.link << "@" << fault.cycle; break;
+      case FaultType::return_drop: out << "retdrop:" << fault.link << "@" << fault.cycle; break;
+      case FaultType::xoff: out << "xoff:" << fault.link << "@" << fault.cycle; break;
       case FaultType::seq_drop: out << "seqdrop:" << fault.source << "@" << fault.seq; break;
       case FaultType::isolate: out << "isolate:" << fault.source << "@" << fault.cycle; break;
     }
   }
   if (options_.reset_at) out << ", node " << reset_node_ << " reset at traffic cycle " << options_.reset_at;
+  static const char* const kinds[] = {"links", "tcs", "credit", "reorder", "mode"};
+  for (const ModeChange& change : options_.mode_changes) {
+    out << (&change == &options_.mode_changes.front() ? ", mode changes " : " ")
+        << kinds[static_cast<int>(change.kind)] << ":";
+    if (change.kind == ModeChange::Kind::links) {
+      out << "0x" << std::hex << change.value << std::dec;
+    } else if (change.kind == ModeChange::Kind::mode) {
+      out << (change.value ? "mesh" : "fabric");
+    } else {
+      out << change.value;
+    }
+    out << "@" << change.cycle;
+  }
   return out.str();
 }
 
@@ -611,6 +735,21 @@ void Run::watch_sent(const bcf::Cell& cell) {
   const TrafficKind kind = options_.traffic.kind;
   if (kind == TrafficKind::boundary) watch_cell(cell);
   bcf::CellHeader h = bcf::read_header(cell);
+  if (h.kind == bcf::CellKind::control && h.src == dut_node_ && !options_.mode_changes.empty()) {
+    int limit = 0;
+    for (const ModeResult& result : dut_->mode_results()) {
+      if (result.change.kind == ModeChange::Kind::credit && result.finished && result.done + 2000 <= cycle_)
+        limit = static_cast<int>(result.change.value / 256);
+    }
+    for (int m = 0; limit && m < h.len / 4; ++m) {
+      uint32_t word = 0;
+      for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
+      bcf::Message message = bcf::parse_message(word);
+      if (message.kind != bcf::MsgKind::grant) continue;
+      ++grants_checked_;
+      if (message.cells > limit) ++grants_too_big_;
+    }
+  }
   if (h.kind != bcf::CellKind::data) return;
   if (kind == TrafficKind::strict_idle && h.dst == dut_node_) {
     uint64_t& first = h.tc == 0 ? strict_low_first_sent_ : strict_high_first_;
@@ -664,7 +803,9 @@ void Run::directed_checks() {
   const FabricCounters& counters = fabric_->counters();
   bool link_breaks = false;
   for (const LinkFault& fault : directed_) {
-    if (fault.kind != LinkFault::Kind::control_drop && fault.kind != LinkFault::Kind::seq_drop) link_breaks = true;
+    if (fault.kind != LinkFault::Kind::control_drop && fault.kind != LinkFault::Kind::return_drop &&
+        fault.kind != LinkFault::Kind::seq_drop)
+      link_breaks = true;
     if (!fabric_->fault_done(fault))
       scoreboard_.error("the directed fault on link " + std::to_string(fault.link) + " at cycle " +
                         std::to_string(fault.cycle) + " never found its cell");
@@ -689,6 +830,24 @@ void Run::directed_checks() {
         scoreboard_.error("the lost control cells carried no grant and no status message");
       break;
     }
+  }
+  // Lost returns are repaired by the totals of later returns, so nothing stays outstanding after the drain
+  for (const LinkFault& fault : directed_) {
+    if (fault.kind != LinkFault::Kind::return_drop) continue;
+    std::cout << "  directed: " << counters.control_dropped << " control cells lost carrying " << counters.returns_dropped
+              << " returns\n";
+    if (counters.returns_dropped == 0) scoreboard_.error("the lost control cells carried no return");
+    int64_t remote = 0;
+    for (const bcf::Adapter& adapter : remotes_) {
+      for (int p = 0; p < bcf::kPorts; ++p) remote += adapter.port_credit(p).outstanding;
+    }
+    int64_t own = 0;
+    bool read = dut_->outstanding(&own);
+    std::cout << "  directed: credit outstanding after the drain, " << (read ? std::to_string(own) : std::string("not read"))
+              << " cells at the DUT and " << remote << " at remote adapters\n";
+    if (!read || own != 0 || remote != 0)
+      scoreboard_.error("credit is still outstanding after the drain, so a lost return was not repaired");
+    break;
   }
   for (const LinkFault& fault : directed_) {
     if (fault.kind != LinkFault::Kind::seq_drop) continue;
@@ -722,6 +881,27 @@ void Run::report_targets() {
   auto judge = [&](bool ok) { return judged_measure == Verdict::met ? (ok ? Verdict::met : Verdict::missed) : Verdict::measured; };
   add("throughput into DUT", fixed(into, 4) + " delivered/offered", judge(into >= 0.99), throughput_rule);
   add("throughput out of DUT", fixed(out, 4) + " delivered/offered", judge(out >= 0.99), throughput_rule);
+  // Control cells on the DUT's links against the capacity of the links in use, each 16 bytes per cycle
+  bool small_run = t.kind == TrafficKind::uniform && t.min_len == t.max_len && t.load >= 0.95 && !faults_in_run_;
+  double capacity = static_cast<double>(links_in_use) * static_cast<double>(options_.cycles);
+  for (int side = 0; side < 2; ++side) {
+    double words = static_cast<double>(control_words_[side] + data_words_[side] + link_words_[side]);
+    double share = capacity > 0 ? static_cast<double>(control_words_[side]) / capacity : 0;
+    double carried = words > 0 ? static_cast<double>(control_words_[side]) / words : 0;
+    add(side == 0 ? "control bytes into DUT" : "control bytes out of DUT",
+        fixed(100 * share, 2) + "% of " + std::to_string(links_in_use) + " links, " + fixed(100 * carried, 2) +
+            "% of words sent",
+        uniform_run || small_run ? (share < 0.05 ? Verdict::met : Verdict::missed) : Verdict::measured,
+        "control cells under 5% of the link bytes at 95% load");
+  }
+
+  // Fixed-size packets at 95% load, judged like the throughput target
+  if (small_run) {
+    add("small-packet throughput", fixed(into, 4) + " in, " + fixed(out, 4) + " out",
+        into >= 0.99 && out >= 0.99 ? Verdict::met : Verdict::missed,
+        "at least 0.99 of offered at 95% load with packets of " + std::to_string(t.min_len) + " B");
+  }
+
   uint64_t stalls = dut_->ingress_stalls();
   add("ingress beat rate", grouped(stalls) + " cycles TVALID without TREADY", judge(stalls == 0),
       "ingress accepts one beat per cycle");
@@ -834,6 +1014,20 @@ void Run::report_targets() {
         "every peer takes the restart actions of the specification");
   }
 
+  // Status incast: messages may be dropped by age and throughput may fall, but every VOQ empties
+  if (t.incast != TrafficSpec::Incast::none) {
+    uint64_t aged = 0;
+    uint64_t value = 0;
+    for (const char* name : {"CTL:0010", "CTL:0011"}) {
+      if (dut_->counter(name, &value)) aged += value;
+    }
+    add("incast, control dropped", grouped(aged) + " at the DUT, " + grouped(remote_aged_) + " at remote adapters",
+        Verdict::measured, "messages that reach an age limit are dropped and counted");
+    add("incast, VOQs emptied", busy_after_drain_.empty() ? "every node empty after the drain" : "holding:" + busy_after_drain_,
+        busy_after_drain_.empty() ? Verdict::met : Verdict::missed,
+        "no VOQ is left holding data after the drain");
+  }
+
   // Directed traffic kinds
   if (t.kind == TrafficKind::all_voqs) {
     uint64_t out_voqs = stats_out_.flows_served();
@@ -903,6 +1097,7 @@ int Run::execute() {
   std::array<double, bcf::kLinks> drop{};
   for (const FaultSpec& fault : options_.faults) {
     if (fault.type == FaultType::isolate) fabric_->isolate(fault.source, origin_ + fault.cycle);
+    if (fault.type == FaultType::xoff) fabric_->hold_xoff(fault.link, origin_ + fault.cycle, origin_ + fault.cycle + kXoffHold);
     if (fault.type == FaultType::crc) corrupt[fault.link] = fault.rate;
     if (fault.type == FaultType::drop) drop[fault.link] = fault.rate;
     if (fault.type != FaultType::link_down || fault.cycle == 0) continue;
@@ -976,6 +1171,8 @@ int Run::execute() {
     if (!adapter.idle()) busy += " " + std::to_string(adapter.settings().node);
   }
   if (!busy.empty()) head << "still holding data after the drain:" << busy << "\n";
+  busy_after_drain_ = busy;
+  remote_aged_ = remote_aged;
   const FabricCounters& fabric = fabric_->counters();
   head << "fabric: " << grouped(fabric.cells) << " cells carried, " << grouped(fabric.dropped) << " dropped and "
        << grouped(fabric.corrupted) << " corrupted on command, " << grouped(fabric.lost_at_cut) << " lost at a cut, "
@@ -1000,6 +1197,7 @@ int Run::execute() {
   for (auto& dut : duts_) dut->final_checks(&scoreboard_, std::cout);
   directed_checks();
   mcast_checks();
+  if (!options_.mode_changes.empty()) mode_checks();
 
   report_targets();
   std::ostringstream table;

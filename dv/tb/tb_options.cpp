@@ -159,6 +159,16 @@ struct Parser {
         int flag = 0;
         if (!to_int(text, 0, 1, &flag)) return fail("background= takes 0 or 1");
         t.background = flag == 1;
+      } else if (key == "incast" && t.kind == TrafficKind::uniform) {
+        if (text == "remote") {
+          t.incast = TrafficSpec::Incast::remote;
+        } else if (text == "dut") {
+          t.incast = TrafficSpec::Incast::dut;
+        } else {
+          return fail("incast= takes remote or dut");
+        }
+      } else if (key == "at" && t.kind == TrafficKind::uniform) {
+        if (!to_unsigned(text, &t.incast_at)) return fail("at= takes the traffic cycle of the incast");
       } else if (key == "mcast" && t.kind == TrafficKind::uniform) {
         if (!to_double(text, &t.mcast_load) || t.mcast_load < 0 || t.mcast_load >= 1)
           return fail("mcast= takes the multicast load of each source, from 0 to below 1");
@@ -194,6 +204,45 @@ struct Parser {
     return true;
   }
 
+  bool mode_changes(const std::string& value) {
+    for (const std::string& item : split(value, ',')) {
+      size_t colon = item.find(':');
+      size_t at = item.find('@');
+      if (colon == std::string::npos || at == std::string::npos || at < colon)
+        return fail("mode change '" + item + "' is not KIND:VALUE@CYCLE");
+      std::string kind = item.substr(0, colon);
+      std::string text = item.substr(colon + 1, at - colon - 1);
+      ModeChange change;
+      uint64_t number = 0;
+      if (!to_unsigned(item.substr(at + 1), &change.cycle) || change.cycle == 0)
+        return fail("mode change '" + item + "' needs a traffic cycle above 0 after @");
+      if (kind == "links") {
+        change.kind = ModeChange::Kind::links;
+        if (!to_unsigned(text, &number) || number == 0 || number > 0xFFF) return fail("links: takes a mask from 0x1 to 0xfff");
+      } else if (kind == "tcs") {
+        change.kind = ModeChange::Kind::classes;
+        if (text != "4" && text != "8") return fail("tcs: takes 4 or 8");
+        number = std::atoi(text.c_str());
+      } else if (kind == "credit") {
+        change.kind = ModeChange::Kind::credit;
+        if (text != "1024" && text != "2048" && text != "4096") return fail("credit: takes 1024, 2048 or 4096");
+        number = std::atoi(text.c_str());
+      } else if (kind == "reorder") {
+        change.kind = ModeChange::Kind::reorder;
+        if (!to_unsigned(text, &number) || number == 0 || number > 0xFFFF) return fail("reorder: takes 1 to 65535 cycles");
+      } else if (kind == "mode") {
+        change.kind = ModeChange::Kind::mode;
+        if (text != "fabric" && text != "mesh") return fail("mode: takes fabric or mesh");
+        number = text == "mesh" ? 1 : 0;
+      } else {
+        return fail("unknown mode change '" + kind + "' (links, tcs, credit, reorder or mode)");
+      }
+      change.value = static_cast<uint32_t>(number);
+      out->mode_changes.push_back(change);
+    }
+    return true;
+  }
+
   bool faults(const std::string& value) {
     for (const std::string& item : split(value, ',')) {
       size_t colon = item.find(':');
@@ -218,13 +267,17 @@ struct Parser {
         fault.type = FaultType::pcs_low;
       } else if (kind == "ctldrop") {
         fault.type = FaultType::control_drop;
+      } else if (kind == "xoff") {
+        fault.type = FaultType::xoff;
+      } else if (kind == "retdrop") {
+        fault.type = FaultType::return_drop;
       } else if (kind == "seqdrop") {
         fault.type = FaultType::seq_drop;
       } else if (kind == "isolate") {
         fault.type = FaultType::isolate;
       } else {
         return fail("unknown fault kind '" + kind +
-                    "' (linkdown, crc, drop, cutcell, gap, early, pcs, ctldrop, seqdrop or isolate)");
+                    "' (linkdown, crc, drop, cutcell, gap, early, pcs, ctldrop, retdrop, xoff, seqdrop or isolate)");
       }
       std::string text = item.substr(at + 1);
       if (fault.type == FaultType::isolate) {
@@ -273,6 +326,8 @@ struct Parser {
       if (!to_int(value, 1, 2, &out->peers)) return fail("--peers takes 1 or 2 peer adapters");
     } else if (name == "fault") {
       return faults(value);
+    } else if (name == "mode-change") {
+      return mode_changes(value);
     } else if (name == "seed") {
       if (!to_unsigned(value, &out->seed)) return fail("--seed takes a number");
     } else if (name == "system") {
@@ -335,6 +390,8 @@ const char* usage() {
          "  --traffic=KIND[,KEY=VALUE]...\n"
          "      uniform | mix:MIN-MAX | hotspot | single | allvoqs | boundary | strictidle | mcast\n"
          "      load=F len=MIN-MAX (every kind), background=0|1 (uniform)\n"
+         "      incast=remote|dut at=N (uniform: every remote adapter's 128 VOQs toward the DUT, or every VOQ of\n"
+         "      the DUT, turn on at once at traffic cycle N, 5000 unless given)\n"
          "      mcast=F fanout=K mtc=C mrate=R mlen=MIN-MAX (uniform: multicast beside it, groups from the seed)\n"
          "      group=one|all|self load=F mtc=C mrate=R mlen=MIN-MAX (mcast: the DUT sends multicast only)\n"
          "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C into=0|1 (single), repeats=N (boundary, strictidle)\n"
@@ -345,7 +402,9 @@ const char* usage() {
          "  --nodes=N (64) --node=N (0) --delay=MIN-MAX (200-1200) --backpressure=P --fe-xoff=WORDS\n"
          "  --log=FILE                 packet verdicts (build/tb/SEED.log)\n"
          "  --sync-refresh=0|1         remote adapters refresh in step (0: spread over the period by node)\n"
-         "  --system=1|4 --reset-at=N  four adapters of the DUT kind, node 1 reset at traffic cycle N\n";
+         "  --system=1|4 --reset-at=N  four adapters of the DUT kind, node 1 reset at traffic cycle N\n"
+         "  --mode-change=KIND:VALUE@N,...  a mode change of the DUT through its registers at traffic cycle N:\n"
+         "      links:MASK tcs:4|8 credit:1024|2048|4096 reorder:CYCLES mode:fabric|mesh\n";
 }
 
 bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std::string* message, bool* help) {
@@ -409,6 +468,11 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
   }
   if (out.traffic.kind == TrafficKind::strict_idle && (out.classes != 8 || out.nodes < 10))
     return parser.fail("strictidle traffic needs 8 classes and at least 10 nodes");
+  for (const ModeChange& change : out.mode_changes) {
+    if (out.system > 1) return parser.fail("--mode-change takes one DUT, without --system");
+    if (out.dut == DutKind::model && change.kind != ModeChange::Kind::reorder)
+      return parser.fail("refused: mode changes of the model DUT are not built yet (reorder: only)");
+  }
   if (out.delay_min < 1) out.delay_min = 1;
   if (out.log.empty()) out.log = "build/tb/" + std::to_string(out.seed) + ".log";
   return true;

@@ -18,7 +18,24 @@ enum class GroupKind { random, one, all, self };
 // early_start and pcs_low break one such cell with a missing word, an early rx_start or rx_pcs_ok low.
 // control_drop loses the next control cell each way, and seq_drop the data cell of one sequence number.
 // isolate takes every link of a remote node down.
-enum class FaultType { link_down, crc, drop, cut_cell, gap, early_start, pcs_low, control_drop, seq_drop, isolate };
+// return_drop loses the next control cell each way that carries a return. xoff holds XOFF for data toward
+// the DUT on a link for kXoffHold cycles.
+enum class FaultType {
+  link_down,
+  crc,
+  drop,
+  cut_cell,
+  gap,
+  early_start,
+  pcs_low,
+  control_drop,
+  return_drop,
+  xoff,
+  seq_drop,
+  isolate
+};
+
+constexpr uint64_t kXoffHold = 30000;
 
 struct FaultSpec {
   FaultType type = FaultType::link_down;
@@ -27,6 +44,15 @@ struct FaultSpec {
   int seq = 0;
   uint64_t cycle = 0;
   double rate = 0;
+};
+
+// A mode change in mid-traffic at a traffic cycle: a new link mask, class count (4 or 8), credit size in bytes,
+// reorder timeout in cycles, or mode (0 fabric, 1 mesh)
+struct ModeChange {
+  enum class Kind { links, classes, credit, reorder, mode };
+  Kind kind = Kind::links;
+  uint32_t value = 0;
+  uint64_t cycle = 0;
 };
 
 struct TrafficSpec {
@@ -53,6 +79,12 @@ struct TrafficSpec {
   int mcast_min_len = 64;
   int mcast_max_len = 1500;
   GroupKind groups = GroupKind::random;
+
+  // Uniform traffic with a status incast at traffic cycle incast_at: every remote adapter turns its 128 VOQs
+  // toward the DUT on at once (remote), or the DUT turns on all of its VOQs at once (dut)
+  enum class Incast { none, remote, dut };
+  Incast incast = Incast::none;
+  uint64_t incast_at = 5000;
 };
 
 struct Options {
@@ -64,6 +96,7 @@ struct Options {
   int credit_bytes = 2048;
   TrafficSpec traffic;
   std::vector<FaultSpec> faults;
+  std::vector<ModeChange> mode_changes;
   uint64_t seed = 1;
   uint64_t warmup = 20000;
   uint64_t cycles = 200000;

@@ -28,6 +28,8 @@ Traffic::Traffic(const Options& options, uint64_t seed)
       pending_beats_(static_cast<size_t>(options.nodes), 0),
       plans_(static_cast<size_t>(options.nodes)),
       plan_delay_(static_cast<size_t>(options.nodes), 0),
+      bursts_(static_cast<size_t>(options.nodes)),
+      burst_next_(static_cast<size_t>(options.nodes), 0),
       rng_(seed) {
   const TrafficSpec& spec = options.traffic;
   const int nodes = options.nodes;
@@ -72,6 +74,23 @@ Traffic::Traffic(const Options& options, uint64_t seed)
         stream.load = spec.background ? spec.load : spec.load / nodes;
         stream.nodes = spec.background ? all_nodes : std::vector<int>{dut};
         streams_[n].push_back(stream);
+      }
+      burst_offset_ = spec.incast_at;
+      auto length = [&] {
+        return static_cast<int>(rng_.range(static_cast<uint64_t>(spec.min_len), static_cast<uint64_t>(spec.max_len)));
+      };
+      if (spec.incast == TrafficSpec::Incast::remote) {
+        for (int n : remotes) {
+          for (int p = 0; p < bcf::kPorts; ++p) {
+            for (int c = 0; c < options.classes; ++c) bursts_[n].push_back({dut, p, c, length()});
+          }
+        }
+      } else if (spec.incast == TrafficSpec::Incast::dut) {
+        for (int d : from_dut.nodes) {
+          for (int p = 0; p < bcf::kPorts; ++p) {
+            for (int c = 0; c < options.classes; ++c) bursts_[dut].push_back({d, p, c, length()});
+          }
+        }
       }
       if (spec.mcast_load > 0) {
         multicast.load = spec.mcast_load;
@@ -238,11 +257,13 @@ void Traffic::refresh_next(int n) {
     return;
   }
   for (const Stream& stream : streams_[n]) next = std::min(next, stream.next);
+  if (!bursts_[n].empty()) next = std::min(next, std::max(burst_at_, burst_next_[n]));
   next_[n] = next;
 }
 
 void Traffic::start(uint64_t cycle) {
   running_ = true;
+  burst_at_ = cycle + burst_offset_;
   plan_next_.assign(streams_.size(), cycle);
   for (size_t n = 0; n < streams_.size(); ++n) plan_next_[n] += plan_delay_[n];
   for (size_t n = 0; n < streams_.size(); ++n) {
@@ -260,6 +281,11 @@ bcf::Packet Traffic::make(int n, uint64_t cycle, int* group) {
     Planned next = plans_[n].front();
     plans_[n].pop_front();
     return build(n, next.dst, next.port, next.tc, next.len, cycle, -1, kGroupUniform, group);
+  }
+  if (!bursts_[n].empty() && cycle >= burst_at_ && cycle >= burst_next_[n]) {
+    Planned next = bursts_[n].front();
+    bursts_[n].pop_front();
+    return build(n, next.dst, next.port, next.tc, next.len, cycle, kBurst, kGroupUniform, group);
   }
   std::vector<Stream>& list = streams_[n];
   int chosen = 0;
@@ -308,6 +334,12 @@ void Traffic::taken(int n, uint64_t ingress_free) {
     return;
   }
   int chosen = pending_stream_[n];
+  if (chosen == kBurst) {
+    burst_next_[n] = ingress_free;
+    pending_stream_[n] = -1;
+    refresh_next(n);
+    return;
+  }
   if (chosen < 0) return;
   Stream& stream = streams_[n][chosen];
   stream.idle += pending_beats_[n] * (1.0 / stream.load - 1.0) * rng_.exponential();

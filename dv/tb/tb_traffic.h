@@ -77,8 +77,15 @@ class Traffic {
   std::vector<int> pending_beats_;
   std::vector<std::deque<Planned>> plans_;
   std::vector<uint64_t> plan_delay_;
+
+  // Packets of an incast, offered back to back ahead of the streams from burst_at_ on
+  std::vector<std::deque<Planned>> bursts_;
+  std::vector<uint64_t> burst_next_;
+  uint64_t burst_at_ = 0;
+  uint64_t burst_offset_ = 0;
   Rng rng_;
   uint64_t next_id_ = 1;
+  static constexpr int kBurst = -2;
   bool running_ = false;
   double hot_port_load_ = 0;
   std::vector<std::pair<int, uint64_t>> groups_;
