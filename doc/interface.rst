@@ -331,7 +331,8 @@ Control cells and messages
 
 The payload of a control cell is a list of 32-bit messages, all for its destination node, with message m at
 payload bytes 4m to 4m+3. Bit 31 tells a vector message from the others. A message with kind 0 is a filler
-and is ignored. Kinds 4 to 7, a status value of 3 and a return of 0 cells are malformed.
+and is ignored. Kinds 4 to 7 and a status value of 3 are malformed. A return of 0 cells is a repeat (see
+Returns, write-off and late cells).
 
 Grant (``bcf_msg_grant_t``), sent by an egress to a source for the source's VOQ {egress node, port, tc}:
 
@@ -355,8 +356,9 @@ Bits       Field      Width  Meaning
 [30:28]    kind       3      2 (return)
 [27:24]    port       4      Egress port
 [23:21]    tc         3      Class
-[20:12]    cells      9      Cells of credit given back, 1 to 511
-[11:0]     rsvd       12     Zero
+[20:12]    cells      9      Cells of credit given back, 1 to 511, or 0 in a repeat
+[11:2]     total      10     Cells the VOQ has returned so far, this return included, modulo 1,024
+[1:0]      rsvd       2      Zero
 =========  =========  =====  ====================================================================
 
 Status (``bcf_msg_status_t``), sent by a source to an egress for one VOQ:
@@ -658,8 +660,8 @@ bcf_ctl keeps up to 60 waiting messages per destination node, beside a cell's wo
 sends a control cell when 60 messages have gathered or the oldest has waited GATHER_WAIT cycles, and only
 while the node's reach bit (see Spray) is set. A message for a node that already holds 60 waits while the
 node is reachable, since that node is about to be served. If the node is not reachable, the message is
-dropped and counted. Vectors and lost-grant detection
-repair what such a loss leaves behind, and a lost return is left to the backstop write-off.
+dropped and counted. Vectors and lost-grant detection repair what such a loss leaves behind, and a lost
+return is repaired by its repeat.
 
 A message is never sent late. When the oldest waiting message of a node has waited 512 cycles without
 being sent, typically because the node has not been ready, all of that node's waiting messages are dropped
@@ -669,23 +671,34 @@ GATHER_WAIT must stay well below 512 for messages to be sent at all. Spray and a
 85 cycles (one data cell in progress and three control cells ahead in the link's control queue), unless
 the peer holds the control class under XOFF.
 
-bcf_ctl takes one grant and one message of bcf_voq_ctl in the same cycle. Each of the two inputs gathers
-in its own ring per node, with its own four lane RAMs, so every lane RAM still sees at most one write per
-cycle. The 60-message limit and the send rules above apply to the two rings of a node together. When a
-node's cell is built, both rings are read in step, and the cell carries the node's grants first and the
-messages of bcf_voq_ctl behind them. Order is therefore kept per input and node, but not between a grant
-and a status of the same node, which no receiver relies on, since the receiving bcf_ctl hands grants and
-other messages to different units. When a grant and a message of bcf_voq_ctl both go to a node that has
-one free place left, the grant takes it and the other message waits for the next cycle.
+Messages move between the units in two lanes, each its own valid and ready pair. Order is kept within a
+lane but not between the two, which costs nothing because messages carry no order. Small packets spread
+over all VOQs set the rate the lanes must carry. At 128 bytes and 95% load every packet is its own
+one-packet job, so an adapter sends about 0.95 grants, 0.95 turn-on statuses and up to 0.3 vector
+messages per cycle, 2.2 in all, and receives as many. Each stage is built with margin over that demand:
 
-That is up to two outgoing messages per cycle. On receive, bcf_ctl walks a control cell one word at a time
-and hands on one grant and up to two other messages per cycle. The other messages enter a queue of 8 in
-front of bcf_egr_credit, which takes one status, vector or return per cycle, and the walk waits while
-fewer than two places are free. Small packets spread over all VOQs need more than this: 128-byte packets
-at 95% load make every packet its own job, so a node sends about 0.95 grants, 0.95 turn-on statuses and
-0.25 vector messages per cycle. Of those, 1.2 come from bcf_voq_ctl, which hands over one per cycle, and
-about 1.2 other messages per cycle arrive for bcf_egr_credit. Messages then back up, grants arrive late
-and are written off. This is a known limit of the design.
+==========================================================  ===========  ================
+Stage                                                       Demand       Capacity
+==========================================================  ===========  ================
+bcf_voq_ctl to bcf_ctl (statuses, vectors, returns)         1.25         2 (two lanes)
+bcf_egr_credit grant issue (one-cell grants)                0.95         0.98 sustained
+bcf_ctl transmit (grants and bcf_voq_ctl messages)          2.2          3 (one grant, two lanes)
+bcf_ctl receive to bcf_voq_ctl (grants)                     0.95         2 (two lanes)
+bcf_ctl receive to bcf_egr_credit (other messages)          1.25         2 (two lanes)
+==========================================================  ===========  ================
+
+bcf_voq_ctl applies two grants per cycle and bcf_egr_credit takes two other messages per cycle, so neither
+end of a lane waits on the unit behind it while the demand stays below capacity. The gather rings of
+bcf_ctl take the grant and both bcf_voq_ctl lanes in the same cycle. The 60-message limit and the send
+rules above apply to the rings of a node together, and when a node has fewer free places than messages
+arrive for it, the grant is placed first and the rest wait for the next cycle. A node's cell carries its
+grants first and the messages of bcf_voq_ctl behind them.
+
+When the offered messages exceed these capacities anyway, for example in a status incast (every remote
+adapter turning all 128 of its VOQs toward one node at once), messages back up and reach the age limits
+of the control path (see Control delivery bound). They are then dropped and counted, throughput falls, and
+the repair rules below put every VOQ back into service. No accepted packet is lost and no VOQ keeps data
+without credit.
 
 Status at the source
 ~~~~~~~~~~~~~~~~~~~~
@@ -725,8 +738,8 @@ Nothing is sent toward a node whose reach bit is 0. The reach vector decides rat
 vector, because bcf_ctl only sends cells to reachable nodes, so a message for an unreachable node would wait
 in its gather buffer and, once 60 wait there, be dropped. Status changes of VOQs toward an unreachable node
 are kept and the node gets a status vector when its reach bit rises. A status, return or vector message that
-is already waiting in bcf_voq_ctl when the reach bit falls is discarded and counted, and the cells of a
-discarded return are left to the backstop write-off. At most two messages for a node can be handed over
+is already waiting in bcf_voq_ctl when the reach bit falls is discarded and counted, and a discarded
+return is repaired by its repeat. At most two messages for a node can be handed over
 after its reach bit falls, so bcf_ctl drops none of ours while reach bits are steady.
 
 The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
@@ -892,6 +905,12 @@ entry with received count r arrives for a flow:
 * the lost cells are written off, and d is taken off the flow's outstanding, its grant count, its old
   copy and the copy being taken, so the same loss is not found twice. The flow may be granted again at once.
 
+A report can run ahead of the egress's count, when (r - grant count) modulo 1,024 is 1 to 511. This
+happens only when a grant that was written off as lost arrives after all, for example after control held
+beyond the delivery bound. The egress then takes r as its grant count, its old copy and the copy being
+taken, counts a resynchronization, and goes on granting as usual. The cells of such a grant arrive as
+late cells. A resynchronization never stops a flow, and in normal operation it does not happen.
+
 A grant that is merely slow is never written off by this rule, because every grant issued before the copy
 has either reached the source or been lost by the time the report is sent. When the loss is 512 cells or
 more, or the flow is busy, the rule waits for a quieter report or leaves the loss to the backstop.
@@ -952,8 +971,23 @@ The source gives credit back in return messages of up to 511 cells each:
   so that a job never spends credit that is being returned,
 * when a VOQ is flushed by a mode change, the whole balance.
 
-The egress takes a return off the flow's outstanding. The part of a return beyond the outstanding is counted
-as excess and otherwise ignored.
+Every return carries the VOQ's returned total, the cells it has returned so far modulo 1,024, and the
+egress keeps the same count per flow. On a return with total T the egress works out
+d = (T - its count) modulo 1,024:
+
+* d from 1 to 511 is new credit given back. It is taken off the flow's outstanding, the part beyond the
+  outstanding is counted as excess, and the egress count becomes T.
+* d = 0 is a repeat of a return already applied, and it is ignored.
+* d of 512 or more is an older return overtaken by a newer one. It is ignored and counted as stale.
+
+A return can therefore be lost without harm as long as a later one arrives. To make sure one does, the
+source repeats the latest return of every VOQ that has returned credit since its last status vector
+toward that node, with the next vector it sends there. The repeat is a return with cells 0 and the VOQ's
+current total. A lost return is so repaired within REFRESH_PERIOD plus the control delivery bound,
+before the backstop. For example, a VOQ returns 5 cells with total 17 and the control cell is lost. At
+the next refresh the source sends a vector and a repeat with total 17, the egress finds d = 5 and takes
+the 5 cells off the outstanding. The totals are cleared at both ends with the received counts when the
+incarnation of either end changes (see Incarnations and restart).
 
 Every unicast data cell that passes the incarnation and destination checks consumes one cell of its flow's
 outstanding, whether it is then stored, recorded as an empty entry, or dropped as stale or duplicate. A cell

@@ -83,6 +83,8 @@ package bcf_pkg;
   localparam int unsigned PAYLOAD_W = 8;
   localparam int unsigned SEG_HDR_BYTES = 4;
   localparam int unsigned MSG_W = 32;
+  // Message lanes between bcf_voq_ctl, bcf_ctl and bcf_egr_credit
+  localparam int unsigned MSG_LANES = 2;
   localparam int unsigned MSGS_PER_CELL = PAYLOAD_MAX / (MSG_W / 8);
 
   // Packet limits
@@ -194,6 +196,7 @@ package bcf_pkg;
   } bcf_msg_type_e;
 
   localparam int unsigned RETURN_W = 9;
+  localparam int unsigned RETURN_TOTAL_W = 10;
 
   typedef struct packed {
     logic               vector;
@@ -210,7 +213,8 @@ package bcf_pkg;
     logic [PORT_W-1:0]   port;
     logic [CLASS_W-1:0]  tc;
     logic [RETURN_W-1:0] cells;
-    logic [11:0]         rsvd;
+    logic [RETURN_TOTAL_W-1:0] total;
+    logic [1:0]          rsvd;
   } bcf_msg_return_t;
 
   typedef struct packed {

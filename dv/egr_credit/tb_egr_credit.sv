@@ -158,6 +158,7 @@ module tb_egr_credit;
   bcf_tbl_rsp_t                   tbl_rsp;
   logic           [IRQ_COUNT-1:0] irq_event;
   logic                           credit_msg_valid;
+  logic                           lane_credit_ready;
   logic                           credit_msg_ready;
   bcf_msg_t                       credit_msg;
   logic                           consume_valid;
@@ -185,9 +186,9 @@ module tb_egr_credit;
       .tbl_rsp_valid   (tbl_rsp_valid),
       .tbl_rsp         (tbl_rsp),
       .irq_event       (irq_event),
-      .credit_msg_valid(credit_msg_valid),
-      .credit_msg_ready(credit_msg_ready),
-      .credit_msg      (credit_msg),
+      .credit_msg_valid({1'b0, credit_msg_valid}),
+      .credit_msg_ready({lane_credit_ready, credit_msg_ready}),
+      .credit_msg      ({bcf_msg_t'('0), credit_msg}),
       .consume_valid   (consume_valid),
       .consume         (consume),
       .free_valid      (free_valid),

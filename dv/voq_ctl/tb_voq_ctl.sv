@@ -75,6 +75,10 @@ module tb_voq_ctl;
   logic                            elig_ready;
   bcf_elig_t                       elig;
   logic                            msg_out_valid;
+  // Second message lanes, idle here
+  logic                            lane_grant_ready;
+  logic                            lane_msg_out_valid;
+  bcf_msg_t                        lane_msg_out;
   logic                            msg_out_ready;
   bcf_msg_t                        msg_out;
 
@@ -93,9 +97,9 @@ module tb_voq_ctl;
       .enq               (enq),
       .job_report_valid  (job_report_valid),
       .job_report        (job_report),
-      .grant_valid       (grant_valid),
-      .grant_ready       (grant_ready),
-      .grant             (grant),
+      .grant_valid       ({1'b0, grant_valid}),
+      .grant_ready       ({lane_grant_ready, grant_ready}),
+      .grant             ({bcf_msg_t'('0), grant}),
       .restart_valid     (restart_valid),
       .restart           (restart),
       .restart_done_valid(restart_done_valid),
@@ -110,9 +114,9 @@ module tb_voq_ctl;
       .elig_valid        (elig_valid),
       .elig_ready        (elig_ready),
       .elig              (elig),
-      .msg_out_valid     (msg_out_valid),
-      .msg_out_ready     (msg_out_ready),
-      .msg_out           (msg_out)
+      .msg_out_valid     ({lane_msg_out_valid, msg_out_valid}),
+      .msg_out_ready     ({1'b0, msg_out_ready}),
+      .msg_out           ({lane_msg_out, msg_out})
   );
 
   // Verdict

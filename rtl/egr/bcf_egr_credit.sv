@@ -30,9 +30,9 @@ module bcf_egr_credit
 
     output logic [IRQ_COUNT-1:0] irq_event,
 
-    input  logic credit_msg_valid,
-    output logic credit_msg_ready,
-    input  msg_t credit_msg,
+    input  logic [MSG_LANES-1:0] credit_msg_valid,
+    output logic [MSG_LANES-1:0] credit_msg_ready,
+    input  msg_t [MSG_LANES-1:0] credit_msg,
 
     input logic     consume_valid,
     input consume_t consume,
@@ -59,6 +59,15 @@ module bcf_egr_credit
     output logic [CFG.flows-1:0] flow_waiting,
     output logic                 init_done
 );
+
+  // Message lanes: only the first is taken yet
+  logic msg_in_valid;
+  logic msg_in_ready;
+  msg_t msg_in;
+
+  assign msg_in_valid = credit_msg_valid[0];
+  assign msg_in = credit_msg[0];
+  assign credit_msg_ready = {1'b0, msg_in_ready};
 
   localparam int unsigned ROWS = CFG.flows / BANKS;
   localparam int unsigned ADDR_W = $clog2(ROWS);
@@ -258,20 +267,20 @@ module bcf_egr_credit
   logic             [1:0][FLOW_W-1:0] entry_flow;
   bcf_credit_item_t [1:0]             entry_item;
 
-  assign credit_msg_ready = init_done && !restart_busy && !restart_valid && &bank_room;
-  assign msg_take = credit_msg_valid && credit_msg_ready;
-  assign msg_vector = credit_msg.msg[MSG_W-1];
-  assign as_status = bcf_msg_status_t'(credit_msg.msg);
-  assign as_return = bcf_msg_return_t'(credit_msg.msg);
-  assign as_vector = bcf_msg_vector_t'(credit_msg.msg);
+  assign msg_in_ready = init_done && !restart_busy && !restart_valid && &bank_room;
+  assign msg_take = msg_in_valid && msg_in_ready;
+  assign msg_vector = msg_in.msg[MSG_W-1];
+  assign as_status = bcf_msg_status_t'(msg_in.msg);
+  assign as_return = bcf_msg_return_t'(msg_in.msg);
+  assign as_vector = bcf_msg_vector_t'(msg_in.msg);
 
   always_comb begin
     entry_valid = '0;
     entry_item = '0;
-    entry_flow[0] = {credit_msg.node, as_status.port, as_status.tc};
-    entry_flow[1] = {credit_msg.node, as_vector.index, 1'b1};
+    entry_flow[0] = {msg_in.node, as_status.port, as_status.tc};
+    entry_flow[1] = {msg_in.node, as_vector.index, 1'b1};
     if (msg_vector) begin
-      entry_flow[0] = {credit_msg.node, as_vector.index, 1'b0};
+      entry_flow[0] = {msg_in.node, as_vector.index, 1'b0};
       entry_valid[0] = as_vector.even.status != bcf_status_e'(2'd3);
       entry_valid[1] = as_vector.odd.status != bcf_status_e'(2'd3);
       entry_item[0].vec_valid = 1'b1;
@@ -740,8 +749,8 @@ module bcf_egr_credit
 `ifndef SYNTHESIS
   credit_msg_held :
   assume property (@(posedge clk) disable iff (!rst_n)
-    credit_msg_valid && !credit_msg_ready |=> credit_msg_valid && $stable(
-      credit_msg
+    msg_in_valid && !msg_in_ready |=> msg_in_valid && $stable(
+      msg_in
   ));
   grant_msg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -763,7 +772,7 @@ module bcf_egr_credit
   no_event_lost :
   assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
   no_message_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !credit_msg_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !msg_in_ready);
   no_pick_during_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart_state != RESTART_IDLE |-> !pick_fire);

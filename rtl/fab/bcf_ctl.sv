@@ -17,9 +17,9 @@ module bcf_ctl
     input logic     rst_n,
     input bcf_csr_t csr,
 
-    input  logic status_msg_valid,
-    output logic status_msg_ready,
-    input  msg_t status_msg,
+    input  logic [MSG_LANES-1:0] status_msg_valid,
+    output logic [MSG_LANES-1:0] status_msg_ready,
+    input  msg_t [MSG_LANES-1:0] status_msg,
     input  logic grant_msg_valid,
     output logic grant_msg_ready,
     input  msg_t grant_msg,
@@ -34,13 +34,13 @@ module bcf_ctl
     output logic  [LINKS-1:0] rx_ctl_ready,
     input  cell_t [LINKS-1:0] rx_ctl,
 
-    output logic grant_valid,
-    input  logic grant_ready,
-    output msg_t grant,
+    output logic [MSG_LANES-1:0] grant_valid,
+    input  logic [MSG_LANES-1:0] grant_ready,
+    output msg_t [MSG_LANES-1:0] grant,
 
-    output logic credit_msg_valid,
-    input  logic credit_msg_ready,
-    output msg_t credit_msg,
+    output logic [MSG_LANES-1:0] credit_msg_valid,
+    input  logic [MSG_LANES-1:0] credit_msg_ready,
+    output msg_t [MSG_LANES-1:0] credit_msg,
 
     output logic     restart_valid,
     output restart_t restart,
@@ -97,6 +97,13 @@ module bcf_ctl
   logic [       1:0] msg_vector;
   logic [       2:0] msg_malformed;
 
+  // Second lanes, not used yet
+  assign status_msg_ready[1] = 1'b0;
+  assign grant_valid[1] = 1'b0;
+  assign grant[1] = '0;
+  assign credit_msg_valid[1] = 1'b0;
+  assign credit_msg[1] = '0;
+
   bcf_ctl_tx #(
       .msg_t (msg_t),
       .cell_t(cell_t)
@@ -104,9 +111,9 @@ module bcf_ctl
       .clk             (clk),
       .rst_n           (rst_n),
       .csr             (csr),
-      .status_msg_valid(status_msg_valid),
-      .status_msg_ready(status_msg_ready),
-      .status_msg      (status_msg),
+      .status_msg_valid(status_msg_valid[0]),
+      .status_msg_ready(status_msg_ready[0]),
+      .status_msg      (status_msg[0]),
       .grant_msg_valid (grant_msg_valid),
       .grant_msg_ready (grant_msg_ready),
       .grant_msg       (grant_msg),
@@ -135,12 +142,12 @@ module bcf_ctl
       .rx_ctl_valid    (rx_ctl_valid),
       .rx_ctl_ready    (rx_ctl_ready),
       .rx_ctl          (rx_ctl),
-      .grant_valid     (grant_valid),
-      .grant_ready     (grant_ready),
-      .grant           (grant),
-      .credit_msg_valid(credit_msg_valid),
-      .credit_msg_ready(credit_msg_ready),
-      .credit_msg      (credit_msg),
+      .grant_valid     (grant_valid[0]),
+      .grant_ready     (grant_ready[0]),
+      .grant           (grant[0]),
+      .credit_msg_valid(credit_msg_valid[0]),
+      .credit_msg_ready(credit_msg_ready[0]),
+      .credit_msg      (credit_msg[0]),
       .restart_valid   (restart_valid),
       .restart         (restart),
       .peer_inc        (peer_inc),

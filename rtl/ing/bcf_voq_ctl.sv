@@ -38,9 +38,9 @@ module bcf_voq_ctl
     input job_report_t job_report,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  logic grant_valid,
-    output logic grant_ready,
-    input  msg_t grant,
+    input  logic [MSG_LANES-1:0] grant_valid,
+    output logic [MSG_LANES-1:0] grant_ready,
+    input  msg_t [MSG_LANES-1:0] grant,
 
     input logic     restart_valid,
     input restart_t restart,
@@ -61,10 +61,25 @@ module bcf_voq_ctl
     input  logic  elig_ready,
     output elig_t elig,
 
-    output logic msg_out_valid,
-    input  logic msg_out_ready,
-    output msg_t msg_out
+    output logic [MSG_LANES-1:0] msg_out_valid,
+    input  logic [MSG_LANES-1:0] msg_out_ready,
+    output msg_t [MSG_LANES-1:0] msg_out
 );
+
+  // Message lanes: only the first carries traffic yet
+  logic grant_in_valid;
+  logic grant_in_ready;
+  msg_t grant_in;
+  logic msg_send_valid;
+  logic msg_send_ready;
+  msg_t msg_send;
+
+  assign grant_in_valid = grant_valid[0];
+  assign grant_in = grant[0];
+  assign grant_ready = {1'b0, grant_in_ready};
+  assign msg_out_valid = {1'b0, msg_send_valid};
+  assign msg_out = {msg_t'('0), msg_send};
+  assign msg_send_ready = msg_out_ready[0];
 
   localparam int unsigned ROWS = CFG.voqs / BANKS;
   localparam int unsigned ADDR_W = $clog2(ROWS);
@@ -175,10 +190,10 @@ module bcf_voq_ctl
   assign report_dropped = job_report_valid && !in_table(job_report.voq);
 
   // A grant in the cycle of a restart event belongs to the new incarnation
-  assign grant_ready = init_done && !grant_block && !restart_valid && &bank_accept;
-  assign grant_take = grant_valid && grant_ready;
-  assign grant_body = bcf_msg_grant_t'(grant.msg);
-  assign grant_voq = {grant.node, grant_body.port, grant_body.tc};
+  assign grant_in_ready = init_done && !grant_block && !restart_valid && &bank_accept;
+  assign grant_take = grant_in_valid && grant_in_ready;
+  assign grant_body = bcf_msg_grant_t'(grant_in.msg);
+  assign grant_voq = {grant_in.node, grant_body.port, grant_body.tc};
   assign grant_known = !grant_body.vector && grant_body.kind == MSG_GRANT && in_table(grant_voq);
   assign grant_flushed = flushed[grant_voq[VOQ_W-1:BANK_W]][grant_body.tc]
       || !csr.classes8 && grant_body.tc >= CLASS_W'(CLASSES / 2);
@@ -448,9 +463,9 @@ module bcf_voq_ctl
       .elig_valid       (elig_valid),
       .elig_ready       (elig_ready),
       .elig             (elig),
-      .msg_out_valid    (msg_out_valid),
-      .msg_out_ready    (msg_out_ready),
-      .msg_out          (msg_out)
+      .msg_out_valid    (msg_send_valid),
+      .msg_out_ready    (msg_send_ready),
+      .msg_out          (msg_send)
   );
 
   // Counters
@@ -463,8 +478,8 @@ module bcf_voq_ctl
   logic                                 sent;
   logic            [        31:0]       cleared_sum;
 
-  assign sent        = msg_out_valid && msg_out_ready;
-  assign sent_return = bcf_msg_return_t'(msg_out.msg);
+  assign sent        = msg_send_valid && msg_send_ready;
+  assign sent_return = bcf_msg_return_t'(msg_send.msg);
 
   // Discarded returns are left to the egress write-off, and only their cells are counted
   logic [31:0] discarded_cells;
@@ -616,13 +631,13 @@ module bcf_voq_ctl
   ));
   msg_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    msg_out_valid && !msg_out_ready |=> msg_out_valid && $stable(
-      msg_out
+    msg_send_valid && !msg_send_ready |=> msg_send_valid && $stable(
+      msg_send
   ));
   grant_held :
   assume property (@(posedge clk) disable iff (!rst_n)
-    grant_valid && !grant_ready |=> grant_valid && $stable(
-      grant
+    grant_in_valid && !grant_in_ready |=> grant_in_valid && $stable(
+      grant_in
   ));
   flush_held :
   assume property (@(posedge clk) disable iff (!rst_n)
@@ -630,7 +645,7 @@ module bcf_voq_ctl
       flush
   ));
   no_grant_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !grant_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !grant_in_ready);
   vectors_in_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n)
     bank_vector_valid == '0 || bank_vector_valid == '1);

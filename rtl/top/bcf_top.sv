@@ -184,20 +184,20 @@ module bcf_top
   logic                                             elig_valid;
   logic                                             elig_ready;
   bcf_elig_t                                        elig;
-  logic                                             status_msg_valid;
-  logic                                             status_msg_ready;
-  bcf_msg_t                                         status_msg;
+  logic [MSG_LANES-1:0]                             status_msg_valid;
+  logic [MSG_LANES-1:0]                             status_msg_ready;
+  bcf_msg_t [MSG_LANES-1:0]                         status_msg;
   logic                                             data_cell_valid;
   logic                                             data_cell_ready;
   bcf_cell_t                                        data_cell;
 
   // Control wiring
-  logic                                             grant_valid;
-  logic                                             grant_ready;
-  bcf_msg_t                                         grant;
-  logic                                             credit_msg_valid;
-  logic                                             credit_msg_ready;
-  bcf_msg_t                                         credit_msg;
+  logic [MSG_LANES-1:0]                             grant_valid;
+  logic [MSG_LANES-1:0]                             grant_ready;
+  bcf_msg_t [MSG_LANES-1:0]                         grant;
+  logic [MSG_LANES-1:0]                             credit_msg_valid;
+  logic [MSG_LANES-1:0]                             credit_msg_ready;
+  bcf_msg_t [MSG_LANES-1:0]                         credit_msg;
   logic                                             grant_msg_valid;
   logic                                             grant_msg_ready;
   bcf_msg_t                                         grant_msg;
