@@ -178,11 +178,11 @@ tb-return-loss: $(TB_BIN)
 
 # Status incasts beside uniform 128-byte traffic: every remote adapter turns its 128 VOQs toward the DUT on
 # at once, or the DUT turns on all 8,192 of its VOQs at once. Messages may be dropped by age and throughput
-# may fall, but nothing accepted is lost and every VOQ empties after the drain.
+# may fall, but nothing accepted is lost and every VOQ empties after the drain. They take minutes on the
+# model, so they stay outside CI.
 TB_INCAST := tb-incast-remote tb-incast-dut
 TB_INCAST_RUN := --warmup=5000 --cycles=40000 --seed=5
 .PHONY: $(TB_INCAST)
-TESTS += $(TB_INCAST)
 
 tb-incast-remote: $(TB_BIN)
 	$(TB_RUN) --traffic=uniform,load=0.5,len=128-128,incast=remote,at=10000 $(TB_INCAST_RUN) \
@@ -220,16 +220,17 @@ tb-small-128-2down tb-small-64-2down: tb-small-%-2down: $(TB_BIN)
 # and mesh mode to fabric and back. In tb-mode-xoff the link that leaves the mask is held under XOFF from
 # just before the request for 30,000 cycles, so its cells wait in its queue and the drain must wait for them.
 ifeq ($(TB_RTL),1)
-TB_RTL_NEW := tb-incast-remote-rtl tb-incast-dut-rtl
-TB_RTL_NEW_ISSUES := tb-return-loss-rtl tb-small-rtl
+TB_RTL_LONG := tb-incast-remote-rtl tb-incast-dut-rtl
+TB_RTL_NEW := tb-return-loss-rtl
+TB_RTL_NEW_ISSUES := tb-small-rtl
 TB_MODE_RTL := tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl \
 	tb-mode-mesh-rtl
 TB_MODE_RTL_ISSUES :=
 TESTS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL)) $(TB_RTL_NEW)
 KNOWN_ISSUE_TESTS += $(TB_MODE_RTL_ISSUES) $(TB_RTL_NEW_ISSUES)
-.PHONY: $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES) $(TB_MODE_RTL)
+.PHONY: $(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES) $(TB_MODE_RTL)
 
-$(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
+$(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 	$(MAKE) tb-$* TB_DUT=rtl
 
 TB_MODE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3

@@ -831,7 +831,7 @@ class RtlDut : public Dut {
   int skip_slot_ = -1;
   int packets_slot_ = -1;
   static constexpr int kLinkErrorCounters = BCF_LINK_KEEPALIVE_MISSES - BCF_LINK_CELL_CRC_ERRORS + 1;
-  static constexpr uint32_t kCtlCounters = BCF_CTL_DROP_DISABLED + 1;
+  static constexpr uint32_t kCtlCounters = BCF_CTL_DROP_UNSENT + 1;
   int link_slot_[bcf::kLinks][kLinkErrorCounters] = {};
   int ctl_slot_[kCtlCounters] = {};
   static constexpr uint32_t kEgrIndex[] = {0x0000, 0x0001, 0x0002, 0x0003, 0x0004, 0x0005, 0x0006, 0x0007, 0x0008,
