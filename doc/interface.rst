@@ -2169,6 +2169,16 @@ Protocol and recovery
    * - Mode changes
      - Each change of the table in Mode changes, with and without a flush, and a credit arriving for a
        flushed VOQ is dropped and counted and later written off as lost.
+   * - A link leaving the mask while it is held under XOFF with cells queued
+     - The drain waits for the queued cells, which leave once XOFF ends, and no cell starts on the link
+       after the change.
+   * - Lost returns
+     - Control cells carrying returns are lost each way. The next return or the repeat with the next vector
+       repairs them, so nothing is outstanding after the drain and PORT_CREDIT stays conserved.
+   * - Status incast
+     - Every remote adapter turns its 128 VOQs toward one node on at once, or one node turns on all of its
+       8,192 VOQs, beside 128-byte traffic. Messages may be dropped by age and counted, and no accepted
+       packet is lost and every VOQ empties.
    * - Multicast
      - Group replication, copies to unready nodes dropped, class rates, one packet per copy.
    * - Restart (``--system=4 --reset-at``)
