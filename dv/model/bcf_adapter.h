@@ -268,6 +268,7 @@ struct Flow {
   bool covered = false;
   int reported_received = 0;
   int returned = 0;
+  bool returned_unknown = false;
   int outstanding = 0;
   int grant_count = 0;
   uint64_t epoch = 0;
@@ -464,7 +465,7 @@ struct Adapter::Impl {
   void unlist(int flow_index);
   void credit_message(int src, const Message& message);
   void received_report(int flow_index, int received);
-  void credit_returned(int flow_index, int cells);
+  void credit_returned(int flow_index, int cells, int total);
   void outstanding_fell(int flow_index);
   void write_off(int flow_index, int cells, Counter reason);
   void consume(int flow_index);

@@ -156,10 +156,17 @@ void Adapter::Impl::outstanding_fell(int index) {
 }
 
 // A return applies the difference between its total and the flow's returned count. A repeat (0) and a
-// stale total that an older return overtook (512 or more) change nothing.
-void Adapter::Impl::credit_returned(int index, int total) {
+// stale total that an older return overtook (512 or more) change nothing. After a backstop write-off the
+// count is unknown, since the source's total still holds the returns that were lost, so the next return
+// takes only its own cells and a repeat only sets the count.
+void Adapter::Impl::credit_returned(int index, int message_cells, int total) {
   Flow& flow = flows[index];
   int cells = (total - flow.returned) & 1023;
+  if (flow.returned_unknown) {
+    flow.returned_unknown = false;
+    flow.returned = total;
+    cells = message_cells;
+  }
   if (cells == 0) return;
   if (cells >= 512) {
     count(EGR_STALE_RETURNS);
@@ -205,7 +212,7 @@ void Adapter::Impl::credit_message(int src, const Message& msg) {
     flow.covered = false;
     received_report(index, msg.received);
   } else if (msg.kind == MsgKind::ret) {
-    credit_returned(index, msg.total);
+    credit_returned(index, msg.cells, msg.total);
   }
   refresh_flow(index);
 }
@@ -520,6 +527,7 @@ void Adapter::Impl::backstop_scan() {
     if (now >= flow.last_activity + cfg.writeoff_limit) {
       int index = *it;
       write_off(index, flow.outstanding, EGR_BACKSTOP);
+      flow.returned_unknown = true;
       it = owing.erase(it);
       refresh_flow(index);
       continue;
@@ -537,6 +545,7 @@ void Adapter::Impl::peer_restart_credit(int node) {
     flow.grant_count = 0;
     flow.reported_received = 0;
     flow.returned = 0;
+    flow.returned_unknown = false;
     flow.covered = false;
     flow.snapshot = 0;
     flow.old_copy = 0;

@@ -368,6 +368,31 @@ void test_return_totals() {
   expect_true(bcf::conserved(credit), "return totals: port 2 conserved");
 }
 
+// After a backstop write-off the returned count is unknown, so the next return takes only its own cells
+void test_return_after_backstop() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  s.writeoff_limit = 6000;
+  Bench bench(s, ~uint64_t{0});
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 0, 16)});
+  bench.run(300);
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::off, 16, 0)});
+  bench.run(12000);
+  expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 0 && bench.adapter.counters().get("EGR:0202") == 1,
+              "backstop: the 16 cells of a lost return are written off");
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 16, 16)});
+  bench.run(300);
+  bench.receive(5, 1, {bcf::make_return(2, 3, 2, 18), bcf::make_status(2, 3, bcf::Status::off, 32, 0)});
+  bench.run(10);
+  expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 14,
+              "backstop: the next return takes only its own 2 cells, outstanding " +
+                  std::to_string(bench.adapter.flow_outstanding(5, 2, 3)));
+  bench.receive(5, 1, {bcf::make_return(2, 3, 3, 21)});
+  bench.run(10);
+  expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 11, "backstop: the distance applies again after that");
+}
+
 // A slow flow whose grant equals its backlog turns off once its outstanding falls to 0, with no off message
 void test_covered_slow() {
   bcf::Settings s;
@@ -1128,6 +1153,7 @@ int main(int argc, char** argv) {
     test_set_aside_returned();
     test_return_totals();
     test_covered_slow();
+    test_return_after_backstop();
     test_return_repeat();
     test_grant_bucket();
     test_spray_wait();

@@ -168,6 +168,7 @@ class Run {
   uint32_t sending_mask_ = 0xFFF;
   uint64_t mask_violations_ = 0;
   uint64_t grants_checked_ = 0;
+  std::array<uint64_t, 3> dut_returns_{};
   uint64_t grants_too_big_ = 0;
 
   // Nodes still holding data after the drain, and the control messages the remote adapters dropped unsent
@@ -735,6 +736,16 @@ void Run::watch_sent(const bcf::Cell& cell) {
   const TrafficKind kind = options_.traffic.kind;
   if (kind == TrafficKind::boundary) watch_cell(cell);
   bcf::CellHeader h = bcf::read_header(cell);
+  if (h.kind == bcf::CellKind::control && h.src == dut_node_) {
+    for (int m = 0; m < h.len / 4; ++m) {
+      uint32_t word = 0;
+      for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
+      bcf::Message message = bcf::parse_message(word);
+      if (message.kind != bcf::MsgKind::ret) continue;
+      ++dut_returns_[message.cells == 0 ? 1 : 0];
+      if (message.total == 0) ++dut_returns_[2];
+    }
+  }
   if (h.kind == bcf::CellKind::control && h.src == dut_node_ && !options_.mode_changes.empty()) {
     int limit = 0;
     for (const ModeResult& result : dut_->mode_results()) {
@@ -835,7 +846,8 @@ void Run::directed_checks() {
   for (const LinkFault& fault : directed_) {
     if (fault.kind != LinkFault::Kind::return_drop) continue;
     std::cout << "  directed: " << counters.control_dropped << " control cells lost carrying " << counters.returns_dropped
-              << " returns\n";
+              << " returns; the DUT sent " << dut_returns_[0] << " returns and " << dut_returns_[1] << " repeats, "
+              << dut_returns_[2] << " of them with total 0\n";
     if (counters.returns_dropped == 0) scoreboard_.error("the lost control cells carried no return");
     int64_t remote = 0;
     for (const bcf::Adapter& adapter : remotes_) {
