@@ -168,6 +168,7 @@ class Run {
   uint32_t sending_mask_ = 0xFFF;
   uint64_t mask_violations_ = 0;
   uint64_t grants_checked_ = 0;
+  uint64_t held_cells_ = 0;
   std::array<uint64_t, 3> dut_returns_{};
   uint64_t grants_too_big_ = 0;
 
@@ -569,6 +570,14 @@ void Run::mode_changes() {
       sending_mask_ = result.change.value;
   }
   const LinkBus& bus = from_dut_[0];
+
+  // Data cells that waited on a link through a held XOFF leave in the first cycles after it ends
+  for (const FaultSpec& fault : options_.faults) {
+    uint64_t release = origin_ + fault.cycle + kXoffHold;
+    if (fault.type != FaultType::xoff || cycle_ < release || cycle_ >= release + 500) continue;
+    if (bus.has(fault.link) && bus.word[fault.link].start && word_kind(bus.word[fault.link]) == bcf::CellKind::data)
+      ++held_cells_;
+  }
   for (int l = 0; l < bcf::kLinks; ++l) {
     if (!bus.has(l) || !bus.word[l].start || ((sending_mask_ >> l) & 1)) continue;
     bcf::CellKind kind = word_kind(bus.word[l]);
@@ -616,6 +625,13 @@ void Run::mode_checks() {
   uint64_t cells = 0;
   dut_->counter("ING:0100", &flushed);
   dut_->counter("LINK:0C0E", &cells);
+  for (const FaultSpec& fault : options_.faults) {
+    if (fault.type != FaultType::xoff) continue;
+    std::cout << "  mode changes: " << held_cells_ << " data cells left link " << fault.link
+              << " in the 500 cycles after its XOFF ended\n";
+    if (held_cells_ == 0 && cells == 0)
+      scoreboard_.error("no cell waited on link " + std::to_string(fault.link) + " through its XOFF, so the case did not happen");
+  }
   std::cout << "  mode changes: " << grouped(flushed) << " packets flushed (ING:0100), " << grouped(cells)
             << " cells flushed from link queues (LINK:0C0E), " << grouped(grants_checked_)
             << " grants checked against a new credit size\n";
