@@ -338,7 +338,7 @@ Run::Run(const Options& options, int argc, char** argv)
   for (int l = 0; l < bcf::kLinks; ++l) {
     if ((cut_at_start_ >> l) & 1) fabric_->cut(l, 0);
   }
-  sending_mask_ = options_.link_mask;
+  sending_mask_ = settings_for(dut_node_).link_mask;
   changes_issued_.assign(options_.mode_changes.size(), false);
 }
 
@@ -359,7 +359,7 @@ bcf::Settings Run::settings_for(int node) const {
   s.incarnation = (node + 1) % 4;
   s.classes8 = options_.classes == 8;
   s.credit = options_.credit_bytes == 1024 ? 0 : options_.credit_bytes == 4096 ? 2 : 1;
-  s.link_mask = options_.link_mask;
+  s.link_mask = options_.dut_link_mask && node == dut_node_ ? options_.dut_link_mask : options_.link_mask;
   s.mode = options_.mesh ? bcf::Mode::mesh : bcf::Mode::fabric;
   s.mcast_rate[options_.traffic.mcast_tc] = options_.traffic.mcast_rate;
   for (const auto& entry : traffic_.groups()) s.groups[static_cast<size_t>(entry.first)] = entry.second;
@@ -661,7 +661,9 @@ std::string Run::describe() const {
   if (options_.system > 1) out << "system of " << options_.system << " adapters, ";
   out << "dut " << dut_->name() << " at node " << dut_node_ << ", " << options_.nodes << " nodes, "
       << (options_.mesh ? "mesh" : "fabric") << " mode, links 0x"
-      << std::hex << options_.link_mask << std::dec << ", " << options_.classes << " classes, credit "
+      << std::hex << options_.link_mask << std::dec
+      << (options_.dut_link_mask ? " (DUT 0x" + hex(static_cast<int>(options_.dut_link_mask), 3) + ")" : std::string())
+      << ", " << options_.classes << " classes, credit "
       << options_.credit_bytes << " B, traffic " << options_.traffic.text << " (load " << fixed(options_.traffic.load, 2)
       << ", " << options_.traffic.min_len << " to " << options_.traffic.max_len << " B), fabric delay "
       << options_.delay_min << " to " << options_.delay_max << " cycles, seed " << options_.seed;
@@ -896,7 +898,7 @@ void Run::report_targets() {
   uint64_t from = origin_ + options_.warmup;
   uint64_t to = from + options_.cycles;
   uint32_t timeout = bcf::Settings().reorder_timeout;
-  int links_in_use = __builtin_popcount(options_.link_mask & 0xFFFu & ~static_cast<uint32_t>(cut_at_start_));
+  int links_in_use = __builtin_popcount(settings_for(dut_node_).link_mask & 0xFFFu & ~static_cast<uint32_t>(cut_at_start_));
 
   // Throughput and ingress rate, judged on the run the requirement names
   bool uniform_run = t.kind == TrafficKind::uniform && t.min_len == 64 && t.max_len == 9216 && t.load >= 0.95 &&

@@ -314,6 +314,9 @@ struct Parser {
     } else if (name == "links") {
       if (!to_unsigned(value, &number) || number == 0 || number > 0xFFF) return fail("--links takes a mask from 0x1 to 0xfff");
       out->link_mask = static_cast<uint32_t>(number);
+    } else if (name == "dut-links") {
+      if (!to_unsigned(value, &number) || number == 0 || number > 0xFFF) return fail("--dut-links takes a mask from 0x1 to 0xfff");
+      out->dut_link_mask = static_cast<uint32_t>(number);
     } else if (name == "tcs") {
       if (value != "4" && value != "8") return fail("--tcs takes 4 or 8");
       out->classes = value == "4" ? 4 : 8;
@@ -403,6 +406,7 @@ const char* usage() {
          "  --log=FILE                 packet verdicts (build/tb/SEED.log)\n"
          "  --sync-refresh=0|1         remote adapters refresh in step (0: spread over the period by node)\n"
          "  --system=1|4 --reset-at=N  four adapters of the DUT kind, node 1 reset at traffic cycle N\n"
+         "  --dut-links=MASK  the DUT's own LINK_MASK, when it differs from the remote adapters' (--links)\n"
          "  --mode-change=KIND:VALUE@N,...  a mode change of the DUT through its registers at traffic cycle N:\n"
          "      links:MASK tcs:4|8 credit:1024|2048|4096 reorder:CYCLES mode:fabric|mesh\n";
 }

@@ -92,6 +92,7 @@ struct Options {
   bool mesh = false;
   int peers = 2;
   uint32_t link_mask = 0xFFF;
+  uint32_t dut_link_mask = 0;
   int classes = 8;
   int credit_bytes = 2048;
   TrafficSpec traffic;
