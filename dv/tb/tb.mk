@@ -218,21 +218,19 @@ tb-small-128-2down tb-small-64-2down: tb-small-%-2down: $(TB_BIN)
 # The same cases on the RTL top, and mode changes in mid-traffic through the registers, which only the RTL top
 # makes: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout,
 # and mesh mode to fabric and back. In tb-mode-xoff the DUT sends on links 8 and 9 only (the remote adapters
-# on all 12), and link 8, which
-# leaves the mask, is held under XOFF from just before the request for 30,000 cycles, so its cells wait in
-# its queue and the drain must wait for them.
+# on all 12), and link 8, which leaves the mask, is held under XOFF from just before the request for 30,000
+# cycles, so its cells wait in its queue and the drain must wait for them.
 ifeq ($(TB_RTL),1)
 TB_RTL_LONG := tb-incast-remote-rtl tb-incast-dut-rtl
-TB_RTL_NEW :=
 TB_RTL_NEW_ISSUES := tb-return-loss-rtl tb-small-rtl
 TB_MODE_RTL := tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl \
 	tb-mode-mesh-rtl
 TB_MODE_RTL_ISSUES :=
-TESTS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL)) $(TB_RTL_NEW)
+TESTS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL))
 KNOWN_ISSUE_TESTS += $(TB_MODE_RTL_ISSUES) $(TB_RTL_NEW_ISSUES)
-.PHONY: $(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES) $(TB_MODE_RTL)
+.PHONY: $(TB_RTL_LONG) $(TB_RTL_NEW_ISSUES) $(TB_MODE_RTL)
 
-$(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
+$(TB_RTL_LONG) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 	$(MAKE) tb-$* TB_DUT=rtl
 
 TB_MODE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3
