@@ -571,10 +571,16 @@ void Run::mode_changes() {
   }
   const LinkBus& bus = from_dut_[0];
 
-  // Data cells that waited on a link through a held XOFF leave in the first cycles after it ends
+  // Data cells that waited through a held XOFF on a link that a change removes leave in the first cycles
+  // after it ends
+  uint32_t removed = 0;
+  for (const ModeChange& change : options_.mode_changes) {
+    if (change.kind == ModeChange::Kind::links) removed |= settings_for(dut_node_).link_mask & ~change.value;
+  }
   for (const FaultSpec& fault : options_.faults) {
     uint64_t release = origin_ + fault.cycle + kXoffHold;
-    if (fault.type != FaultType::xoff || cycle_ < release || cycle_ >= release + 500) continue;
+    if (fault.type != FaultType::xoff || !((removed >> fault.link) & 1) || cycle_ < release || cycle_ >= release + 500)
+      continue;
     if (bus.has(fault.link) && bus.word[fault.link].start && word_kind(bus.word[fault.link]) == bcf::CellKind::data)
       ++held_cells_;
   }
@@ -625,12 +631,13 @@ void Run::mode_checks() {
   uint64_t cells = 0;
   dut_->counter("ING:0100", &flushed);
   dut_->counter("LINK:0C0E", &cells);
-  for (const FaultSpec& fault : options_.faults) {
-    if (fault.type != FaultType::xoff) continue;
-    std::cout << "  mode changes: " << held_cells_ << " data cells left link " << fault.link
-              << " in the 500 cycles after its XOFF ended\n";
+  bool held = false;
+  for (const FaultSpec& fault : options_.faults) held = held || fault.type == FaultType::xoff;
+  if (held) {
+    std::cout << "  mode changes: " << held_cells_
+              << " data cells left the removed links in the 500 cycles after their XOFF ended\n";
     if (held_cells_ == 0 && cells == 0)
-      scoreboard_.error("no cell waited on link " + std::to_string(fault.link) + " through its XOFF, so the case did not happen");
+      scoreboard_.error("no cell waited through the XOFF on a link that left the mask, so the case did not happen");
   }
   std::cout << "  mode changes: " << grouped(flushed) << " packets flushed (ING:0100), " << grouped(cells)
             << " cells flushed from link queues (LINK:0C0E), " << grouped(grants_checked_)
