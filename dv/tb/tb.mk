@@ -218,8 +218,8 @@ tb-small-128-2down tb-small-64-2down: tb-small-%-2down: $(TB_BIN)
 # The same cases on the RTL top, and mode changes in mid-traffic through the registers, which only the RTL top
 # makes: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout,
 # and mesh mode to fabric and back. In tb-mode-xoff the DUT sends on links 8 and 9 only (the remote adapters
-# on all 12). Both are held under XOFF from just before the request for 30,000 cycles, so the cells of the
-# jobs in progress wait in their queues, and the drain of link 8, which leaves the mask, must wait for them.
+# on all 12) at 95% load, so both queues hold cells. Both are held under XOFF from just before the request
+# for 30,000 cycles, so their cells wait, and the drain of link 8, which leaves the mask, must wait for them.
 ifeq ($(TB_RTL),1)
 TB_RTL_LONG := tb-incast-remote-rtl tb-incast-dut-rtl
 TB_RTL_NEW_ISSUES := tb-return-loss-rtl tb-small-rtl
@@ -248,7 +248,7 @@ tb-mode-reorder-rtl: obj/bcf_tb
 	obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=reorder:1024@15000 --log=$(TB_BUILD)/$@.log
 
 tb-mode-xoff-rtl: obj/bcf_tb
-	obj/bcf_tb --dut=rtl --nodes=16 --dut-links=0x300 --traffic=uniform,load=0.2 --warmup=5000 --cycles=40000 --seed=3 \
+	obj/bcf_tb --dut=rtl --nodes=16 --dut-links=0x300 --traffic=uniform,load=0.95 --warmup=5000 --cycles=40000 --seed=3 \
 		--fault=xoff:8@14900,xoff:9@14900 --mode-change=links:0x200@15000 --log=$(TB_BUILD)/$@.log
 
 tb-mode-mesh-rtl: obj/bcf_tb

@@ -399,16 +399,18 @@ const char* usage() {
          "      group=one|all|self load=F mtc=C mrate=R mlen=MIN-MAX (mcast: the DUT sends multicast only)\n"
          "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C into=0|1 (single), repeats=N (boundary, strictidle)\n"
          "  --fault=KIND:L@X,...       faults on the links of the DUT: linkdown:L@CYCLE, crc:L@RATE, drop:L@RATE,\n"
-         "                             cutcell, gap, early, pcs, ctldrop:L@CYCLE, seqdrop:SOURCE@SEQUENCE,\n"
+         "                             cutcell, gap, early, pcs, ctldrop:L@CYCLE, retdrop:L@CYCLE (a control cell\n"
+         "                             with a return), xoff:L@CYCLE (XOFF for 30,000 cycles), seqdrop:SOURCE@SEQUENCE,\n"
          "                             isolate:NODE@CYCLE (every link of a remote node down)\n"
          "  --seed=N --cycles=N (200000) --warmup=N (20000) --drain=N (200000)\n"
          "  --nodes=N (64) --node=N (0) --delay=MIN-MAX (200-1200) --backpressure=P --fe-xoff=WORDS\n"
          "  --log=FILE                 packet verdicts (build/tb/SEED.log)\n"
          "  --sync-refresh=0|1         remote adapters refresh in step (0: spread over the period by node)\n"
          "  --system=1|4 --reset-at=N  four adapters of the DUT kind, node 1 reset at traffic cycle N\n"
-         "  --dut-links=MASK  the DUT's own LINK_MASK, when it differs from the remote adapters' (--links)\n"
-         "  --mode-change=KIND:VALUE@N,...  a mode change of the DUT through its registers at traffic cycle N:\n"
-         "      links:MASK tcs:4|8 credit:1024|2048|4096 reorder:CYCLES mode:fabric|mesh\n";
+         "  --dut-links=MASK           the DUT's own link mask, when it differs from --links\n"
+         "  --mode-change=KIND:VALUE@N,...\n"
+         "      a mode change of the DUT through its registers at traffic cycle N (RTL top; the model DUT takes\n"
+         "      reorder: only): links:MASK tcs:4|8 credit:1024|2048|4096 reorder:CYCLES mode:fabric|mesh\n";
 }
 
 bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std::string* message, bool* help) {
