@@ -2,7 +2,10 @@ rtl/ing/bcf_ing_pkg.sv
 rtl/ing/bcf_ing_seg.sv
 rtl/ing/bcf_ing_ptr.sv
 rtl/ing/bcf_ing_row_queue.sv
+rtl/ing/bcf_ing_slots.sv
 rtl/ing/bcf_ing_deq.sv
+rtl/ing/bcf_ing_flush.sv
+rtl/ing/bcf_ing_adm.sv
 rtl/ing/bcf_ing_buf.sv
 rtl/ing/bcf_ing_pick.sv
 rtl/ing/bcf_ing_issue.sv

@@ -1615,7 +1615,7 @@ module tb_ing_buf;
   int flush_dones = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_buf.answer_valid && u_buf.answer.busy) flush_busy_answers++;
+    if (rst_n && u_buf.u_flush.answer_valid && u_buf.u_flush.answer.busy) flush_busy_answers++;
     if (rst_n && flush_done) flush_dones++;
   end
 
@@ -1875,7 +1875,7 @@ module tb_ing_buf;
 
   always @(posedge clk) begin
     if (!rst_n || s_axis_tvalid && s_axis_tready || row_valid && row_ready || enq_valid
-        || job_valid && job_ready || u_buf.flush_issue || u_buf.free_valid
+        || job_valid && job_ready || u_buf.u_flush.flush_issue || u_buf.free_valid
         || expect_enq.size() == 0 && issued.size() == 0 && tx_list.size() == 0) begin
       last_progress = cycle;
     end else if (cycle - last_progress > STALL_LIMIT) begin

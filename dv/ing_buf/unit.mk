@@ -1,7 +1,8 @@
 # bcf_ing_buf unit test, driven through bcf_ing_seg, at the layout and at the full size
 ING_BUF_BUILD := build/ing_buf
 ING_BUF_RTL := rtl/ing/bcf_ing_pkg.sv rtl/ing/bcf_ing_seg.sv rtl/ing/bcf_ing_ptr.sv \
-  rtl/ing/bcf_ing_row_queue.sv rtl/ing/bcf_ing_deq.sv rtl/ing/bcf_ing_buf.sv
+  rtl/ing/bcf_ing_row_queue.sv rtl/ing/bcf_ing_slots.sv rtl/ing/bcf_ing_deq.sv \
+  rtl/ing/bcf_ing_flush.sv rtl/ing/bcf_ing_adm.sv rtl/ing/bcf_ing_buf.sv
 ING_BUF_DEPS := rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(ING_BUF_RTL) dv/ing_buf/tb_ing_buf.sv
 
 .PHONY: test-ing_buf

@@ -84,11 +84,6 @@ module bcf_ing_buf
   localparam int unsigned OPEN_DEPTH = 4;
   localparam int unsigned OPEN_COUNT_W = $clog2(OPEN_DEPTH + 1);
   localparam logic [QINDEX_W-1:0] DISCARD_INDEX = QINDEX_W'(CFG.voqs + CFG.classes);
-  localparam int unsigned UNIT_W = VOQ_W - CLASS_W;
-  localparam int unsigned UNITS = CFG.voqs / CFG.classes;
-  localparam int unsigned INFLIGHT_W = 4;
-  localparam int unsigned LIST_DEPTH = 4;
-  localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
 
   if (BUFFERS % BUF_BANKS != 0 || BUFFERS > (1 << BUF_W)) begin : g_bad_buffers
     $error("bcf_ing_buf: %0d buffers do not fit four banks of %0d-bit numbers", BUFFERS, BUF_W);
@@ -484,208 +479,34 @@ module bcf_ing_buf
   end
 
   // Mode-change flush
-  // We wait until no admitted packet of the flushed classes is still on its way in, then send one
-  // marking op a cycle through the pointer banks, over the VOQs of those classes and then their
-  // multicast queues. A marking op empties a queue, counts its packets and parks its chain in the
-  // row. A row that a pick holds open is passed over, and the pass is run again, up to
-  // MARK_PASSES times, so that a pick stalled for good cannot hold up the mode change. After
-  // flush_done a taking pass hands the parked chains to the dequeue engine as it has room, so
-  // the frees never hold up the change either. Answers come back two cycles after the op.
-  typedef enum logic [2:0] {
-    FLUSH_IDLE,
-    FLUSH_SETTLE,
-    FLUSH_MARK,
-    FLUSH_MARK_END,
-    FLUSH_TAKE,
-    FLUSH_TAKE_END
-  } flush_state_e;
+  logic                              list_valid;
+  logic                              list_ready;
+  bcf_ing_flush_list_t               list_head;
+  logic                [       31:0] flushed_packets;
+  logic                [CLASSES-1:0] inflight_any;
 
-  localparam int unsigned MARK_PASSES = 3;
-
-  flush_state_e                           flush_state;
-  logic                [     CLASSES-1:0] flush_classes;
-  logic                [      UNIT_W-1:0] flush_unit;
-  logic                [     CLASS_W-1:0] flush_tc;
-  logic                                   flush_mcast;
-  logic                                   flush_retry;
-  logic                [             1:0] flush_passes;
-  logic                [             1:0] flush_quiet;
-  logic                [    QINDEX_W-1:0] flush_index;
-  logic                [  PTR_BANK_W-1:0] flush_bank;
-  logic                                   flush_walking;
-  logic                                   flush_issue;
-  logic                                   flush_last;
-  logic                [             1:0] flush_pending;
-  logic                [     CLASS_W-1:0] flush_pending_tc[2];
-  logic                [     CLASS_W-1:0] flush_first_tc;
-  logic                [     CLASS_W-1:0] flush_next_tc;
-  logic                                   flush_tc_wraps;
-  logic                [     CLASSES-1:0] inflight_any;
-  logic                                   answer_valid;
-  bcf_ing_flushed_t                       answer;
-  logic                                   list_valid;
-  logic                                   list_ready;
-  logic                                   list_in_ready;
-  bcf_ing_flush_list_t                    list_head;
-  logic                [LIST_COUNT_W-1:0] list_count;
-  logic                                   list_room;
-  logic                [            31:0] flushed_packets;
-
-  // Next class of the mask above the current one, or the lowest one when none is above
-  always_comb begin
-    flush_first_tc = '0;
-    flush_next_tc  = '0;
-    flush_tc_wraps = 1'b1;
-    for (int tc = CLASSES - 1; tc >= 0; tc--) begin
-      if (flush_classes[tc]) begin
-        flush_first_tc = CLASS_W'(tc);
-        if (CLASS_W'(tc) > flush_tc) begin
-          flush_next_tc  = CLASS_W'(tc);
-          flush_tc_wraps = 1'b0;
-        end
-      end
-    end
-    if (flush_tc_wraps) begin
-      flush_next_tc = flush_first_tc;
-    end
-  end
-
-  assign flush_index = flush_mcast ? QINDEX_W'(CFG.voqs) + QINDEX_W'(flush_tc)
-                                   : QINDEX_W'({flush_unit, flush_tc});
-  assign flush_bank = ptr_bank(flush_index);
-  assign flush_op_row = ptr_row(flush_index);
-  assign list_room = 32'(list_count) + 32'(flush_pending[0]) + 32'(flush_pending[1]) < LIST_DEPTH;
-  assign flush_walking = flush_state == FLUSH_MARK || flush_state == FLUSH_TAKE && list_room;
-  assign flush_issue = flush_walking && flush_op_ready[flush_bank];
-  assign flush_last = flush_mcast && flush_tc_wraps;
-  assign flush_ready = flush_state == FLUSH_IDLE;
-  assign flush_op_take = flush_state == FLUSH_TAKE;
-
-  always_comb begin
-    flush_op_valid = '0;
-    flush_op_valid[flush_bank] = flush_issue;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_state   <= FLUSH_IDLE;
-      flush_classes <= '0;
-      flush_unit    <= '0;
-      flush_tc      <= '0;
-      flush_mcast   <= 1'b0;
-      flush_retry   <= 1'b0;
-      flush_passes  <= '0;
-      flush_quiet   <= '0;
-      flush_pending <= '0;
-      flush_done    <= 1'b0;
-    end else begin
-      flush_pending <= {flush_pending[0], flush_issue};
-      flush_done    <= 1'b0;
-      if (answer_valid && answer.busy) begin
-        flush_retry <= 1'b1;
-      end
-      if (flush_issue) begin
-        flush_tc <= flush_next_tc;
-        if (flush_tc_wraps && 32'(flush_unit) == UNITS - 1) begin
-          flush_mcast <= 1'b1;
-        end else if (flush_tc_wraps && !flush_mcast) begin
-          flush_unit <= flush_unit + 1'b1;
-        end
-      end
-      unique case (flush_state)
-        FLUSH_IDLE: begin
-          if (flush_valid) begin
-            flush_state   <= FLUSH_SETTLE;
-            flush_classes <= flush.classes;
-            flush_quiet   <= '0;
-            flush_passes  <= '0;
-          end
-        end
-        FLUSH_SETTLE: begin
-          flush_unit  <= '0;
-          flush_tc    <= flush_first_tc;
-          flush_mcast <= 1'b0;
-          flush_retry <= 1'b0;
-          if ((inflight_any & flush_classes) != '0) begin
-            flush_quiet <= '0;
-          end else if (flush_quiet != '1) begin
-            flush_quiet <= flush_quiet + 1'b1;
-          end else if (flush_classes == '0) begin
-            flush_state <= FLUSH_IDLE;
-            flush_done  <= 1'b1;
-          end else begin
-            flush_state <= FLUSH_MARK;
-          end
-        end
-        FLUSH_MARK: begin
-          if (flush_issue && flush_last) begin
-            flush_state  <= FLUSH_MARK_END;
-            flush_passes <= flush_passes + 1'b1;
-          end
-        end
-        FLUSH_MARK_END: begin
-          if (flush_pending == '0) begin
-            flush_state <= flush_retry && 32'(flush_passes) < MARK_PASSES ? FLUSH_MARK : FLUSH_TAKE;
-            flush_done <= !(flush_retry && 32'(flush_passes) < MARK_PASSES);
-            flush_unit <= '0;
-            flush_tc <= flush_first_tc;
-            flush_mcast <= 1'b0;
-            flush_retry <= 1'b0;
-          end
-        end
-        FLUSH_TAKE: begin
-          if (flush_issue && flush_last) begin
-            flush_state <= FLUSH_TAKE_END;
-          end
-        end
-        default: begin
-          if (flush_pending == '0) begin
-            flush_state <= FLUSH_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    flush_pending_tc[0] <= flush_tc;
-    flush_pending_tc[1] <= flush_pending_tc[0];
-  end
-
-  // One answer at most per cycle, since one op issues per cycle at a fixed latency
-  always_comb begin
-    answer_valid = |flushed_valid;
-    answer = '0;
-    for (int unsigned bank = 0; bank < PTR_BANKS; bank++) begin
-      if (flushed_valid[bank]) begin
-        answer = flushed[bank];
-      end
-    end
-  end
-
-  bcf_fifo #(
-      .data_t(bcf_ing_flush_list_t),
-      .DEPTH (LIST_DEPTH)
-  ) u_lists (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (answer_valid && answer.listed),
-      .in_ready   (list_in_ready),
-      .in         ('{tc: flush_pending_tc[1], head: answer.head, tail: answer.tail}),
-      .out_valid  (list_valid),
-      .out_ready  (list_ready),
-      .out        (list_head),
-      .count      (list_count),
-      .almost_full()
+  bcf_ing_flush #(
+      .CFG    (CFG),
+      .flush_t(flush_t)
+  ) u_flush (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush_valid      (flush_valid),
+      .flush_ready      (flush_ready),
+      .flush            (flush),
+      .flush_done       (flush_done),
+      .inflight_any     (inflight_any),
+      .op_valid         (flush_op_valid),
+      .op_ready         (flush_op_ready),
+      .op_row           (flush_op_row),
+      .op_take          (flush_op_take),
+      .answer_valid_bank(flushed_valid),
+      .answer_bank      (flushed),
+      .list_valid       (list_valid),
+      .list_ready       (list_ready),
+      .list_head        (list_head),
+      .flushed_packets  (flushed_packets)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flushed_packets <= '0;
-    end else if (answer_valid && answer.taken) begin
-      flushed_packets <= flushed_packets + 32'(answer.packets);
-    end
-  end
 
   // Dequeue engine
   logic job_taken;
@@ -770,93 +591,43 @@ module bcf_ing_buf
     end
   end
 
-  // Admission answers in two cycles. The shared count lags the class counts by two cycles, a few
-  // buffers that the thresholds leave room for along with the packets in flight.
-  logic     [CLASSES-1:0][COUNT_W-1:0] class_excess;
-  logic     [COUNT_W-1:0]              shared_used;
-  logic                                adm_check;
-  adm_req_t                            adm_held;
-  logic                                cap_hit;
-  logic                                guaranteed_ok;
-  logic                                shared_ok;
-  logic                                mcast_refused;
-  logic                                admit_now;
+  // Admission
+  logic refused;
+  logic refused_cap;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      class_excess <= '0;
-      shared_used  <= '0;
-    end else begin
-      for (int unsigned tc = 0; tc < CLASSES; tc++) begin
-        class_excess[tc] <= class_used[tc] > COUNT_W'(csr.guaranteed[tc])
-                          ? class_used[tc] - COUNT_W'(csr.guaranteed[tc]) : '0;
-      end
-      shared_used <= class_excess[0] + class_excess[1] + class_excess[2] + class_excess[3]
-                   + class_excess[4] + class_excess[5] + class_excess[6] + class_excess[7];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adm_check     <= 1'b0;
-      adm_rsp_valid <= 1'b0;
-    end else begin
-      adm_check     <= adm_req_valid;
-      adm_rsp_valid <= adm_check;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    adm_held      <= adm_req;
-    adm_rsp       <= '0;
-    adm_rsp.admit <= admit_now;
-  end
-
-  assign adm_index = queue_index(adm_held.queue, QINDEX_W'(CFG.voqs));
-  assign cap_hit = cap_flag[ptr_bank(adm_index)];
-  assign guaranteed_ok = class_used[adm_held.tc] < COUNT_W'(csr.guaranteed[adm_held.tc]);
-  assign shared_ok = shared_used < COUNT_W'(csr.shared_threshold[adm_held.tc][adm_held.dp]);
-  assign mcast_refused = adm_held.queue[VOQ_W] && mcast_full[adm_held.tc];
-  assign admit_now = !cap_hit && (guaranteed_ok || shared_ok) && !mcast_refused;
-
-  // Admitted packets of each class until their last beat, so that a flush or a drain does not
-  // miss a packet on its way in
-  logic [CLASSES-1:0][INFLIGHT_W-1:0] inflight;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight      <= '0;
-      classes_empty <= '0;
-    end else begin
-      for (int unsigned tc = 0; tc < CLASSES; tc++) begin
-        inflight[tc] <= inflight[tc] + INFLIGHT_W'(adm_check && admit_now && adm_held.tc == CLASS_W'(tc))
-                      - INFLIGHT_W'(beat_valid && beat.last && beat.tc == CLASS_W'(tc));
-        classes_empty[tc] <= class_used[tc] == '0 && inflight[tc] == '0;
-      end
-    end
-  end
-
-  for (genvar tc = 0; tc < CLASSES; tc++) begin : g_inflight
-    assign inflight_any[tc] = inflight[tc] != '0;
-
-`ifndef SYNTHESIS
-    inflight_never_wraps :
-    assert property (@(posedge clk) disable iff (!rst_n) inflight[tc] != '1);
-`endif
-  end
+  bcf_ing_adm #(
+      .CFG      (CFG),
+      .adm_req_t(adm_req_t),
+      .adm_rsp_t(adm_rsp_t)
+  ) u_adm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr            (csr),
+      .adm_req_valid  (adm_req_valid),
+      .adm_req        (adm_req),
+      .adm_rsp_valid  (adm_rsp_valid),
+      .adm_rsp        (adm_rsp),
+      .class_used     (class_used),
+      .mcast_full     (mcast_full),
+      .cap_index      (adm_index),
+      .cap_flag       (cap_flag),
+      .last_beat_valid(beat_valid && beat.last),
+      .last_beat_tc   (beat.tc),
+      .refused        (refused),
+      .refused_cap    (refused_cap),
+      .inflight_any   (inflight_any),
+      .classes_empty  (classes_empty)
+  );
 
   // Counters and table port
   logic [COUNTERS-1:0][ 1:0] increment;
   logic [COUNTERS-1:0][31:0] counter;
-  logic                      refused;
-
-  assign refused = adm_check && !admit_now;
 
   always_comb begin
     increment = '0;
     increment[COUNT_ENQUEUED] = 2'(enq_valid);
-    increment[COUNT_REFUSED] = 2'(adm_check && !cap_hit && !admit_now);
-    increment[COUNT_REFUSED_CAP] = 2'(adm_check && cap_hit);
+    increment[COUNT_REFUSED] = 2'(refused && !refused_cap);
+    increment[COUNT_REFUSED_CAP] = 2'(refused_cap);
     increment[COUNT_CUT] = 2'(beat_valid && beat.last && !beat.abort && (pkt_cut || cut_now));
     increment[COUNT_ROWS_READ] = 2'(read_valid);
     increment[COUNT_DISCARD_FREED] = 2'(free_valid && free.discard)
@@ -936,20 +707,8 @@ module bcf_ing_buf
   unicast_queue_exists :
   assert property (@(posedge clk) disable iff (!rst_n)
     beat_valid && !beat.queue[VOQ_W] |-> 32'(beat.queue) < CFG.voqs);
-  last_beat_was_admitted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    beat_valid && beat.last |-> inflight[beat.tc] != '0);
-  flush_lists_fit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    answer_valid && answer.listed |-> list_in_ready);
-  one_flush_answer_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(flushed_valid));
-  flush_request_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_valid && !flush_ready |=> flush_valid);
-  admission_answers_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_req_valid |-> ##ADM_LATENCY adm_rsp_valid);
   no_enq_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !enq_valid && !adm_rsp_valid);
+  assert property (@(posedge clk) !rst_n |-> !enq_valid);
 `endif
 
 endmodule

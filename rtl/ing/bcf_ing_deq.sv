@@ -71,38 +71,13 @@ module bcf_ing_deq
     output logic job_taken
 );
 
-  localparam int unsigned JOBS = 1 << TAG_W;
-  localparam int unsigned JOB_COUNT_W = TAG_W + 1;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned CLOSES = 1 << TAG_W;
   localparam int unsigned CLOSE_W = TAG_W;
   localparam int unsigned CLOSE_SLOT_COUNT_W = CLOSE_W + 1;
-  localparam int unsigned STARVE_W = 8;
-  localparam int unsigned LIST_STARVE_W = 4;
   localparam logic [QINDEX_W-1:0] DISCARD_INDEX = QINDEX_W'(CFG.voqs + CFG.classes);
-  localparam logic [PTR_BANK_W-1:0] DISCARD_BANK = ptr_bank(DISCARD_INDEX);
   localparam logic [QINDEX_W-1:0] COPY_TAG_INDEX = DISCARD_INDEX + 1'b1;
-
-  typedef struct packed {
-    logic [QUEUE_W-1:0]  queue_number;
-    logic [QINDEX_W-1:0] index;
-    logic [BUDGET_W-1:0] budget;
-    logic                none;
-    logic                first;
-    logic                last;
-    logic                discard;
-    logic                flush;
-    logic                mcast;
-    logic                keep;
-    logic                kept_head;
-    logic                parity;
-    logic                opened;
-    logic                empty;
-    bcf_ing_head_t       head;
-    logic [BUF_W-1:0]    tail;
-    logic                moved;
-  } slot_t;
 
   typedef struct packed {
     logic [ROW_BYTES_W-1:0] bytes;
@@ -124,237 +99,48 @@ module bcf_ing_deq
     SEL_SKIP = 3'd4
   } sel_e;
 
-  logic live;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live <= 1'b0;
-    end else begin
-      live <= 1'b1;
-    end
-  end
-
   // Job slots
-  slot_t [       JOBS-1:0] slots;
-  logic  [      TAG_W-1:0] slot_head;
-  logic  [      TAG_W-1:0] slot_tail;
-  logic  [JOB_COUNT_W-1:0] slot_count;
-  slot_t                   next_job;
-  logic                    next_valid;
-  logic                    in_pick;
-  logic                    discard_queued;
-  logic  [   STARVE_W-1:0] starve;
-  logic                    discard_want;
-  logic                    inject_discard;
-  logic                    inject_list;
-  logic                    inject;
-  logic                    accept;
-  logic                    pop;
-  logic  [   QINDEX_W-1:0] accept_index;
-  logic  [ PTR_BANK_W-1:0] accept_bank;
-  logic                    accept_none;
-  logic                    accept_open;
-  logic                    mcast_take;
-  logic                    mcast_turn;
-  logic                    mcast_parity;
-  logic  [JOB_COUNT_W-1:0] mcast_frees;
-  logic                    close_now;
-  logic                    walk_mcast;
-  logic  [   QINDEX_W-1:0] mcast_index;
-  logic  [ PTR_BANK_W-1:0] mcast_bank;
-  logic                    discard_done;
-  logic  [    QUEUE_W-1:0] pick_queue;
+  logic          next_valid;
+  bcf_ing_slot_t next_job;
+  logic          pop;
+  logic          discard_done;
+  logic          close_now;
+  logic          walk_mcast;
+  logic          in_pick;
 
-  assign next_job = slots[slot_head];
-  assign next_valid = slot_count != '0;
+  bcf_ing_slots #(
+      .CFG        (CFG),
+      .job_t      (job_t),
+      .mcast_job_t(mcast_job_t)
+  ) u_slots (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job             (job),
+      .mcast_job_valid (mcast_job_valid),
+      .mcast_job_ready (mcast_job_ready),
+      .mcast_job       (mcast_job),
+      .discard_waiting (discard_waiting),
+      .flush_list_valid(flush_list_valid),
+      .flush_list_ready(flush_list_ready),
+      .flush_list      (flush_list),
+      .open_valid      (open_valid),
+      .open_op         (open_op),
+      .open_room       (open_room),
+      .opened_valid    (opened_valid),
+      .opened          (opened),
+      .enq_seen_valid  (enq_seen_valid),
+      .enq_seen        (enq_seen),
+      .next_valid      (next_valid),
+      .next_job        (next_job),
+      .pop             (pop),
+      .discard_done    (discard_done),
+      .mcast_closed    (close_now && walk_mcast),
+      .in_pick         (in_pick),
+      .job_taken       (job_taken)
+  );
 
-  assign accept_index = queue_index(job.queue, QINDEX_W'(CFG.voqs));
-  assign accept_bank = ptr_bank(accept_index);
-  assign accept_none = job.cells == '0;
-  assign accept_open = !in_pick && !accept_none;
-
-  // Background walks go between picks, at once when no job waits, else after a starve count
-  assign discard_want = discard_waiting && !discard_queued;
-  assign inject_discard = live && discard_want && !in_pick && 32'(slot_count) < JOBS
-                        && open_room[DISCARD_BANK] && (!job_valid || &starve);
-  assign inject_list = live && flush_list_valid && !inject_discard && !in_pick
-                     && 32'(slot_count) < JOBS && (!job_valid || &starve[LIST_STARVE_W-1:0]);
-  assign inject = inject_discard || inject_list;
-  assign flush_list_ready = inject_list;
-
-  // A multicast job goes between unicast picks, taking turns with new picks when both wait. The
-  // first job of a packet opens its queue only once the job that freed the packet before it has
-  // sent its close, so that the open finds the new head.
-  assign mcast_index = QINDEX_W'(CFG.voqs) + QINDEX_W'(mcast_job.tc);
-  assign mcast_bank = ptr_bank(mcast_index);
-  assign mcast_take = live && mcast_job_valid && !inject && !in_pick && 32'(slot_count) < JOBS
-                    && (!mcast_job.first || open_room[mcast_bank] && mcast_frees == '0)
-                    && (!job_valid || mcast_turn);
-  assign mcast_job_ready = mcast_take;
-  assign job_ready = live && !inject && !mcast_take && 32'(slot_count) < JOBS
-                   && (!accept_open || open_room[accept_bank]);
-  assign accept = job_valid && job_ready;
-  assign job_taken = accept;
-
-  always_comb begin
-    open_valid  = '0;
-    open_op.tag = slot_tail;
-    open_op.row = ptr_row(accept_index);
-    if (inject_discard) begin
-      open_valid[DISCARD_BANK] = 1'b1;
-      open_op.row = ptr_row(DISCARD_INDEX);
-    end else if (mcast_take && mcast_job.first) begin
-      open_valid[mcast_bank] = 1'b1;
-      open_op.row = ptr_row(mcast_index);
-    end else if (accept && accept_open) begin
-      open_valid[accept_bank] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_tail      <= '0;
-      slot_head      <= '0;
-      slot_count     <= '0;
-      in_pick        <= 1'b0;
-      mcast_turn     <= 1'b0;
-      mcast_parity   <= 1'b0;
-      mcast_frees    <= '0;
-      pick_queue     <= '0;
-      discard_queued <= 1'b0;
-      starve         <= '0;
-    end else begin
-      if (accept || inject || mcast_take) begin
-        slot_tail <= slot_tail + 1'b1;
-      end
-      if (pop) begin
-        slot_head <= slot_head + 1'b1;
-      end
-      slot_count <= slot_count + JOB_COUNT_W'(accept || inject || mcast_take) - JOB_COUNT_W'(pop);
-      if (mcast_take) begin
-        mcast_parity <= !mcast_parity;
-      end
-      mcast_frees <= mcast_frees + JOB_COUNT_W'(mcast_take && mcast_job.free)
-                   - JOB_COUNT_W'(close_now && walk_mcast);
-      if (mcast_take) begin
-        mcast_turn <= 1'b0;
-      end else if (accept && !in_pick) begin
-        mcast_turn <= 1'b1;
-      end
-      if (accept) begin
-        in_pick    <= !job.last;
-        pick_queue <= job.queue;
-      end
-      if (inject_discard) begin
-        discard_queued <= 1'b1;
-      end else if (discard_done) begin
-        discard_queued <= 1'b0;
-      end
-      if (!(discard_want || flush_list_valid) || inject) begin
-        starve <= '0;
-      end else if (!(&starve)) begin
-        starve <= starve + 1'b1;
-      end
-    end
-  end
-
-  // Slot contents: a new job, the answer to its open, and enqueues seen after that answer
-  always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < JOBS; slot++) begin
-      if (enq_seen_valid && slots[slot].opened && slots[slot].index == enq_seen) begin
-        slots[slot].moved <= 1'b1;
-      end
-    end
-    for (int unsigned bank = 0; bank < PTR_BANKS; bank++) begin
-      if (opened_valid[bank]) begin
-        slots[opened[bank].tag].opened <= 1'b1;
-        slots[opened[bank].tag].empty  <= opened[bank].empty;
-        slots[opened[bank].tag].head   <= opened[bank].head;
-        slots[opened[bank].tag].tail   <= opened[bank].tail;
-      end
-    end
-    if (inject_discard) begin
-      slots[slot_tail] <= '{
-          queue_number: '0,
-          index: DISCARD_INDEX,
-          budget: '1,
-          none: 1'b0,
-          first: 1'b1,
-          last: 1'b1,
-          discard: 1'b1,
-          flush: 1'b0,
-          mcast: 1'b0,
-          keep: 1'b0,
-          kept_head: 1'b0,
-          parity: 1'b0,
-          opened: 1'b0,
-          empty: 1'b1,
-          head: '0,
-          tail: '0,
-          moved: 1'b0
-      };
-    end else if (inject_list) begin
-      slots[slot_tail] <= '{
-          queue_number: QUEUE_W'(flush_list.tc),
-          index: DISCARD_INDEX,
-          budget: '1,
-          none: 1'b0,
-          first: 1'b1,
-          last: 1'b1,
-          discard: 1'b1,
-          flush: 1'b1,
-          mcast: 1'b0,
-          keep: 1'b0,
-          kept_head: 1'b0,
-          parity: 1'b0,
-          opened: 1'b1,
-          empty: 1'b0,
-          head: '{buffer: flush_list.head, len: '0, dp: '0, cont: 1'b0},
-          tail: flush_list.tail,
-          moved: 1'b0
-      };
-    end else if (mcast_take) begin
-      slots[slot_tail] <= '{
-          queue_number: QUEUE_W'(MCAST_QUEUE_BASE) + QUEUE_W'(mcast_job.tc),
-          index: mcast_index,
-          budget: '1,
-          none: 1'b0,
-          first: 1'b1,
-          last: 1'b1,
-          discard: !mcast_job.send,
-          flush: 1'b0,
-          mcast: 1'b1,
-          keep: !mcast_job.free,
-          kept_head: !mcast_job.first,
-          parity: mcast_parity,
-          opened: !mcast_job.first,
-          empty: 1'b0,
-          head: '0,
-          tail: '0,
-          moved: 1'b0
-      };
-    end else if (accept) begin
-      slots[slot_tail] <= '{
-          queue_number: job.queue,
-          index: accept_index,
-          budget: BUDGET_W'(job.cells) * BUDGET_W'(PAYLOAD_MAX),
-          none: accept_none,
-          first: !in_pick,
-          last: job.last,
-          discard: 1'b0,
-          flush: 1'b0,
-          mcast: 1'b0,
-          keep: 1'b0,
-          kept_head: 1'b0,
-          parity: 1'b0,
-          opened: accept_none,
-          empty: 1'b1,
-          head: '0,
-          tail: '0,
-          moved: 1'b0
-      };
-    end
-  end
 
   // Walk of the current pick. The walk registers describe the last row chosen.
   logic                                   walk_active;
@@ -863,31 +649,14 @@ module bcf_ing_deq
 
   // Assertions
 `ifndef SYNTHESIS
-  job_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && !job_ready |=> job_valid && $stable(
-      job
-  ));
-  mcast_job_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mcast_job_valid && !mcast_job_ready |=> mcast_job_valid && $stable(
-      mcast_job
-  ));
-  no_mcast_job_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !mcast_job_ready);
-  mcast_job_between_picks :
-  assert property (@(posedge clk) disable iff (!rst_n) mcast_take |-> !in_pick && !accept);
   mcast_walk_ends_with_its_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
     sel == SEL_WALK && walk_mcast |-> cand_exists && !walk_new_packet);
   mcast_copy_starts_a_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
     sel == SEL_HEAD && next_job.mcast |-> !next_head.cont);
-  no_job_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !job_ready && !row_valid);
-  slots_never_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(slot_count) + 32'(accept || inject) <= JOBS);
+  no_row_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !row_valid);
   closes_never_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(close_slots) + 32'(close_now) <= CLOSES);
   close_queue_has_room :
@@ -896,12 +665,10 @@ module bcf_ing_deq
   flush_walk_ends_at_its_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ending || idle_end) && walk_flush |-> ending && walk_at_tail);
-  continuation_follows_pick :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept && in_pick |-> job.queue == pick_queue);
   one_pick_per_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept && accept_open |-> !(walk_active && walk_queue == job.queue && !walk_discard));
+    job_taken && !in_pick && job.cells != '0
+    |-> !(walk_active && walk_queue == job.queue && !walk_discard));
   pick_waits_for_its_walk :
   assert property (@(posedge clk) disable iff (!rst_n) next_valid && next_job.first |-> !walk_waiting);
   walk_row_is_a_job_row :

@@ -118,6 +118,27 @@ package bcf_ing_pkg;
     logic               discard;
   } bcf_ing_free_t;
 
+  // A job waiting in the dequeue engine, with the answer to its open once that has come back
+  typedef struct packed {
+    logic [QUEUE_W-1:0]  queue_number;
+    logic [QINDEX_W-1:0] index;
+    logic [BUDGET_W-1:0] budget;
+    logic                none;
+    logic                first;
+    logic                last;
+    logic                discard;
+    logic                flush;
+    logic                mcast;
+    logic                keep;
+    logic                kept_head;
+    logic                parity;
+    logic                opened;
+    logic                empty;
+    bcf_ing_head_t       head;
+    logic [BUF_W-1:0]    tail;
+    logic                moved;
+  } bcf_ing_slot_t;
+
   function automatic logic [QINDEX_W-1:0] queue_index(input logic [QUEUE_W-1:0] queue,
                                                       input logic [QINDEX_W-1:0] mcast_base);
     if (queue[VOQ_W]) begin
