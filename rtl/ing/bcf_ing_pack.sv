@@ -100,6 +100,7 @@ module bcf_ing_pack
     logic [PAYLOAD_W-1:0] first_seg;
     logic                 pick_start;
     logic                 pick_end;
+    logic                 job_last;
     logic [CELLS_W-1:0]   pick_cells;
     logic [BYTES_W-1:0]   pick_bytes;
     logic                 queue_empty;
@@ -282,6 +283,7 @@ module bcf_ing_pack
       stage1.first_seg   <= first_seg;
       stage1.pick_start  <= pick_start;
       stage1.pick_end    <= row.job_last && track_last;
+      stage1.job_last    <= row.job_last;
       stage1.pick_cells  <= pick_cells_next;
       stage1.pick_bytes  <= pick_bytes_next;
       stage1.queue_empty <= row.queue_empty;
@@ -400,33 +402,68 @@ module bcf_ing_pack
   end
 
   // Sequence numbers per destination and cell counts per pick
+  // A job keeps the destination incarnation and the sequence numbers it started with. A restart of
+  // its destination seen while its rows are still coming is held until its last row, and only then
+  // are the destination's sequence numbers set back to 0, so the rest of the job goes to the old
+  // incarnation and is dropped there.
   logic [   NODES-1:0][SEQ_W-1:0] seq;
   logic [  NODE_W-1:0]            dst;
   logic [   SEQ_W-1:0]            seq_first;
   logic [VCOUNT_W-1:0]            vcount_run;
   logic [VCOUNT_W-1:0]            vcount_first;
   logic [         1:0]            stage3_cells;
+  logic                           job_running;
+  logic [  NODE_W-1:0]            job_node;
+  logic [   INC_W-1:0]            job_inc;
+  logic                           job_restarted;
+  logic                           job_first;
+  logic                           row_restart;
+  logic                           restart_held;
+  logic [   INC_W-1:0]            dst_inc;
 
   assign dst = stage3.voq[VOQ_W-1-:NODE_W];
-  assign seq_first = restart_q_valid && restart_q_node == dst ? '0 : seq[dst];
+  assign job_first = !job_running;
+  assign row_restart = restart_q_valid && restart_q_node == dst;
+  assign restart_held = !job_first && (job_restarted || row_restart);
+  assign seq_first = job_first && row_restart ? '0 : seq[dst];
+  assign dst_inc = job_first ? peer_inc_q[dst] : job_inc;
   assign vcount_first = stage3.pick_start ? stage3_vcount : vcount_run;
   assign stage3_cells = 2'(stage3.emit_first) + 2'(stage3.emit_second);
   assign vcount_end = vcount_first + VCOUNT_W'(stage3_cells);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq        <= '0;
-      vcount_run <= '0;
+      seq           <= '0;
+      vcount_run    <= '0;
+      job_running   <= 1'b0;
+      job_node      <= '0;
+      job_inc       <= '0;
+      job_restarted <= 1'b0;
     end else begin
       for (int peer = 0; peer < NODES; peer++) begin
-        if (stage3_valid && stage3_cells != '0 && dst == NODE_W'(peer)) begin
-          seq[peer] <= seq_first + SEQ_W'(stage3_cells);
-        end else if (restart_q_valid && restart_q_node == NODE_W'(peer)) begin
+        if (stage3_valid && dst == NODE_W'(peer)) begin
+          if (stage3.job_last && restart_held) begin
+            seq[peer] <= '0;
+          end else if (stage3_cells != '0) begin
+            seq[peer] <= seq_first + SEQ_W'(stage3_cells);
+          end else if (row_restart && job_first) begin
+            seq[peer] <= '0;
+          end
+        end else if (restart_q_valid && restart_q_node == NODE_W'(peer)
+                     && !(job_running && job_node == NODE_W'(peer))) begin
           seq[peer] <= '0;
         end
       end
       if (stage3_valid) begin
-        vcount_run <= vcount_end;
+        vcount_run    <= vcount_end;
+        job_running   <= !stage3.job_last;
+        job_restarted <= !stage3.job_last && restart_held;
+        if (job_first) begin
+          job_node <= dst;
+          job_inc  <= peer_inc_q[dst];
+        end
+      end else if (restart_q_valid && job_running && restart_q_node == job_node) begin
+        job_restarted <= 1'b1;
       end
     end
   end
@@ -447,7 +484,7 @@ module bcf_ing_pack
     header_first.src        = node;
     header_first.dst        = dst;
     header_first.src_inc    = incarnation;
-    header_first.dst_inc    = peer_inc_q[dst];
+    header_first.dst_inc    = dst_inc;
     header_first.seq        = seq_first;
     header_first.port       = stage3.voq[LOCAL_VOQ_W-1-:PORT_W];
     header_first.tc         = stage3.voq[CLASS_W-1:0];
@@ -625,6 +662,8 @@ module bcf_ing_pack
   assert property (@(posedge clk) disable iff (!rst_n) cell_waiting |=> $stable(data_cell));
   out_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) (out_in_valid & ~out_in_ready) == '0);
+  job_keeps_its_node :
+  assert property (@(posedge clk) disable iff (!rst_n) stage3_valid && !job_first |-> dst == job_node);
   commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(committed) <= COMMIT_LIMIT);
   no_rows_while_sweeping :
