@@ -50,16 +50,14 @@ module bcf_regs
     input  logic   [  LINKS-1:0] tx_queues_empty,
     output logic   [CLASSES-1:0] mode_closed,
     output logic   [CLASSES-1:0] flush_classes,
+    output flush_t               flush,
     output logic                 voq_flush_valid,
     input  logic                 voq_flush_ready,
-    output flush_t               voq_flush,
     input  logic                 voq_flush_done,
     output logic                 mcast_flush_valid,
-    output flush_t               mcast_flush,
     input  logic                 mcast_flush_done,
     output logic                 buf_flush_valid,
     input  logic                 buf_flush_ready,
-    output flush_t               buf_flush,
     input  logic                 buf_flush_done,
     output logic   [  LINKS-1:0] link_flush
 );
@@ -497,11 +495,9 @@ module bcf_regs
   assign mode_closed = mode_busy ? drain_classes : '0;
   assign flush_classes = seq_state inside {SEQ_FLUSH, SEQ_FLUSH_WAIT, SEQ_FLUSH_BUF, SEQ_FLUSH_BUF_WAIT}
       ? drain_classes : '0;
+  assign flush.classes = drain_classes;
   assign voq_flush_valid = seq_state == SEQ_FLUSH;
-  assign voq_flush.classes = drain_classes;
-  assign mcast_flush.classes = drain_classes;
   assign buf_flush_valid = seq_state == SEQ_FLUSH_BUF;
-  assign buf_flush.classes = drain_classes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -259,16 +259,14 @@ module bcf_top
   logic           [CLASSES-1:0] mode_closed;
   logic           [CLASSES-1:0] flush_classes;
   logic           [CLASSES-1:0] classes_empty;
+  bcf_voq_flush_t               flush;
   logic                         voq_flush_valid;
   logic                         voq_flush_ready;
-  bcf_voq_flush_t               voq_flush;
   logic                         voq_flush_done;
   logic                         mcast_flush_valid;
-  bcf_voq_flush_t               mcast_flush;
   logic                         mcast_flush_done;
   logic                         buf_flush_valid;
   logic                         buf_flush_ready;
-  bcf_voq_flush_t               buf_flush;
   logic                         buf_flush_done;
   logic           [  LINKS-1:0] link_flush;
   logic                         regs_irq;
@@ -312,16 +310,14 @@ module bcf_top
       .tx_queues_empty  (~(link_tx_data_valid | link_tx_ctl_valid)),
       .mode_closed      (mode_closed),
       .flush_classes    (flush_classes),
+      .flush            (flush),
       .voq_flush_valid  (voq_flush_valid),
       .voq_flush_ready  (voq_flush_ready),
-      .voq_flush        (voq_flush),
       .voq_flush_done   (voq_flush_done),
       .mcast_flush_valid(mcast_flush_valid),
-      .mcast_flush      (mcast_flush),
       .mcast_flush_done (mcast_flush_done),
       .buf_flush_valid  (buf_flush_valid),
       .buf_flush_ready  (buf_flush_ready),
-      .buf_flush        (buf_flush),
       .buf_flush_done   (buf_flush_done),
       .link_flush       (link_flush)
   );
@@ -392,7 +388,7 @@ module bcf_top
       .cut_valid      (cut_valid),
       .flush_valid    (buf_flush_valid),
       .flush_ready    (buf_flush_ready),
-      .flush          (buf_flush),
+      .flush          (flush),
       .flush_done     (buf_flush_done),
       .classes_empty  (classes_empty),
       .tbl_req_valid  (tbl_req_valid),
@@ -429,7 +425,7 @@ module bcf_top
       .peer_known        (peer_known),
       .flush_valid       (voq_flush_valid),
       .flush_ready       (voq_flush_ready),
-      .flush             (voq_flush),
+      .flush             (flush),
       .flush_done        (voq_flush_done),
       .elig_valid        (elig_valid),
       .elig_ready        (elig_ready),
@@ -461,7 +457,7 @@ module bcf_top
       .mcast_job_ready  (mcast_job_ready),
       .mcast_job        (mcast_job),
       .mcast_flush_valid(mcast_flush_valid),
-      .mcast_flush      (mcast_flush),
+      .mcast_flush      (flush),
       .mcast_flush_done (mcast_flush_done),
       .row_valid        (row_valid),
       .row_ready        (row_ready),
