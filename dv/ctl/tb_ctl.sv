@@ -18,7 +18,8 @@ module tb_ctl;
     int unsigned      taken;
   } queued_t;
 
-  queued_t sent_queue[2][NODES][$];
+  // Kind 0 and 2 are the two lanes of other messages, kind 1 the grants
+  queued_t sent_queue[3][NODES][$];
   int unsigned oldest_sent = 0;
   int unsigned first_wait[NODES];
   int unsigned offered = 0;
@@ -56,6 +57,7 @@ module tb_ctl;
   logic stimulus_on;
   int unsigned last_reach[NODES];
   logic status_taken = 1'b0;
+  logic lane_status_taken = 1'b0;
   logic grant_taken = 1'b0;
   // Reserved bits of an outgoing grant carry a serial number, so that a dropped grant is never taken for a
   // later one of the same content
@@ -63,6 +65,7 @@ module tb_ctl;
 
   always @(posedge clk) begin
     status_taken <= status_msg_valid && status_msg_ready;
+    lane_status_taken <= lane_status_valid && lane_status_ready;
     grant_taken  <= grant_msg_valid && grant_msg_ready;
   end
 
@@ -71,7 +74,13 @@ module tb_ctl;
       if (!status_msg_valid || status_taken) begin
         status_msg_valid <= stimulus_on && $urandom_range(3) == 0;
         status_msg.node  <= NODE_W'($urandom_range(7));
-        status_msg.msg   <= random_credit();
+        status_msg.msg   <= random_credit() & ~MSG_W'(1);
+      end
+      // Bit 0 tells the lane of a message that is not a grant
+      if (!lane_status_valid || lane_status_taken) begin
+        lane_status_valid <= stimulus_on && $urandom_range(3) == 0;
+        lane_status_msg.node <= NODE_W'($urandom_range(7));
+        lane_status_msg.msg <= random_credit() | MSG_W'(1);
       end
       if (!grant_msg_valid || grant_taken) begin
         grant_msg_valid <= stimulus_on && $urandom_range(3) == 0;
@@ -103,6 +112,11 @@ module tb_ctl;
         if (dut.u_tx.count[status_msg.node] == 0) first_wait[status_msg.node] = cycle;
         sent_queue[0][status_msg.node].push_back('{status_msg.msg, cycle});
       end
+      if (lane_status_valid && lane_status_ready) begin
+        offered++;
+        if (dut.u_tx.count[lane_status_msg.node] == 0) first_wait[lane_status_msg.node] = cycle;
+        sent_queue[2][lane_status_msg.node].push_back('{lane_status_msg.msg, cycle});
+      end
       if (grant_msg_valid && grant_msg_ready) begin
         offered++;
         if (dut.u_tx.count[grant_msg.node] == 0) first_wait[grant_msg.node] = cycle;
@@ -117,7 +131,7 @@ module tb_ctl;
   task automatic check_tx_cell(input bcf_cell_t sent);
     bcf_cell_hdr_t header;
     int unsigned   messages;
-    bit            seen_other;
+    int unsigned   last_place;
     header   = sent.data[WORD_W-1:0];
     messages = header.len / 4;
     tx_cells++;
@@ -133,17 +147,20 @@ module tb_ctl;
     // The node was reachable when the cell was chosen, a few cycles back
     if (cycle - last_reach[header.dst] > 8)
       fail($sformatf("cell sent to unreachable node %0d", header.dst));
-    seen_other = 1'b0;
+    last_place = 0;
     for (int index = 0; index < int'(messages); index++) begin
       logic           [MSG_W-1:0] seen;
       bcf_msg_grant_t             as_grant;
       int unsigned                kind;
+      int unsigned                place;
       seen = sent.data[WORD_W+MSG_W*index+:MSG_W];
       as_grant = seen;
-      kind = !as_grant.vector && as_grant.kind == MSG_GRANT;
-      if (kind == 1 && seen_other)
-        fail($sformatf("node %0d grant behind another message", header.dst));
-      if (kind == 0) seen_other = 1'b1;
+      kind = !as_grant.vector && as_grant.kind == MSG_GRANT ? 1 : seen[0] ? 2 : 0;
+      // A cell carries its grants, then lane 0's messages, then lane 1's
+      place = kind == 1 ? 0 : kind == 0 ? 1 : 2;
+      if (place < last_place)
+        fail($sformatf("node %0d message %h out of its place in the cell", header.dst, seen));
+      last_place = place;
       // Messages lost to an unreachable full node are skipped in the expected order
       while (sent_queue[kind][header.dst].size() != 0 && sent_queue[kind][header.dst][0].msg != seen) begin
         void'(sent_queue[kind][header.dst].pop_front());
@@ -190,7 +207,9 @@ module tb_ctl;
   int unsigned restarts_expected = 0;
   int unsigned restarts_seen = 0;
   int unsigned rx_cells = 0;
-  int unsigned rx_pairs = 0;
+  // Message kinds of a cell: random, grants and others in pairs, or grants only
+  int unsigned rx_pattern = 0;
+  logic rx_finished = 1'b0;
 
   task automatic send_rx_cell(input int link, input logic [NODE_W-1:0] source,
                               input logic [INC_W-1:0] inc, input int unsigned messages,
@@ -224,7 +243,7 @@ module tb_ctl;
       model_inc[source]   = inc;
     end
     for (int index = 0; index < int'(messages); index++) begin
-      grant_kind = $urandom_range(1);
+      grant_kind = rx_pattern == 1 ? index % 4 < 2 : rx_pattern == 2 ? 1'b1 : 1'($urandom_range(1));
       message = grant_kind ? random_grant() : random_credit();
       if (flaw == 3 && index == 0) begin
         message = '0;
@@ -249,47 +268,47 @@ module tb_ctl;
     rx_cells++;
   endtask
 
+  // Consumers take two thirds of the cycles, or nothing while held
+  logic consumers_held = 1'b0;
+
   always @(negedge clk) begin
     if (rst_n) begin
-      grant_ready <= $urandom_range(2) != 0;
-      credit_msg_ready <= $urandom_range(2) != 0;
+      grant_ready <= !consumers_held && $urandom_range(2) != 0;
+      lane_grant_ready <= !consumers_held && $urandom_range(2) != 0;
+      credit_msg_ready <= !consumers_held && $urandom_range(2) != 0;
+      lane_credit_ready <= !consumers_held && $urandom_range(2) != 0;
     end
   end
 
+  // Order is kept within a lane but not between the two, so each message is matched with the first
+  // waiting one of the same content
+  int unsigned rx_handed = 0;
+
+  task automatic take_expected(ref expected_t queue[$], input bcf_msg_t seen, input string kind);
+    foreach (queue[index]) begin
+      if (queue[index].msg == seen.msg && queue[index].node == seen.node) begin
+        queue.delete(index);
+        rx_handed++;
+        return;
+      end
+    end
+    fail($sformatf("unexpected %s %h from %0d", kind, seen.msg, seen.node));
+  endtask
+
+  int unsigned grant_pairs = 0;
+  int unsigned credit_pairs = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (grant_valid && grant_ready) begin
-        if (expect_grants.size() == 0) fail("unexpected grant");
-        else begin
-          if (expect_grants[0].msg != grant.msg || expect_grants[0].node != grant.node) begin
-            fail($sformatf(
-                 "grant %h from %0d, expected %h from %0d",
-                 grant.msg,
-                 grant.node,
-                 expect_grants[0].msg,
-                 expect_grants[0].node
-                 ));
-          end
-          void'(expect_grants.pop_front());
-        end
-      end
-      if (credit_msg_valid && credit_msg_ready) begin
-        if (expect_credit.size() == 0) fail("unexpected credit message");
-        else begin
-          if (expect_credit[0].msg != credit_msg.msg || expect_credit[0].node != credit_msg.node) begin
-            fail($sformatf(
-                 "credit message %h from %0d, expected %h from %0d",
-                 credit_msg.msg,
-                 credit_msg.node,
-                 expect_credit[0].msg,
-                 expect_credit[0].node
-                 ));
-          end
-          void'(expect_credit.pop_front());
-        end
+      if (grant_valid && grant_ready) take_expected(expect_grants, grant, "grant");
+      if (lane_grant_valid && lane_grant_ready) take_expected(expect_grants, lane_grant, "grant");
+      if (credit_msg_valid && credit_msg_ready) take_expected(expect_credit, credit_msg, "message");
+      if (lane_credit_valid && lane_credit_ready) begin
+        take_expected(expect_credit, lane_credit_msg, "message");
       end
       if (restart_valid) restarts_seen++;
-      if (dut.u_rx.second_push) rx_pairs++;
+      if (dut.u_rx.grant_picked == 2'b11) grant_pairs++;
+      if (dut.u_rx.credit_picked == 2'b11) credit_pairs++;
     end
   end
 
@@ -311,6 +330,7 @@ module tb_ctl;
                    ), choice == 3 ? 1 : choice == 4 ? 2 : choice == 5 ? 3 : 0);
       repeat ($urandom_range(3)) @(negedge clk);
     end
+    rx_finished = 1'b1;
   end
 
   logic table_error;
@@ -334,6 +354,52 @@ module tb_ctl;
   logic [63:0] counter_value;
   logic [63:0] discarded;
   logic [63:0] aged;
+  logic [63:0] rx_full;
+  logic [63:0] rx_aged;
+  expected_t saved_grants[$];
+  expected_t saved_credit[$];
+
+  task automatic read_rx_drops(output logic [63:0] full, output logic [63:0] old);
+    read_counter('h11, full);
+    read_counter('h12, old);
+  endtask
+
+  // A cell for a known peer sent while the consumers take nothing for 100 cycles, then released
+  task automatic held_cell(input int unsigned pattern, input int unsigned messages,
+                           input int unsigned full_expected, input int unsigned aged_expected,
+                           input int unsigned handed_expected);
+    logic [63:0] full_before;
+    logic [63:0] aged_before;
+    int unsigned handed_before;
+    read_rx_drops(full_before, aged_before);
+    handed_before = rx_handed;
+    consumers_held = 1'b1;
+    repeat (2) @(negedge clk);
+    rx_pattern = pattern;
+    send_rx_cell(0, NODE_W'(3), model_known[3] ? model_inc[3] : '0, messages, 0);
+    rx_pattern = 0;
+    saved_grants = expect_grants;
+    saved_credit = expect_credit;
+    repeat (100) @(negedge clk);
+    read_rx_drops(rx_full, rx_aged);
+    consumers_held = 1'b0;
+    repeat (20) @(negedge clk);
+    $display("rx: held cell of %0d messages, %0d dropped full, %0d aged, %0d handed on", messages,
+             rx_full - full_before, rx_aged - aged_before, rx_handed - handed_before);
+    if (rx_full - full_before != 64'(full_expected) || rx_aged - aged_before != 64'(aged_expected)
+        || rx_handed - handed_before != handed_expected) begin
+      fail($sformatf("held cell: expected %0d dropped full, %0d aged, %0d handed on", full_expected,
+                     aged_expected, handed_expected));
+    end
+    // The lane outputs held the first message of each lane, so the later ones are the ones lost
+    if (expect_grants.size() + expect_credit.size() != full_expected + aged_expected
+        || expect_grants.size() != 0 && expect_grants[0] != saved_grants[saved_grants.size() - expect_grants.size()]
+        || expect_credit.size() != 0 && expect_credit[0] != saved_credit[saved_credit.size() - expect_credit.size()]) begin
+      fail("held cell: other messages lost than the ones past the first of each lane");
+    end
+    expect_grants.delete();
+    expect_credit.delete();
+  endtask
 
   // Run
   initial begin
@@ -344,8 +410,10 @@ module tb_ctl;
     csr.enable = 1'b1;
     csr.gather_wait = 12'd200;
     status_msg_valid = 1'b0;
+    lane_status_valid = 1'b0;
     grant_msg_valid = 1'b0;
     status_msg = '0;
+    lane_status_msg = '0;
     grant_msg = '0;
     reach_vec = '1;
     ctl_cell_ready = 1'b1;
@@ -353,6 +421,8 @@ module tb_ctl;
     rx_ctl = '0;
     grant_ready = 1'b1;
     credit_msg_ready = 1'b1;
+    lane_grant_ready = 1'b1;
+    lane_credit_ready = 1'b1;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
     phase_unreachable = 1'b0;
@@ -369,10 +439,28 @@ module tb_ctl;
     foreach (first_wait[node]) first_wait[node] = cycle;
     repeat (2000) @(negedge clk);
 
+    // Received messages lost in the random phase are the ones counted
+    wait (rx_finished);
+    repeat (200) @(negedge clk);
+    read_rx_drops(rx_full, rx_aged);
+    $display("rx: %0d messages handed on, %0d dropped full, %0d aged in the random phase", rx_handed,
+             rx_full, rx_aged);
+    if (rx_full + rx_aged != 64'(expect_grants.size() + expect_credit.size())) begin
+      fail($sformatf("%0d received messages lost, %0d counted", expect_grants.size() + expect_credit.size(),
+                     rx_full + rx_aged));
+    end
+    expect_grants.delete();
+    expect_credit.delete();
+
+    // Age limit: the second grant and message of each lane wait behind the held outputs and age
+    held_cell(1, 8, 0, 4, 4);
+    // Full queues: 20 grants a lane, one held at the output and 8 queued, 11 dropped, the queued aged
+    held_cell(2, 40, 22, 16, 2);
+
     // Messages dropped after the last delivery to their node are still queued in the model
     foreach (first_wait[node]) begin
       if (dut.u_tx.count[node] != 0) fail($sformatf("node %0d kept messages", node));
-      dropped += sent_queue[0][node].size() + sent_queue[1][node].size();
+      dropped += sent_queue[0][node].size() + sent_queue[1][node].size() + sent_queue[2][node].size();
     end
     // Gauge of a peer heard from, and an index past every entry
     read_counter('h100 + 2, counter_value);
@@ -408,9 +496,9 @@ module tb_ctl;
         offered, delivered, dropped, aged, tx_cells);
     $display("tx: oldest message sent %0d cycles after it was taken, bound %0d", oldest_sent,
              SEND_BOUND);
-    if (rx_pairs == 0) fail("no cycle handed two other messages to the queue");
-    $display("rx: %0d cells, %0d restarts, %0d cycles queued two other messages", rx_cells,
-             restarts_seen, rx_pairs);
+    if (grant_pairs == 0 || credit_pairs == 0) fail("no cycle handed on two grants or two messages");
+    $display("rx: %0d cells, %0d restarts, %0d cycles with two grants, %0d with two other messages",
+             rx_cells, restarts_seen, grant_pairs, credit_pairs);
     if (errors == 0) $display("PASS");
     else begin
       $display("FAIL %0d errors", errors);

@@ -16,9 +16,13 @@
   bcf_msg_t grant;
   logic credit_msg_valid, credit_msg_ready;
   bcf_msg_t credit_msg;
-  // Second message lanes, idle here
-  logic lane_status_ready, lane_grant_valid, lane_credit_valid;
-  bcf_msg_t lane_grant, lane_credit_msg;
+  // Second message lanes
+  logic lane_status_valid, lane_status_ready;
+  bcf_msg_t lane_status_msg;
+  logic lane_grant_valid, lane_grant_ready;
+  bcf_msg_t lane_grant;
+  logic lane_credit_valid, lane_credit_ready;
+  bcf_msg_t lane_credit_msg;
   logic restart_valid;
   bcf_restart_t restart;
   logic [NODES-1:0][INC_W-1:0] peer_inc;
@@ -32,9 +36,9 @@
       .clk             (clk),
       .rst_n           (rst_n),
       .csr             (csr),
-      .status_msg_valid({1'b0, status_msg_valid}),
+      .status_msg_valid({lane_status_valid, status_msg_valid}),
       .status_msg_ready({lane_status_ready, status_msg_ready}),
-      .status_msg      ({bcf_msg_t'('0), status_msg}),
+      .status_msg      ({lane_status_msg, status_msg}),
       .grant_msg_valid (grant_msg_valid),
       .grant_msg_ready (grant_msg_ready),
       .grant_msg       (grant_msg),
@@ -46,10 +50,10 @@
       .rx_ctl_ready    (rx_ctl_ready),
       .rx_ctl          (rx_ctl),
       .grant_valid     ({lane_grant_valid, grant_valid}),
-      .grant_ready     ({1'b1, grant_ready}),
+      .grant_ready     ({lane_grant_ready, grant_ready}),
       .grant           ({lane_grant, grant}),
       .credit_msg_valid({lane_credit_valid, credit_msg_valid}),
-      .credit_msg_ready({1'b1, credit_msg_ready}),
+      .credit_msg_ready({lane_credit_ready, credit_msg_ready}),
       .credit_msg      ({lane_credit_msg, credit_msg}),
       .restart_valid   (restart_valid),
       .restart         (restart),

@@ -1,4 +1,4 @@
-// bcf_ctl outgoing message rate under small-packet traffic
+// bcf_ctl message rates under small-packet traffic, both ways
 module tb_ctl_rate;
   import bcf_pkg::*;
 
@@ -11,11 +11,13 @@ module tb_ctl_rate;
   // Offered rates in messages per thousand cycles, from plusargs
   int unsigned grant_rate;
   int unsigned other_rate;
+  int unsigned gather_wait;
 
   `include "tb_ctl_dut.svh"
 
-  // Source queues in front of the two inputs. Every message is unique: a grant carries a serial number in
-  // its reserved bits, the other messages are vectors numbered in their remaining bits.
+  // Source queues in front of the three inputs. Every message is unique: a grant carries a serial number
+  // in its reserved bits, the other messages are vectors numbered in their remaining bits, with bit 0
+  // telling the lane.
   typedef struct {
     logic [MSG_W-1:0]  msg;
     logic [NODE_W-1:0] node;
@@ -23,9 +25,10 @@ module tb_ctl_rate;
   } pending_t;
 
   pending_t grant_source[$];
-  pending_t other_source[$];
-  int unsigned expected[2][NODES][$];
-  int unsigned offered_at[2][NODES][$];
+  pending_t other_source[MSG_LANES][$];
+  // Kind 0 and 2 are the two lanes of other messages, kind 1 the grants
+  int unsigned expected[3][NODES][$];
+  int unsigned offered_at[3][NODES][$];
   int unsigned serial = 0;
   int unsigned offered_count = 0;
   int unsigned taken_window = 0;
@@ -54,12 +57,14 @@ module tb_ctl_rate;
     return message;
   endfunction
 
-  function automatic logic [MSG_W-1:0] new_other();
+  function automatic logic [MSG_W-1:0] new_other(input int lane);
     logic [MSG_W-1:0] message;
-    message = {1'b1, (MSG_W - 1)'(serial)};
+    message = {1'b1, (MSG_W - 2)'(serial), 1'(lane)};
     serial++;
     return message;
   endfunction
+
+  int unsigned next_lane = 0;
 
   // Offered load: a whole number of messages per cycle and one more with the remaining probability
   task automatic offer(input int unsigned rate, input bit is_grant);
@@ -68,10 +73,13 @@ module tb_ctl_rate;
     count = rate / 1000 + ($urandom_range(999) < rate % 1000 ? 1 : 0);
     repeat (count) begin
       entry.node = random_destination();
-      entry.msg = is_grant ? new_grant() : new_other();
+      entry.msg = is_grant ? new_grant() : new_other(next_lane);
       entry.offered = cycle;
       if (is_grant) grant_source.push_back(entry);
-      else other_source.push_back(entry);
+      else begin
+        other_source[next_lane].push_back(entry);
+        next_lane = 1 - next_lane;
+      end
       offered_count++;
     end
   endtask
@@ -87,14 +95,17 @@ module tb_ctl_rate;
         grant_msg.node = grant_source[0].node;
         grant_msg.msg  = grant_source[0].msg;
       end
-      status_msg_valid = other_source.size() != 0;
+      status_msg_valid = other_source[0].size() != 0;
       if (status_msg_valid) begin
-        status_msg.node = other_source[0].node;
-        status_msg.msg  = other_source[0].msg;
+        status_msg.node = other_source[0][0].node;
+        status_msg.msg  = other_source[0][0].msg;
       end
-      if (grant_source.size() + other_source.size() > backlog_max) begin
-        backlog_max = grant_source.size() + other_source.size();
+      lane_status_valid = other_source[1].size() != 0;
+      if (lane_status_valid) begin
+        lane_status_msg.node = other_source[1][0].node;
+        lane_status_msg.msg  = other_source[1][0].msg;
       end
+      if (backlog() > backlog_max) backlog_max = backlog();
     end
   end
 
@@ -109,19 +120,30 @@ module tb_ctl_rate;
       end
       if (status_msg_valid && status_msg_ready) begin
         expected[0][status_msg.node].push_back(status_msg.msg);
-        offered_at[0][status_msg.node].push_back(other_source[0].offered);
-        void'(other_source.pop_front());
+        offered_at[0][status_msg.node].push_back(other_source[0][0].offered);
+        void'(other_source[0].pop_front());
+        if (window) taken_window++;
+      end
+      if (lane_status_valid && lane_status_ready) begin
+        expected[2][lane_status_msg.node].push_back(lane_status_msg.msg);
+        offered_at[2][lane_status_msg.node].push_back(other_source[1][0].offered);
+        void'(other_source[1].pop_front());
         if (window) taken_window++;
       end
       if (ctl_cell_valid && ctl_cell_ready) check_cell(ctl_cell);
     end
   end
 
-  // Every message arrives once, in order per input and destination, grants first in a cell
+  function automatic int unsigned backlog();
+    return grant_source.size() + other_source[0].size() + other_source[1].size();
+  endfunction
+
+  // Every message arrives once, in order per input and destination, grants first in a cell and then
+  // the lanes in turn
   task automatic check_cell(input bcf_cell_t sent);
     bcf_cell_hdr_t header;
     int unsigned messages;
-    bit seen_other;
+    int unsigned last_place;
     header   = sent.data[WORD_W-1:0];
     messages = header.len / 4;
     if (window) control_bytes += WORD_BYTES * sent.words;
@@ -130,16 +152,19 @@ module tb_ctl_rate;
       fail($sformatf("bad control cell header %h words %0d", header, sent.words));
       return;
     end
-    seen_other = 1'b0;
+    last_place = 0;
     for (int index = 0; index < int'(messages); index++) begin
       logic [MSG_W-1:0] seen;
       bcf_msg_grant_t as_grant;
       int unsigned kind;
+      int unsigned place;
       seen = sent.data[WORD_W+MSG_W*index+:MSG_W];
       as_grant = seen;
-      kind = !as_grant.vector && as_grant.kind == MSG_GRANT ? 1 : 0;
-      if (kind == 1 && seen_other) fail("grant behind another message");
-      if (kind == 0) seen_other = 1'b1;
+      kind = !as_grant.vector && as_grant.kind == MSG_GRANT ? 1 : seen[0] ? 2 : 0;
+      // Place in the cell: grants, lane 0, lane 1
+      place = kind == 1 ? 0 : kind == 0 ? 1 : 2;
+      if (place < last_place) fail($sformatf("message %h out of its place in the cell", seen));
+      last_place = place;
       if (expected[kind][header.dst].size() == 0 || expected[kind][header.dst][0] != seen) begin
         fail($sformatf("node %0d message %h out of order or not expected", header.dst, seen));
         return;
@@ -152,6 +177,76 @@ module tb_ctl_rate;
       delivered++;
     end
   endtask
+
+  // Receive side: cells from random peers on the 12 links at the same mix and rate
+  int unsigned rx_offered = 0;
+  int unsigned rx_taken_window = 0;
+  int unsigned rx_wanted[logic [NODE_W+MSG_W-1:0]];
+  logic [LINKS-1:0] rx_done = '0;
+  real rx_budget = 0.0;
+
+  function automatic bcf_cell_t new_rx_cell(input int unsigned messages);
+    bcf_cell_hdr_t header;
+    bcf_cell_t built;
+    header = '0;
+    header.kind = KIND_CONTROL;
+    header.src = random_destination();
+    header.dst = OWN_NODE;
+    header.dst_inc = OWN_INC;
+    header.len = PAYLOAD_W'(4 * messages);
+    built = '0;
+    built.words = WORDS_W'(1 + (4 * messages + 15) / 16);
+    built.data[WORD_W-1:0] = header;
+    for (int index = 0; index < int'(messages); index++) begin
+      logic [MSG_W-1:0] message;
+      if ($urandom_range(grant_rate + other_rate - 1) < grant_rate) begin
+        message = new_grant();
+        message[16:0] = '0;
+      end else begin
+        message = {1'b1, 31'($urandom)};
+      end
+      built.data[WORD_W+MSG_W*index+:MSG_W] = message;
+      rx_wanted[{header.src, message}]++;
+    end
+    return built;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (offering) rx_budget += real'(grant_rate + other_rate) / 1000.0;
+      for (int link = 0; link < LINKS; link++) begin
+        int unsigned messages;
+        if (rx_done[link]) rx_ctl_valid[link] = 1'b0;
+        messages = $urandom_range(1, MSGS_PER_CELL);
+        if (!rx_ctl_valid[link] && offering && rx_budget >= real'(messages)) begin
+          rx_budget -= real'(messages);
+          rx_offered += messages;
+          rx_ctl[link] = new_rx_cell(messages);
+          rx_ctl_valid[link] = 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic rx_delivered(input bcf_msg_t message);
+    if (!rx_wanted.exists({message.node, message.msg}) || rx_wanted[{message.node, message.msg}] == 0)
+    begin
+      fail($sformatf("message %h from %0d not expected", message.msg, message.node));
+      return;
+    end
+    rx_wanted[{message.node, message.msg}]--;
+    if (window) rx_taken_window++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      rx_done <= rx_ctl_valid & rx_ctl_ready;
+      if (grant_valid && grant_ready) rx_delivered(grant);
+      if (lane_grant_valid && lane_grant_ready) rx_delivered(lane_grant);
+      if (credit_msg_valid && credit_msg_ready) rx_delivered(credit_msg);
+      if (lane_credit_valid && lane_credit_ready) rx_delivered(lane_credit_msg);
+    end
+  end
 
   logic [63:0] counter_value;
 
@@ -183,10 +278,15 @@ module tb_ctl_rate;
     csr.incarnation = OWN_INC;
     csr.classes8 = 1'b1;
     csr.enable = 1'b1;
-    csr.gather_wait = 12'd64;
+    if (!$value$plusargs("gather_wait=%d", gather_wait)) gather_wait = 64;
+    csr.gather_wait = 12'(gather_wait);
     status_msg_valid = 1'b0;
+    lane_status_valid = 1'b0;
     grant_msg_valid = 1'b0;
     status_msg = '0;
+    lane_status_msg = '0;
+    lane_grant_ready = 1'b1;
+    lane_credit_ready = 1'b1;
     grant_msg = '0;
     reach_vec = '1;
     ctl_cell_ready = 1'b1;
@@ -221,21 +321,33 @@ module tb_ctl_rate;
     if (taken_rate < offered_rate * 0.99) begin
       fail($sformatf("took %0.3f messages per cycle, %0.3f offered", taken_rate, offered_rate));
     end
+    $display("rate: received %0.3f messages per cycle on the four lanes, %0d offered in all",
+             real'(rx_taken_window) / real'(WINDOW), rx_offered);
+    if (real'(rx_taken_window) / real'(WINDOW) < offered_rate * 0.99) begin
+      fail($sformatf("handed on %0.3f messages per cycle, %0.3f offered",
+                     real'(rx_taken_window) / real'(WINDOW), offered_rate));
+    end
+    foreach (rx_wanted[key]) begin
+      if (rx_wanted[key] != 0) begin
+        fail($sformatf("%0d received messages never handed on", rx_wanted[key]));
+        break;
+      end
+    end
     foreach (expected[kind, node]) begin
       if (expected[kind][node].size() != 0) begin
         unsent += expected[kind][node].size();
       end
     end
     if (unsent != 0) fail($sformatf("%0d messages taken and never sent", unsent));
-    if (grant_source.size() + other_source.size() != 0) begin
-      fail($sformatf(
-           "%0d messages still not taken after the drain", grant_source.size() + other_source.size()
-           ));
-    end
+    if (backlog() != 0) fail($sformatf("%0d messages still not taken after the drain", backlog()));
     read_counter('hC, counter_value);
     if (counter_value != 0) fail($sformatf("%0d messages dropped at full nodes", counter_value));
     read_counter('h10, counter_value);
     if (counter_value != 0) fail($sformatf("%0d messages aged out", counter_value));
+    read_counter('h11, counter_value);
+    if (counter_value != 0) fail($sformatf("%0d received messages found a full queue", counter_value));
+    read_counter('h12, counter_value);
+    if (counter_value != 0) fail($sformatf("%0d received messages aged out", counter_value));
 
     if (errors == 0) $display("PASS");
     else begin

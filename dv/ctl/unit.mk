@@ -23,9 +23,8 @@ test-ctl: $(CTL_BUILD)/Vtb_ctl $(CTL_BUILD)/rate/Vtb_ctl_rate
 	$(CTL_BUILD)/Vtb_ctl $(RUN_FLAGS) +verilator+seed+7
 	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=950
 
-# The small-packet mix of 2.2 messages per cycle (0.95 grants, 1.25 statuses and vectors), a known issue:
-# bcf_voq_ctl's messages come in one per cycle
+# The small-packet mix of 2.2 messages per cycle (0.95 grants, 1.25 statuses and vectors) both ways
 .PHONY: test-ctl-rate
-KNOWN_ISSUE_TESTS += test-ctl-rate
+TESTS += test-ctl-rate
 test-ctl-rate: $(CTL_BUILD)/rate/Vtb_ctl_rate
 	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=1250

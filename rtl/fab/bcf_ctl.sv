@@ -74,7 +74,9 @@ module bcf_ctl
     COUNT_MSGS_DISCARDED  = 'hE,
     COUNT_CELLS_DISABLED  = 'hF,
     COUNT_MSGS_AGED       = 'h10,
-    COUNTERS              = 17
+    COUNT_RX_FULL         = 'h11,
+    COUNT_RX_AGED         = 'h12,
+    COUNTERS              = 19
   } counter_e;
 
   localparam int unsigned GAUGE_BASE = 'h100;
@@ -91,18 +93,13 @@ module bcf_ctl
   logic              cell_wrong_inc;
   logic              cell_misrouted;
   logic              cell_malformed;
-  logic              msg_grant;
+  logic [       1:0] msg_grant;
   logic [       1:0] msg_return;
   logic [       1:0] msg_status;
   logic [       1:0] msg_vector;
   logic [       2:0] msg_malformed;
-
-  // Second lanes, not used yet
-  assign status_msg_ready[1] = 1'b0;
-  assign grant_valid[1] = 1'b0;
-  assign grant[1] = '0;
-  assign credit_msg_valid[1] = 1'b0;
-  assign credit_msg[1] = '0;
+  logic [       2:0] msg_full;
+  logic [       2:0] msg_rx_aged;
 
   bcf_ctl_tx #(
       .msg_t (msg_t),
@@ -111,9 +108,9 @@ module bcf_ctl
       .clk             (clk),
       .rst_n           (rst_n),
       .csr             (csr),
-      .status_msg_valid(status_msg_valid[0]),
-      .status_msg_ready(status_msg_ready[0]),
-      .status_msg      (status_msg[0]),
+      .status_msg_valid(status_msg_valid),
+      .status_msg_ready(status_msg_ready),
+      .status_msg      (status_msg),
       .grant_msg_valid (grant_msg_valid),
       .grant_msg_ready (grant_msg_ready),
       .grant_msg       (grant_msg),
@@ -142,12 +139,12 @@ module bcf_ctl
       .rx_ctl_valid    (rx_ctl_valid),
       .rx_ctl_ready    (rx_ctl_ready),
       .rx_ctl          (rx_ctl),
-      .grant_valid     (grant_valid[0]),
-      .grant_ready     (grant_ready[0]),
-      .grant           (grant[0]),
-      .credit_msg_valid(credit_msg_valid[0]),
-      .credit_msg_ready(credit_msg_ready[0]),
-      .credit_msg      (credit_msg[0]),
+      .grant_valid     (grant_valid),
+      .grant_ready     (grant_ready),
+      .grant           (grant),
+      .credit_msg_valid(credit_msg_valid),
+      .credit_msg_ready(credit_msg_ready),
+      .credit_msg      (credit_msg),
       .restart_valid   (restart_valid),
       .restart         (restart),
       .peer_inc        (peer_inc),
@@ -162,7 +159,9 @@ module bcf_ctl
       .msg_return      (msg_return),
       .msg_status      (msg_status),
       .msg_vector      (msg_vector),
-      .msg_malformed   (msg_malformed)
+      .msg_malformed   (msg_malformed),
+      .msg_full        (msg_full),
+      .msg_aged        (msg_rx_aged)
   );
 
   // Counters
@@ -188,6 +187,8 @@ module bcf_ctl
     increment[COUNT_MSGS_DISCARDED] = STEP_W'(msg_discarded);
     increment[COUNT_CELLS_DISABLED] = STEP_W'(cell_disabled);
     increment[COUNT_MSGS_AGED] = STEP_W'(msg_aged);
+    increment[COUNT_RX_FULL] = STEP_W'(msg_full);
+    increment[COUNT_RX_AGED] = STEP_W'(msg_rx_aged);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -229,8 +230,66 @@ module bcf_ctl
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_PEER_RESTART] = restart_valid;
-    irq_event[IRQ_DROP] = msg_dropped != '0 || msg_aged != '0 || cell_stale || cell_wrong_inc || cell_misrouted || cell_malformed
-        || |msg_malformed;
+    irq_event[IRQ_DROP] = msg_dropped != '0 || msg_aged != '0 || cell_stale || cell_wrong_inc
+        || cell_misrouted || cell_malformed || |msg_malformed || |msg_full || |msg_rx_aged;
   end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Lint takes disable iff for a synchronous use of the asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_check
+    status_held :
+    assume property (@(posedge clk) disable iff (!rst_n)
+      status_msg_valid[lane] && !status_msg_ready[lane] |=> status_msg_valid[lane] && $stable(
+        status_msg[lane]
+    ));
+    grant_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid[lane] && !grant_ready[lane] |=> grant_valid[lane] && $stable(
+        grant[lane]
+    ));
+    credit_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      credit_msg_valid[lane] && !credit_msg_ready[lane] |=> credit_msg_valid[lane] && $stable(
+        credit_msg[lane]
+    ));
+  end
+  grant_in_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+    grant_msg_valid && !grant_msg_ready |=> grant_msg_valid && $stable(
+      grant_msg
+  ));
+  cell_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_cell_valid && !ctl_cell_ready |=> ctl_cell_valid && $stable(
+      ctl_cell
+  ));
+  bcf_cell_hdr_t out_header;
+
+  assign out_header = ctl_cell.data[WORD_W-1:0];
+
+  cell_well_formed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_cell_valid |-> out_header.kind == KIND_CONTROL && out_header.len != 0
+    && out_header.len[1:0] == 2'b00 && 32'(out_header.len) <= PAYLOAD_MAX
+    && ctl_cell.words == WORDS_W'((out_header.len + 8'd15) >> 4) + 1'b1);
+  rx_take_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(rx_ctl_ready) && (rx_ctl_ready & ~rx_ctl_valid) == '0);
+  // Counters only count up, and a table answer follows each request of the table
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter_check
+    counter_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      counter[index] != '1 |=> counter[index] >= $past(counter[index]));
+  end
+  table_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tbl_req_valid && tbl_req.table_id == TABLE_CTL_COUNTERS |=> tbl_rsp_valid);
+  sent_within_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(msg_sent) <= MSGS_PER_CELL && 32'(msg_aged) <= MSGS_PER_CELL);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

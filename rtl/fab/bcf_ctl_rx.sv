@@ -1,13 +1,16 @@
 // Control cell intake and parsing
 //
-// Good control cells from the 12 links are taken one at a time by round robin. The header is checked
-// against our node and incarnation and against the newest incarnation seen from the sender, and a sender
-// that moved to the successor incarnation is announced as a restart. The cell is then walked one word of
-// four messages at a time, and each cycle the first grant and the first two other messages still waiting
-// in the word go to their own output queues.
+// Good control cells from the 12 links are taken one at a time by round robin, the next one in the
+// cycle the last word of the previous one is done. The header is checked against our node and
+// incarnation and against the newest incarnation seen from the sender, and a sender that moved to the
+// successor incarnation is announced as a restart. The cell is then walked one word of four messages
+// at a time, and each cycle the first two grants and the first two other messages still waiting in the
+// word go to the queues of the two lanes of each kind. A message that finds its queue full, or that
+// reaches the front of it AGE_LIMIT cycles after its cell was taken, is dropped and counted.
 module bcf_ctl_rx
   import bcf_pkg::*;
 #(
+    parameter int unsigned AGE_LIMIT = 32,
     parameter type msg_t = bcf_msg_t,
     parameter type cell_t = bcf_cell_t,
     parameter type restart_t = bcf_restart_t
@@ -21,14 +24,14 @@ module bcf_ctl_rx
     input  cell_t [LINKS-1:0] rx_ctl,
 
     // Grants to bcf_voq_ctl
-    output logic grant_valid,
-    input  logic grant_ready,
-    output msg_t grant,
+    output logic [MSG_LANES-1:0] grant_valid,
+    input  logic [MSG_LANES-1:0] grant_ready,
+    output msg_t [MSG_LANES-1:0] grant,
 
     // Statuses, vectors and returns to bcf_egr_credit
-    output logic credit_msg_valid,
-    input  logic credit_msg_ready,
-    output msg_t credit_msg,
+    output logic [MSG_LANES-1:0] credit_msg_valid,
+    input  logic [MSG_LANES-1:0] credit_msg_ready,
+    output msg_t [MSG_LANES-1:0] credit_msg,
 
     output logic     restart_valid,
     output restart_t restart,
@@ -43,21 +46,23 @@ module bcf_ctl_rx
     output logic cell_wrong_inc,
     output logic cell_misrouted,
     output logic cell_malformed,
-    output logic msg_grant,
+    output logic [1:0] msg_grant,
     output logic [1:0] msg_return,
     output logic [1:0] msg_status,
     output logic [1:0] msg_vector,
-    output logic [2:0] msg_malformed
+    output logic [2:0] msg_malformed,
+    output logic [2:0] msg_full,
+    output logic [2:0] msg_aged
 );
 
   localparam int unsigned LANES = 4;
-  localparam int unsigned FIFO_DEPTH = 8;
 
   // Link choice
   logic  [LINKS-1:0] link_grant;
   logic              take;
   cell_t             taken;
   logic              busy;
+  logic              finishing;
 
   bcf_rr_arb #(
       .N(LINKS)
@@ -80,7 +85,7 @@ module bcf_ctl_rx
     end
   end
 
-  assign take = running && |link_grant && !busy;
+  assign take = running && |link_grant && (!busy || finishing);
   assign rx_ctl_ready = take ? link_grant : '0;
 
   always_comb begin
@@ -145,21 +150,30 @@ module bcf_ctl_rx
   assign cell_malformed = take && csr.enable && header.dst == csr.node && bad_shape;
 
   // Message walk
+  localparam int unsigned AGE_W = 8;
+  localparam int unsigned PICKS = 2;
+
+  if (AGE_LIMIT >= 2 ** (AGE_W - 1)) begin : g_bad_age
+    $error("bcf_ctl_rx: AGE_LIMIT %0d does not fit the stamps", AGE_LIMIT);
+  end
+
+  typedef struct packed {
+    logic [AGE_W-1:0] stamp;
+    msg_t             msg;
+  } entry_t;
+
   logic [CELL_W-WORD_W-1:0]            payload;
   logic [       NODE_W-1:0]            source;
+  logic [        AGE_W-1:0]            taken_at;
+  logic [        AGE_W-1:0]            now;
   logic [        LANES-1:0]            waiting;
   logic [              5:0]            remaining;
   logic [        LANES-1:0][MSG_W-1:0] lanes;
   logic [        LANES-1:0]            is_grant;
   logic [        LANES-1:0]            is_credit;
   logic [        LANES-1:0]            is_bad;
-  logic [        LANES-1:0]            pick_grant;
-  logic [        LANES-1:0]            pick_credit;
-  logic [        LANES-1:0]            pick_second;
-  logic                                grant_fifo_ready;
-  logic                                grant_push;
-  logic                                credit_push;
-  logic                                second_push;
+  logic [        PICKS-1:0][LANES-1:0] pick_grant;
+  logic [        PICKS-1:0][LANES-1:0] pick_credit;
   logic [        LANES-1:0]            done;
   logic                                word_done;
   logic [        CLASS_W:0]            classes;
@@ -180,56 +194,54 @@ module bcf_ctl_rx
     assign is_bad[lane] = !is_grant[lane] && !is_credit[lane];
   end
 
-  // First waiting grant and first two waiting other messages
+  // First two waiting grants and first two waiting other messages
   always_comb begin
     pick_grant  = '0;
     pick_credit = '0;
-    pick_second = '0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (waiting[lane] && is_grant[lane]) begin
-        pick_grant = LANES'(1) << lane;
+        pick_grant[1] = pick_grant[0];
+        pick_grant[0] = LANES'(1) << lane;
       end
       if (waiting[lane] && is_credit[lane]) begin
-        pick_second = pick_credit;
-        pick_credit = LANES'(1) << lane;
+        pick_credit[1] = pick_credit[0];
+        pick_credit[0] = LANES'(1) << lane;
       end
     end
   end
 
-  assign grant_push = |pick_grant && grant_fifo_ready;
-  assign done = (grant_push ? pick_grant : '0) | (credit_push ? pick_credit : '0)
-      | (second_push ? pick_second : '0) | (waiting & is_bad);
+  // Every pick leaves the word in its cycle, placed in a queue or dropped
+  assign done = (busy ? pick_grant[0] | pick_grant[1] | pick_credit[0] | pick_credit[1] : '0)
+      | (waiting & is_bad);
   assign word_done = (waiting & ~done) == '0;
+  assign finishing = busy && word_done && remaining <= 6'(LANES);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy <= 1'b0;
       waiting <= '0;
       remaining <= '0;
-    end else if (!busy) begin
-      if (accept) begin
-        busy <= 1'b1;
-        remaining <= 6'(header.len >> 2);
-        waiting <= header.len >= 8'd16 ? '1 : LANES'((1 << header.len[3:2]) - 1);
-      end
-    end else if (word_done) begin
-      if (remaining <= 6'(LANES)) begin
-        busy <= 1'b0;
-        waiting <= '0;
-        remaining <= '0;
-      end else begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+      if (!busy || finishing) begin
+        busy <= accept;
+        remaining <= accept ? 6'(header.len >> 2) : '0;
+        waiting <= !accept ? '0 : header.len >= 8'd16 ? '1 : LANES'((1 << header.len[3:2]) - 1);
+      end else if (word_done) begin
         remaining <= remaining - 6'(LANES);
         waiting   <= remaining >= 6'(2 * LANES) ? '1 : LANES'((1 << remaining[1:0]) - 1);
+      end else begin
+        waiting <= waiting & ~done;
       end
-    end else begin
-      waiting <= waiting & ~done;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!busy && accept) begin
-      payload <= taken.data[CELL_W-1:WORD_W];
-      source  <= sender;
+    if ((!busy || finishing) && accept) begin
+      payload  <= taken.data[CELL_W-1:WORD_W];
+      source   <= sender;
+      taken_at <= now;
     end else if (busy && word_done) begin
       payload <= payload >> WORD_W;
     end
@@ -237,96 +249,144 @@ module bcf_ctl_rx
 
   assign msg_malformed = busy ? 3'($countones(waiting & is_bad)) : 3'd0;
 
-  // Output queues
-  msg_t grant_in;
-  msg_t credit_in;
-  msg_t second_in;
+  // Lane queues, grants in 0 and 1 and the other messages in 2 and 3
+  // The first pick of a kind goes to the lane whose turn it is, the second to the other one.
+  localparam int unsigned QUEUES = 2 * MSG_LANES;
+  localparam int unsigned QUEUE_DEPTH = 8;
+
+  logic   [ QUEUES-1:0] queue_push;
+  logic   [ QUEUES-1:0] queue_room;
+  entry_t [ QUEUES-1:0] queue_in;
+  logic   [ QUEUES-1:0] head_valid;
+  entry_t [ QUEUES-1:0] head;
+  logic   [ QUEUES-1:0] head_aged;
+  logic   [ QUEUES-1:0] head_pop;
+  logic   [ QUEUES-1:0] lane_valid;
+  logic   [ QUEUES-1:0] lane_ready;
+  msg_t   [ QUEUES-1:0] lane_msg;
+  logic   [ QUEUES-1:0] full_drop;
+  logic   [PICKS-1:0]   grant_picked;
+  logic   [PICKS-1:0]   credit_picked;
+  logic   [PICKS-1:0][MSG_W-1:0] grant_word;
+  logic   [PICKS-1:0][MSG_W-1:0] credit_word;
+  logic                 grant_turn;
+  logic                 credit_turn;
 
   always_comb begin
-    grant_in = '0;
-    credit_in = '0;
-    second_in = '0;
-    grant_in.node = source;
-    credit_in.node = source;
-    second_in.node = source;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (pick_grant[lane]) begin
-        grant_in.msg = lanes[lane];
-      end
-      if (pick_credit[lane]) begin
-        credit_in.msg = lanes[lane];
-      end
-      if (pick_second[lane]) begin
-        second_in.msg = lanes[lane];
+    for (int pick = 0; pick < PICKS; pick++) begin
+      grant_picked[pick] = busy && |pick_grant[pick];
+      credit_picked[pick] = busy && |pick_credit[pick];
+      grant_word[pick] = '0;
+      credit_word[pick] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pick_grant[pick][lane]) begin
+          grant_word[pick] = lanes[lane];
+        end
+        if (pick_credit[pick][lane]) begin
+          credit_word[pick] = lanes[lane];
+        end
       end
     end
   end
 
-  bcf_fifo #(
-      .data_t(msg_t),
-      .DEPTH (FIFO_DEPTH)
-  ) u_grant_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (busy && |pick_grant),
-      .in_ready   (grant_fifo_ready),
-      .in         (grant_in),
-      .out_valid  (grant_valid),
-      .out_ready  (grant_ready),
-      .out        (grant),
-      .count      (),
-      .almost_full()
-  );
-
-  // The other messages enter two a cycle and leave one a cycle toward bcf_egr_credit, so the walk
-  // stalls while fewer than two places are free rather than split a pair.
-  localparam int unsigned SPOT_W = $clog2(FIFO_DEPTH);
-
-  msg_t [FIFO_DEPTH-1:0] credit_queue;
-  logic [    SPOT_W-1:0] queue_write;
-  logic [    SPOT_W-1:0] queue_read;
-  logic [      SPOT_W:0] queue_count;
-  logic                  queue_pop;
-
-  assign credit_push = busy && |pick_credit && queue_count <= (SPOT_W + 1)'(FIFO_DEPTH - 2);
-  assign second_push = credit_push && |pick_second;
-  assign queue_pop = credit_msg_valid && credit_msg_ready;
-  assign credit_msg_valid = queue_count != 0;
-  assign credit_msg = credit_queue[queue_read];
+  always_comb begin
+    queue_push = '0;
+    queue_in   = '0;
+    for (int pick = 0; pick < PICKS; pick++) begin
+      logic grant_lane;
+      logic credit_lane;
+      grant_lane = grant_turn ^ (pick == 1);
+      credit_lane = credit_turn ^ (pick == 1);
+      queue_push[int'(grant_lane)] = grant_picked[pick];
+      queue_in[int'(grant_lane)] = '{stamp: taken_at, msg: '{node: source, msg: grant_word[pick]}};
+      queue_push[MSG_LANES+int'(credit_lane)] = credit_picked[pick];
+      queue_in[MSG_LANES+int'(credit_lane)] = '{
+          stamp: taken_at,
+          msg: '{node: source, msg: credit_word[pick]}
+      };
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_write <= '0;
-      queue_read  <= '0;
-      queue_count <= '0;
+      grant_turn  <= 1'b0;
+      credit_turn <= 1'b0;
     end else begin
-      queue_write <= queue_write + SPOT_W'(credit_push) + SPOT_W'(second_push);
-      queue_read <= queue_read + SPOT_W'(queue_pop);
-      queue_count <= queue_count + (SPOT_W + 1)'(credit_push) + (SPOT_W + 1)'(second_push)
-          - (SPOT_W + 1)'(queue_pop);
+      grant_turn  <= grant_turn ^ (grant_picked[0] && !grant_picked[1]);
+      credit_turn <= credit_turn ^ (credit_picked[0] && !credit_picked[1]);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (credit_push) begin
-      credit_queue[queue_write] <= credit_in;
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
+    bcf_fifo #(
+        .data_t(entry_t),
+        .DEPTH (QUEUE_DEPTH)
+    ) u_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (queue_push[queue]),
+        .in_ready   (queue_room[queue]),
+        .in         (queue_in[queue]),
+        .out_valid  (head_valid[queue]),
+        .out_ready  (head_pop[queue]),
+        .out        (head[queue]),
+        .count      (),
+        .almost_full()
+    );
+
+    // The age is checked as a message moves to the lane output, which then holds it until taken
+    assign head_aged[queue] = head_valid[queue] && now - head[queue].stamp >= AGE_W'(AGE_LIMIT);
+    assign head_pop[queue] = head_valid[queue] && (head_aged[queue] || !lane_valid[queue]
+        || lane_ready[queue]);
+    assign full_drop[queue] = queue_push[queue] && !queue_room[queue];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_valid[queue] <= 1'b0;
+      end else if (head_pop[queue] && !head_aged[queue]) begin
+        lane_valid[queue] <= 1'b1;
+      end else if (lane_ready[queue]) begin
+        lane_valid[queue] <= 1'b0;
+      end
     end
-    if (second_push) begin
-      credit_queue[queue_write+1'b1] <= second_in;
+
+    always_ff @(posedge clk) begin
+      if (head_pop[queue] && !head_aged[queue]) begin
+        lane_msg[queue] <= head[queue].msg;
+      end
     end
   end
 
-  bcf_msg_grant_t as_credit;
-  bcf_msg_grant_t as_second;
+  for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_out
+    assign grant_valid[lane] = lane_valid[lane];
+    assign grant[lane] = lane_msg[lane];
+    assign lane_ready[lane] = grant_ready[lane];
+    assign credit_msg_valid[lane] = lane_valid[MSG_LANES+lane];
+    assign credit_msg[lane] = lane_msg[MSG_LANES+lane];
+    assign lane_ready[MSG_LANES+lane] = credit_msg_ready[lane];
+  end
 
-  assign as_credit = credit_in.msg;
-  assign as_second = second_in.msg;
-  assign msg_grant = busy && grant_push;
-  assign msg_vector = 2'(credit_push && as_credit.vector) + 2'(second_push && as_second.vector);
-  assign msg_return = 2'(credit_push && !as_credit.vector && as_credit.kind == MSG_RETURN)
-      + 2'(second_push && !as_second.vector && as_second.kind == MSG_RETURN);
-  assign msg_status = 2'(credit_push && !as_credit.vector && as_credit.kind == MSG_STATUS)
-      + 2'(second_push && !as_second.vector && as_second.kind == MSG_STATUS);
+  // Counts of the messages handed on to the queues, whatever becomes of them there
+  bcf_msg_grant_t [PICKS-1:0] as_credit;
+
+  always_comb begin
+    msg_grant  = '0;
+    msg_vector = '0;
+    msg_return = '0;
+    msg_status = '0;
+    for (int pick = 0; pick < PICKS; pick++) begin
+      as_credit[pick] = credit_word[pick];
+      msg_grant += 2'(grant_picked[pick]);
+      msg_vector += 2'(credit_picked[pick] && as_credit[pick].vector);
+      msg_return += 2'(credit_picked[pick] && !as_credit[pick].vector
+          && as_credit[pick].kind == MSG_RETURN);
+      msg_status += 2'(credit_picked[pick] && !as_credit[pick].vector
+          && as_credit[pick].kind == MSG_STATUS);
+    end
+  end
+
+  assign msg_full = 3'($countones(full_drop));
+  assign msg_aged = 3'($countones(head_aged));
 
   // Assertions
 `ifndef SYNTHESIS
@@ -337,21 +397,29 @@ module bcf_ctl_rx
   restart_moves_on :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart_valid |-> peer_known[restart.node] && peer_inc[restart.node] == restart.incarnation);
-  grant_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    grant_valid && !grant_ready |=> grant_valid && $stable(
-      grant
-  ));
-  queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= (SPOT_W + 1)'(FIFO_DEPTH));
   second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    |pick_second |-> |pick_credit && pick_second > pick_credit);
-  credit_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    credit_msg_valid && !credit_msg_ready |=> credit_msg_valid && $stable(
-      credit_msg
-  ));
+    |pick_grant[1] |-> pick_grant[1] > pick_grant[0] && |pick_credit[1] |-> pick_credit[1] > pick_credit[0]);
+  take_after_word :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !busy || finishing);
+  for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_check
+    grant_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid[lane] && !grant_ready[lane] |=> grant_valid[lane] && $stable(
+        grant[lane]
+    ));
+    credit_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      credit_msg_valid[lane] && !credit_msg_ready[lane] |=> credit_msg_valid[lane] && $stable(
+        credit_msg[lane]
+    ));
+  end
+  // A message is handed on only while it is younger than the age limit
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue_check
+    head_young :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid[queue] |-> now - head[queue].stamp <= AGE_W'(AGE_LIMIT + QUEUE_DEPTH));
+  end
 `endif
 
 endmodule

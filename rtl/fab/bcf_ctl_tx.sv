@@ -1,12 +1,12 @@
 // Control message gathering per destination node
 //
-// Grants and bcf_voq_ctl's messages gather in two separate rings per node, so that one of each
-// is taken every cycle. Each ring has 32 rows of four messages per node in its own four lane RAMs.
-// A node is due when both rings together hold a cell's worth of messages or its oldest message has
-// waited csr.gather_wait cycles, and only reachable nodes are served. One emitter reads the due
-// node's rows from both rings in step and packs the grants first and the other messages behind
-// them into a cell as long as its messages. A node whose oldest message has waited AGE_LIMIT
-// cycles unsent loses its waiting messages, which are counted.
+// Grants and the two message lanes of bcf_voq_ctl gather in three rings per node, one for each
+// input, so that all three are taken in the same cycle and every lane RAM sees one write at most.
+// A node is due when its rings together hold a cell's worth of messages or its oldest message has
+// waited csr.gather_wait cycles, and only reachable nodes are served. The emitter reads the due
+// node's rows from the three rings in step and starts the next node as it reads the last row, so
+// cells leave back to back. A node whose oldest message has waited AGE_LIMIT cycles unsent loses
+// its waiting messages, which are counted.
 module bcf_ctl_tx
   import bcf_pkg::*;
 #(
@@ -20,12 +20,12 @@ module bcf_ctl_tx
     input bcf_csr_t csr,
 
     // Messages from bcf_voq_ctl and bcf_egr_credit
-    input  logic status_msg_valid,
-    output logic status_msg_ready,
-    input  msg_t status_msg,
-    input  logic grant_msg_valid,
-    output logic grant_msg_ready,
-    input  msg_t grant_msg,
+    input  logic [MSG_LANES-1:0] status_msg_valid,
+    output logic [MSG_LANES-1:0] status_msg_ready,
+    input  msg_t [MSG_LANES-1:0] status_msg,
+    input  logic                 grant_msg_valid,
+    output logic                 grant_msg_ready,
+    input  msg_t                 grant_msg,
 
     input logic [NODES-1:0] reach_vec,
 
@@ -61,12 +61,11 @@ module bcf_ctl_tx
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(MSGS_PER_CELL);
 
-  // Message sources, one ring each
-  localparam int unsigned SOURCES = 2;
+  // Message sources, one ring each, in the order they take a node's last free places
+  localparam int unsigned SOURCES = 1 + MSG_LANES;
   localparam int unsigned SOURCE_GRANT = 0;
-  localparam int unsigned SOURCE_STATUS = 1;
 
-  // Per-node state, the total over both rings in count
+  // Per-node state, the total over the rings in count
   logic [SOURCES-1:0][  NODES-1:0][COUNT_W-1:0] ring_count;
   logic [SOURCES-1:0][  NODES-1:0][  ROW_W-1:0] ring_head;
   logic [  NODES-1:0][COUNT_W-1:0]              count;
@@ -80,18 +79,31 @@ module bcf_ctl_tx
   logic [SOURCES-1:0]                           in_valid;
   logic [SOURCES-1:0][ NODE_W-1:0]              in_node;
   logic [SOURCES-1:0]                           in_full;
-  logic                                         in_blocked;
   logic [SOURCES-1:0]                           in_drop;
   logic [SOURCES-1:0]                           in_write;
   logic [SOURCES-1:0]                           discard;
-  logic                                         same_node;
 
-  assign in_msg[SOURCE_GRANT] = grant_msg;
-  assign in_msg[SOURCE_STATUS] = status_msg;
+  assign in_msg[SOURCE_GRANT]   = grant_msg;
   assign in_valid[SOURCE_GRANT] = running && grant_msg_valid;
-  assign in_valid[SOURCE_STATUS] = running && status_msg_valid;
+
+  for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_in
+    assign in_msg[SOURCE_GRANT+1+lane]   = status_msg[lane];
+    assign in_valid[SOURCE_GRANT+1+lane] = running && status_msg_valid[lane];
+  end
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_intake
+    // Places taken in the same cycle by the sources ahead, so the grant is placed first
+    logic [COUNT_W-1:0] ahead;
+
+    always_comb begin
+      ahead = '0;
+      for (int other = 0; other < source; other++) begin
+        ahead += COUNT_W'(in_write[other] && in_node[other] == in_node[source]);
+      end
+    end
+
+    assign in_write[source] = in_valid[source] && !discard[source]
+        && count[in_node[source]] + ahead < FULL_COUNT;
     assign in_node[source] = in_msg[source].node;
     assign in_full[source] = count[in_node[source]] == FULL_COUNT;
     assign discard[source] = restart_valid && restart_node == in_node[source];
@@ -100,16 +112,11 @@ module bcf_ctl_tx
         && (in_full[source] && !reach_vec[in_node[source]] || discard[source]);
   end
 
-  // The grant takes the last free slot of a node when both messages go there
-  assign same_node = in_node[SOURCE_GRANT] == in_node[SOURCE_STATUS];
-  assign in_blocked = in_write[SOURCE_GRANT] && same_node
-      && count[in_node[SOURCE_STATUS]] == FULL_COUNT - 1'b1;
-  assign in_write[SOURCE_GRANT] = in_valid[SOURCE_GRANT] && !in_full[SOURCE_GRANT] && !discard[SOURCE_GRANT];
-  assign in_write[SOURCE_STATUS] = in_valid[SOURCE_STATUS] && !in_full[SOURCE_STATUS]
-      && !discard[SOURCE_STATUS] && !in_blocked;
-
   assign grant_msg_ready = in_write[SOURCE_GRANT] || in_drop[SOURCE_GRANT];
-  assign status_msg_ready = in_write[SOURCE_STATUS] || in_drop[SOURCE_STATUS];
+
+  for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_ready
+    assign status_msg_ready[lane] = in_write[SOURCE_GRANT+1+lane] || in_drop[SOURCE_GRANT+1+lane];
+  end
 
   // Nothing is taken in reset or in the first cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,6 +133,7 @@ module bcf_ctl_tx
   logic [SOURCES-1:0][COUNT_W-1:0] start_count;
   logic [SOURCES-1:0][  ROW_W-1:0] start_head;
   logic [SOURCES-1:0][  ROW_W-1:0] start_rows;
+  logic [  ROW_W-1:0]              start_rows_max;
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_start
     assign start_count[source] = ring_count[source][start_node];
@@ -133,7 +141,16 @@ module bcf_ctl_tx
     assign start_rows[source]  = ROW_W'((start_count[source] + COUNT_W'(LANES - 1)) >> 2);
   end
 
-  // Aged node, one a cycle, taken when the emitter does not start in that cycle
+  always_comb begin
+    start_rows_max = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (start_rows[source] > start_rows_max) begin
+        start_rows_max = start_rows[source];
+      end
+    end
+  end
+
+  // Aged node, one a cycle
   logic [ NODES-1:0] aged;
   logic [ NODES-1:0] aged_q;
   logic              drop_valid;
@@ -163,9 +180,9 @@ module bcf_ctl_tx
     end
   end
 
-  // The registered pick is checked again, since the node may have been served or restarted since
-  assign drop = drop_valid && !start && aged[drop_node]
-             && !(restart_valid && restart_node == drop_node);
+  // The registered pick is checked again, since the node may have been served or restarted since.
+  // A drop goes ahead of a start, because starts can follow each other every cycle.
+  assign drop = drop_valid && aged[drop_node] && !(restart_valid && restart_node == drop_node);
 
   // A start or a drop clears a node's waiting messages
   logic                          clear;
@@ -201,9 +218,13 @@ module bcf_ctl_tx
   // Node totals after this cycle's writes
   logic [SOURCES-1:0][COUNT_W-1:0] total_next;
 
-  for (genvar source = 0; source < SOURCES; source++) begin : g_total
-    assign total_next[source] = (write_restart[source] ? '0 : count[in_node[source]])
-        + COUNT_W'(in_write[source]) + COUNT_W'(in_write[SOURCES-1-source] && same_node);
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      total_next[source] = write_restart[source] ? '0 : count[in_node[source]];
+      for (int other = 0; other < SOURCES; other++) begin
+        total_next[source] += COUNT_W'(in_write[other] && in_node[other] == in_node[source]);
+      end
+    end
   end
 
   // Ring state update
@@ -289,25 +310,26 @@ module bcf_ctl_tx
     end
   end
 
-  // Emitter: one node at a time, both rings read in step
-  typedef enum logic [1:0] {
-    EMIT_IDLE,
-    EMIT_READ,
-    EMIT_DONE
-  } emit_state_e;
+  // Emitter
+  // A cell is counted from its start until it leaves the output queue. Up to OUT_CELLS are in
+  // flight, enough to start a one-row cell every cycle while spray takes one every cycle.
+  localparam int unsigned OUT_CELLS = 4;
+  localparam int unsigned OUT_W = $clog2(OUT_CELLS + 1);
 
-  emit_state_e                                  emit_state;
-  logic        [       NODE_W-1:0]              emit_node;
-  logic        [      SOURCES-1:0][COUNT_W-1:0] emit_count;
-  logic        [      SOURCES-1:0][  ROW_W-1:0] emit_head;
-  logic        [      COUNT_W-1:0]              emit_total;
-  logic        [        ROW_W-1:0]              emit_rows;
-  logic        [        ROW_W-1:0]              emit_row;
-  logic                                         data_valid;
-  logic        [        ROW_W-1:0]              data_row;
-  logic        [CELL_W-WORD_W-1:0]              build;
-  logic                                         out_free;
-  logic        [        NODES-1:0]              grant;
+  logic                            read_active;
+  logic                            read_last;
+  logic [ NODE_W-1:0]              read_node;
+  logic [SOURCES-1:0][  ROW_W-1:0] read_head;
+  logic [SOURCES-1:0][COUNT_W-1:0] read_count;
+  logic [COUNT_W-1:0]              read_total;
+  logic [  ROW_W-1:0]              read_rows;
+  logic [  ROW_W-1:0]              read_row;
+  logic [  OUT_W-1:0]              in_flight;
+  logic                            out_push;
+  logic                            out_ready;
+  logic                            out_pop;
+  cell_t                           out_cell;
+  logic [  NODES-1:0]              grant;
 
   bcf_rr_arb #(
       .N(NODES)
@@ -328,158 +350,203 @@ module bcf_ctl_tx
     end
   end
 
-  assign start = emit_state == EMIT_IDLE && |grant && count[start_node] != 0 && csr.enable
-      && !(restart_valid && restart_node == start_node);
-  assign read_enable = emit_state == EMIT_READ;
+  assign read_last = read_active && read_row + 1'b1 == read_rows;
+  assign start = (!read_active || read_last) && 32'(in_flight) < OUT_CELLS && |grant && !drop
+      && count[start_node] != 0 && csr.enable && !(restart_valid && restart_node == start_node);
+  assign read_enable = read_active;
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_read
-    assign read_addr[source] = {emit_node, emit_head[source] + emit_row};
+    assign read_addr[source] = {read_node, read_head[source] + read_row};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      emit_state <= EMIT_IDLE;
-      emit_node  <= '0;
-      emit_count <= '0;
-      emit_head  <= '0;
-      emit_total <= '0;
-      emit_rows  <= '0;
-      emit_row   <= '0;
-      data_valid <= 1'b0;
-      data_row   <= '0;
+      read_active <= 1'b0;
+      read_node   <= '0;
+      read_head   <= '0;
+      read_count  <= '0;
+      read_total  <= '0;
+      read_rows   <= '0;
+      read_row    <= '0;
+      in_flight   <= '0;
     end else begin
-      data_valid <= read_enable;
-      data_row   <= emit_row;
-      unique case (emit_state)
-        EMIT_IDLE: begin
-          if (start) begin
-            emit_state <= EMIT_READ;
-            emit_node <= start_node;
-            emit_count <= start_count;
-            emit_head <= start_head;
-            emit_total <= count[start_node];
-            emit_rows  <= start_rows[SOURCE_GRANT] > start_rows[SOURCE_STATUS]
-                        ? start_rows[SOURCE_GRANT] : start_rows[SOURCE_STATUS];
-            emit_row <= '0;
-          end
-        end
-        EMIT_READ: begin
-          emit_row <= emit_row + 1'b1;
-          if (emit_row + 1'b1 == emit_rows) begin
-            emit_state <= EMIT_DONE;
-          end
-        end
-        EMIT_DONE: begin
-          if (!data_valid && out_free) begin
-            emit_state <= EMIT_IDLE;
-          end
-        end
-        default: emit_state <= EMIT_IDLE;
-      endcase
+      in_flight <= in_flight + OUT_W'(start) - OUT_W'(out_pop);
+      if (start) begin
+        read_active <= 1'b1;
+        read_node   <= start_node;
+        read_head   <= start_head;
+        read_count  <= start_count;
+        read_total  <= count[start_node];
+        read_rows   <= start_rows_max;
+        read_row    <= '0;
+      end else if (read_last) begin
+        read_active <= 1'b0;
+      end else if (read_active) begin
+        read_row <= read_row + 1'b1;
+      end
     end
   end
 
-  // Cell words: grants from slot 0, the other messages right behind them, slots past the total zeroed
-  localparam int unsigned SLOTS = (CELL_W - WORD_W) / MSG_W;
+  // Read data stage
+  logic                            data_valid;
+  logic                            data_last;
+  logic [  ROW_W-1:0]              data_row;
+  logic [ NODE_W-1:0]              data_node;
+  logic [SOURCES-1:0][COUNT_W-1:0] data_count;
+  logic [SOURCES-1:0][COUNT_W-1:0] data_offset;
+  logic [SOURCES-1:0][COUNT_W-1:0] read_offset;
+  logic [COUNT_W-1:0]              data_total;
 
-  logic [SLOTS-1:0]           slot_grant;
-  logic [SLOTS-1:0]           slot_status;
-  logic [SLOTS-1:0][     1:0] slot_status_lane;
-  logic [SLOTS-1:0][SLOT_W:0] slot_status_index;
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_pick
-    assign slot_grant[slot] = slot / LANES == int'(data_row) && slot < int'(emit_count[SOURCE_GRANT]);
-    assign slot_status_index[slot] = (SLOT_W + 1)'(slot) - (SLOT_W + 1)'(emit_count[SOURCE_GRANT]);
-    assign slot_status_lane[slot] = slot_status_index[slot][1:0];
-    assign slot_status[slot] = slot >= int'(emit_count[SOURCE_GRANT])
-        && slot_status_index[slot][SLOT_W:2] == (SLOT_W - 1)'(data_row)
-        && slot_status_index[slot] < (SLOT_W + 1)'(emit_count[SOURCE_STATUS]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_valid <= 1'b0;
+      data_last  <= 1'b0;
+    end else begin
+      data_valid <= read_active;
+      data_last  <= read_last;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      build <= '0;
-    end else if (data_valid) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (slot_grant[slot]) begin
-          build[MSG_W*slot+:MSG_W] <= lane_rdata[SOURCE_GRANT][slot%LANES];
-        end else if (slot_status[slot]) begin
-          build[MSG_W*slot+:MSG_W] <= lane_rdata[SOURCE_STATUS][slot_status_lane[slot]];
+    if (read_active) begin
+      data_row   <= read_row;
+      data_node  <= read_node;
+      data_count <= read_count;
+      data_total <= read_total;
+      data_offset <= read_offset;
+    end
+  end
+
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      read_offset[source] = '0;
+      for (int other = 0; other < source; other++) begin
+        read_offset[source] += read_count[other];
+      end
+    end
+  end
+
+  // Cell words: grants from slot 0, then each lane's messages, slots past the total zeroed
+  localparam int unsigned SLOTS = (CELL_W - WORD_W) / MSG_W;
+
+  logic [CELL_W-WORD_W-1:0] build;
+  logic [CELL_W-WORD_W-1:0] build_next;
+
+  always_comb begin
+    build_next = data_row == '0 ? '0 : build;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int source = 0; source < SOURCES; source++) begin
+        logic [SLOT_W:0] index;
+        index = (SLOT_W + 1)'(slot) - (SLOT_W + 1)'(data_offset[source]);
+        if (slot >= int'(data_offset[source]) && index < (SLOT_W + 1)'(data_count[source])
+            && index[SLOT_W:2] == (SLOT_W - 1)'(data_row)) begin
+          build_next[MSG_W*slot+:MSG_W] = lane_rdata[source][index[1:0]];
         end
       end
     end
   end
 
-  // Header and output register
+  always_ff @(posedge clk) begin
+    if (data_valid) begin
+      build <= build_next;
+    end
+  end
+
+  // Header, then the output queue
   bcf_cell_hdr_t header;
+  cell_t         built;
 
   always_comb begin
     header = '0;
     header.kind = KIND_CONTROL;
     header.src = csr.node;
-    header.dst = emit_node;
+    header.dst = data_node;
     header.src_inc = csr.incarnation;
-    header.dst_inc = peer_inc[emit_node];
-    header.len = PAYLOAD_W'({emit_total, 2'b00});
+    header.dst_inc = peer_inc[data_node];
+    header.len = PAYLOAD_W'({data_total, 2'b00});
+    built = '0;
+    built.data = {build_next, header};
+    built.words = WORDS_W'((data_total + COUNT_W'(LANES - 1)) >> 2) + 1'b1;
   end
 
-  assign out_free = !ctl_cell_valid || ctl_cell_ready;
+  assign out_push = data_valid && data_last;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctl_cell_valid <= 1'b0;
-    end else if (emit_state == EMIT_DONE && !data_valid && out_free) begin
-      ctl_cell_valid <= 1'b1;
-    end else if (ctl_cell_ready) begin
-      ctl_cell_valid <= 1'b0;
-    end
-  end
+  bcf_fifo #(
+      .data_t(cell_t),
+      .DEPTH (OUT_CELLS)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (out_push),
+      .in_ready   (out_ready),
+      .in         (built),
+      .out_valid  (ctl_cell_valid),
+      .out_ready  (ctl_cell_ready),
+      .out        (out_cell),
+      .count      (),
+      .almost_full()
+  );
 
-  always_ff @(posedge clk) begin
-    if (emit_state == EMIT_DONE && !data_valid && out_free) begin
-      ctl_cell.data  <= {build, header};
-      ctl_cell.words <= WORDS_W'((emit_total + COUNT_W'(LANES - 1)) >> 2) + 1'b1;
-    end
-  end
+  assign ctl_cell = out_cell;
+  assign out_pop = ctl_cell_valid && ctl_cell_ready;
+  assign cell_sent = out_pop;
 
-  assign cell_sent = ctl_cell_valid && ctl_cell_ready;
   bcf_cell_hdr_t sent_header;
 
   assign sent_header = ctl_cell.data[WORD_W-1:0];
   assign msg_sent = cell_sent ? COUNT_W'(sent_header.len >> 2) : '0;
-  assign msg_dropped = 2'(in_drop[SOURCE_GRANT] && !discard[SOURCE_GRANT])
-      + 2'(in_drop[SOURCE_STATUS] && !discard[SOURCE_STATUS]);
+
+  always_comb begin
+    msg_dropped = '0;
+    msg_discarded = restart_valid ? count[restart_node] : '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      msg_dropped += 2'(in_drop[source] && !discard[source]);
+      msg_discarded += COUNT_W'(in_drop[source] && discard[source]);
+    end
+  end
+
   assign msg_aged = drop ? clear_count : '0;
-  assign msg_discarded = restart_valid
-      ? count[restart_node] + COUNT_W'(in_drop[SOURCE_GRANT] && discard[SOURCE_GRANT])
-      + COUNT_W'(in_drop[SOURCE_STATUS] && discard[SOURCE_STATUS]) : '0;
 
   // Assertions
 `ifndef SYNTHESIS
-  // Aged nodes are dropped one a cycle, each as soon as the emitter is not starting
+  // Aged nodes are dropped one a cycle
   for (genvar node = 0; node < NODES; node++) begin : g_age_check
     age_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
       count[node] != 0 |-> now - stamp[node] < AGE_W'(AGE_LIMIT + 2 * NODES));
   end
   for (genvar node = 0; node < NODES; node++) begin : g_count_check
+    logic [COUNT_W-1:0] ring_total;
+
+    always_comb begin
+      ring_total = '0;
+      for (int source = 0; source < SOURCES; source++) begin
+        ring_total += ring_count[source][node];
+      end
+    end
+
     count_is_total :
     assert property (@(posedge clk) disable iff (!rst_n)
-      count[node] <= FULL_COUNT
-      && count[node] == ring_count[SOURCE_GRANT][node] + ring_count[SOURCE_STATUS][node]);
+      count[node] <= FULL_COUNT && count[node] == ring_total);
   end
   start_has_messages :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> count[start_node] != 0);
+  out_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
+  in_flight_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= OUT_CELLS);
   cell_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_cell_valid && !ctl_cell_ready |=> ctl_cell_valid && $stable(
       ctl_cell
   ));
-  status_stable :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    status_msg_valid && !status_msg_ready |=> status_msg_valid && $stable(
-      status_msg
-  ));
+  for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_check
+    status_stable :
+    assume property (@(posedge clk) disable iff (!rst_n)
+      status_msg_valid[lane] && !status_msg_ready[lane] |=> status_msg_valid[lane] && $stable(
+        status_msg[lane]
+    ));
+  end
   grant_stable :
   assume property (@(posedge clk) disable iff (!rst_n)
     grant_msg_valid && !grant_msg_ready |=> grant_msg_valid && $stable(
