@@ -307,8 +307,8 @@ module tb_ctl;
         take_expected(expect_credit, lane_credit_msg, "message");
       end
       if (restart_valid) restarts_seen++;
-      if (dut.u_rx.grant_picked == 2'b11) grant_pairs++;
-      if (dut.u_rx.credit_picked == 2'b11) credit_pairs++;
+      if (dut.u_rx.placed[0] == 2'b11) grant_pairs++;
+      if (dut.u_rx.placed[1] == 2'b11) credit_pairs++;
     end
   end
 

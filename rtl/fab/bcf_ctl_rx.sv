@@ -176,6 +176,7 @@ module bcf_ctl_rx
   logic [        PICKS-1:0][LANES-1:0] pick_credit;
   logic [        LANES-1:0]            done;
   logic                                word_done;
+  logic [        LANES-1:0]            leaving;
   logic [        CLASS_W:0]            classes;
 
   assign lanes   = payload[WORD_W-1:0];
@@ -210,9 +211,8 @@ module bcf_ctl_rx
     end
   end
 
-  // Every pick leaves the word in its cycle, placed in a queue or dropped
-  assign done = (busy ? pick_grant[0] | pick_grant[1] | pick_credit[0] | pick_credit[1] : '0)
-      | (waiting & is_bad);
+  // A pick leaves the word when it is placed in a queue or dropped (see the lane queues)
+  assign done = (busy ? leaving : '0) | (waiting & is_bad);
   assign word_done = (waiting & ~done) == '0;
   assign finishing = busy && word_done && remaining <= 6'(LANES);
 
@@ -250,70 +250,86 @@ module bcf_ctl_rx
   assign msg_malformed = busy ? 3'($countones(waiting & is_bad)) : 3'd0;
 
   // Lane queues, grants in 0 and 1 and the other messages in 2 and 3
-  // The first pick of a kind goes to the lane whose turn it is, the second to the other one.
-  localparam int unsigned QUEUES = 2 * MSG_LANES;
+  // The first pick of a kind goes to the emptier lane and the second to the other one. A second pick
+  // that finds its lane full waits for the next cycle while the first lane has room, so a lane that
+  // its consumer does not serve costs throughput but no message. A pick is dropped only when both
+  // lanes of its kind are full.
+  localparam int unsigned KINDS = 2;
+  localparam int unsigned KIND_GRANT = 0;
+  localparam int unsigned KIND_CREDIT = 1;
+  localparam int unsigned QUEUES = KINDS * MSG_LANES;
   localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH + 2);
 
-  logic   [ QUEUES-1:0] queue_push;
-  logic   [ QUEUES-1:0] queue_room;
-  entry_t [ QUEUES-1:0] queue_in;
-  logic   [ QUEUES-1:0] head_valid;
-  entry_t [ QUEUES-1:0] head;
-  logic   [ QUEUES-1:0] head_aged;
-  logic   [ QUEUES-1:0] head_pop;
-  logic   [ QUEUES-1:0] lane_valid;
-  logic   [ QUEUES-1:0] lane_ready;
-  msg_t   [ QUEUES-1:0] lane_msg;
-  logic   [ QUEUES-1:0] full_drop;
-  logic   [PICKS-1:0]   grant_picked;
-  logic   [PICKS-1:0]   credit_picked;
-  logic   [PICKS-1:0][MSG_W-1:0] grant_word;
-  logic   [PICKS-1:0][MSG_W-1:0] credit_word;
-  logic                 grant_turn;
-  logic                 credit_turn;
+  logic   [ QUEUES-1:0]                         queue_push;
+  logic   [ QUEUES-1:0]                         queue_room;
+  entry_t [ QUEUES-1:0]                         queue_in;
+  logic   [ QUEUES-1:0][$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic   [ QUEUES-1:0][FILL_W-1:0]             fill;
+  logic   [ QUEUES-1:0]                         head_valid;
+  entry_t [ QUEUES-1:0]                         head;
+  logic   [ QUEUES-1:0]                         head_aged;
+  logic   [ QUEUES-1:0]                         head_pop;
+  logic   [ QUEUES-1:0]                         lane_valid;
+  logic   [ QUEUES-1:0]                         lane_ready;
+  msg_t   [ QUEUES-1:0]                         lane_msg;
+  logic   [  KINDS-1:0][ PICKS-1:0][ LANES-1:0] pick_slot;
+  logic   [  KINDS-1:0][ PICKS-1:0]             picked;
+  logic   [  KINDS-1:0][ PICKS-1:0][MSG_W-1:0]  picked_word;
+  logic   [  KINDS-1:0][ PICKS-1:0]             placed;
+  logic   [  KINDS-1:0][ PICKS-1:0]             full_drop;
+  logic   [  KINDS-1:0]                         turn;
 
-  always_comb begin
-    for (int pick = 0; pick < PICKS; pick++) begin
-      grant_picked[pick] = busy && |pick_grant[pick];
-      credit_picked[pick] = busy && |pick_credit[pick];
-      grant_word[pick] = '0;
-      credit_word[pick] = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (pick_grant[pick][lane]) begin
-          grant_word[pick] = lanes[lane];
-        end
-        if (pick_credit[pick][lane]) begin
-          credit_word[pick] = lanes[lane];
-        end
-      end
-    end
-  end
+  assign pick_slot[KIND_GRANT]  = pick_grant;
+  assign pick_slot[KIND_CREDIT] = pick_credit;
 
   always_comb begin
     queue_push = '0;
     queue_in   = '0;
-    for (int pick = 0; pick < PICKS; pick++) begin
-      logic grant_lane;
-      logic credit_lane;
-      grant_lane = grant_turn ^ (pick == 1);
-      credit_lane = credit_turn ^ (pick == 1);
-      queue_push[int'(grant_lane)] = grant_picked[pick];
-      queue_in[int'(grant_lane)] = '{stamp: taken_at, msg: '{node: source, msg: grant_word[pick]}};
-      queue_push[MSG_LANES+int'(credit_lane)] = credit_picked[pick];
-      queue_in[MSG_LANES+int'(credit_lane)] = '{
-          stamp: taken_at,
-          msg: '{node: source, msg: credit_word[pick]}
-      };
+    placed     = '0;
+    full_drop  = '0;
+    leaving    = '0;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      logic first;
+      int   first_queue;
+      int   second_queue;
+      for (int pick = 0; pick < PICKS; pick++) begin
+        picked[kind][pick] = busy && |pick_slot[kind][pick];
+        picked_word[kind][pick] = '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (pick_slot[kind][pick][lane]) begin
+            picked_word[kind][pick] = lanes[lane];
+          end
+        end
+      end
+      if (fill[kind*MSG_LANES] != fill[kind*MSG_LANES+1]) begin
+        first = fill[kind*MSG_LANES] > fill[kind*MSG_LANES+1];
+      end else begin
+        first = turn[kind];
+      end
+      first_queue = kind * MSG_LANES + int'(first);
+      second_queue = kind * MSG_LANES + int'(!first);
+      queue_push[first_queue] = picked[kind][0];
+      queue_in[first_queue] = '{stamp: taken_at, msg: '{node: source, msg: picked_word[kind][0]}};
+      placed[kind][0] = picked[kind][0];
+      full_drop[kind][0] = picked[kind][0] && !queue_room[first_queue];
+      queue_push[second_queue] = picked[kind][1] && queue_room[second_queue];
+      queue_in[second_queue] = '{stamp: taken_at, msg: '{node: source, msg: picked_word[kind][1]}};
+      placed[kind][1] = picked[kind][1] && (queue_room[second_queue] || !queue_room[first_queue]);
+      full_drop[kind][1] = placed[kind][1] && !queue_room[second_queue];
+      for (int pick = 0; pick < PICKS; pick++) begin
+        leaving |= placed[kind][pick] ? pick_slot[kind][pick] : '0;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_turn  <= 1'b0;
-      credit_turn <= 1'b0;
+      turn <= '0;
     end else begin
-      grant_turn  <= grant_turn ^ (grant_picked[0] && !grant_picked[1]);
-      credit_turn <= credit_turn ^ (credit_picked[0] && !credit_picked[1]);
+      for (int kind = 0; kind < KINDS; kind++) begin
+        turn[kind] <= turn[kind] ^ placed[kind][0];
+      end
     end
   end
 
@@ -324,13 +340,13 @@ module bcf_ctl_rx
     ) u_fifo (
         .clk        (clk),
         .rst_n      (rst_n),
-        .in_valid   (queue_push[queue]),
+        .in_valid   (queue_push[queue] && queue_room[queue]),
         .in_ready   (queue_room[queue]),
         .in         (queue_in[queue]),
         .out_valid  (head_valid[queue]),
         .out_ready  (head_pop[queue]),
         .out        (head[queue]),
-        .count      (),
+        .count      (queue_count[queue]),
         .almost_full()
     );
 
@@ -338,7 +354,7 @@ module bcf_ctl_rx
     assign head_aged[queue] = head_valid[queue] && now - head[queue].stamp >= AGE_W'(AGE_LIMIT);
     assign head_pop[queue] = head_valid[queue] && (head_aged[queue] || !lane_valid[queue]
         || lane_ready[queue]);
-    assign full_drop[queue] = queue_push[queue] && !queue_room[queue];
+    assign fill[queue] = FILL_W'(queue_count[queue]) + FILL_W'(lane_valid[queue]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -375,12 +391,12 @@ module bcf_ctl_rx
     msg_return = '0;
     msg_status = '0;
     for (int pick = 0; pick < PICKS; pick++) begin
-      as_credit[pick] = credit_word[pick];
-      msg_grant += 2'(grant_picked[pick]);
-      msg_vector += 2'(credit_picked[pick] && as_credit[pick].vector);
-      msg_return += 2'(credit_picked[pick] && !as_credit[pick].vector
+      as_credit[pick] = picked_word[KIND_CREDIT][pick];
+      msg_grant += 2'(placed[KIND_GRANT][pick]);
+      msg_vector += 2'(placed[KIND_CREDIT][pick] && as_credit[pick].vector);
+      msg_return += 2'(placed[KIND_CREDIT][pick] && !as_credit[pick].vector
           && as_credit[pick].kind == MSG_RETURN);
-      msg_status += 2'(credit_picked[pick] && !as_credit[pick].vector
+      msg_status += 2'(placed[KIND_CREDIT][pick] && !as_credit[pick].vector
           && as_credit[pick].kind == MSG_STATUS);
     end
   end
