@@ -12,6 +12,10 @@ module tb_link;
   localparam int unsigned UP_WORDS = 24;
   localparam int unsigned FIFO_WORDS = 128;
   localparam int unsigned XOFF_ROOM = 96;
+  // A control cell that waits this long behind the head of its FIFO after its last word is dropped
+  localparam int unsigned CTL_AGE_LIMIT = 64;
+  // Cycles from the last word at the port to the commit into the FIFO, and on to the age check
+  localparam int unsigned AGE_SLACK = 4;
   localparam int unsigned WATCHDOG = 400000;
 
   // One-way wire and PCS latency in cycles, the most the XOFF room is sized for
@@ -208,6 +212,8 @@ module tb_link;
   int unsigned want_cell_crc = 0, want_lcw_crc = 0, want_cut = 0, want_framing = 0;
   int unsigned want_lcw_received = 0;
   int unsigned missing = 0;
+  int unsigned aged_ctl = 0;
+  int unsigned oldest_ctl = 0;
   int unsigned lcw_sent = 0;
   int unsigned misses = 0;
   int unsigned downs = 0, ups = 0;
@@ -283,6 +289,7 @@ module tb_link;
 
   // Consumer
   bcf_cell_t expect_q[2][$];
+  int unsigned expect_at[2][$];
   int unsigned fifo_words[2] = '{0, 0};
 
   function automatic void take_cell(int cls, bcf_cell_t frame);
@@ -319,15 +326,19 @@ module tb_link;
     for (int index = 0; index < found; index++) begin
       fifo_words[cls] -= 32'(expect_q[cls][0].words);
       void'(expect_q[cls].pop_front());
+      void'(expect_at[cls].pop_front());
       missing++;
     end
     fifo_words[cls] -= 32'(frame.words);
     void'(expect_q[cls].pop_front());
+    void'(expect_at[cls].pop_front());
     header = bcf_cell_hdr_t'(frame.data[WORD_W-1:0]);
     rx_lengths[cls][header.len] = 1'b1;
     if (cls == 0) got_data++;
     else got_ctl++;
   endfunction
+
+  logic ctl_offered = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -343,6 +354,29 @@ module tb_link;
           peak_words = fifo_words[cls] - held;
         end
       end
+      // A control cell ages only behind the one on offer, and it is dropped exactly at the limit
+      if (dut.u_rx.ctl_aged) begin
+        int unsigned index;
+        index = rx_ctl_valid ? 1 : 0;
+        if (expect_q[1].size() <= index) fail("control cell aged that never arrived");
+        else begin
+          if (cycle - expect_at[1][index] < CTL_AGE_LIMIT
+              || cycle - expect_at[1][index] > CTL_AGE_LIMIT + AGE_SLACK) begin
+            fail($sformatf("control cell dropped %0d cycles after its last word",
+                           cycle - expect_at[1][index]));
+          end
+          fifo_words[1] -= 32'(expect_q[1][index].words);
+          expect_q[1].delete(index);
+          expect_at[1].delete(index);
+          aged_ctl++;
+          got_ctl++;
+        end
+      end
+      if (rx_ctl_valid && !ctl_offered && expect_at[1].size() != 0) begin
+        if (cycle - expect_at[1][0] > oldest_ctl) oldest_ctl = cycle - expect_at[1][0];
+        if (cycle - expect_at[1][0] > CTL_AGE_LIMIT + AGE_SLACK) fail("control cell offered late");
+      end
+      ctl_offered <= rx_ctl_valid && !rx_ctl_ready;
       if (rx_data_valid && rx_data_ready) take_cell(0, rx_data);
       if (rx_ctl_valid && rx_ctl_ready) take_cell(1, rx_ctl);
       rx_data_ready <= $urandom_range(99) < consume_pct;
@@ -581,6 +615,7 @@ module tb_link;
           int cls;
           cls = int'(item_ctl[word.item]);
           expect_q[cls].push_back(item_cell[word.item]);
+          expect_at[cls].push_back(cycle);
           fifo_words[cls] += 32'(item_cell[word.item].words);
           rx_words += 32'(item_cell[word.item].words);
           good_words += 32'(item_cell[word.item].words);
@@ -965,6 +1000,7 @@ module tb_link;
     check_counter(11, downs, "down events");
     check_counter(12, ups, "up events");
     check_counter(13, misses, "keepalive misses");
+    check_counter(14, aged_ctl, "control cells aged");
     check_lcw_counters();
     if (irq_down != downs || irq_up != ups || irq_crc != want_cell_crc + want_lcw_crc)
       fail("interrupt pulses differ");
@@ -981,6 +1017,7 @@ module tb_link;
     want_framing = 0;
     want_lcw_received = 0;
     missing = 0;
+    aged_ctl = 0;
     lcw_sent = 0;
     misses = 0;
     downs = 0;
@@ -1114,7 +1151,9 @@ module tb_link;
     // Our XOFF toward the peer: the consumer stops
     consume_pct = 0;
     run(3000);
-    if (xoff_seen_data == 0 || xoff_seen_ctl == 0) fail("DUT never raised XOFF");
+    if (xoff_seen_data == 0) fail("DUT never raised XOFF for data");
+    if (xoff_seen_ctl != 0) fail("DUT raised XOFF for control");
+    if (aged_ctl == 0) fail("no control cell aged while the consumer stopped");
     if (missing != 0) fail("cells lost under XOFF");
     consume_pct = 100;
     run(1500);
@@ -1132,6 +1171,8 @@ module tb_link;
     if (missing != 0) fail("cells lost under XOFF");
     $display("XOFF: peak %0d words in one RX FIFO, %0d and %0d XOFF words", peak_words,
              xoff_seen_data, xoff_seen_ctl);
+    $display("Control: %0d cells aged, the oldest offered %0d cycles after its last word", aged_ctl,
+             oldest_ctl);
 
     // Peer XOFF toward us: data first, then both
     peer_xoff_data = 1;
@@ -1222,7 +1263,7 @@ module tb_link;
     if (!answered || value[0] != 1'b1) fail("state gauge does not show the link up");
     read_counter(LINK_ID * 256 + 'h80, value, answered);
     if (!answered || value != state.reach[31:0]) fail("reachability gauge differs from the state");
-    check_silent(LINK_ID * 256 + 'h0E);
+    check_silent(LINK_ID * 256 + 'h0F);
     check_silent(LINK_ID * 256 + 'h82);
     check_silent((LINK_ID + 1) * 256);
     check_silent(LINKS * 256);

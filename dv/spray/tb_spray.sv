@@ -27,6 +27,7 @@ module tb_spray;
     bit                delivered;
     logic [LINKS-1:0]  reach;
     logic [LINKS-1:0]  allowed;
+    longint unsigned   made;
     bcf_cell_t         frame;
   } entry_t;
 
@@ -41,6 +42,7 @@ module tb_spray;
   bcf_link_state_t [LINKS-1:0] link_state;
   logic [LINKS-1:0] flush_links = '0;
   logic [LINKS-1:0] tx_data_valid, tx_data_ready, tx_ctl_valid, tx_ctl_ready;
+  logic [LINKS-1:0] tx_queues_empty;
   bcf_cell_t [LINKS-1:0] tx_data, tx_ctl;
   logic tbl_req_valid, tbl_rsp_valid;
   bcf_tbl_req_t tbl_req;
@@ -67,6 +69,7 @@ module tb_spray;
       .tx_ctl_valid   (tx_ctl_valid),
       .tx_ctl_ready   (tx_ctl_ready),
       .tx_ctl         (tx_ctl),
+      .tx_queues_empty(tx_queues_empty),
       .tbl_req_valid  (tbl_req_valid),
       .tbl_req        (tbl_req),
       .tbl_rsp_valid  (tbl_rsp_valid),
@@ -287,6 +290,7 @@ module tb_spray;
           entry.delivered = 0;
           entry.checked = 0;
           entry.may_drop = 1;
+          entry.made = cycle;
           entry.frame = make_cell(1, dst, next_id);
           board[int'(next_id)] = entry;
           next_id++;
@@ -299,6 +303,37 @@ module tb_spray;
 
   // Link models: take control first at a cell boundary, then stay busy for the cell's words
   int unsigned busy[LINKS];
+
+  // A control cell is dropped exactly when it reaches the age limit at the head of its queue, which
+  // the cells ahead of it reach first, one a cycle
+  localparam int unsigned CTL_AGE_LIMIT = 96;
+  localparam int unsigned AGE_OFFSET = 3;
+  localparam int unsigned CTL_CELLS = 4;
+  longint unsigned ctl_oldest = 0;
+  int unsigned ctl_aged_seen = 0;
+  int unsigned age_accepted;
+  int unsigned age_seen;
+  int unsigned empty_late;
+  int unsigned age_gap;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int link = 0; link < LINKS; link++) begin
+        if (dut.ctl_aged[link]) begin
+          int id;
+          id = int'(tx_ctl[link].data[WORD_W+:32]);
+          ctl_aged_seen++;
+          if (!board.exists(id) || !board[id].ctl || board[id].delivered) begin
+            fail($sformatf("link %0d dropped an aged control cell %0d it never held", link, id));
+          end else if (cycle - board[id].made < CTL_AGE_LIMIT + AGE_OFFSET
+                       || cycle - board[id].made >= CTL_AGE_LIMIT + AGE_OFFSET + CTL_CELLS) begin
+            fail($sformatf("control cell %0d dropped as aged %0d cycles after it was offered", id,
+                           cycle - board[id].made));
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
@@ -345,6 +380,11 @@ module tb_spray;
     end
     board[id].delivered = 1;
     delivered[int'(ctl)]++;
+    if (ctl && cycle - board[id].made > ctl_oldest) ctl_oldest = cycle - board[id].made;
+    if (ctl && cycle - board[id].made >= CTL_AGE_LIMIT + AGE_OFFSET) begin
+      fail($sformatf("control cell %0d sent %0d cycles after it was offered", id,
+                     cycle - board[id].made));
+    end
 
     if (!ctl && board[id].dst != hold_node) other_delivered++;
     link_bytes[link] += 16 * longint'(frame.words);
@@ -503,6 +543,8 @@ module tb_spray;
       read_counter(LINKS * 256 + 'h0C + cls, value);
       dropped[cls] += value;
     end
+    read_counter(LINKS * 256 + 'h0F, value);
+    dropped[1] += value;
     read_counter(LINKS * 256 + 'h0E, value);
     mode_flushed = value;
     lost = '{0, 0};
@@ -985,6 +1027,56 @@ module tb_spray;
     settle("after flush");
     if (link_bytes[5] == 0) fail("after flush: link 5 took no cell");
     dst_mask = '1;
+
+    // Link 5 alone, under XOFF for both classes: its waiting control cells are dropped at the age
+    // limit and counted, and its queues read as busy until the last data cell has left the port
+    set_links('1, '0);
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) link_state[link].reach = '0;
+    link_state[5].reach = '1;
+    topology_change();
+    run(10);
+    settle("before age");
+    age_gap = accepted[0] - delivered[0];
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b1;
+    link_state[5].xoff_ctl = 1'b1;
+    age_accepted = accepted[1];
+    age_seen = ctl_aged_seen;
+    unchecked_pct = 100;
+    fixed_words = CELL_WORDS;
+    cells_left = 10;
+    data_pct = 100;
+    ctl_pct = 100;
+    run(3);
+    ctl_pct = 0;
+    for (int step = 0; step < 200; step++) begin
+      run(1);
+      if (tx_queues_empty[5]) fail("age: link 5 reads empty with cells waiting under XOFF");
+    end
+    age_accepted = accepted[1] - age_accepted;
+    $display("Age: %0d control cells waited under XOFF, %0d dropped at the limit", age_accepted,
+             ctl_aged_seen - age_seen);
+    if (age_accepted == 0 || ctl_aged_seen - age_seen != age_accepted) begin
+      fail("age: the waiting control cells were not all dropped at the age limit");
+    end
+    @(negedge clk);
+    link_state[5].xoff_data = 1'b0;
+    link_state[5].xoff_ctl = 1'b0;
+    empty_late = 0;
+    for (int step = 0; step < 400; step++) begin
+      run(1);
+      if (tx_queues_empty[5] && (accepted[0] - delivered[0] != age_gap || busy[5] != 0)) begin
+        fail("age: link 5 read empty before its last cell left");
+      end
+      if (!tx_queues_empty[5] && accepted[0] - delivered[0] == age_gap && busy[5] == 0) empty_late++;
+    end
+    $display("Age: link 5 read busy for %0d cycles after its last cell left", empty_late);
+    if (empty_late > 3) fail("age: link 5 stayed busy after its last cell left");
+    cells_left = -1;
+    unchecked_pct = 0;
+    fixed_words = 0;
+    settle("age");
 
     // Everything at once: reachability, XOFF, links and mask coming and going
     set_links('1, '1);

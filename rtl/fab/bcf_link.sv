@@ -3,8 +3,10 @@
 // The link is up after a good link-control word and csr.link_up_words good words (words of
 // good link-control words and of cells that pass their CRC) with no error in between. It
 // goes down after three keepalive intervals without a good link-control word. We raise XOFF
-// for a class when its receive FIFO runs short of room and tell the peer in a link-control
-// word, and we stop sending a class at the next cell boundary once the peer asks us to.
+// for data when its receive FIFO runs short of room and tell the peer in a link-control word,
+// and we stop sending a class at the next cell boundary once the peer asks us to. The control
+// class is never held back from our side: a control cell that finds its FIFO full is dropped,
+// and so is one that has waited CTL_AGE_LIMIT cycles in it.
 module bcf_link
   import bcf_pkg::*;
 #(
@@ -17,7 +19,8 @@ module bcf_link
     parameter type tbl_rsp_t = bcf_tbl_rsp_t,
     parameter int unsigned LINK_ID = 0,
     parameter int unsigned FIFO_WORDS = 128,
-    parameter int unsigned XOFF_ROOM = 96
+    parameter int unsigned XOFF_ROOM = 96,
+    parameter int unsigned CTL_AGE_LIMIT = 64
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -78,7 +81,8 @@ module bcf_link
     COUNT_DOWN             = 'h0B,
     COUNT_UP               = 'h0C,
     COUNT_KEEPALIVE_MISSES = 'h0D,
-    COUNTERS               = 'h0E
+    COUNT_RX_CTL_AGED      = 'h0E,
+    COUNTERS               = 'h0F
   } counter_e;
 
   localparam logic [7:0] GAUGE_REACH = 8'h80;
@@ -96,7 +100,6 @@ module bcf_link
   logic               sent_lcw;
 
   logic [ FREE_W-1:0] data_free;
-  logic [ FREE_W-1:0] ctl_free;
   logic               lcw_valid;
   // Reserved fields and the peer's keepalive count are not checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,6 +113,7 @@ module bcf_link
   logic               cut_short;
   logic [        1:0] framing_errors;
   logic               overflow;
+  logic               ctl_aged;
   logic [WORDS_W-1:0] good_words;
 
   bcf_link_tx #(
@@ -141,10 +145,11 @@ module bcf_link
   );
 
   bcf_link_rx #(
-      .cell_t    (cell_t),
-      .word_t    (word_t),
-      .lcw_t     (lcw_t),
-      .FIFO_WORDS(FIFO_WORDS)
+      .cell_t       (cell_t),
+      .word_t       (word_t),
+      .lcw_t        (lcw_t),
+      .FIFO_WORDS   (FIFO_WORDS),
+      .CTL_AGE_LIMIT(CTL_AGE_LIMIT)
   ) u_rx (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -158,7 +163,7 @@ module bcf_link
       .rx_ctl_ready  (rx_ctl_ready),
       .rx_ctl        (rx_ctl),
       .data_free     (data_free),
-      .ctl_free      (ctl_free),
+      .ctl_free      (),
       .lcw_valid     (lcw_valid),
       .lcw           (lcw),
       .got_data      (got_data),
@@ -169,10 +174,11 @@ module bcf_link
       .cut_short     (cut_short),
       .framing_errors(framing_errors),
       .overflow      (overflow),
+      .ctl_aged      (ctl_aged),
       .good_words    (good_words)
   );
 
-  // Our XOFF, with one cell of hysteresis
+  // Our XOFF for data, with one cell of hysteresis
   // From the word that takes the room below XOFF_ROOM, up to 38 more words arrive from the two
   // ends' pipelines, our cell in progress ahead of the XOFF word and the peer's last cell, plus
   // two words for every cycle of wire and PCS latency. The default room of 96 words therefore
@@ -180,12 +186,14 @@ module bcf_link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xoff_data <= 1'b0;
-      xoff_ctl  <= 1'b0;
     end else begin
       xoff_data <= 32'(data_free) < (xoff_data ? XON_ROOM : XOFF_ROOM);
-      xoff_ctl  <= 32'(ctl_free) < (xoff_ctl ? XON_ROOM : XOFF_ROOM);
     end
   end
+
+  // A backed-up control class must not hold back the peer's grants and reports, which would then
+  // arrive after the control delivery bound, so it sheds cells instead
+  assign xoff_ctl = 1'b0;
 
   // Keepalive monitor
   logic [15:0] lcw_timer;
@@ -315,6 +323,7 @@ module bcf_link
     increment[COUNT_DOWN]             = 5'(go_down);
     increment[COUNT_UP]               = 5'(go_up);
     increment[COUNT_RX_OVERFLOWS]     = 5'(overflow);
+    increment[COUNT_RX_CTL_AGED]      = 5'(ctl_aged);
     increment[COUNT_LCW_SENT]         = 5'(sent_lcw);
     increment[COUNT_LCW_RECEIVED]     = 5'(lcw_valid);
   end
@@ -364,7 +373,7 @@ module bcf_link
     irq_event[IRQ_LINK_DOWN] = go_down;
     irq_event[IRQ_LINK_UP]   = go_up;
     irq_event[IRQ_CRC_ERROR] = crc_error;
-    irq_event[IRQ_DROP]      = overflow;
+    irq_event[IRQ_DROP]      = overflow || ctl_aged;
   end
 
   // Assertions

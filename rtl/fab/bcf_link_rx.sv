@@ -12,6 +12,7 @@ module bcf_link_rx
     parameter type word_t = bcf_word_t,
     parameter type lcw_t = bcf_lcw_t,
     parameter int unsigned FIFO_WORDS = 128,
+    parameter int unsigned CTL_AGE_LIMIT = 64,
     localparam int unsigned FREE_W = $clog2(FIFO_WORDS + 1)
 ) (
     input logic clk,
@@ -41,6 +42,7 @@ module bcf_link_rx
     output logic               cut_short,
     output logic [        1:0] framing_errors,
     output logic               overflow,
+    output logic               ctl_aged,
     output logic [WORDS_W-1:0] good_words
 );
 
@@ -196,12 +198,14 @@ module bcf_link_rx
       .free_words (data_free),
       .out_valid  (rx_data_valid),
       .out_ready  (rx_data_ready),
-      .out        (rx_data)
+      .out        (rx_data),
+      .aged       ()
   );
 
   bcf_link_rxq #(
-      .cell_t(cell_t),
-      .WORDS (FIFO_WORDS)
+      .cell_t   (cell_t),
+      .WORDS    (FIFO_WORDS),
+      .AGE_LIMIT(CTL_AGE_LIMIT)
   ) u_ctl_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -213,7 +217,8 @@ module bcf_link_rx
       .free_words (ctl_free),
       .out_valid  (rx_ctl_valid),
       .out_ready  (rx_ctl_ready),
-      .out        (rx_ctl)
+      .out        (rx_ctl),
+      .aged       (ctl_aged)
   );
 
   // Events

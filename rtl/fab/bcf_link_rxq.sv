@@ -4,12 +4,14 @@
 // its own words and the XOFF threshold can be set in words. Words since the last commit are
 // provisional until the receiver commits them, discards them when the cell is cut short, or
 // rejects them along with the word of the same cycle when the cell fails its CRC. The read side fetches a whole cell
-// in one cycle from all banks and rotates it so that the header lands in word 0.
+// in one cycle from all banks and rotates it so that the header lands in word 0. With AGE_LIMIT set, a cell that is
+// still waiting behind the head AGE_LIMIT cycles after its commit is skipped and reported as aged.
 module bcf_link_rxq
   import bcf_pkg::*;
 #(
     parameter type cell_t = bcf_cell_t,
     parameter int unsigned WORDS = 128,
+    parameter int unsigned AGE_LIMIT = 0,
     localparam int unsigned PTR_W = $clog2(WORDS) + 1,
     localparam int unsigned FREE_W = $clog2(WORDS + 1)
 ) (
@@ -26,7 +28,8 @@ module bcf_link_rxq
 
     output logic  out_valid,
     input  logic  out_ready,
-    output cell_t out
+    output cell_t out,
+    output logic  aged
 );
 
   localparam int unsigned BANKS = CELL_WORDS;
@@ -40,7 +43,18 @@ module bcf_link_rxq
     $error("bcf_link_rxq: WORDS %0d must be a power of two of at least 32", WORDS);
   end
 
+  localparam int unsigned AGE_W = 8;
+
+  if (AGE_LIMIT >= 2 ** (AGE_W - 1)) begin : g_bad_age
+    $error("bcf_link_rxq: AGE_LIMIT %0d does not fit the stamps", AGE_LIMIT);
+  end
+
   typedef logic [WORDS_W-1:0] words_t;
+
+  typedef struct packed {
+    logic [AGE_W-1:0] stamp;
+    words_t           words;
+  } desc_t;
 
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] commit_ptr;
@@ -71,30 +85,46 @@ module bcf_link_rxq
     end
   end
 
-  // Cell lengths
-  logic   desc_in_ready;
-  logic   desc_valid;
-  logic   desc_pop;
-  words_t desc_words;
-  words_t commit_words;
+  // Cell lengths and commit times
+  logic             desc_in_ready;
+  logic             desc_valid;
+  logic             desc_pop;
+  logic             desc_read;
+  desc_t            desc_in;
+  desc_t            desc_out;
+  words_t           desc_words;
+  logic [AGE_W-1:0] now;
 
-  assign commit_words = WORDS_W'(write_end - commit_ptr);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  assign desc_in.words = WORDS_W'(write_end - commit_ptr);
+  assign desc_in.stamp = now;
+  assign desc_words = desc_out.words;
 
   bcf_fifo #(
-      .data_t(words_t),
+      .data_t(desc_t),
       .DEPTH (CELLS_MAX)
   ) u_desc (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (commit),
       .in_ready   (desc_in_ready),
-      .in         (commit_words),
+      .in         (desc_in),
       .out_valid  (desc_valid),
       .out_ready  (desc_pop),
-      .out        (desc_words),
+      .out        (desc_out),
       .count      (),
       .almost_full()
   );
+
+  // An aged cell leaves without a read, whether or not the cell ahead of it is taken
+  assign aged = AGE_LIMIT != 0 && desc_valid && now - desc_out.stamp >= AGE_W'(AGE_LIMIT);
 
   // Word banks
   logic [ BANKS-1:0][WORD_W-1:0] bank_data;
@@ -123,7 +153,7 @@ module bcf_link_rxq
         .we   (write_valid && write_bank == BANK_W'(bank)),
         .waddr(write_row),
         .wdata(write_word),
-        .re   (desc_pop),
+        .re   (desc_read),
         .raddr(bank_raddr[bank]),
         .rdata(bank_data[bank])
     );
@@ -135,7 +165,8 @@ module bcf_link_rxq
   logic   [BANK_W-1:0] held_bank;
   words_t              held_words;
 
-  assign desc_pop      = desc_valid && (!held_valid || out_ready);
+  assign desc_read     = desc_valid && !aged && (!held_valid || out_ready);
+  assign desc_pop      = desc_read || aged;
   assign read_ptr_next = read_ptr + PTR_W'(desc_pop ? desc_words : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,7 +177,7 @@ module bcf_link_rxq
       held_words <= '0;
     end else begin
       read_ptr <= read_ptr_next;
-      if (desc_pop) begin
+      if (desc_read) begin
         held_valid <= 1'b1;
         held_bank  <= read_bank;
         held_words <= desc_words;
@@ -197,6 +228,9 @@ module bcf_link_rxq
     commit |-> 32'(PTR_W'(write_end - commit_ptr)) inside {[MIN_CELL_WORDS : CELL_WORDS]});
   desc_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> desc_in_ready);
+  aged_head_young :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    AGE_LIMIT != 0 && desc_valid |-> now - desc_out.stamp <= AGE_W'(AGE_LIMIT));
   read_behind_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
     desc_pop |-> PTR_W'(commit_ptr - read_ptr) >= PTR_W'(desc_words));

@@ -5,7 +5,8 @@
 // the candidate with the smallest byte count and control cells rotate over theirs. A cell with
 // no candidate is dropped, and so is every cell left in the queues of a link that is down.
 // Data queues are sized so that the cells still on their way when ready_vec falls always find
-// room, however many destinations fall together onto one link, and the input never waits.
+// room, however many destinations fall together onto one link, and the input never waits. A
+// control cell that has waited CTL_AGE_LIMIT cycles in its queue is withdrawn and dropped.
 module bcf_spray
   import bcf_pkg::*;
   import bcf_crc_pkg::*;
@@ -17,6 +18,7 @@ module bcf_spray
     parameter type tbl_rsp_t = bcf_tbl_rsp_t,
     parameter int unsigned DATA_CELLS = 129,
     parameter int unsigned CTL_CELLS = 4,
+    parameter int unsigned CTL_AGE_LIMIT = 96,
     parameter int unsigned READY_CELLS = 2,
     parameter int unsigned FILL_CELLS = 11,
     parameter int unsigned READY_CELLS_MESH = 16,
@@ -47,6 +49,7 @@ module bcf_spray
     output logic  [LINKS-1:0] tx_ctl_valid,
     input  logic  [LINKS-1:0] tx_ctl_ready,
     output cell_t [LINKS-1:0] tx_ctl,
+    output logic  [LINKS-1:0] tx_queues_empty,
 
     input  logic                     tbl_req_valid,
     input  tbl_req_t                 tbl_req,
@@ -83,6 +86,18 @@ module bcf_spray
   localparam logic [7:0] COUNT_DOWN_DATA = 8'h0C;
   localparam logic [7:0] COUNT_DOWN_CTL = 8'h0D;
   localparam logic [7:0] COUNT_MODE_FLUSHED = 8'h0E;
+  localparam logic [7:0] COUNT_AGED_CTL = 8'h0F;
+
+  localparam int unsigned AGE_W = 8;
+
+  if (CTL_AGE_LIMIT >= 2 ** (AGE_W - 1)) begin : g_bad_age
+    $error("bcf_spray: CTL_AGE_LIMIT %0d does not fit the stamps", CTL_AGE_LIMIT);
+  end
+
+  typedef struct packed {
+    logic [AGE_W-1:0] stamp;
+    cell_t            queued;
+  } ctl_entry_t;
 
   logic running;
 
@@ -382,11 +397,26 @@ module bcf_spray
   logic [LINKS-1:0][DATA_COUNT_W-1:0] data_fifo_count;
   logic [LINKS-1:0]                   ctl_fifo_ready;
   logic [LINKS-1:0]                   ctl_head_valid;
+  ctl_entry_t [LINKS-1:0]             ctl_head;
   logic [LINKS-1:0]                   ctl_pop;
   logic [LINKS-1:0]                   ctl_flushed;
   logic [LINKS-1:0]                   ctl_down;
   logic [LINKS-1:0]                   ctl_purged;
+  logic [LINKS-1:0]                   ctl_aged;
   logic [LINKS-1:0][ CTL_COUNT_W-1:0] ctl_fifo_count;
+  logic [AGE_W-1:0]                   now;
+  ctl_entry_t                         ctl_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  assign ctl_entry.stamp = now;
+  assign ctl_entry.queued = ctl_queued;
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link
     bcf_fifo #(
@@ -407,7 +437,7 @@ module bcf_spray
     );
 
     bcf_fifo #(
-        .data_t (cell_t),
+        .data_t (ctl_entry_t),
         .DEPTH  (CTL_CELLS),
         .USE_RAM(1'b1)
     ) u_ctl_fifo (
@@ -415,16 +445,22 @@ module bcf_spray
         .rst_n      (rst_n),
         .in_valid   (ctl_write_valid && ctl_write_target[link]),
         .in_ready   (ctl_fifo_ready[link]),
-        .in         (ctl_queued),
+        .in         (ctl_entry),
         .out_valid  (ctl_head_valid[link]),
         .out_ready  (ctl_pop[link]),
-        .out        (tx_ctl[link]),
+        .out        (ctl_head[link]),
         .count      (ctl_fifo_count[link]),
         .almost_full()
     );
 
+    assign tx_ctl[link] = ctl_head[link].queued;
+    // A flush or a link that is down takes the cell first, so it is counted there
+    assign ctl_aged[link] = ctl_head_valid[link] && link_state[link].up && !flushing[link]
+        && now - ctl_head[link].stamp >= AGE_W'(CTL_AGE_LIMIT);
+
     assign tx_data_valid[link] = data_head_valid[link] && link_state[link].up && !flushing[link];
-    assign tx_ctl_valid[link]  = ctl_head_valid[link] && link_state[link].up && !flushing[link];
+    assign tx_ctl_valid[link]  = ctl_head_valid[link] && link_state[link].up && !flushing[link]
+                               && !ctl_aged[link];
     assign data_purged[link]   = data_head_valid[link] && flushing[link];
     assign ctl_purged[link]    = ctl_head_valid[link] && flushing[link];
     assign data_down[link]     = data_head_valid[link] && !link_state[link].up && !flushing[link];
@@ -432,7 +468,8 @@ module bcf_spray
     assign data_flushed[link]  = data_down[link] || data_purged[link];
     assign ctl_flushed[link]   = ctl_down[link] || ctl_purged[link];
     assign data_pop[link]      = tx_data_valid[link] && tx_data_ready[link] || data_flushed[link];
-    assign ctl_pop[link]       = tx_ctl_valid[link] && tx_ctl_ready[link] || ctl_flushed[link];
+    assign ctl_pop[link]       = tx_ctl_valid[link] && tx_ctl_ready[link] || ctl_flushed[link]
+                               || ctl_aged[link];
   end
 
   // Queue occupancy, counted from the pick so that a cell in the write stage holds its place
@@ -455,6 +492,33 @@ module bcf_spray
     end else begin
       data_count <= data_count_next;
       ctl_count  <= ctl_count_next;
+    end
+  end
+
+  // Empty queues for the mode sequencer's drain, which also waits for the cell a link has taken
+  // to leave its port. A link sends a cell's words on the cycles after it takes the cell.
+  logic [LINKS-1:0][WORDS_W:0] started_words;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_words <= '0;
+    end else begin
+      for (int link = 0; link < LINKS; link++) begin
+        if (tx_data_valid[link] && tx_data_ready[link]) begin
+          started_words[link] <= (WORDS_W + 1)'(tx_data[link].words) + 1'b1;
+        end else if (tx_ctl_valid[link] && tx_ctl_ready[link]) begin
+          started_words[link] <= (WORDS_W + 1)'(tx_ctl[link].words) + 1'b1;
+        end else if (started_words[link] != '0) begin
+          started_words[link] <= started_words[link] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      tx_queues_empty[link] = data_count[link] == '0 && ctl_count[link] == '0
+                            && started_words[link] == '0;
     end
   end
 
@@ -523,6 +587,7 @@ module bcf_spray
   logic [31:0] unreached_data_count;
   logic [31:0] unreached_ctl_count;
   logic [31:0] mode_flushed_count;
+  logic [31:0] aged_ctl_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -531,9 +596,11 @@ module bcf_spray
       unreached_data_count <= '0;
       unreached_ctl_count  <= '0;
       mode_flushed_count   <= '0;
+      aged_ctl_count       <= '0;
     end else begin
       down_data_count      <= down_data_count + 32'($countones(data_down));
       down_ctl_count       <= down_ctl_count + 32'($countones(ctl_down));
+      aged_ctl_count       <= aged_ctl_count + 32'($countones(ctl_aged));
       mode_flushed_count   <= mode_flushed_count + 32'($countones(data_purged))
                             + 32'($countones(ctl_purged));
       unreached_data_count <= unreached_data_count + 32'(data_unreached);
@@ -550,7 +617,7 @@ module bcf_spray
               && 32'(tbl_req.index[15:8]) == LINKS
               && (index_counter == COUNT_UNREACHED_DATA || index_counter == COUNT_UNREACHED_CTL
                   || index_counter == COUNT_DOWN_DATA || index_counter == COUNT_DOWN_CTL
-                  || index_counter == COUNT_MODE_FLUSHED);
+                  || index_counter == COUNT_MODE_FLUSHED || index_counter == COUNT_AGED_CTL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,6 +632,7 @@ module bcf_spray
         COUNT_DOWN_DATA: tbl_rsp.rdata <= 64'(down_data_count);
         COUNT_DOWN_CTL: tbl_rsp.rdata <= 64'(down_ctl_count);
         COUNT_MODE_FLUSHED: tbl_rsp.rdata <= 64'(mode_flushed_count);
+        COUNT_AGED_CTL: tbl_rsp.rdata <= 64'(aged_ctl_count);
         default: tbl_rsp.rdata <= '0;
       endcase
     end
@@ -572,7 +640,7 @@ module bcf_spray
 
   always_comb begin
     irq_event = '0;
-    irq_event[IRQ_DROP] = data_unreached || ctl_unreached || |data_down || |ctl_down;
+    irq_event[IRQ_DROP] = data_unreached || ctl_unreached || |data_down || |ctl_down || |ctl_aged;
   end
 
   // Assertions
@@ -617,7 +685,13 @@ module bcf_spray
     tx_ctl_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       tx_ctl_valid[link] && !tx_ctl_ready[link]
-      |=> !link_state[link].up || flushing[link] || tx_ctl_valid[link]);
+      |=> !link_state[link].up || flushing[link] || ctl_aged[link] || tx_ctl_valid[link]);
+    ctl_head_young :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tx_ctl_valid[link] |-> now - ctl_head[link].stamp < AGE_W'(CTL_AGE_LIMIT));
+    empty_means_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tx_queues_empty[link] |-> !tx_data_valid[link] && !tx_ctl_valid[link]);
 
     // A flush takes at most one cycle per data cell after the pulse
     int unsigned flush_cycles;

@@ -214,6 +214,7 @@ module bcf_top
   logic            [         LINKS-1:0]             link_tx_data_ready;
   bcf_cell_t       [         LINKS-1:0]             link_tx_data;
   logic            [         LINKS-1:0]             link_tx_ctl_valid;
+  logic            [         LINKS-1:0]             tx_queues_empty;
   logic            [         LINKS-1:0]             link_tx_ctl_ready;
   bcf_cell_t       [         LINKS-1:0]             link_tx_ctl;
   logic            [         LINKS-1:0]             link_rx_data_valid;
@@ -309,7 +310,7 @@ module bcf_top
       .tbl_rsp_valid    (tbl_rsp_valid),
       .tbl_rsp          (tbl_rsp),
       .classes_empty    (classes_empty),
-      .tx_queues_empty  (~(link_tx_data_valid | link_tx_ctl_valid)),
+      .tx_queues_empty  (tx_queues_empty),
       .mode_closed      (mode_closed),
       .flush_classes    (flush_classes),
       .voq_flush_valid  (voq_flush_valid),
@@ -512,6 +513,7 @@ module bcf_top
       .tx_ctl_valid   (link_tx_ctl_valid),
       .tx_ctl_ready   (link_tx_ctl_ready),
       .tx_ctl         (link_tx_ctl),
+      .tx_queues_empty(tx_queues_empty),
       .tbl_req_valid  (tbl_req_valid),
       .tbl_req        (tbl_req),
       .tbl_rsp_valid  (unit_rsp_valid[UNIT_SPRAY]),
