@@ -720,6 +720,22 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
        status vector, as the specification states under Status at the source.
      - ``make test-voq_ctl`` (first contact: one vector to the new peer, none before and none to an
        unreachable node), not yet run on the RTL top
+   * - VR-10
+     - The control delivery bound summed stage times that held only while the message rate stayed low and
+       no peer held the control class under XOFF. At 2.2 messages per cycle (128-byte packets over all
+       VOQs) bcf_ctl's emitter needed three cycles of overhead per cell, messages waited near the 512-cycle
+       limit, and the receive side raised XOFF on control when bcf_ctl fell behind, so grants and reports
+       arrived later than CONTROL_BOUND and the remote adapters wrote off about 47,000 grants, many of
+       which had arrived.
+     - Serious
+     - Every queue of the control path has an age limit, and a message or control cell that reaches it is
+       dropped and counted. The receiver never raises XOFF on control. The bound is the sum of those
+       limits, 2,010 cycles plus twice the fabric delay bound (4,410 at 1,200 cycles), and CONTROL_BOUND
+       resets to 5,120, the reference model's default. bcf_ctl sends cells back to back and takes and
+       hands on two messages of each kind per cycle.
+     - ``make test-ctl`` (receive age and full drops counted exactly), ``make test-ctl-rate`` (2.2
+       messages per cycle both ways), ``make test-link`` (control cells dropped at 64 cycles),
+       ``make test-spray`` (control cells dropped at 96 cycles), the 128-byte run above
 
 Registers and resets
 --------------------

@@ -664,12 +664,13 @@ dropped and counted. Vectors and lost-grant detection repair what such a loss le
 return is repaired by its repeat.
 
 A message is never sent late. When the oldest waiting message of a node has waited 512 cycles without
-being sent, typically because the node has not been ready, all of that node's waiting messages are dropped
-and counted in CTL:0010, within 2 x 64 cycles more when many nodes age at once. A message that is sent
-leaves bcf_ctl within about 530 cycles of being handed over (the age limit and one cell's emission), and
-GATHER_WAIT must stay well below 512 for messages to be sent at all. Spray and a link then add at most about
-85 cycles (one data cell in progress and three control cells ahead in the link's control queue), unless
-the peer holds the control class under XOFF.
+being sent, typically because the node has not been reachable, all of that node's waiting messages are
+dropped and counted in CTL:0010, within 2 x 64 cycles more when many nodes age at once. A message that
+finds its node holding 60 messages waits at most 64 cycles at the input and is then dropped and counted in
+CTL:000C. A node's cell is started at most 512 cycles after its oldest message was taken, and GATHER_WAIT
+must stay well below 512 for messages to be sent at all. Every other queue of the control path has an age
+limit of its own as well (see Control delivery bound), so a control message either reaches its unit within
+the bound or is dropped and counted on the way.
 
 Messages move between the units in two lanes, each its own valid and ready pair. Order is kept within a
 lane but not between the two, which costs nothing because messages carry no order. Small packets spread
@@ -691,8 +692,19 @@ bcf_voq_ctl applies two grants per cycle and bcf_egr_credit takes two other mess
 end of a lane waits on the unit behind it while the demand stays below capacity. The gather rings of
 bcf_ctl take the grant and both bcf_voq_ctl lanes in the same cycle. The 60-message limit and the send
 rules above apply to the rings of a node together, and when a node has fewer free places than messages
-arrive for it, the grant is placed first and the rest wait for the next cycle. A node's cell carries its
-grants first and the messages of bcf_voq_ctl behind them.
+arrive for it, the grant is placed first, then lane 0, and the rest wait for the next cycle. A node's cell
+carries its grants first, then the messages of lane 0 and then those of lane 1. Cells leave bcf_ctl back to
+back, a cell of n messages taking ceil(n / 4) cycles, so at GATHER_WAIT 64 a cell holds about three
+messages and bcf_ctl sends 2.2 messages per cycle with none older than about 90 cycles.
+
+On receive, bcf_ctl takes one control cell per cycle from the 12 links in turn, the next one in the cycle
+the last word of the previous one is done, and walks each cell one word of four messages at a time. Each
+cycle the first two grants and the first two other messages of the word leave for the two lanes of their
+kind, the first of a kind to the lane with fewer waiting and the second to the other one. Each lane has a
+queue of 8 messages and an output register. A second message whose lane is full waits for the next cycle
+while the other lane has room, so a lane that its unit does not serve costs rate but no message. A message
+that finds both lanes of its kind full is dropped and counted in CTL:0011, and a message that reaches the
+head of its queue 32 cycles after its cell was taken is dropped and counted in CTL:0012.
 
 When the offered messages exceed these capacities anyway, for example in a status incast (every remote
 adapter turning all 128 of its VOQs toward one node at once), messages back up and reach the age limits
@@ -916,7 +928,7 @@ has either reached the source or been lost by the time the report is sent. When 
 more, or the flow is busy, the rule waits for a quieter report or leaves the loss to the backstop.
 
 The 512-cell limit keeps the 10-bit count unambiguous. A flow is busy when it is granted 512 cells within
-the copy's age, which is up to 2 x CONTROL_BOUND, that is about 39 Gb/s at the reset value of 5,632. Note
+the copy's age, which is up to 2 x CONTROL_BOUND, that is about 43 Gb/s at the reset value of 5,120. Note
 also that d is the loss less the cells the source has received of grants issued after the copy. A flow
 that keeps running has received such grants by the time it reports, so its loss is found
 only from a report sent once it has been quiet for about CONTROL_BOUND. Until then the lost cells stay
@@ -934,31 +946,56 @@ which grants arrived, for example a sequence number in every grant.
 Control delivery bound
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The delivery time of a grant runs from the cycle it is issued until the cycle the source's bcf_voq_ctl
-applies it. The delivery time of a report (a status message or vector entry) runs from the cycle
-bcf_voq_ctl takes the received count it carries until the cycle the egress applies it. Lost-grant detection
-needs the longest delivery time of a grant plus the longest delivery time of a report to stay within
-CONTROL_BOUND. The two adapters and the fabric share that time:
+The delivery time of a grant runs from the cycle bcf_egr_credit offers it to bcf_ctl until the cycle the
+source's bcf_voq_ctl applies it. The delivery time of a report (a status message or vector entry) runs from
+the cycle bcf_voq_ctl takes the received count it carries until the cycle the egress applies it.
+Lost-grant detection needs the longest delivery time of a grant plus the longest delivery time of a report
+to stay within CONTROL_BOUND.
 
-* bcf_voq_ctl hands a report to bcf_ctl within 260 cycles of taking its received count. Up to 8 statuses
-  wait in each of the 8 banks, statuses take every other message of bcf_voq_ctl, and bcf_ctl takes a
-  message of bcf_voq_ctl every cycle unless the node's gathering is full. A vector message waits less.
-* The sending adapter puts the message's cell on a link within 640 cycles of the grant's issue or of the
-  handover to bcf_ctl, GATHER_WAIT included, unless the peer holds the control class under XOFF. bcf_ctl
-  drops and counts a message that it could not send in time instead of sending it late.
-* The fabric delivers the cell within its own delay bound, up to 1,200 cycles in the fabric element models.
-* The receiving adapter applies the message within 720 cycles of the cell's last word. Its bcf_ctl takes
-  one control cell at a time from the 12 links, hands on one grant per cycle and gives bcf_egr_credit one
-  other message per cycle, so its worst case is a full cell of 60 messages on every link at once.
+We make those times bounded by construction. Every queue that a control message or control cell passes
+has an age limit, and what reaches the limit is dropped and counted instead of being delivered late. A
+dropped grant is found lost, a dropped report is repaired by the next vector, and a dropped return by its
+repeat. No adapter raises XOFF on the control class. A control cell that finds the link's control RX FIFO
+full is dropped and counted in LINK:l0A, although with the age limit below the FIFO never holds more than
+64 cycles of cells, which is less than its 128 words. A fabric element may still hold our control class
+under XOFF, and the cells then age out in spray's control queue.
 
-A grant is therefore delivered within 1,360 cycles plus the fabric delay bound and a report within 1,620
-plus that bound, and CONTROL_BOUND must be at least 2,980 plus twice the fabric delay bound. That is 5,380
-with the fabric delay of up to 1,200 cycles that the targets assume, and the reset value of 5,632 covers
-it. A fabric with a longer delay bound needs a larger value. A late grant would be written off as lost
-while its cells are on their way, and those cells would then arrive as late cells. A dropped grant is found
-lost instead, and a dropped report is repaired by the next vector. Control held under XOFF for longer than
-the bound can still make grants late, and so can a message rate above what bcf_ctl takes, which small
-packets spread over every VOQ reach (see the design review, Review of bcf_voq_ctl).
+The stages and their worst cases, in cycles:
+
+========================================================================  ==========  ==============
+Stage                                                                     Worst case  Dropped at
+========================================================================  ==========  ==============
+bcf_voq_ctl, taking the received count to handing the report over (1)     260
+bcf_ctl input, a message for a node that holds 60 messages                64          CTL:000C
+bcf_ctl gather rings, handover to the start of the node's cell            512         CTL:0010
+bcf_ctl emission, 15 rows, the read stage and 3 cells ahead at the output 20
+bcf_spray, input to the link's control queue                              2
+bcf_spray control queue, until the link takes the cell                    96          LINK:0C0F
+bcf_link transmit, the cell's 16 words                                    17
+Fabric, our ``tx_data`` to the peer's ``rx_data``, wire and PCS included  F
+bcf_link receive, last word to the commit into the control RX FIFO        3
+bcf_link control RX FIFO, commit until bcf_ctl takes the cell             64          LINK:l0E
+bcf_ctl receive, the take until the message leaves its lane queue         32          CTL:0012
+bcf_ctl lane output register                                              1
+bcf_voq_ctl or bcf_egr_credit, offer to application (1)                   64
+========================================================================  ==========  ==============
+
+(1) A budget for the unit that applies or hands over the message, which takes a message in the cycle it is
+offered as long as the demand stays below the capacity of its lane (see Credit protocol).
+
+A message thus leaves the sending adapter within 64 + 512 + 20 + 2 + 96 + 17 = 711 cycles of its offer to
+bcf_ctl, and the receiving adapter applies it within 3 + 64 + 32 + 1 + 64 = 164 cycles of its cell's last
+word. A grant is delivered within 711 + F + 164 = 875 + F cycles and a report within 260 + 875 + F = 1,135
++ F cycles, so
+
+   CONTROL_BOUND >= 875 + 1,135 + 2 x F = 2,010 + 2 x F.
+
+With the fabric delay of up to 1,200 cycles that the targets assume this is 4,410 cycles. The reset value
+of 5,120 covers it with 710 cycles to spare and is also the reference model's default. A fabric with a
+longer delay bound needs a larger value, 2 x 256 cycles more for every 256 cycles of fabric delay. Note
+that the bound holds whatever the message rate, because every stage either delivers in time or drops. A
+message rate above the capacities of the credit protocol, for example in a status incast, shows up as
+dropped messages in the counters above and never as a late grant.
 
 Returns, write-off and late cells
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1176,7 +1213,14 @@ that is down follows the smallest deficit of its group, and a link whose peer ch
 smallest deficit of the other links of its new group.
 
 Each link has a data queue of 129 cells and a control queue of 4 cells. Each link queue sends control cells
-ahead of data cells at each cell boundary, and a due link-control word goes ahead of both.
+ahead of data cells at each cell boundary, and a due link-control word goes ahead of both. A control cell
+that the link has not taken 96 cycles after it entered its queue is withdrawn and dropped, one per link and
+cycle, and counted in LINK:0C0F. Without XOFF this does not happen, because a cell waits at most for the
+cell in progress, a link-control word and three control cells ahead of it (66 cycles).
+
+The mode sequencer's drain of a link (see Mode changes) waits until spray's two queues of the link are
+empty, the cells in the pick and write stages included, and the cell the link took last has left its
+port. Spray counts that cell's words itself, as the link sends them on the cycles after it takes the cell.
 
 When a mode change flushes the TX queues of a link (step 3 of Mode changes), spray takes the link out of
 the candidates and out of the ready and reach vectors, withdraws the cells it offers to the link and
@@ -1265,7 +1309,10 @@ that follows the header of a cell belongs to it. A cell is discarded and counted
      - cell CRC error, or link-control word CRC error
 
 A good cell goes to the RX FIFO of its class, data or control. Every good cell is accepted whether the link
-is up or not. A link raises XOFF for a class at a FIFO threshold that leaves room for the round trip. No
+is up or not. A link raises XOFF for data at a FIFO threshold that leaves room for the round trip. It never
+raises XOFF for control, because held control would arrive after the control delivery bound. A control
+cell that bcf_ctl has not taken 64 cycles after its commit into the FIFO is dropped and counted in
+LINK:l0E, the cell on offer to bcf_ctl included, which is then withdrawn. No
 cell is lost as long as no cell of that class starts on ``rx_data`` later than 60 cycles after our
 link-control word with XOFF set left ``tx_data``. That covers a partner that reacts within 4 cycles, as
 an adapter does, behind 28 cycles of wire and PCS latency each way. The threshold is 96 words of free
@@ -1538,6 +1585,18 @@ the tables are listed under Tables and counters.
      - the message
      - CTL:000B, CTL:000C, CTL:0010
      - IRQ_DROP
+   * - Received message with both lanes of its kind full, or not handed on within 32 cycles
+     - the message
+     - CTL:0011, CTL:0012
+     - IRQ_DROP
+   * - Control cell not taken from the control RX FIFO within 64 cycles of its commit
+     - the cell
+     - LINK:l0E
+     - IRQ_DROP
+   * - Control cell not taken from spray's control queue within 96 cycles
+     - the cell
+     - LINK:0C0F
+     - IRQ_DROP
    * - Peer restart
      - see Incarnations and restart
      - CTL:000D, CTL:000E, ING:0203, EGR:000B, EGR:0106, EGR:0205
@@ -1746,7 +1805,7 @@ Register map
    * - 0x0060
      - CONTROL_BOUND
      - RW
-     - [15:0] ``control_bound``, cycles (5,632)
+     - [15:0] ``control_bound``, cycles (5,120)
    * - 0x0064
      - FLOW_LIMIT
      - RW
@@ -1987,6 +2046,7 @@ k        Content
 0x0B     Link-down events
 0x0C     Link-up events
 0x0D     Keepalive intervals without a good link-control word
+0x0E     Control cells dropped: not taken within 64 cycles of their commit
 0x80     Gauge: reachability, bit n for node n
 0x81     Gauge: [0] up, [1] XOFF data received, [2] XOFF control received, [3] XOFF data sent,
          [4] XOFF control sent
@@ -2002,6 +2062,7 @@ k        Content
 0x0C     Data cells dropped from the queues of a link that went down
 0x0D     Control cells dropped from the queues of a link that went down
 0x0E     Cells flushed from link queues by a mode change
+0x0F     Control cells dropped: waited 96 cycles in a link's control queue
 =======  ================================================================================
 
 CTL (0x05)
@@ -2022,11 +2083,13 @@ Index              Content
 0x0009             Cells dropped: for another node
 0x000A             Cells dropped: bad length
 0x000B             Messages dropped: malformed
-0x000C             Messages dropped: gather buffer full
+0x000C             Messages dropped: gather buffer full (unreachable, or 64 cycles waited)
 0x000D             Peer restarts
 0x000E             Messages discarded at peer restarts
 0x000F             Control cells dropped while ENABLE is 0
 0x0010             Messages dropped: unsent after 512 cycles
+0x0011             Received messages dropped: both lanes of their kind full
+0x0012             Received messages dropped: not handed on within 32 cycles of their cell's take
 0x0100 + node      Gauge: [1:0] incarnation held for the node, [2] known
 =================  ===========================================================================
 

@@ -112,7 +112,7 @@
 #define BCF_SLOW_THRESHOLD_RESET        16u
 #define BCF_AGE_LIMIT_RESET             65536u
 #define BCF_WRITEOFF_LIMIT_RESET        524288u
-#define BCF_CONTROL_BOUND_RESET         5632u
+#define BCF_CONTROL_BOUND_RESET         5120u
 #define BCF_FLOW_LIMIT_RESET            1023u
 #define BCF_IDLE_LIMIT_RESET            131072u
 #define BCF_VOQ_CAP_RESET               8192u
@@ -256,6 +256,7 @@
 #define BCF_LINK_DOWN_EVENTS            0x0Bu
 #define BCF_LINK_UP_EVENTS              0x0Cu
 #define BCF_LINK_KEEPALIVE_MISSES       0x0Du
+#define BCF_LINK_CTL_AGED               0x0Eu
 #define BCF_LINK_REACH                  0x80u
 #define BCF_LINK_STATE                  0x81u
 #define BCF_SPRAY_DATA_NO_LINK          0x00u
@@ -263,6 +264,7 @@
 #define BCF_SPRAY_DATA_DROPPED_DOWN     0x0Cu
 #define BCF_SPRAY_CTL_DROPPED_DOWN      0x0Du
 #define BCF_SPRAY_FLUSHED               0x0Eu
+#define BCF_SPRAY_CTL_AGED              0x0Fu
 
 #define BCF_LINK_STATE_UP               0x01u
 #define BCF_LINK_STATE_XOFF_DATA_IN     0x02u
@@ -288,6 +290,8 @@
 #define BCF_CTL_RESTART_DISCARDS        0x000Eu
 #define BCF_CTL_DROP_DISABLED           0x000Fu
 #define BCF_CTL_DROP_UNSENT             0x0010u
+#define BCF_CTL_DROP_RX_FULL            0x0011u
+#define BCF_CTL_DROP_RX_AGED            0x0012u
 #define BCF_CTL_PEER_INC(node)          (0x0100u + (node))
 #define BCF_CTL_PEER_INC_VALUE(e)       ((unsigned)((e) & 0x3u))
 #define BCF_CTL_PEER_INC_KNOWN(e)       ((unsigned)(((e) >> 2) & 0x1u))

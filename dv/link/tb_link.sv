@@ -355,9 +355,11 @@ module tb_link;
         end
       end
       // A control cell ages only behind the one on offer, and it is dropped exactly at the limit
-      if (dut.u_rx.ctl_aged) begin
+      // The cell behind the one on offer first, then the one on offer, which is withdrawn
+      for (int which = 0; which < 2; which++) begin
         int unsigned index;
-        index = rx_ctl_valid ? 1 : 0;
+        index = which == 0 && (rx_ctl_valid || dut.u_rx.ctl_aged[1]) ? 1 : 0;
+        if (!dut.u_rx.ctl_aged[which]) continue;
         if (expect_q[1].size() <= index) fail("control cell aged that never arrived");
         else begin
           if (cycle - expect_at[1][index] < CTL_AGE_LIMIT

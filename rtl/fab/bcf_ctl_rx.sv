@@ -261,24 +261,24 @@ module bcf_ctl_rx
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH + 2);
 
-  logic   [ QUEUES-1:0]                         queue_push;
-  logic   [ QUEUES-1:0]                         queue_room;
-  entry_t [ QUEUES-1:0]                         queue_in;
-  logic   [ QUEUES-1:0][$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
-  logic   [ QUEUES-1:0][FILL_W-1:0]             fill;
-  logic   [ QUEUES-1:0]                         head_valid;
-  entry_t [ QUEUES-1:0]                         head;
-  logic   [ QUEUES-1:0]                         head_aged;
-  logic   [ QUEUES-1:0]                         head_pop;
-  logic   [ QUEUES-1:0]                         lane_valid;
-  logic   [ QUEUES-1:0]                         lane_ready;
-  msg_t   [ QUEUES-1:0]                         lane_msg;
-  logic   [  KINDS-1:0][ PICKS-1:0][ LANES-1:0] pick_slot;
-  logic   [  KINDS-1:0][ PICKS-1:0]             picked;
-  logic   [  KINDS-1:0][ PICKS-1:0][MSG_W-1:0]  picked_word;
-  logic   [  KINDS-1:0][ PICKS-1:0]             placed;
-  logic   [  KINDS-1:0][ PICKS-1:0]             full_drop;
-  logic   [  KINDS-1:0]                         turn;
+  logic   [QUEUES-1:0]                                       queue_push;
+  logic   [QUEUES-1:0]                                       queue_room;
+  entry_t [QUEUES-1:0]                                       queue_in;
+  logic   [QUEUES-1:0][$clog2(QUEUE_DEPTH+1)-1:0]            queue_count;
+  logic   [QUEUES-1:0][               FILL_W-1:0]            fill;
+  logic   [QUEUES-1:0]                                       head_valid;
+  entry_t [QUEUES-1:0]                                       head;
+  logic   [QUEUES-1:0]                                       head_aged;
+  logic   [QUEUES-1:0]                                       head_pop;
+  logic   [QUEUES-1:0]                                       lane_valid;
+  logic   [QUEUES-1:0]                                       lane_ready;
+  msg_t   [QUEUES-1:0]                                       lane_msg;
+  logic   [ KINDS-1:0][                PICKS-1:0][LANES-1:0] pick_slot;
+  logic   [ KINDS-1:0][                PICKS-1:0]            picked;
+  logic   [ KINDS-1:0][                PICKS-1:0][MSG_W-1:0] picked_word;
+  logic   [ KINDS-1:0][                PICKS-1:0]            placed;
+  logic   [ KINDS-1:0][                PICKS-1:0]            full_drop;
+  logic   [ KINDS-1:0]                                       turn;
 
   assign pick_slot[KIND_GRANT]  = pick_grant;
   assign pick_slot[KIND_CREDIT] = pick_credit;
@@ -310,11 +310,17 @@ module bcf_ctl_rx
       first_queue = kind * MSG_LANES + int'(first);
       second_queue = kind * MSG_LANES + int'(!first);
       queue_push[first_queue] = picked[kind][0];
-      queue_in[first_queue] = '{stamp: taken_at, msg: '{node: source, msg: picked_word[kind][0]}};
+      queue_in[first_queue] = '{
+          stamp: taken_at,
+          msg: '{node: source, msg: picked_word[kind][0]}
+      };
       placed[kind][0] = picked[kind][0];
       full_drop[kind][0] = picked[kind][0] && !queue_room[first_queue];
       queue_push[second_queue] = picked[kind][1] && queue_room[second_queue];
-      queue_in[second_queue] = '{stamp: taken_at, msg: '{node: source, msg: picked_word[kind][1]}};
+      queue_in[second_queue] = '{
+          stamp: taken_at,
+          msg: '{node: source, msg: picked_word[kind][1]}
+      };
       placed[kind][1] = picked[kind][1] && (queue_room[second_queue] || !queue_room[first_queue]);
       full_drop[kind][1] = placed[kind][1] && !queue_room[second_queue];
       for (int pick = 0; pick < PICKS; pick++) begin
@@ -430,11 +436,11 @@ module bcf_ctl_rx
         credit_msg[lane]
     ));
   end
-  // A message is handed on only while it is younger than the age limit
+  // A cell's walk takes at most four cycles a word, so no stamp wraps before its message leaves
   for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue_check
-    head_young :
+    head_stamp_fresh :
     assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid[queue] |-> now - head[queue].stamp <= AGE_W'(AGE_LIMIT + QUEUE_DEPTH));
+      head_valid[queue] |-> now - head[queue].stamp <= AGE_W'(AGE_LIMIT + 4 * CELL_WORDS));
   end
 `endif
 

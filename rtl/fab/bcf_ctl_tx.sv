@@ -3,7 +3,8 @@
 // Grants and the two message lanes of bcf_voq_ctl gather in three rings per node, one for each
 // input, so that all three are taken in the same cycle and every lane RAM sees one write at most.
 // A node is due when its rings together hold a cell's worth of messages or its oldest message has
-// waited csr.gather_wait cycles, and only reachable nodes are served. The emitter reads the due
+// waited csr.gather_wait cycles, and only reachable nodes are served. A message waits for a full
+// node for at most FULL_WAIT cycles. The emitter reads the due
 // node's rows from the three rings in step and starts the next node as it reads the last row, so
 // cells leave back to back. A node whose oldest message has waited AGE_LIMIT cycles unsent loses
 // its waiting messages, which are counted.
@@ -12,6 +13,7 @@ module bcf_ctl_tx
 #(
     parameter int unsigned COUNT_W = 6,
     parameter int unsigned AGE_LIMIT = 512,
+    parameter int unsigned FULL_WAIT = 64,
     parameter type msg_t = bcf_msg_t,
     parameter type cell_t = bcf_cell_t
 ) (
@@ -91,6 +93,25 @@ module bcf_ctl_tx
     assign in_valid[SOURCE_GRANT+1+lane] = running && status_msg_valid[lane];
   end
 
+  // Cycles each input's message has waited for a full node
+  localparam int unsigned WAIT_W = $clog2(FULL_WAIT + 1);
+
+  logic [SOURCES-1:0][WAIT_W-1:0] in_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_wait <= '0;
+    end else begin
+      for (int source = 0; source < SOURCES; source++) begin
+        if (!in_valid[source] || in_write[source] || in_drop[source]) begin
+          in_wait[source] <= '0;
+        end else if (32'(in_wait[source]) < FULL_WAIT) begin
+          in_wait[source] <= in_wait[source] + 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar source = 0; source < SOURCES; source++) begin : g_intake
     // Places taken in the same cycle by the sources ahead, so the grant is placed first
     logic [COUNT_W-1:0] ahead;
@@ -107,9 +128,10 @@ module bcf_ctl_tx
     assign in_node[source] = in_msg[source].node;
     assign in_full[source] = count[in_node[source]] == FULL_COUNT;
     assign discard[source] = restart_valid && restart_node == in_node[source];
-    // A full unreachable node would stall every other node behind it, so its message is dropped
-    assign in_drop[source] = in_valid[source]
-        && (in_full[source] && !reach_vec[in_node[source]] || discard[source]);
+    // A full unreachable node would stall every other node behind it, so its message is dropped,
+    // and so is one that a reachable full node has kept waiting for FULL_WAIT cycles
+    assign in_drop[source] = in_valid[source] && (discard[source] || in_full[source]
+        && (!reach_vec[in_node[source]] || 32'(in_wait[source]) >= FULL_WAIT));
   end
 
   assign grant_msg_ready = in_write[SOURCE_GRANT] || in_drop[SOURCE_GRANT];
@@ -316,20 +338,20 @@ module bcf_ctl_tx
   localparam int unsigned OUT_CELLS = 4;
   localparam int unsigned OUT_W = $clog2(OUT_CELLS + 1);
 
-  logic                            read_active;
-  logic                            read_last;
-  logic [ NODE_W-1:0]              read_node;
-  logic [SOURCES-1:0][  ROW_W-1:0] read_head;
-  logic [SOURCES-1:0][COUNT_W-1:0] read_count;
-  logic [COUNT_W-1:0]              read_total;
-  logic [  ROW_W-1:0]              read_rows;
-  logic [  ROW_W-1:0]              read_row;
-  logic [  OUT_W-1:0]              in_flight;
-  logic                            out_push;
-  logic                            out_ready;
-  logic                            out_pop;
-  cell_t                           out_cell;
-  logic [  NODES-1:0]              grant;
+  logic                             read_active;
+  logic                             read_last;
+  logic  [ NODE_W-1:0]              read_node;
+  logic  [SOURCES-1:0][  ROW_W-1:0] read_head;
+  logic  [SOURCES-1:0][COUNT_W-1:0] read_count;
+  logic  [COUNT_W-1:0]              read_total;
+  logic  [  ROW_W-1:0]              read_rows;
+  logic  [  ROW_W-1:0]              read_row;
+  logic  [  OUT_W-1:0]              in_flight;
+  logic                             out_push;
+  logic                             out_ready;
+  logic                             out_pop;
+  cell_t                            out_cell;
+  logic  [  NODES-1:0]              grant;
 
   bcf_rr_arb #(
       .N(NODES)
@@ -409,8 +431,8 @@ module bcf_ctl_tx
 
   always_ff @(posedge clk) begin
     if (read_active) begin
-      data_row   <= read_row;
-      data_node  <= read_node;
+      data_row <= read_row;
+      data_node <= read_node;
       data_count <= read_count;
       data_total <= read_total;
       data_offset <= read_offset;
@@ -487,8 +509,8 @@ module bcf_ctl_tx
       .almost_full()
   );
 
-  assign ctl_cell = out_cell;
-  assign out_pop = ctl_cell_valid && ctl_cell_ready;
+  assign ctl_cell  = out_cell;
+  assign out_pop   = ctl_cell_valid && ctl_cell_ready;
   assign cell_sent = out_pop;
 
   bcf_cell_hdr_t sent_header;
@@ -497,7 +519,7 @@ module bcf_ctl_tx
   assign msg_sent = cell_sent ? COUNT_W'(sent_header.len >> 2) : '0;
 
   always_comb begin
-    msg_dropped = '0;
+    msg_dropped   = '0;
     msg_discarded = restart_valid ? count[restart_node] : '0;
     for (int source = 0; source < SOURCES; source++) begin
       msg_dropped += 2'(in_drop[source] && !discard[source]);
@@ -528,6 +550,11 @@ module bcf_ctl_tx
     count_is_total :
     assert property (@(posedge clk) disable iff (!rst_n)
       count[node] <= FULL_COUNT && count[node] == ring_total);
+  end
+  for (genvar source = 0; source < SOURCES; source++) begin : g_wait_check
+    wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid[source] |-> 32'(in_wait[source]) <= FULL_WAIT);
   end
   start_has_messages :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> count[start_node] != 0);

@@ -113,7 +113,7 @@ module bcf_link
   logic               cut_short;
   logic [        1:0] framing_errors;
   logic               overflow;
-  logic               ctl_aged;
+  logic [        1:0] ctl_aged;
   logic [WORDS_W-1:0] good_words;
 
   bcf_link_tx #(
@@ -323,7 +323,7 @@ module bcf_link
     increment[COUNT_DOWN]             = 5'(go_down);
     increment[COUNT_UP]               = 5'(go_up);
     increment[COUNT_RX_OVERFLOWS]     = 5'(overflow);
-    increment[COUNT_RX_CTL_AGED]      = 5'(ctl_aged);
+    increment[COUNT_RX_CTL_AGED]      = 5'($countones(ctl_aged));
     increment[COUNT_LCW_SENT]         = 5'(sent_lcw);
     increment[COUNT_LCW_RECEIVED]     = 5'(lcw_valid);
   end
@@ -373,7 +373,7 @@ module bcf_link
     irq_event[IRQ_LINK_DOWN] = go_down;
     irq_event[IRQ_LINK_UP]   = go_up;
     irq_event[IRQ_CRC_ERROR] = crc_error;
-    irq_event[IRQ_DROP]      = overflow || ctl_aged;
+    irq_event[IRQ_DROP]      = overflow || |ctl_aged;
   end
 
   // Assertions
@@ -385,9 +385,10 @@ module bcf_link
     rx_data_valid && !rx_data_ready |=> rx_data_valid && $stable(
       rx_data
   ));
+  // An offered control cell is withdrawn only when it reaches the age limit
   rx_ctl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rx_ctl_valid && !rx_ctl_ready |=> rx_ctl_valid && $stable(
+    rx_ctl_valid && !rx_ctl_ready |=> ctl_aged[1] || rx_ctl_valid && $stable(
       rx_ctl
   ));
   // A waiting cell may be withdrawn, as spray does when a mode change flushes the link, but never

@@ -42,7 +42,7 @@ module bcf_link_rx
     output logic               cut_short,
     output logic [        1:0] framing_errors,
     output logic               overflow,
-    output logic               ctl_aged,
+    output logic [        1:0] ctl_aged,
     output logic [WORDS_W-1:0] good_words
 );
 

@@ -4,8 +4,9 @@
 // its own words and the XOFF threshold can be set in words. Words since the last commit are
 // provisional until the receiver commits them, discards them when the cell is cut short, or
 // rejects them along with the word of the same cycle when the cell fails its CRC. The read side fetches a whole cell
-// in one cycle from all banks and rotates it so that the header lands in word 0. With AGE_LIMIT set, a cell that is
-// still waiting behind the head AGE_LIMIT cycles after its commit is skipped and reported as aged.
+// in one cycle from all banks and rotates it so that the header lands in word 0. With AGE_LIMIT set, a cell that has
+// not been taken AGE_LIMIT cycles after its commit is dropped and reported as aged, the cell on offer included, which
+// is then withdrawn.
 module bcf_link_rxq
   import bcf_pkg::*;
 #(
@@ -26,10 +27,10 @@ module bcf_link_rxq
 
     output logic [FREE_W-1:0] free_words,
 
-    output logic  out_valid,
-    input  logic  out_ready,
-    output cell_t out,
-    output logic  aged
+    output logic        out_valid,
+    input  logic        out_ready,
+    output cell_t       out,
+    output logic  [1:0] aged
 );
 
   localparam int unsigned BANKS = CELL_WORDS;
@@ -86,14 +87,14 @@ module bcf_link_rxq
   end
 
   // Cell lengths and commit times
-  logic             desc_in_ready;
-  logic             desc_valid;
-  logic             desc_pop;
-  logic             desc_read;
-  desc_t            desc_in;
-  desc_t            desc_out;
-  words_t           desc_words;
-  logic [AGE_W-1:0] now;
+  logic               desc_in_ready;
+  logic               desc_valid;
+  logic               desc_pop;
+  logic               desc_read;
+  desc_t              desc_in;
+  desc_t              desc_out;
+  words_t             desc_words;
+  logic   [AGE_W-1:0] now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +125,11 @@ module bcf_link_rxq
   );
 
   // An aged cell leaves without a read, whether or not the cell ahead of it is taken
-  assign aged = AGE_LIMIT != 0 && desc_valid && now - desc_out.stamp >= AGE_W'(AGE_LIMIT);
+  logic desc_aged;
+  logic held_aged;
+
+  assign desc_aged = AGE_LIMIT != 0 && desc_valid && now - desc_out.stamp >= AGE_W'(AGE_LIMIT);
+  assign aged = {held_aged, desc_aged};
 
   // Word banks
   logic [ BANKS-1:0][WORD_W-1:0] bank_data;
@@ -164,9 +169,11 @@ module bcf_link_rxq
   logic                held_valid;
   logic   [BANK_W-1:0] held_bank;
   words_t              held_words;
+  logic   [ AGE_W-1:0] held_stamp;
 
-  assign desc_read     = desc_valid && !aged && (!held_valid || out_ready);
-  assign desc_pop      = desc_read || aged;
+  assign held_aged     = AGE_LIMIT != 0 && held_valid && now - held_stamp >= AGE_W'(AGE_LIMIT);
+  assign desc_read     = desc_valid && !desc_aged && (!held_valid || held_aged || out_ready);
+  assign desc_pop      = desc_read || desc_aged;
   assign read_ptr_next = read_ptr + PTR_W'(desc_pop ? desc_words : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -175,13 +182,15 @@ module bcf_link_rxq
       held_valid <= 1'b0;
       held_bank  <= '0;
       held_words <= '0;
+      held_stamp <= '0;
     end else begin
       read_ptr <= read_ptr_next;
       if (desc_read) begin
         held_valid <= 1'b1;
         held_bank  <= read_bank;
         held_words <= desc_words;
-      end else if (out_ready) begin
+        held_stamp <= desc_out.stamp;
+      end else if (out_ready || held_aged) begin
         held_valid <= 1'b0;
       end
     end
@@ -198,7 +207,7 @@ module bcf_link_rxq
     end
   end
 
-  assign out_valid = held_valid;
+  assign out_valid = held_valid && !held_aged;
 
   // Room, including words of a cell still being received
   // A rejected cell still counts for one cycle, which errs on the safe side.
@@ -236,7 +245,7 @@ module bcf_link_rxq
     desc_pop |-> PTR_W'(commit_ptr - read_ptr) >= PTR_W'(desc_words));
   out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(
+    out_valid && !out_ready |=> held_aged || out_valid && $stable(
       out
   ));
   /* verilator lint_on SYNCASYNCNET */

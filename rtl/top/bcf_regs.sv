@@ -360,7 +360,7 @@ module bcf_regs
       settings.slow_threshold <= BACKLOG_W'(16);
       settings.age_limit <= 20'd65536;
       settings.writeoff_limit <= 20'd524288;
-      settings.control_bound <= 16'd5632;
+      settings.control_bound <= 16'd5120;
       settings.flow_limit <= 10'd1023;
       settings.idle_limit <= 20'd131072;
       settings.voq_cap <= BUF_W'(8192);
