@@ -93,6 +93,18 @@ module bcf_ctl_tx
     assign in_valid[SOURCE_GRANT+1+lane] = running && status_msg_valid[lane];
   end
 
+  // The reach vector is registered at the port, because it feeds the pick and the intake of all
+  // 64 nodes and arrives late from spray. A cell started on the old bit is dropped in spray.
+  logic [NODES-1:0] reach;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach <= '0;
+    end else begin
+      reach <= reach_vec;
+    end
+  end
+
   // Cycles each input's message has waited for a full node
   localparam int unsigned WAIT_W = $clog2(FULL_WAIT + 1);
 
@@ -131,7 +143,7 @@ module bcf_ctl_tx
     // A full unreachable node would stall every other node behind it, so its message is dropped,
     // and so is one that a reachable full node has kept waiting for FULL_WAIT cycles
     assign in_drop[source] = in_valid[source] && (discard[source] || in_full[source]
-        && (!reach_vec[in_node[source]] || 32'(in_wait[source]) >= FULL_WAIT));
+        && (!reach[in_node[source]] || 32'(in_wait[source]) >= FULL_WAIT));
   end
 
   assign grant_msg_ready = in_write[SOURCE_GRANT] || in_drop[SOURCE_GRANT];
@@ -321,7 +333,7 @@ module bcf_ctl_tx
   logic [NODES-1:0] due_q;
 
   for (genvar node = 0; node < NODES; node++) begin : g_due
-    assign due[node] = count[node] != 0 && reach_vec[node] && (count[node] == FULL_COUNT || expired[node]);
+    assign due[node] = count[node] != 0 && reach[node] && (count[node] == FULL_COUNT || expired[node]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -352,29 +364,52 @@ module bcf_ctl_tx
   logic                             out_pop;
   cell_t                            out_cell;
   logic  [  NODES-1:0]              grant;
+  logic  [ NODE_W-1:0]              grant_node;
+
+  // The pick is registered a cycle ahead of the start, to keep the arbiter out of the path from
+  // the start to the ring RAM addresses. A pick whose node was cleared or fell unreachable
+  // meanwhile is given up.
+  logic                             pick_valid;
+  logic                             pick_stale;
+  logic                             pick_take;
 
   bcf_rr_arb #(
       .N(NODES)
   ) u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (due_q & reach_vec),
-      .advance(start),
+      .req    (due_q & reach & ~(pick_valid ? NODES'(1) << start_node : '0)),
+      .advance(pick_take),
       .grant  (grant)
   );
 
   always_comb begin
-    start_node = '0;
+    grant_node = '0;
     for (int node = 0; node < NODES; node++) begin
       if (grant[node]) begin
-        start_node = NODE_W'(node);
+        grant_node = NODE_W'(node);
       end
     end
   end
 
+  assign pick_stale = pick_valid && (count[start_node] == 0 || !reach[start_node]);
+  assign pick_take  = |grant && (!pick_valid || start || pick_stale);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      start_node <= '0;
+    end else if (pick_take) begin
+      pick_valid <= 1'b1;
+      start_node <= grant_node;
+    end else if (start || pick_stale) begin
+      pick_valid <= 1'b0;
+    end
+  end
+
   assign read_last = read_active && read_row + 1'b1 == read_rows;
-  assign start = (!read_active || read_last) && 32'(in_flight) < OUT_CELLS && |grant && !drop
-      && count[start_node] != 0 && csr.enable && !(restart_valid && restart_node == start_node);
+  assign start = (!read_active || read_last) && 32'(in_flight) < OUT_CELLS && pick_valid
+      && !pick_stale && !drop && csr.enable && !(restart_valid && restart_node == start_node);
   assign read_enable = read_active;
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_read
