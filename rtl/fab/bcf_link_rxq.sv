@@ -4,12 +4,15 @@
 // its own words and the XOFF threshold can be set in words. Words since the last commit are
 // provisional until the receiver commits them, discards them when the cell is cut short, or
 // rejects them along with the word of the same cycle when the cell fails its CRC. The read side fetches a whole cell
-// in one cycle from all banks and rotates it so that the header lands in word 0.
+// in one cycle from all banks and rotates it so that the header lands in word 0. With AGE_LIMIT set, a cell that has
+// not been taken AGE_LIMIT cycles after its commit is dropped and reported as aged, the cell on offer included, which
+// is then withdrawn.
 module bcf_link_rxq
   import bcf_pkg::*;
 #(
     parameter type cell_t = bcf_cell_t,
     parameter int unsigned WORDS = 128,
+    parameter int unsigned AGE_LIMIT = 0,
     localparam int unsigned PTR_W = $clog2(WORDS) + 1,
     localparam int unsigned FREE_W = $clog2(WORDS + 1)
 ) (
@@ -24,9 +27,10 @@ module bcf_link_rxq
 
     output logic [FREE_W-1:0] free_words,
 
-    output logic  out_valid,
-    input  logic  out_ready,
-    output cell_t out
+    output logic        out_valid,
+    input  logic        out_ready,
+    output cell_t       out,
+    output logic  [1:0] aged
 );
 
   localparam int unsigned BANKS = CELL_WORDS;
@@ -40,7 +44,18 @@ module bcf_link_rxq
     $error("bcf_link_rxq: WORDS %0d must be a power of two of at least 32", WORDS);
   end
 
+  localparam int unsigned AGE_W = 8;
+
+  if (AGE_LIMIT >= 2 ** (AGE_W - 1)) begin : g_bad_age
+    $error("bcf_link_rxq: AGE_LIMIT %0d does not fit the stamps", AGE_LIMIT);
+  end
+
   typedef logic [WORDS_W-1:0] words_t;
+
+  typedef struct packed {
+    logic [AGE_W-1:0] stamp;
+    words_t           words;
+  } desc_t;
 
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] commit_ptr;
@@ -71,30 +86,50 @@ module bcf_link_rxq
     end
   end
 
-  // Cell lengths
-  logic   desc_in_ready;
-  logic   desc_valid;
-  logic   desc_pop;
-  words_t desc_words;
-  words_t commit_words;
+  // Cell lengths and commit times
+  logic               desc_in_ready;
+  logic               desc_valid;
+  logic               desc_pop;
+  logic               desc_read;
+  desc_t              desc_in;
+  desc_t              desc_out;
+  words_t             desc_words;
+  logic   [AGE_W-1:0] now;
 
-  assign commit_words = WORDS_W'(write_end - commit_ptr);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  assign desc_in.words = WORDS_W'(write_end - commit_ptr);
+  assign desc_in.stamp = now;
+  assign desc_words = desc_out.words;
 
   bcf_fifo #(
-      .data_t(words_t),
+      .data_t(desc_t),
       .DEPTH (CELLS_MAX)
   ) u_desc (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (commit),
       .in_ready   (desc_in_ready),
-      .in         (commit_words),
+      .in         (desc_in),
       .out_valid  (desc_valid),
       .out_ready  (desc_pop),
-      .out        (desc_words),
+      .out        (desc_out),
       .count      (),
       .almost_full()
   );
+
+  // An aged cell leaves without a read, whether or not the cell ahead of it is taken
+  logic desc_aged;
+  logic held_aged;
+
+  assign desc_aged = AGE_LIMIT != 0 && desc_valid && now - desc_out.stamp >= AGE_W'(AGE_LIMIT);
+  assign aged = {held_aged, desc_aged};
 
   // Word banks
   logic [ BANKS-1:0][WORD_W-1:0] bank_data;
@@ -123,7 +158,7 @@ module bcf_link_rxq
         .we   (write_valid && write_bank == BANK_W'(bank)),
         .waddr(write_row),
         .wdata(write_word),
-        .re   (desc_pop),
+        .re   (desc_read),
         .raddr(bank_raddr[bank]),
         .rdata(bank_data[bank])
     );
@@ -134,8 +169,11 @@ module bcf_link_rxq
   logic                held_valid;
   logic   [BANK_W-1:0] held_bank;
   words_t              held_words;
+  logic   [ AGE_W-1:0] held_stamp;
 
-  assign desc_pop      = desc_valid && (!held_valid || out_ready);
+  assign held_aged     = AGE_LIMIT != 0 && held_valid && now - held_stamp >= AGE_W'(AGE_LIMIT);
+  assign desc_read     = desc_valid && !desc_aged && (!held_valid || held_aged || out_ready);
+  assign desc_pop      = desc_read || desc_aged;
   assign read_ptr_next = read_ptr + PTR_W'(desc_pop ? desc_words : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,13 +182,15 @@ module bcf_link_rxq
       held_valid <= 1'b0;
       held_bank  <= '0;
       held_words <= '0;
+      held_stamp <= '0;
     end else begin
       read_ptr <= read_ptr_next;
-      if (desc_pop) begin
+      if (desc_read) begin
         held_valid <= 1'b1;
         held_bank  <= read_bank;
         held_words <= desc_words;
-      end else if (out_ready) begin
+        held_stamp <= desc_out.stamp;
+      end else if (out_ready || held_aged) begin
         held_valid <= 1'b0;
       end
     end
@@ -167,7 +207,7 @@ module bcf_link_rxq
     end
   end
 
-  assign out_valid = held_valid;
+  assign out_valid = held_valid && !held_aged;
 
   // Room, including words of a cell still being received
   // A rejected cell still counts for one cycle, which errs on the safe side.
@@ -197,12 +237,15 @@ module bcf_link_rxq
     commit |-> 32'(PTR_W'(write_end - commit_ptr)) inside {[MIN_CELL_WORDS : CELL_WORDS]});
   desc_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> desc_in_ready);
+  aged_head_young :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    AGE_LIMIT != 0 && desc_valid |-> now - desc_out.stamp <= AGE_W'(AGE_LIMIT));
   read_behind_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
     desc_pop |-> PTR_W'(commit_ptr - read_ptr) >= PTR_W'(desc_words));
   out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(
+    out_valid && !out_ready |=> held_aged || out_valid && $stable(
       out
   ));
   /* verilator lint_on SYNCASYNCNET */
