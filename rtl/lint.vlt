@@ -20,4 +20,3 @@ lint_off -rule UNUSEDPARAM -file "*/bcf_*_pkg.sv"
 // The second message lane is wired through the top before every unit uses it
 lint_off -rule UNUSEDSIGNAL -file "*/bcf_voq_ctl.sv" -match "*not used: 'msg_out_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bcf_voq_ctl.sv" -match "*not used: 'grant*'*"
-lint_off -rule UNUSEDSIGNAL -file "*/bcf_egr_credit.sv" -match "*not used: 'credit_msg*'*"

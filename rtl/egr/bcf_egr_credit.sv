@@ -60,14 +60,14 @@ module bcf_egr_credit
     output logic                 init_done
 );
 
-  // Message lanes: only the first is taken yet
+  // Message lanes, taken one per cycle with the first lane ahead
   logic msg_in_valid;
   logic msg_in_ready;
   msg_t msg_in;
 
-  assign msg_in_valid = credit_msg_valid[0];
-  assign msg_in = credit_msg[0];
-  assign credit_msg_ready = {1'b0, msg_in_ready};
+  assign msg_in_valid = |credit_msg_valid;
+  assign msg_in = credit_msg_valid[0] ? credit_msg[0] : credit_msg[1];
+  assign credit_msg_ready = {msg_in_ready && !credit_msg_valid[0], msg_in_ready};
 
   localparam int unsigned ROWS = CFG.flows / BANKS;
   localparam int unsigned ADDR_W = $clog2(ROWS);
