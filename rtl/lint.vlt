@@ -18,8 +18,6 @@ lint_off -rule UNUSEDPARAM -file "*/bcf_crc_pkg.sv"
 lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDPARAM -file "*/bcf_*_pkg.sv"
 // The second message lane is wired through the top before every unit uses it
-lint_off -rule UNUSEDSIGNAL -file "*/bcf_voq_ctl.sv" -match "*not used: 'msg_out_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*/bcf_voq_ctl.sv" -match "*not used: 'grant*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bcf_ctl.sv" -match "*not used: 'status_msg*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bcf_ctl.sv" -match "*not used: '*_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bcf_egr_credit.sv" -match "*not used: 'credit_msg*'*"

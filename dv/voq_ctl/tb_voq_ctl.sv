@@ -12,7 +12,9 @@ module tb_voq_ctl;
   localparam int SMALL_GRANT_DELAY = 600;
   localparam int SMALL_LIGHT_PERCENT = 45;
   localparam int SMALL_LIGHT_CYCLES = 30_000;
-  localparam longint STATUS_BOUND = 16_640;
+  localparam longint STATUS_BOUND = 8_320;
+  localparam int GRANT_LANE_CYCLES = 20_000;
+  localparam int MESSAGE_LANE_CYCLES = 20_000;
   localparam int COUNTER_GRANT_CELLS = 0;
   localparam int COUNTER_GRANT_DROPPED = 1;
   localparam int COUNTER_RETURN_CELLS = 2;
@@ -31,6 +33,7 @@ module tb_voq_ctl;
   typedef enum int {
     DIRECT_ENQ,
     DIRECT_GRANT,
+    DIRECT_GRANT2,
     DIRECT_REPORT
   } direct_e;
 
@@ -57,9 +60,9 @@ module tb_voq_ctl;
   bcf_enq_t                        enq;
   logic                            job_report_valid;
   bcf_job_report_t                 job_report;
-  logic                            grant_valid;
-  logic                            grant_ready;
-  bcf_msg_t                        grant;
+  logic            [MSG_LANES-1:0] grant_valid;
+  logic            [MSG_LANES-1:0] grant_ready;
+  bcf_msg_t        [MSG_LANES-1:0] grant;
   logic                            restart_valid;
   bcf_restart_t                    restart;
   logic                            restart_done_valid;
@@ -74,13 +77,9 @@ module tb_voq_ctl;
   logic                            elig_valid;
   logic                            elig_ready;
   bcf_elig_t                       elig;
-  logic                            msg_out_valid;
-  // Second message lanes, idle here
-  logic                            lane_grant_ready;
-  logic                            lane_msg_out_valid;
-  bcf_msg_t                        lane_msg_out;
-  logic                            msg_out_ready;
-  bcf_msg_t                        msg_out;
+  logic            [MSG_LANES-1:0] msg_out_valid;
+  logic            [MSG_LANES-1:0] msg_out_ready;
+  bcf_msg_t        [MSG_LANES-1:0] msg_out;
 
   bcf_voq_ctl #(
       .CFG(BCF_CFG_FULL)
@@ -97,9 +96,9 @@ module tb_voq_ctl;
       .enq               (enq),
       .job_report_valid  (job_report_valid),
       .job_report        (job_report),
-      .grant_valid       ({1'b0, grant_valid}),
-      .grant_ready       ({lane_grant_ready, grant_ready}),
-      .grant             ({bcf_msg_t'('0), grant}),
+      .grant_valid       (grant_valid),
+      .grant_ready       (grant_ready),
+      .grant             (grant),
       .restart_valid     (restart_valid),
       .restart           (restart),
       .restart_done_valid(restart_done_valid),
@@ -114,9 +113,9 @@ module tb_voq_ctl;
       .elig_valid        (elig_valid),
       .elig_ready        (elig_ready),
       .elig              (elig),
-      .msg_out_valid     ({lane_msg_out_valid, msg_out_valid}),
-      .msg_out_ready     ({1'b0, msg_out_ready}),
-      .msg_out           ({lane_msg_out, msg_out})
+      .msg_out_valid     (msg_out_valid),
+      .msg_out_ready     (msg_out_ready),
+      .msg_out           (msg_out)
   );
 
   // Verdict
@@ -237,6 +236,28 @@ module tb_voq_ctl;
     end
   endfunction
 
+  // Covered slow flows, which the egress turns off once their credit is used
+  bit          view_covered     [VOQS];
+
+  // Returned totals at the source and at the egress, and repeats owed with the next vector
+  int          source_total     [VOQS];
+  int          egress_total     [VOQS];
+  bit          repeat_owed      [VOQS];
+  int          lose_return_voq;
+  int          lose_return_percent;
+  longint      returns_lost;
+  longint      repeats_seen;
+  longint      repeat_cells_repaired;
+  longint      returns_discarded;
+  bit          total_ambiguous  [VOQS];
+  longint      ambiguous_losses;
+  longint      node_returns     [NODES];
+
+  // Effective status at the egress, with the covering rule applied at a quiet point
+  function automatic bcf_status_e view_effective(int v);
+    return view_covered[v] ? STATUS_OFF : view_status[v];
+  endfunction
+
   // The egress takes a normal vector entry as a backlog of SLOW_THRESHOLD
   function automatic int reported_backlog(int v);
     return view_vector[v] ? int'(csr.slow_threshold) : view_backlog[v];
@@ -270,6 +291,8 @@ module tb_voq_ctl;
   bit      block_grant_node  [  NODES];
   bit      block_grant_class [CLASSES];
   int      bad_grant_rate;
+  int      same_lane_percent;
+  longint  grants_taken;
   direct_t direct_queue      [      $];
 
   // Small-packet mode: one-packet jobs on idle VOQs, each granted one cell a fixed time later
@@ -350,6 +373,11 @@ module tb_voq_ctl;
       view_vector[v]    = 1'b0;
       view_granted[v]   = 0;
       view_cycle[v]     = -1;
+      view_covered[v]   = 1'b0;
+      source_total[v]   = 0;
+      egress_total[v]   = 0;
+      repeat_owed[v]    = 1'b0;
+      total_ambiguous[v] = 1'b0;
       requesting_pos[v] = -1;
       block_pick_voq[v] = 1'b0;
       turn_on_cycle[v]  = -1;
@@ -423,6 +451,9 @@ module tb_voq_ctl;
     end
   endfunction
 
+  bit debug;
+  int debug_voq;
+
   // Nodes that never become reachable, and messages that reached an unreachable node
   bit     absent           [NODES];
   longint unreachable_messages;
@@ -451,6 +482,8 @@ module tb_voq_ctl;
       view_set(v_odd, vector_msg.odd.status);
       view_vector[v_even]  = 1'b1;
       view_vector[v_odd]   = 1'b1;
+      view_covered[v_even] = 1'b0;
+      view_covered[v_odd]  = 1'b0;
       view_granted[v_even] = 0;
       view_granted[v_odd]  = 0;
       vectors_total++;
@@ -481,6 +514,7 @@ module tb_voq_ctl;
     end
     v = (int'(m.node) << (PORT_W + CLASS_W)) | (int'(status_msg.port) << CLASS_W)
         | int'(status_msg.tc);
+    if (v == debug_voq) $display("%0d msg for VOQ %0d: %08x", cycle, v, m.msg);
     case (status_msg.kind)
       MSG_STATUS: begin
         status_seen++;
@@ -506,109 +540,114 @@ module tb_voq_ctl;
           turn_on_cycle[v] = -1;
         end
         view_set(v, status_msg.status);
+        view_covered[v] = 1'b0;
         view_backlog[v] = int'(status_msg.backlog);
         view_vector[v]  = 1'b0;
         view_granted[v] = 0;
         view_cycle[v]   = cycle;
       end
       MSG_RETURN: begin
-        if (return_msg.cells == 0) fail("empty return");
-        returned[v] += int'(return_msg.cells);
-        return_cells_seen += longint'(return_msg.cells);
-        // A cell never leaves without credit: a job in flight still needs its cells
-        if (ledger(v) < (job_active[v] ? job_cells[v] : 0)) begin
-          fail($sformatf(
-               "VOQ %0d returned %0d cells, leaving %0d for a job of %0d",
-               v,
-               return_msg.cells,
-               ledger(
-                   v
-               ),
-               job_active[v] ? job_cells[v] : 0
-               ));
+        if (return_msg.cells == 0) begin
+          // A repeat carries the current total, and only a VOQ that returned since its last
+          // vector sends one
+          if (!repeat_owed[v]) fail($sformatf("repeat for VOQ %0d with no return since the last vector", v));
+          if (int'(return_msg.total) != source_total[v]) begin
+            fail($sformatf("repeat of VOQ %0d carries total %0d, model %0d", v, return_msg.total,
+                           source_total[v]));
+          end
+          repeat_owed[v] = 1'b0;
+          repeats_seen++;
+        end else begin
+          returned[v] += int'(return_msg.cells);
+          return_cells_seen += longint'(return_msg.cells);
+          node_returns[m.node]++;
+          source_total[v] = (source_total[v] + int'(return_msg.cells)) % 1024;
+          repeat_owed[v] = 1'b1;
+          if (int'(return_msg.total) != source_total[v]) begin
+            fail($sformatf("return of %0d cells from VOQ %0d carries total %0d, model %0d",
+                           return_msg.cells, v, return_msg.total, source_total[v]));
+          end
+          // A cell never leaves without credit: a job in flight still needs its cells
+          if (ledger(v) < (job_active[v] ? job_cells[v] : 0)) begin
+            fail($sformatf("VOQ %0d returned %0d cells, leaving %0d for a job of %0d", v,
+                           return_msg.cells, ledger(v), job_active[v] ? job_cells[v] : 0));
+          end
+          if (ledger(v) < 0) fail("return beyond the balance");
         end
-        if (ledger(v) < 0) fail("return beyond the balance");
+        egress_return(v, int'(return_msg.total), return_msg.cells != 0);
       end
       default: fail($sformatf("unexpected message %08x", m.msg));
     endcase
   endfunction
 
+  // Egress count of returned cells: new credit when the total moved on by 1 to 511
+  function automatic void egress_return(int v, int total, bit real_return);
+    int d;
+    if (real_return && (v == lose_return_voq || chance(lose_return_percent))) begin
+      returns_lost++;
+      if (v == lose_return_voq) lose_return_voq = -1;
+      return;
+    end
+    d = (total - egress_total[v] + 1024) % 1024;
+    if (d >= 1 && d <= 511) begin
+      if (!real_return) repeat_cells_repaired += longint'(d);
+      egress_total[v] = total;
+      total_ambiguous[v] = 1'b0;
+    end else if (d >= 512) begin
+      // Messages of one VOQ arrive in order here, so this is a lost return followed by returns of
+      // 512 cells or more, which the 10-bit total cannot tell from an old return
+      if (!total_ambiguous[v]) ambiguous_losses++;
+      total_ambiguous[v] = 1'b1;
+    end
+  endfunction
+
   // Agent
-  bit debug;
-  int debug_voq;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       enq_valid        <= 1'b0;
       job_report_valid <= 1'b0;
-      grant_valid      <= 1'b0;
+      grant_valid      <= '0;
       elig_ready       <= 1'b0;
-      msg_out_ready    <= 1'b0;
+      msg_out_ready    <= '0;
     end else begin
       bit enq_now;
       bit report_now;
-      bit grant_now;
+      bit grant_now[MSG_LANES];
       int enq_voq;
       int enq_bytes;
-      int grant_voq;
-      int grant_cells;
+      int grant_voq[MSG_LANES];
+      int grant_cells[MSG_LANES];
       int report_voq;
 
       cycle++;
       enq_now    = 1'b0;
       report_now = 1'b0;
-      grant_now  = 1'b0;
+      for (int l = 0; l < MSG_LANES; l++) grant_now[l] = 1'b0;
 
       // Handshakes of the last cycle
-      if (grant_valid && grant_ready) begin
-        bcf_msg_grant_t g;
-        int v;
-        g = bcf_msg_grant_t'(grant.msg);
-        v = (int'(grant.node) << (PORT_W + CLASS_W)) | (int'(g.port) << CLASS_W) | int'(g.tc);
-        if (g.kind == MSG_GRANT && !g.vector && !flushed[v]) begin
-          model_grant(v, int'(g.cells_m1) + 1);
+      for (int l = 0; l < MSG_LANES; l++) begin
+        if (grant_valid[l] && grant_ready[l]) begin
+          bcf_msg_grant_t g;
+          int v;
+          g = bcf_msg_grant_t'(grant[l].msg);
+          v = (int'(grant[l].node) << (PORT_W + CLASS_W)) | (int'(g.port) << CLASS_W) | int'(g.tc);
+          if (g.kind == MSG_GRANT && !g.vector && !flushed[v]) begin
+            model_grant(v, int'(g.cells_m1) + 1);
+          end
+          grants_taken++;
+          activity_cycle = cycle;
         end
-        activity_cycle = cycle;
-      end
-      if (debug_voq >= 0) begin
-        bcf_msg_grant_t gm;
-        int gv;
-        gm = bcf_msg_grant_t'(grant.msg);
-        gv = (int'(grant.node) << (PORT_W + CLASS_W)) | (int'(gm.port) << CLASS_W) | int'(gm.tc);
-        if (elig_valid && elig_ready && int'(elig.voq) == debug_voq)
-          $display(
-              "%0d elig %0d settle %0d ledger %0d backlog %0d busy %0d",
-              cycle,
-              elig.allowance,
-              elig.settle,
-              ledger(
-                  debug_voq
-              ),
-              backlog[debug_voq],
-              busy[debug_voq]
-          );
-        if (grant_valid && grant_ready && gv == debug_voq)
-          $display("%0d grant %0d", cycle, gm.cells_m1 + 1);
-        if (enq_valid && int'(enq.queue) == debug_voq) $display("%0d enq %0d", cycle, enq.bytes);
-        if (job_report_valid && int'(job_report.voq) == debug_voq)
-          $display("%0d report cells %0d bytes %0d", cycle, job_report.cells, job_report.bytes);
-        if (msg_out_valid && msg_out_ready) begin
-          bcf_msg_status_t sm;
-          sm = bcf_msg_status_t'(msg_out.msg);
-          if (!sm.vector && ((int'(msg_out.node) << 7) | (int'(sm.port) << 3) | int'(sm.tc))
-              == debug_voq)
-            $display("%0d msg %08x", cycle, msg_out.msg);
+        if (debug && grant_valid[l] && grant_ready[l]) begin
+          $display("%0d grant lane %0d node %0d %08x", cycle, l, grant[l].node, grant[l].msg);
+        end
+        if (debug && msg_out_valid[l] && msg_out_ready[l]) begin
+          $display("%0d msg lane %0d node %0d %08x", cycle, l, msg_out[l].node, msg_out[l].msg);
         end
       end
       if (debug && elig_valid && elig_ready) begin
         $display("%0d elig voq %0d allowance %0d settle %0d", cycle, elig.voq, elig.allowance,
                  elig.settle);
-      end
-      if (debug && msg_out_valid && msg_out_ready) begin
-        $display("%0d msg node %0d %08x", cycle, msg_out.node, msg_out.msg);
-      end
-      if (debug && grant_valid && grant_ready) begin
-        $display("%0d grant node %0d %08x", cycle, grant.node, grant.msg);
       end
       if (debug && enq_valid) $display("%0d enq %0d bytes %0d", cycle, enq.queue, enq.bytes);
       if (debug && job_report_valid) begin
@@ -626,9 +665,11 @@ module tb_voq_ctl;
         if (elig.allowance != 0) offers++;
         activity_cycle = cycle;
       end
-      if (msg_out_valid && msg_out_ready) begin
-        msg_accept(msg_out);
-        activity_cycle = cycle;
+      for (int l = 0; l < MSG_LANES; l++) begin
+        if (msg_out_valid[l] && msg_out_ready[l]) begin
+          msg_accept(msg_out[l]);
+          activity_cycle = cycle;
+        end
       end
       // An enqueue reopens a flushed VOQ after any grant taken in the same cycle
       if (enq_valid) flushed[int'(enq.queue)] = 1'b0;
@@ -652,10 +693,12 @@ module tb_voq_ctl;
               enq_voq   = direct_queue[i].voq;
               enq_bytes = direct_queue[i].value;
             end
-            DIRECT_GRANT: begin
-              grant_now   = 1'b1;
-              grant_voq   = direct_queue[i].voq;
-              grant_cells = direct_queue[i].value;
+            DIRECT_GRANT, DIRECT_GRANT2: begin
+              int l;
+              l = direct_queue[i].kind == DIRECT_GRANT2 ? 1 : 0;
+              grant_now[l]   = 1'b1;
+              grant_voq[l]   = direct_queue[i].voq;
+              grant_cells[l] = direct_queue[i].value;
             end
             default: begin
               job_end[direct_queue[i].voq] = cycle;
@@ -730,55 +773,57 @@ module tb_voq_ctl;
         end
       end
 
-      // Grant, held until taken
-      if (!(grant_valid && !grant_ready) && small_mode) begin
-        if (!grant_now && grant_due_cycle.size() != 0 && grant_due_cycle[0] <= cycle) begin
-          grant_now   = 1'b1;
-          grant_voq   = grant_due_voq.pop_front();
-          grant_cells = 1;
-          void'(grant_due_cycle.pop_front());
-        end
-        grant_valid <= grant_now;
-        if (grant_now) begin
-          bcf_msg_grant_t g;
-          g          = '0;
-          g.kind     = MSG_GRANT;
-          g.port     = PORT_W'(grant_voq >> CLASS_W);
-          g.tc       = CLASS_W'(grant_voq);
-          g.cells_m1 = '0;
-          grant.node <= NODE_W'(grant_voq >> (PORT_W + CLASS_W));
-          grant.msg  <= g;
-        end
-      end else if (!(grant_valid && !grant_ready)) begin
-        if (!grant_now && chance(grant_rate)) begin
-          grant_voq = -1;
-          if (requesting_count != 0 && chance(85)) begin
-            grant_voq = requesting_list[$urandom_range(requesting_count-1)];
-          end else if (voq_set.size() != 0) begin
-            grant_voq = voq_set[$urandom_range(voq_set.size()-1)];
+      // Grants, one per lane, each held until taken
+      for (int l = 0; l < MSG_LANES; l++) begin
+        if (grant_valid[l] && !grant_ready[l]) continue;
+        if (small_mode) begin
+          if (!grant_now[l] && grant_due_cycle.size() != 0 && grant_due_cycle[0] <= cycle) begin
+            grant_now[l]   = 1'b1;
+            grant_voq[l]   = grant_due_voq.pop_front();
+            grant_cells[l] = 1;
+            void'(grant_due_cycle.pop_front());
           end
-          if (grant_voq >= 0 && !grant_blocked(grant_voq) && ledger(grant_voq) < ledger_cap) begin
-            grant_now = 1'b1;
-            if (view_status[grant_voq] == STATUS_SLOW && !view_vector[grant_voq]) begin
-              grant_cells = view_backlog[grant_voq] > 16 ? 16 : view_backlog[grant_voq];
-              if (grant_cells == 0) grant_cells = 1;
-            end else if (view_status[grant_voq] == STATUS_NORMAL) begin
-              grant_cells = 4 << $urandom_range(2);
+        end else if (!grant_now[l] && chance(grant_rate)) begin
+          int v;
+          v = -1;
+          // The second lane often carries the first lane's VOQ or another VOQ of its bank
+          if (l == 1 && grant_now[0] && chance(same_lane_percent)) begin
+            v = chance(50) ? grant_voq[0] : grant_voq[0] ^ 9;
+          end else if (requesting_count != 0 && chance(85)) begin
+            v = requesting_list[$urandom_range(requesting_count-1)];
+          end else if (voq_set.size() != 0) begin
+            v = voq_set[$urandom_range(voq_set.size()-1)];
+          end
+          if (v >= 0 && !grant_blocked(v) && ledger(v) < ledger_cap) begin
+            grant_now[l] = 1'b1;
+            grant_voq[l] = v;
+            if (view_status[v] == STATUS_SLOW && !view_vector[v]) begin
+              grant_cells[l] = view_backlog[v] > 16 ? 16 : view_backlog[v];
+              if (grant_cells[l] == 0) grant_cells[l] = 1;
+            end else if (view_status[v] == STATUS_NORMAL) begin
+              grant_cells[l] = 4 << $urandom_range(2);
             end else begin
-              grant_cells = $urandom_range(16, 1);
+              grant_cells[l] = $urandom_range(16, 1);
             end
           end
         end
-        grant_valid <= grant_now;
-        if (grant_now) begin
+        grant_valid[l] <= grant_now[l];
+        if (grant_now[l]) begin
           bcf_msg_grant_t g;
+          int v;
+          v          = grant_voq[l];
           g          = '0;
-          g.kind     = chance(bad_grant_rate) ? MSG_STATUS : MSG_GRANT;
-          g.port     = PORT_W'(grant_voq >> CLASS_W);
-          g.tc       = CLASS_W'(grant_voq);
-          g.cells_m1 = 4'(grant_cells - 1);
-          grant.node <= NODE_W'(grant_voq >> (PORT_W + CLASS_W));
-          grant.msg  <= g;
+          g.kind     = !small_mode && chance(bad_grant_rate) ? MSG_STATUS : MSG_GRANT;
+          g.port     = PORT_W'(v >> CLASS_W);
+          g.tc       = CLASS_W'(v);
+          g.cells_m1 = 4'(grant_cells[l] - 1);
+          grant[l].node <= NODE_W'(v >> (PORT_W + CLASS_W));
+          grant[l].msg  <= g;
+          // The egress covers a slow flow whose grant equals its backlog, taken as 1 from a vector
+          if (g.kind == MSG_GRANT && view_status[v] == STATUS_SLOW
+              && grant_cells[l] == (view_vector[v] ? 1 : view_backlog[v])) begin
+            view_covered[v] = 1'b1;
+          end
         end
       end
 
@@ -810,7 +855,7 @@ module tb_voq_ctl;
       end
 
       elig_ready    <= chance(elig_ready_rate);
-      msg_out_ready <= chance(msg_ready_rate);
+      for (int l = 0; l < MSG_LANES; l++) msg_out_ready[l] <= chance(msg_ready_rate);
     end
   end
 
@@ -824,7 +869,15 @@ module tb_voq_ctl;
           r = bcf_msg_return_t'(u_dut.bank_return[b].msg);
           v = (int'(u_dut.bank_return[b].node) << (PORT_W + CLASS_W)) | (int'(r.port) << CLASS_W)
               | int'(r.tc);
-          returned[v] += int'(r.cells);
+          returns_discarded++;
+          if (r.cells != 0) begin
+            returned[v] += int'(r.cells);
+            source_total[v] = (source_total[v] + int'(r.cells)) % 1024;
+            repeat_owed[v] = 1'b1;
+            if (int'(r.total) != source_total[v]) fail("discarded return with a wrong total");
+          end else begin
+            repeat_owed[v] = 1'b0;
+          end
           touch(v);
         end
       end
@@ -977,13 +1030,39 @@ module tb_voq_ctl;
   // Quiet point: no new events, the picker drains every credited VOQ, and the walk repairs
   task automatic settle(int min_cycles);
     longint start;
+    int     passes;
     set_rates(0, 0, 100, 100, 100);
-    start = cycle;
-    while (cycle < start + longint'(min_cycles) || cycle < activity_cycle + 600 || active_jobs.size() != 0
-           || report_queue.size() != 0 || grant_valid) begin
-      @(posedge clk);
+    start  = cycle;
+    passes = 0;
+    while (1) begin
+      while (cycle < start + longint'(min_cycles) || cycle < activity_cycle + 600
+             || active_jobs.size() != 0 || report_queue.size() != 0 || grant_valid != '0
+             || direct_queue.size() != 0) begin
+        @(posedge clk);
+      end
+      if (passes == 4 || !egress_slow_grants()) break;
+      passes++;
     end
   endtask
+
+  // The egress grants a slow flow again once nothing is outstanding (the slow rows of the grant
+  // table), which is how an off message that was left out before the covering grant is repaired
+  function automatic bit egress_slow_grants();
+    int n;
+    n = 0;
+    for (int i = 0; i < requesting_count; i++) begin
+      int v;
+      int cells;
+      v = requesting_list[i];
+      if (view_status[v] != STATUS_SLOW || view_covered[v] || ledger(v) != 0 || grant_blocked(v)
+          || flushed[v] || restarting[node_of(v)] || absent[node_of(v)] || !reach_vec[node_of(v)])
+        continue;
+      cells = view_vector[v] ? 1 : view_backlog[v] > 16 ? 16 : view_backlog[v];
+      direct_queue.push_back('{cycle + 2 + 2 * longint'(n), DIRECT_GRANT, v, cells});
+      n++;
+    end
+    return n != 0;
+  endfunction
 
   task automatic check_counters_clean();
     if (counter_value(COUNTER_EVENT_DROPPED) != 0) fail("events were dropped");
@@ -1016,10 +1095,15 @@ module tb_voq_ctl;
       lost = 0;
       for (int v = 0; v < VOQS; v++) begin
         s = model_status(v, unc);
-        if (view_status[v] != s) begin
-          fail($sformatf("egress sees VOQ %0d as %0d, model %0d", v, view_status[v], s));
+        if (view_effective(v) != s) begin
+          fail($sformatf("egress sees VOQ %0d as %0d, model %0d", v, view_effective(v), s));
         end
         // A slow VOQ reports every change of its uncovered backlog
+        // Returns lost on the way are repaired by the repeat owed with the next vector
+        if (!repeat_owed[v] && !total_ambiguous[v] && egress_total[v] != source_total[v]) begin
+          fail($sformatf("egress total of VOQ %0d is %0d, source %0d, and no repeat is owed", v,
+                         egress_total[v], source_total[v]));
+        end
         if (s == STATUS_SLOW && !view_vector[v] && view_backlog[v] != unc) begin
           fail($sformatf(
                "egress has backlog %0d for slow VOQ %0d, model %0d", view_backlog[v], v, unc));
@@ -1047,6 +1131,12 @@ module tb_voq_ctl;
       end
       collect_vectors = 1'b0;
       settle(200);
+      for (int v = 0; v < VOQS; v++) begin
+        if (repeat_owed[v] || !total_ambiguous[v] && egress_total[v] != source_total[v]) begin
+          fail($sformatf("after a vector pass VOQ %0d owes a repeat %0d, totals %0d at the egress and %0d at the source",
+                         v, repeat_owed[v], egress_total[v], source_total[v]));
+        end
+      end
     end
     check_counters_clean();
     foreach (touched_list[i]) touched[touched_list[i]] = 1'b0;
@@ -1215,10 +1305,20 @@ module tb_voq_ctl;
     direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 1});
     expect_report(v, mark, 30 - int'(csr.slow_threshold), "vector, SLOW_THRESHOLD granted");
     // Cover the rest and let the picker drain it
+    // The last grant covers the slow backlog exactly, so the VOQ leaves out its off message
     direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 16});
-    direct_queue.push_back('{cycle + 4, DIRECT_GRANT, v, 30 - int'(csr.slow_threshold) - 16});
     wait_cycles(100);
-    if (view_status[v] != STATUS_OFF) fail("covered VOQ did not turn off");
+    if (view_status[v] != STATUS_SLOW || view_backlog[v] != 30 - int'(csr.slow_threshold) - 16)
+      fail("no slow status before the covering grant");
+    mark = cycle;
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 30 - int'(csr.slow_threshold) - 16});
+    wait_cycles(100);
+    if (view_effective(v) != STATUS_OFF) fail("covered VOQ did not turn off");
+    if (view_cycle[v] > mark) fail("off message sent after a covering grant");
+    // A later grant finds the VOQ off, and the off message goes out after all
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 2});
+    wait_cycles(100);
+    if (view_cycle[v] <= mark || view_status[v] != STATUS_OFF) fail("no off message after a grant past the omission");
     checkpoint("normal reports", 1'b1, 1'b0);
   endtask
 
@@ -1358,6 +1458,8 @@ module tb_voq_ctl;
   // Peer restart: node P is quiet for a moment, then restarts while the rest keeps going
   task automatic test_restart(int node);
     int v0;
+    int totals_before;
+    longint returns0;
     int cleared_total;
     int cleared_count0;
     run_random("before restart", 1024, 5000, 60, 60, 60, 90, 90);
@@ -1382,6 +1484,7 @@ module tb_voq_ctl;
     restart.incarnation <= 2'd1;
     restarting[node] = 1'b1;
     cleared_total = 0;
+    totals_before = 0;
     cleared_count0 = counter_value(COUNTER_CLEARED_CELLS);
     for (int i = 0; i < 128; i++) begin
       eligible_set(v0 + i, 0);
@@ -1391,7 +1494,12 @@ module tb_voq_ctl;
       ring_push(v0 + i, 0);
       view_set(v0 + i, STATUS_OFF);
       view_vector[v0+i]  = 1'b0;
+      view_covered[v0+i] = 1'b0;
       view_granted[v0+i] = 0;
+      if (source_total[v0+i] != 0) totals_before++;
+      source_total[v0+i] = 0;
+      egress_total[v0+i] = 0;
+      repeat_owed[v0+i]  = 1'b0;
       touch(v0 + i);
     end
     @(posedge clk);
@@ -1418,6 +1526,12 @@ module tb_voq_ctl;
            ) - cleared_count0
            ));
     end
+    // Every return checks its total, so returns after the restart show the totals cleared
+    returns0 = node_returns[node];
+    run_random("after restart", 1024, 4000, 60, 60, 60, 90, 90);
+    $display("peer restart: %0d VOQs of the peer had a returned total, %0d returns to it after the restart",
+             totals_before, node_returns[node] - returns0);
+    if (totals_before == 0 || node_returns[node] == returns0) fail("restart case returned no credit");
     checkpoint("peer restart", 1'b1, 1'b1);
   endtask
 
@@ -1510,10 +1624,19 @@ module tb_voq_ctl;
   // Periodic vectors under traffic, then a quiet pass checked exactly
   task automatic test_refresh();
     longint vectors0;
+    longint lost0;
+    longint repeats0;
     csr.refresh_period = 16'd3000;
     vectors0 = vectors_total;
+    lost0 = returns_lost;
+    repeats0 = repeats_seen;
+    lose_return_percent = 10;
     run_random("refresh", 512, 20000, 60, 60, 60, 80, 80);
+    lose_return_percent = 0;
+    $display("refresh: %0d returns lost, %0d repeats, %0d VOQs past the 511-cell reach of the total after a loss",
+             returns_lost - lost0, repeats_seen - repeats0, ambiguous_losses);
     if (vectors_total - vectors0 < 4096) fail("periodic vectors did not cover the table");
+    if (returns_lost == lost0) fail("no return was lost in the refresh case");
     csr.refresh_period = '0;
     checkpoint("refresh", 1'b0, 1'b1);
   endtask
@@ -1522,6 +1645,7 @@ module tb_voq_ctl;
   // a vector when it comes back, which corrects the statuses it missed.
   task automatic test_unreachable_nodes();
     longint vectors0;
+    longint discarded0;
     longint back;
     int     node;
     int     dropped0;
@@ -1536,6 +1660,7 @@ module tb_voq_ctl;
     vectors0 = vectors_total;
     unreachable_messages = 0;
     dropped0 = counter_value(COUNTER_UNREACHED_MSG);
+    discarded0 = returns_discarded;
     run_random("absent nodes", 1024, 12000, 60, 60, 60, 80, 80);
     $display("absent nodes: %0d vector messages to the 40 reachable nodes", vectors_total - vectors0);
     if (vectors_total - vectors0 < 40 * 64) fail("refresh vectors did not reach the reachable nodes");
@@ -1558,8 +1683,10 @@ module tb_voq_ctl;
       @(posedge clk);
       if (cycle > back + 4000) fail("no vector for a node that became reachable");
     end
-    $display("unreachable nodes: vector to the returning node after %0d cycles, %0d messages after a reach bit fell, %0d discarded",
-             cycle - back, unreachable_messages, counter_value(COUNTER_UNREACHED_MSG) - dropped0);
+    $display("unreachable nodes: vector to the returning node after %0d cycles, %0d messages after a reach bit fell, %0d discarded, %0d of them returns",
+             cycle - back, unreachable_messages, counter_value(COUNTER_UNREACHED_MSG) - dropped0,
+             returns_discarded - discarded0);
+    if (returns_discarded == discarded0) fail("no return was discarded in the unreachable case");
     if (unreachable_messages > 2) fail($sformatf("%0d messages reached an unreachable node", unreachable_messages));
     csr.refresh_period = '0;
     checkpoint("unreachable nodes", 1'b1, 1'b0);
@@ -1614,6 +1741,108 @@ module tb_voq_ctl;
     block_grant_node[node+1] = 1'b0;
     block_pick_node[node+1] = 1'b0;
     checkpoint("first contact", 1'b1, 1'b0);
+  endtask
+
+  // Two grants every cycle, a share of them for one VOQ or one bank in the same cycle
+  task automatic test_grant_lanes();
+    longint start;
+    longint taken0;
+    real    rate;
+    voq_set.delete();
+    set_rates(0, 0, 0, 100, 100);
+    start = cycle;
+    // Deep backlogs everywhere, so grants are used and come back as few returns
+    for (int i = 0; i < 2 * VOQS; i++) begin
+      direct_queue.push_back('{start + 2 + longint'(i), DIRECT_ENQ, i % VOQS, 16000});
+    end
+    wait_cycles(2 * VOQS + 50);
+    for (int v = 0; v < VOQS; v++) voq_set.push_back(v);
+    same_lane_percent = 40;
+    set_rates(0, 100, 100, 100, 100);
+    wait_cycles(1000);
+    start  = cycle;
+    taken0 = grants_taken;
+    wait_cycles(GRANT_LANE_CYCLES);
+    rate = real'(grants_taken - taken0) / real'(cycle - start);
+    $display("grant lanes: %0.3f grants applied per cycle over %0d cycles, offered two", rate,
+             cycle - start);
+    if (rate < 1.95) fail($sformatf("only %0.3f grants applied per cycle", rate));
+    checkpoint("grant lanes", 1'b1, 1'b0);
+    voq_set.delete();
+  endtask
+
+  // Statuses of one-packet jobs beside a vector pass that never ends offer two messages per cycle
+  task automatic test_message_lanes();
+    longint start;
+    longint msg0;
+    longint status0;
+    longint vector0;
+    real    rate;
+    voq_set.delete();
+    set_rates(0, 0, 0, 100, 100);
+    settle(200);
+    small_mode         = 1'b1;
+    small_grant_delay  = SMALL_GRANT_DELAY;
+    job_min            = 2;
+    job_max            = 6;
+    job_cells_max      = 1;
+    status_delay_max   = 0;
+    status_delay_sum   = 0;
+    status_delay_count = 0;
+    csr.refresh_period = 16'(LAP / 4);
+    set_rates(100, 0, 100, 100, 100);
+    wait_cycles(SMALL_WARMUP);
+    start   = cycle;
+    msg0    = msg_events;
+    status0 = status_seen;
+    vector0 = vectors_total;
+    wait_cycles(MESSAGE_LANE_CYCLES);
+    rate = real'(msg_events - msg0) / real'(cycle - start);
+    set_rates(0, 0, 100, 100, 100);
+    while (grant_due_cycle.size() != 0) @(posedge clk);
+    small_mode = 1'b0;
+    csr.refresh_period = '0;
+    $display("message lanes: %0.3f messages per cycle (%0d statuses, %0d vector messages in %0d cycles), status delay max %0d",
+             rate, status_seen - status0, vectors_total - vector0, cycle - start, status_delay_max);
+    if (rate < 1.9) fail($sformatf("only %0.3f messages per cycle on the two lanes", rate));
+    if (status_delay_max > STATUS_BOUND) fail("status delay past the bound beside vectors");
+    job_cells_max = 255;
+    job_max       = 40;
+    checkpoint("message lanes", 1'b1, 1'b0);
+  endtask
+
+  // A return lost on the way is repaired by the repeat that goes with the next vector
+  task automatic test_lost_return();
+    int     v;
+    longint repaired0;
+    longint start;
+    v = 'h0c35;
+    voq_set.delete();
+    set_rates(0, 0, 0, 100, 100);
+    settle(200);
+    // Five cells granted to an empty VOQ come straight back
+    lose_return_voq = v;
+    direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 5});
+    wait_cycles(300);
+    if (lose_return_voq != -1) fail("the grant to an empty VOQ was not returned");
+    if (egress_total[v] == source_total[v] || !repeat_owed[v]) fail("lost return left no repeat owed");
+    repaired0 = repeat_cells_repaired;
+    start = cycle;
+    @(posedge clk);
+    link_down_event <= 1'b1;
+    @(posedge clk);
+    link_down_event <= 1'b0;
+    while (repeat_owed[v]) begin
+      @(posedge clk);
+      if (cycle > start + 3 * LAP) fail("no repeat with the vector");
+    end
+    wait_cycles(20);
+    $display("lost return: repeat with total %0d repaired %0d cells after %0d cycles",
+             source_total[v], repeat_cells_repaired - repaired0, cycle - start);
+    if (egress_total[v] != source_total[v] || repeat_cells_repaired - repaired0 != 5) begin
+      fail("repeat did not repair the lost return");
+    end
+    checkpoint("lost return", 1'b1, 1'b0);
   endtask
 
   // Every VOQ turns on at once
@@ -1691,11 +1920,18 @@ module tb_voq_ctl;
   endtask
 
   // Handshake rules at the testbench side
-  tb_grant_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    grant_valid && !grant_ready |=> grant_valid && $stable(
-      grant
-  ));
+  for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_rules
+    tb_grant_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid[l] && !grant_ready[l] |=> grant_valid[l] && $stable(
+        grant[l]
+    ));
+    tb_msg_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      msg_out_valid[l] && !msg_out_ready[l] |=> msg_out_valid[l] && $stable(
+        msg_out[l]
+    ));
+  end
   tb_flush_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     flush_valid && !flush_ready |=> flush_valid && $stable(
@@ -1706,13 +1942,8 @@ module tb_voq_ctl;
     elig_valid && !elig_ready |=> elig_valid && $stable(
       elig
   ));
-  tb_msg_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    msg_out_valid && !msg_out_ready |=> msg_out_valid && $stable(
-      msg_out
-  ));
   tb_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !grant_ready && !elig_valid && !msg_out_valid);
+  assert property (@(posedge clk) !rst_n |-> grant_ready == '0 && !elig_valid && msg_out_valid == '0);
 
   initial begin
     int seed;
@@ -1724,6 +1955,16 @@ module tb_voq_ctl;
     errors          = 0;
     queue_peak      = 0;
     bad_grant_rate  = 0;
+    same_lane_percent = 30;
+    grants_taken    = 0;
+    lose_return_voq = -1;
+    lose_return_percent = 0;
+    returns_lost    = 0;
+    repeats_seen    = 0;
+    repeat_cells_repaired = 0;
+    returns_discarded = 0;
+    ambiguous_losses = 0;
+    for (int n = 0; n < NODES; n++) node_returns[n] = 0;
     tbl_req_valid   = 1'b0;
     tbl_req         = '0;
     flush_valid     = 1'b0;
@@ -1768,6 +2009,8 @@ module tb_voq_ctl;
     checkpoint("heavy backpressure", 1'b1, 1'b0);
     test_full_rate();
     test_small_packets();
+    test_message_lanes();
+    test_lost_return();
     test_restart(5);
     test_flush(8'b1010_0010);
     test_aging();
@@ -1775,6 +2018,7 @@ module tb_voq_ctl;
     test_unreachable_nodes();
     test_first_contact();
     test_all_on();
+    test_grant_lanes();
     test_reset();
     test_four_classes();
     test_table();

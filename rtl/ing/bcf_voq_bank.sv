@@ -342,6 +342,8 @@ module bcf_voq_bank
   logic                                aged;
   logic                                return_due;
   logic                                return_fire;
+  logic                                repeat_fire;
+  logic                                return_push;
   logic                                return_in_ready;
   logic            [     RETURN_W-1:0] return_cells;
   logic            [ESTIMATE_IN_W-1:0] rounded;
@@ -376,6 +378,7 @@ module bcf_voq_bank
     updated = current;
     updated.reported = final_row.reported;
     updated.reported_backlog = final_row.reported_backlog;
+    updated.off_omitted = final_row.off_omitted;
     updated.offer = final_row.offer;
     updated.fence = final_row.fence;
     updated.settle = final_row.settle;
@@ -414,11 +417,14 @@ module bcf_voq_bank
     // Peer restart
     cleared = '0;
     if (s2_op.kind == OP_RESTART) begin
-      cleared          = s2_valid ? current.balance : '0;
-      updated.balance  = '0;
-      updated.received = '0;
-      updated.expired  = 1'b0;
-      updated.stamp    = tick;
+      cleared             = s2_valid ? current.balance : '0;
+      updated.balance     = '0;
+      updated.received    = '0;
+      updated.total       = '0;
+      updated.repeat_owed = 1'b0;
+      updated.repeat_due  = 1'b0;
+      updated.expired     = 1'b0;
+      updated.stamp       = tick;
     end
 
     // Aging
@@ -434,8 +440,22 @@ module bcf_voq_bank
     return_cells = current.balance > BALANCE_W'(RETURN_MAX) ? RETURN_W'(RETURN_MAX)
         : RETURN_W'(current.balance);
     if (return_fire && return_in_ready) begin
-      updated.balance = current.balance - BALANCE_W'(return_cells);
+      updated.balance     = current.balance - BALANCE_W'(return_cells);
+      updated.total       = current.total + RETURN_TOTAL_W'(return_cells);
+      updated.repeat_owed = 1'b1;
+      updated.repeat_due  = 1'b0;
     end
+
+    // A vector toward the node repeats the latest return since the last vector, unless the op
+    // returns credit itself. A repeat that finds the FIFO full goes out through a retry.
+    repeat_fire = s2_valid && !return_due && reach_vec[s2_node] && (s2_op.vector
+        && s2_op.kind != OP_RESTART && current.repeat_owed || s2_op.kind == OP_RETRY
+        && current.repeat_due);
+    if (repeat_fire) begin
+      updated.repeat_owed = !return_in_ready;
+      updated.repeat_due  = !return_in_ready;
+    end
+    return_push = return_fire || repeat_fire;
     if (updated.balance == '0) begin
       updated.expired = 1'b0;
     end
@@ -446,7 +466,8 @@ module bcf_voq_bank
     return_body.kind  = MSG_RETURN;
     return_body.port  = s2_op.item.row[PORT_W-1:0];
     return_body.tc    = row_class(s2_op.item.row);
-    return_body.cells = return_cells;
+    return_body.cells = repeat_fire ? '0 : return_cells;
+    return_body.total = repeat_fire ? current.total : current.total + RETURN_TOTAL_W'(return_cells);
     return_in         = '0;
     return_in.node    = s2_op.item.row[ROW_W-1-:NODE_W];
     return_in.msg     = return_body;
@@ -458,7 +479,7 @@ module bcf_voq_bank
   ) u_return (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (return_fire),
+      .in_valid   (return_push),
       .in_ready   (return_in_ready),
       .in         (return_in),
       .out_valid  (return_valid),
@@ -536,6 +557,10 @@ module bcf_voq_bank
   logic                            want_status;
   logic            [BACKLOG_W-1:0] countdown;
   logic                            covered;
+  logic                            omit_off;
+  logic                            covering;
+  bcf_status_e                     status_seen;
+  logic                            off_owed;
   logic                            status_fire;
   logic                            status_in_ready;
   logic                            settle_base;
@@ -565,6 +590,7 @@ module bcf_voq_bank
       resolved.resend_queued = w3_state.resend_queued;
       resolved.retry_queued = w3_state.retry_queued;
       resolved.reported_backlog = w3_state.reported_backlog;
+      resolved.off_omitted = w3_state.off_omitted;
     end
     if (s5_late[LATE_W2]) begin
       resolved.reported = w2.state.reported;
@@ -574,6 +600,7 @@ module bcf_voq_bank
       resolved.resend_queued = w2.state.resend_queued;
       resolved.retry_queued = w2.state.retry_queued;
       resolved.reported_backlog = w2.state.reported_backlog;
+      resolved.off_omitted = w2.state.off_omitted;
     end
     if (s5_late[LATE_W]) begin
       resolved.reported = w.state.reported;
@@ -583,12 +610,16 @@ module bcf_voq_bank
       resolved.resend_queued = w.state.resend_queued;
       resolved.retry_queued = w.state.retry_queued;
       resolved.reported_backlog = w.state.reported_backlog;
+      resolved.off_omitted = w.state.off_omitted;
     end
 
     is_peek = s5.kind == OP_PEEK;
     s5_node = s5.row[ROW_W-1-:NODE_W];
-    // A restarted peer knows nothing of us, and a slow VOQ also reports each new backlog
-    status_base = s5.kind == OP_RESTART ? STATUS_OFF : resolved.reported;
+    // A restarted peer knows nothing of us, and a slow VOQ also reports each new backlog. A grant
+    // that finds the VOQ off after its off message was left out means the egress still takes the
+    // flow as slow, so the off message goes out after all.
+    off_owed = s5.kind != OP_RESTART && resolved.off_omitted && s5.granted != '0;
+    status_base = s5.kind == OP_RESTART ? STATUS_OFF : off_owed ? STATUS_SLOW : resolved.reported;
     backlog_base = s5.kind == OP_RESTART ? '0 : resolved.reported_backlog;
 
     // A normal VOQ counts its grants down from the backlog it last reported and reports again once
@@ -602,10 +633,19 @@ module bcf_voq_bank
     end
     covered = status_base == STATUS_NORMAL && s5_status == STATUS_NORMAL && countdown == '0;
 
+    // The egress turns a slow flow off by itself once a grant equals the backlog it holds, so such
+    // a grant stands for an off report. A VOQ that the grant turns off leaves out its off message,
+    // and one that stays on reports again.
+    covering = status_base == STATUS_SLOW && s5.granted != '0
+        && s5.granted == BALANCE_W'(backlog_base);
+    status_seen = covering ? STATUS_OFF : status_base;
+    omit_off = s5_valid && !is_peek && !s5.vector && reach_vec[s5_node] && covering
+        && s5_status == STATUS_OFF;
+
     // Nothing is sent toward a node that is not reachable. The vector sent when its reach bit rises
     // brings it up to date.
     want_status = s5_valid && !is_peek && !s5.vector && reach_vec[s5_node]
-        && (s5_status != status_base || s5_status == STATUS_SLOW && s5_uncovered != backlog_base
+        && (s5_status != status_seen || s5_status == STATUS_SLOW && s5_uncovered != backlog_base
         || covered);
     // While statuses wait for a resend, new ones queue behind them, so every status of the bank
     // leaves in order and a resend cannot be starved of FIFO room
@@ -630,12 +670,15 @@ module bcf_voq_bank
 
     // Taking an offer back fences the row, because a job may already run on it
     written = resolved;
-    written.reported = s5.vector || status_fire ? s5_status : status_base;
-    // The egress takes a vector's normal entry as a backlog of SLOW_THRESHOLD
+    written.reported = s5.vector || status_fire || omit_off ? s5_status : status_seen;
+    written.off_omitted = omit_off || resolved.off_omitted && !off_owed && !s5.vector
+        && !status_fire && s5.kind != OP_RESTART;
+    // The egress takes a vector's normal entry as a backlog of SLOW_THRESHOLD and a slow one as 1
     if (s5.vector) begin
-      written.reported_backlog = s5_status == STATUS_NORMAL ? csr.slow_threshold : s5_uncovered;
+      written.reported_backlog = s5_status == STATUS_NORMAL ? csr.slow_threshold
+          : s5_status == STATUS_SLOW ? BACKLOG_W'(1) : '0;
     end else begin
-      written.reported_backlog = status_fire ? s5_uncovered : countdown;
+      written.reported_backlog = status_fire || omit_off ? s5_uncovered : countdown;
     end
     written.offer = elig_fire ? allowance_final : offer_base;
     written.settle = settle_base && !elig_fire;
@@ -644,8 +687,8 @@ module bcf_voq_bank
 
     // A balance left with no backlog, or expired and no longer offered, goes back through a
     // retry. An op taken from a queue owns that entry, so it may queue its row again.
-    return_owed = (s5.state.backlog == '0 || s5.state.expired) && s5.state.balance != '0
-        && written.offer == '0 && written.fence == '0 && reach_vec[s5_node];
+    return_owed = ((s5.state.backlog == '0 || s5.state.expired) && s5.state.balance != '0
+        && written.offer == '0 && written.fence == '0 || s5.state.repeat_due) && reach_vec[s5_node];
     resend_want = want_status && !status_fire;
     retry_want = s5_valid && !is_peek && (want_elig && !elig_in_ready || return_owed);
     resend_in_valid = resend_want && (!resolved.resend_queued || s5.kind == OP_RESEND);

@@ -66,24 +66,11 @@ module bcf_voq_ctl
     output msg_t [MSG_LANES-1:0] msg_out
 );
 
-  // Message lanes: only the first carries traffic yet
-  logic grant_in_valid;
-  logic grant_in_ready;
-  msg_t grant_in;
-  logic msg_send_valid;
-  logic msg_send_ready;
-  msg_t msg_send;
-
-  assign grant_in_valid = grant_valid[0];
-  assign grant_in = grant[0];
-  assign grant_ready = {1'b0, grant_in_ready};
-  assign msg_out_valid = {1'b0, msg_send_valid};
-  assign msg_out = {msg_t'('0), msg_send};
-  assign msg_send_ready = msg_out_ready[0];
-
   localparam int unsigned ROWS = CFG.voqs / BANKS;
   localparam int unsigned ADDR_W = $clog2(ROWS);
-  localparam int unsigned VECTOR_GROUPS = 2;
+  // Four vector steps in flight or queued keep a vector pass at one message per cycle
+  localparam int unsigned VECTOR_GROUPS = 4;
+  localparam int unsigned QUEUED_W = $clog2(VECTOR_GROUPS + 1);
   localparam int unsigned PIPE_DEPTH = 8;
   localparam int unsigned BANK_FIFO_DEPTH = 8;
   localparam int unsigned ELIG_COUNT_W = $clog2(BANK_FIFO_DEPTH + 1);
@@ -170,17 +157,19 @@ module bcf_voq_ctl
   logic                                         enq_dropped;
   logic                                         report_take;
   logic                                         report_dropped;
-  logic                                         grant_take;
+  logic                                         grant_accept;
   // Reserved bits of the grant are not checked
   /* verilator lint_off UNUSEDSIGNAL */
-  bcf_msg_grant_t                               grant_body;
+  bcf_msg_grant_t [MSG_LANES-1:0]               grant_body;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [VOQ_W-1:0]                   grant_voq;
-  logic                                         grant_known;
-  logic                                         grant_flushed;
-  logic                                         grant_apply;
-  logic                                         grant_unknown;
-  logic                                         grant_dropped_flushed;
+  logic           [MSG_LANES-1:0][   VOQ_W-1:0] grant_voq;
+  logic           [MSG_LANES-1:0]               grant_take;
+  logic           [MSG_LANES-1:0]               grant_known;
+  logic           [MSG_LANES-1:0]               grant_flushed;
+  logic           [MSG_LANES-1:0]               grant_apply;
+  logic           [MSG_LANES-1:0]               grant_unknown;
+  logic           [MSG_LANES-1:0]               grant_dropped_flushed;
+  logic           [          31:0]              grant_cells_sum;
 
   assign enq_unicast = !enq.queue[QUEUE_W-1];
   assign enq_voq = enq.queue[VOQ_W-1:0];
@@ -189,24 +178,34 @@ module bcf_voq_ctl
   assign report_take = job_report_valid && in_table(job_report.voq);
   assign report_dropped = job_report_valid && !in_table(job_report.voq);
 
-  // A grant in the cycle of a restart event belongs to the new incarnation
-  assign grant_in_ready = init_done && !grant_block && !restart_valid && &bank_accept;
-  assign grant_take = grant_in_valid && grant_in_ready;
-  assign grant_body = bcf_msg_grant_t'(grant_in.msg);
-  assign grant_voq = {grant_in.node, grant_body.port, grant_body.tc};
-  assign grant_known = !grant_body.vector && grant_body.kind == MSG_GRANT && in_table(grant_voq);
-  assign grant_flushed = flushed[grant_voq[VOQ_W-1:BANK_W]][grant_body.tc]
-      || !csr.classes8 && grant_body.tc >= CLASS_W'(CLASSES / 2);
-  assign grant_apply = grant_take && grant_known && !grant_flushed;
-  assign grant_unknown = grant_take && !grant_known;
-  assign grant_dropped_flushed = grant_take && grant_known && grant_flushed;
+  // Both grant lanes are taken together. A grant in the cycle of a restart event belongs to the
+  // new incarnation.
+  assign grant_accept = init_done && !grant_block && !restart_valid && &bank_accept;
+  assign grant_ready = {MSG_LANES{grant_accept}};
 
-  // Combine the events of one cycle per VOQ
-  typedef enum int unsigned {
-    SLOT_ENQ    = 0,
-    SLOT_REPORT = 1,
-    SLOT_GRANT  = 2
-  } slot_e;
+  always_comb begin
+    grant_cells_sum = '0;
+    for (int l = 0; l < MSG_LANES; l++) begin
+      grant_take[l] = grant_valid[l] && grant_accept;
+      grant_body[l] = bcf_msg_grant_t'(grant[l].msg);
+      grant_voq[l] = {grant[l].node, grant_body[l].port, grant_body[l].tc};
+      grant_known[l] = !grant_body[l].vector && grant_body[l].kind == MSG_GRANT
+          && in_table(grant_voq[l]);
+      grant_flushed[l] = flushed[grant_voq[l][VOQ_W-1:BANK_W]][grant_body[l].tc]
+          || !csr.classes8 && grant_body[l].tc >= CLASS_W'(CLASSES / 2);
+      grant_apply[l] = grant_take[l] && grant_known[l] && !grant_flushed[l];
+      grant_unknown[l] = grant_take[l] && !grant_known[l];
+      grant_dropped_flushed[l] = grant_take[l] && grant_known[l] && grant_flushed[l];
+      if (grant_apply[l]) begin
+        grant_cells_sum = grant_cells_sum + 32'(grant_body[l].cells_m1) + 1;
+      end
+    end
+  end
+
+  // Combine the events of one cycle per VOQ, each into the first slot that holds its VOQ
+  localparam int unsigned SLOT_ENQ = 0;
+  localparam int unsigned SLOT_REPORT = 1;
+  localparam int unsigned SLOT_GRANT = 2;
 
   logic          [ITEM_SLOTS-1:0]             slot_valid;
   logic          [ITEM_SLOTS-1:0][ VOQ_W-1:0] slot_voq;
@@ -216,11 +215,16 @@ module bcf_voq_ctl
   bcf_voq_item_t [ITEM_SLOTS-1:0]             slot_item_q;
 
   always_comb begin
+    logic merged;
     slot_item = '0;
     slot_valid = {grant_apply, report_take, enq_take};
     slot_voq[SLOT_ENQ] = enq_voq;
     slot_voq[SLOT_REPORT] = job_report.voq;
-    slot_voq[SLOT_GRANT] = grant_voq;
+    for (int l = 0; l < MSG_LANES; l++) begin
+      slot_voq[SLOT_GRANT+l] = grant_voq[l];
+      slot_item[SLOT_GRANT+l].grant = 1'b1;
+      slot_item[SLOT_GRANT+l].granted = BALANCE_W'(grant_body[l].cells_m1) + 1'b1;
+    end
     for (int s = 0; s < ITEM_SLOTS; s++) begin
       slot_item[s].row = slot_voq[s][VOQ_W-1:BANK_W];
     end
@@ -228,22 +232,16 @@ module bcf_voq_ctl
     slot_item[SLOT_REPORT].report = 1'b1;
     slot_item[SLOT_REPORT].used = job_report.cells;
     slot_item[SLOT_REPORT].removed = BYTES_W'(job_report.bytes);
-    slot_item[SLOT_GRANT].grant = 1'b1;
-    slot_item[SLOT_GRANT].granted = BALANCE_W'(grant_body.cells_m1) + 1'b1;
 
-    if (slot_valid[SLOT_REPORT] && slot_valid[SLOT_ENQ]
-        && slot_voq[SLOT_REPORT] == slot_voq[SLOT_ENQ]) begin
-      slot_item[SLOT_ENQ] = merge_items(slot_item[SLOT_ENQ], slot_item[SLOT_REPORT]);
-      slot_valid[SLOT_REPORT] = 1'b0;
-    end
-    if (slot_valid[SLOT_GRANT] && slot_valid[SLOT_ENQ]
-        && slot_voq[SLOT_GRANT] == slot_voq[SLOT_ENQ]) begin
-      slot_item[SLOT_ENQ] = merge_items(slot_item[SLOT_ENQ], slot_item[SLOT_GRANT]);
-      slot_valid[SLOT_GRANT] = 1'b0;
-    end else if (slot_valid[SLOT_GRANT] && slot_valid[SLOT_REPORT]
-        && slot_voq[SLOT_GRANT] == slot_voq[SLOT_REPORT]) begin
-      slot_item[SLOT_REPORT] = merge_items(slot_item[SLOT_REPORT], slot_item[SLOT_GRANT]);
-      slot_valid[SLOT_GRANT] = 1'b0;
+    for (int s = 1; s < ITEM_SLOTS; s++) begin
+      merged = 1'b0;
+      for (int t = 0; t < s; t++) begin
+        if (!merged && slot_valid[t] && slot_valid[s] && slot_voq[t] == slot_voq[s]) begin
+          slot_item[t] = merge_items(slot_item[t], slot_item[s]);
+          slot_valid[s] = 1'b0;
+          merged = 1'b1;
+        end
+      end
     end
   end
 
@@ -285,7 +283,7 @@ module bcf_voq_ctl
   logic          [ ADDR_W-1:0] walk_row;
   logic          [  ROW_W-1:0] vector_row;
   logic                        vector_out;
-  logic          [        1:0] vector_queued;
+  logic          [ QUEUED_W-1:0] vector_queued;
   logic          [        1:0] elig_out_count;
 
   bcf_voq_walk #(
@@ -463,9 +461,9 @@ module bcf_voq_ctl
       .elig_valid       (elig_valid),
       .elig_ready       (elig_ready),
       .elig             (elig),
-      .msg_out_valid    (msg_send_valid),
-      .msg_out_ready    (msg_send_ready),
-      .msg_out          (msg_send)
+      .msg_out_valid    (msg_out_valid),
+      .msg_out_ready    (msg_out_ready),
+      .msg_out          (msg_out)
   );
 
   // Counters
@@ -473,13 +471,32 @@ module bcf_voq_ctl
   logic            [COUNTERS-1:0][31:0] counter_add;
   // Only the kind and cells of an outgoing message are counted
   /* verilator lint_off UNUSEDSIGNAL */
-  bcf_msg_return_t                      sent_return;
+  bcf_msg_return_t [MSG_LANES-1:0]       sent_return;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 sent;
-  logic            [        31:0]       cleared_sum;
+  logic            [MSG_LANES-1:0]       sent;
+  logic            [        31:0]        cleared_sum;
+  logic            [        31:0]        sent_return_cells;
+  logic            [        31:0]        sent_status;
+  logic            [        31:0]        sent_vector;
 
-  assign sent        = msg_send_valid && msg_send_ready;
-  assign sent_return = bcf_msg_return_t'(msg_send.msg);
+  always_comb begin
+    sent_return_cells = '0;
+    sent_status = '0;
+    sent_vector = '0;
+    for (int l = 0; l < MSG_LANES; l++) begin
+      sent[l] = msg_out_valid[l] && msg_out_ready[l];
+      sent_return[l] = bcf_msg_return_t'(msg_out[l].msg);
+      if (sent[l] && !sent_return[l].vector && sent_return[l].kind == MSG_RETURN) begin
+        sent_return_cells = sent_return_cells + 32'(sent_return[l].cells);
+      end
+      if (sent[l] && !sent_return[l].vector && sent_return[l].kind == MSG_STATUS) begin
+        sent_status = sent_status + 1;
+      end
+      if (sent[l] && sent_return[l].vector) begin
+        sent_vector = sent_vector + 1;
+      end
+    end
+  end
 
   // Discarded returns are left to the egress write-off, and only their cells are counted
   logic [31:0] discarded_cells;
@@ -506,15 +523,13 @@ module bcf_voq_ctl
 
   always_comb begin
     counter_add = '0;
-    counter_add[COUNT_GRANT_CELLS] = grant_apply ? 32'(grant_body.cells_m1) + 1 : '0;
-    counter_add[COUNT_GRANT_DROPPED] = 32'(grant_dropped_flushed);
-    counter_add[COUNT_RETURN_CELLS] = sent && !sent_return.vector
-        && sent_return.kind == MSG_RETURN ? 32'(sent_return.cells) : '0;
+    counter_add[COUNT_GRANT_CELLS] = grant_cells_sum;
+    counter_add[COUNT_GRANT_DROPPED] = 32'($countones(grant_dropped_flushed));
+    counter_add[COUNT_RETURN_CELLS] = sent_return_cells;
     counter_add[COUNT_CLEARED_CELLS] = cleared_sum;
-    counter_add[COUNT_STATUS_SENT] = 32'(sent && !sent_return.vector
-        && sent_return.kind == MSG_STATUS);
-    counter_add[COUNT_VECTOR_SENT] = 32'(sent && sent_return.vector);
-    counter_add[COUNT_GRANT_UNKNOWN] = 32'(grant_unknown);
+    counter_add[COUNT_STATUS_SENT] = sent_status;
+    counter_add[COUNT_VECTOR_SENT] = sent_vector;
+    counter_add[COUNT_GRANT_UNKNOWN] = 32'($countones(grant_unknown));
     counter_add[COUNT_EVENT_DROPPED] = 32'(enq_dropped) + 32'(report_dropped) +
         32'($countones(bank_overflow));
     counter_add[COUNT_OVERDRAW] = 32'($countones(bank_overdraw));
@@ -539,7 +554,7 @@ module bcf_voq_ctl
 
   always_comb begin
     irq_event           = '0;
-    irq_event[IRQ_DROP] = grant_unknown || enq_dropped || report_dropped || |bank_overflow;
+    irq_event[IRQ_DROP] = |grant_unknown || enq_dropped || report_dropped || |bank_overflow;
   end
 
   // Table port: our counters in the ING table, and the VOQ_STATE rows read through a bank
@@ -629,23 +644,25 @@ module bcf_voq_ctl
     elig_valid && !elig_ready |=> elig_valid && $stable(
       elig
   ));
-  msg_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    msg_send_valid && !msg_send_ready |=> msg_send_valid && $stable(
-      msg_send
-  ));
-  grant_held :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    grant_in_valid && !grant_in_ready |=> grant_in_valid && $stable(
-      grant_in
-  ));
+  for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_rules
+    msg_out_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      msg_out_valid[l] && !msg_out_ready[l] |=> msg_out_valid[l] && $stable(
+        msg_out[l]
+    ));
+    grant_held :
+    assume property (@(posedge clk) disable iff (!rst_n)
+      grant_valid[l] && !grant_ready[l] |=> grant_valid[l] && $stable(
+        grant[l]
+    ));
+  end
   flush_held :
   assume property (@(posedge clk) disable iff (!rst_n)
     flush_valid && !flush_ready |=> flush_valid && $stable(
       flush
   ));
   no_grant_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !grant_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> grant_ready == '0);
   vectors_in_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n)
     bank_vector_valid == '0 || bank_vector_valid == '1);

@@ -1,7 +1,8 @@
-// Merge of the bank outputs into the elig and msg_out handshakes, and the vector builder.
-// Statuses take every other message, and the other turn goes to a waiting vector first and
-// then to a waiting return. A message whose node is no longer ready is discarded here rather
-// than handed to bcf_ctl.
+// Merge of the bank outputs into the elig handshake and the two message lanes, and the vector
+// builder. Each cycle up to two messages leave, one per lane with room. While statuses and other
+// messages both wait, statuses take every other message, and the other turn goes to a waiting
+// vector first and then to a waiting return. A message whose node is no longer reachable is
+// discarded here rather than handed to bcf_ctl.
 module bcf_voq_merge
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -41,9 +42,9 @@ module bcf_voq_merge
     input  logic  elig_ready,
     output elig_t elig,
 
-    output logic msg_out_valid,
-    input  logic msg_out_ready,
-    output msg_t msg_out
+    output logic [MSG_LANES-1:0] msg_out_valid,
+    input  logic [MSG_LANES-1:0] msg_out_ready,
+    output msg_t [MSG_LANES-1:0] msg_out
 );
 
   localparam int unsigned VECTOR_GROUP = BANKS / 2;
@@ -60,8 +61,7 @@ module bcf_voq_merge
   logic                vector_group_take;
   vector_group_t       vector_group;
   logic          [1:0] vector_word;
-  msg_t                vector_msg;
-  logic                vector_msg_take;
+  logic          [1:0] vector_taken;
 
   always_comb begin
     bcf_msg_vector_t body;
@@ -102,17 +102,15 @@ module bcf_voq_merge
       vector_word <= '0;
     end else if (vector_discard) begin
       vector_word <= '0;
-    end else if (vector_msg_take) begin
-      vector_word <= vector_word + 1'b1;
+    end else begin
+      vector_word <= vector_word + vector_taken;
     end
   end
 
   assign vector_out = vector_valid;
-  assign vector_msg.node = vector_group.node;
-  assign vector_msg.msg = vector_group.msgs[vector_word];
   assign vector_discard = vector_group_valid && !reach_vec[vector_group.node];
   assign vector_group_take = vector_discard
-      || vector_msg_take && vector_word == 2'(VECTOR_GROUP - 1);
+      || vector_taken != '0 && 3'(vector_word) + 3'(vector_taken) == 3'(VECTOR_GROUP);
 
   // Heads toward nodes that are not reachable
   logic [BANKS-1:0] status_live;
@@ -127,64 +125,147 @@ module bcf_voq_merge
     end
   end
 
-  // Message merge: a steady stream of status changes still leaves every other message to a
-  // vector pass or to the returns, and the statuses keep half of the messages
-  logic [BANKS-1:0] status_grant;
-  logic [BANKS-1:0] return_grant;
-  logic             msg_in_ready;
-  logic             msg_in_valid;
-  logic             vector_live;
-  logic             other_turn;
-  logic             vector_pick;
-  logic             status_pick;
-  logic             return_pick;
-  msg_t             msg_in;
+  // Candidates: two statuses from two banks, two words of the vector group or a word and a
+  // return, or one return
+  typedef enum logic [2:0] {
+    PICK_NONE    = 3'd0,
+    PICK_STATUS  = 3'd1,
+    PICK_STATUS2 = 3'd2,
+    PICK_VECTOR  = 3'd3,
+    PICK_VECTOR2 = 3'd4,
+    PICK_RETURN  = 3'd5
+  } pick_e;
 
-  assign vector_live = vector_group_valid && !vector_discard;
+  logic [BANKS-1:0]     status_grant;
+  logic [BANKS-1:0]     status2_grant;
+  logic [BANKS-1:0]     return_grant;
+  logic [MSG_LANES-1:0] lane_room;
+  logic                 vector_live;
+  logic                 have_status;
+  logic                 have_status2;
+  logic                 have_return;
+  logic                 have_other;
+  logic                 other_turn;
+  pick_e                other_first;
+  pick_e                other_second;
+  pick_e                pick_first;
+  pick_e                pick_second;
+  pick_e [MSG_LANES-1:0] lane_pick;
+  msg_t [MSG_LANES-1:0] lane_msg;
+  logic [MSG_LANES-1:0] lane_push;
+  logic                 status_taken;
+  logic                 status2_taken;
+  logic                 return_taken;
+  logic                 other_taken;
+
+  assign vector_live  = vector_group_valid && !vector_discard;
+  assign have_status  = |status_live;
+  assign have_status2 = |(status_live & ~status_grant);
+  assign have_return  = |return_live;
+  assign have_other   = vector_live || have_return;
 
   always_comb begin
-    vector_pick = 1'b0;
-    status_pick = 1'b0;
-    return_pick = 1'b0;
-    if (other_turn || !(|status_live)) begin
-      if (vector_live) begin
-        vector_pick = 1'b1;
-      end else if (|return_live) begin
-        return_pick = 1'b1;
+    other_first  = PICK_NONE;
+    other_second = PICK_NONE;
+    if (vector_live) begin
+      other_first = PICK_VECTOR;
+      if (32'(vector_word) + 2 <= VECTOR_GROUP) begin
+        other_second = PICK_VECTOR2;
+      end else if (have_return) begin
+        other_second = PICK_RETURN;
+      end
+    end else if (have_return) begin
+      other_first = PICK_RETURN;
+    end
+  end
+
+  // With both lanes free a status and another message leave together. With one lane free the
+  // turn decides between them.
+  always_comb begin
+    pick_first  = PICK_NONE;
+    pick_second = PICK_NONE;
+    if (&lane_room) begin
+      if (have_status && have_other) begin
+        pick_first  = PICK_STATUS;
+        pick_second = other_first;
+      end else if (have_status) begin
+        pick_first  = PICK_STATUS;
+        pick_second = have_status2 ? PICK_STATUS2 : PICK_NONE;
       end else begin
-        status_pick = |status_live;
+        pick_first  = other_first;
+        pick_second = other_second;
       end
-    end else begin
-      status_pick = 1'b1;
+    end else if (|lane_room) begin
+      if (have_status && (!other_turn || !have_other)) begin
+        pick_first = PICK_STATUS;
+      end else begin
+        pick_first = other_first;
+      end
     end
   end
-
-  assign msg_in_valid = vector_pick || status_pick || return_pick;
 
   always_comb begin
-    msg_in = vector_msg;
-    if (!vector_pick) begin
-      msg_in = '0;
-      for (int b = 0; b < BANKS; b++) begin
-        if (status_pick && status_grant[b]) begin
-          msg_in = bank_status[b];
-        end
-        if (return_pick && return_grant[b]) begin
-          msg_in = bank_return[b];
-        end
-      end
+    lane_pick = {MSG_LANES{PICK_NONE}};
+    if (lane_room[0]) begin
+      lane_pick[0] = pick_first;
+      lane_pick[1] = pick_second;
+    end else begin
+      lane_pick[1] = pick_first;
     end
   end
 
-  assign bank_status_ready = status_grant & {BANKS{msg_in_ready && status_pick}} | status_discard;
-  assign bank_return_ready = return_grant & {BANKS{msg_in_ready && return_pick}} | return_discard;
-  assign vector_msg_take   = vector_pick && msg_in_ready;
+  always_comb begin
+    status_taken  = 1'b0;
+    status2_taken = 1'b0;
+    return_taken  = 1'b0;
+    vector_taken  = '0;
+    for (int l = 0; l < MSG_LANES; l++) begin
+      lane_msg[l]  = '0;
+      lane_push[l] = lane_pick[l] != PICK_NONE;
+      case (lane_pick[l])
+        PICK_STATUS: begin
+          status_taken = 1'b1;
+          for (int b = 0; b < BANKS; b++) begin
+            if (status_grant[b]) lane_msg[l] = bank_status[b];
+          end
+        end
+        PICK_STATUS2: begin
+          status2_taken = 1'b1;
+          for (int b = 0; b < BANKS; b++) begin
+            if (status2_grant[b]) lane_msg[l] = bank_status[b];
+          end
+        end
+        PICK_VECTOR: begin
+          vector_taken = vector_taken + 1'b1;
+          lane_msg[l].node = vector_group.node;
+          lane_msg[l].msg = vector_group.msgs[vector_word];
+        end
+        PICK_VECTOR2: begin
+          vector_taken = vector_taken + 1'b1;
+          lane_msg[l].node = vector_group.node;
+          lane_msg[l].msg = vector_group.msgs[vector_word+1'b1];
+        end
+        PICK_RETURN: begin
+          return_taken = 1'b1;
+          for (int b = 0; b < BANKS; b++) begin
+            if (return_grant[b]) lane_msg[l] = bank_return[b];
+          end
+        end
+        default: ;
+      endcase
+    end
+    other_taken = return_taken || vector_taken != '0;
+  end
+
+  assign bank_status_ready = status_grant & {BANKS{status_taken}}
+      | status2_grant & {BANKS{status2_taken}} | status_discard;
+  assign bank_return_ready = return_grant & {BANKS{return_taken}} | return_discard;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       other_turn <= 1'b0;
-    end else if (msg_in_valid && msg_in_ready) begin
-      other_turn <= status_pick;
+    end else if (status_taken || other_taken) begin
+      other_turn <= status_taken && !other_taken;
     end
   end
 
@@ -194,8 +275,18 @@ module bcf_voq_merge
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (status_live),
-      .advance(msg_in_ready && status_pick),
+      .advance(status_taken),
       .grant  (status_grant)
+  );
+
+  bcf_rr_arb #(
+      .N(BANKS)
+  ) u_status2_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (status_live & ~status_grant),
+      .advance(status2_taken),
+      .grant  (status2_grant)
   );
 
   bcf_rr_arb #(
@@ -204,25 +295,27 @@ module bcf_voq_merge
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (return_live),
-      .advance(msg_in_ready && return_pick),
+      .advance(return_taken),
       .grant  (return_grant)
   );
 
-  bcf_fifo #(
-      .data_t(msg_t),
-      .DEPTH (2)
-  ) u_msg_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (msg_in_valid),
-      .in_ready   (msg_in_ready),
-      .in         (msg_in),
-      .out_valid  (msg_out_valid),
-      .out_ready  (msg_out_ready),
-      .out        (msg_out),
-      .count      (),
-      .almost_full()
-  );
+  for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane
+    bcf_fifo #(
+        .data_t(msg_t),
+        .DEPTH (2)
+    ) u_msg_out (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (lane_push[l]),
+        .in_ready   (lane_room[l]),
+        .in         (lane_msg[l]),
+        .out_valid  (msg_out_valid[l]),
+        .out_ready  (msg_out_ready[l]),
+        .out        (msg_out[l]),
+        .count      (),
+        .almost_full()
+    );
+  end
 
   // Eligibility merge
   logic  [BANKS-1:0] elig_grant;
@@ -277,20 +370,29 @@ module bcf_voq_merge
     elig_valid && !elig_ready |=> elig_valid && $stable(
       elig
   ));
-  msg_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    msg_out_valid && !msg_out_ready |=> msg_out_valid && $stable(
-      msg_out
-  ));
+  for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_rules
+    msg_out_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      msg_out_valid[l] && !msg_out_ready[l] |=> msg_out_valid[l] && $stable(
+        msg_out[l]
+    ));
+    only_reachable_nodes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lane_push[l] |-> lane_room[l] && reach_vec[lane_msg[l].node]);
+  end
   one_bank_served :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {bank_elig_ready}
-  ) && $onehot0(
-      {bank_status_ready & ~status_discard, bank_return_ready & ~return_discard}
+      bank_elig_ready
+  ) && $countones(
+      bank_status_ready & ~status_discard
+  ) <= 2 && $onehot0(
+      bank_return_ready & ~return_discard
   ));
-  only_reachable_nodes :
+  two_statuses_from_two_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) (status_grant & status2_grant) == '0);
+  vector_words_in_group :
   assert property (@(posedge clk) disable iff (!rst_n)
-    msg_in_valid && msg_in_ready |-> reach_vec[msg_in.node]);
+    32'(vector_word) + 32'(vector_taken) <= VECTOR_GROUP);
   // While the picker takes eligs, one bank elig moves on every cycle, whichever bank holds it
   elig_every_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) elig_ready |=> elig_in_ready);

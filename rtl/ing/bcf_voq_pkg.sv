@@ -25,8 +25,8 @@ package bcf_voq_pkg;
   localparam int unsigned RECIPROCAL_SHIFT = 19;
   localparam int unsigned CELL_ROUNDING = PAYLOAD_MAX - 1;
 
-  // Event slots per cycle: enqueue, job report, grant
-  localparam int unsigned ITEM_SLOTS = 3;
+  // Event slots per cycle: enqueue, job report and one grant per message lane
+  localparam int unsigned ITEM_SLOTS = 2 + MSG_LANES;
 
   // A fenced row offers nothing until a job report or two walk visits, at least one lap
   localparam int unsigned FENCE_W = 2;
@@ -61,10 +61,14 @@ package bcf_voq_pkg;
     logic [BYTES_W-1:0]   backlog;
     logic [BALANCE_W-1:0] balance;
     logic [GCOUNT_W-1:0]  received;
+    logic [RETURN_TOTAL_W-1:0] total;
+    logic                 repeat_owed;
+    logic                 repeat_due;
     logic [STAMP_W-1:0]   stamp;
     logic                 expired;
     bcf_status_e          reported;
     logic [BACKLOG_W-1:0] reported_backlog;
+    logic                 off_omitted;
     logic [CELLS_W-1:0]   offer;
     logic [FENCE_W-1:0]   fence;
     logic                 settle;

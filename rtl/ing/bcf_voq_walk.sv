@@ -55,7 +55,7 @@ module bcf_voq_walk
   logic                           vector_request;
   logic                           vector_active;
   logic          [    ADDR_W-1:0] vector_steps;
-  logic          [           1:0] vector_inflight;
+  logic          [  QUEUED_W-1:0] vector_inflight;
   logic                           vector_room;
   logic          [          15:0] refresh_count;
   logic                           refresh_due;
@@ -163,7 +163,8 @@ module bcf_voq_walk
     if (!rst_n) begin
       vector_inflight <= '0;
     end else begin
-      vector_inflight <= vector_inflight + 2'(scan_issue && scan_next.vector) - 2'(vector_out);
+      vector_inflight <= vector_inflight + QUEUED_W'(scan_issue && scan_next.vector)
+          - QUEUED_W'(vector_out);
     end
   end
 
