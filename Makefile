@@ -18,6 +18,7 @@ UNIT_TOPS ?=
 
 TESTS :=
 KNOWN_ISSUE_TESTS :=
+CI_BUILDS :=
 MUTANT_UNITS :=
 
 -include $(sort $(wildcard dv/*/unit.mk))
@@ -101,13 +102,15 @@ endif
 
 # List of CI checks, one make target a line, the longest first. A check written name@other starts
 # after the other check and reuses what it built; known issues are written known:name. Runs on the RTL
-# top wait for the harness build, and a variant of a test (test-x-name) for that test's build.
-ci_after = $(firstword $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
+# top wait for the harness build, and a variant of a test (test-x-name) for that test's build. A unit
+# makefile lists its build checks in CI_BUILDS and names the build of a test in CI_AFTER_<test>.
+ci_after = $(firstword $(CI_AFTER_$(1)) $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
   $(foreach test,$(TESTS) $(KNOWN_ISSUE_TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
 ci_check = $(1)$(if $(call ci_after,$(1)),@$(call ci_after,$(1)))
 CI_FIRST := tb-smoke-rtl test-egr_credit test-egr_reasm test-egr_reord
 checks:
 	@echo tb-build-rtl
+	@$(foreach build,$(CI_BUILDS),echo $(build);)
 	@echo elab
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
 	@$(foreach t,$(filter test-top,$(TESTS)),echo $(t);)

@@ -37,8 +37,17 @@ interface tb_top_apb (
     logic [3:0]  strb;
   } request_t;
 
-  request_t requests[$];
-  apb_result_t results[int unsigned];
+  // One request slot between the callers and the driver process. Its fields are plain variables,
+  // because a test may call through a virtual interface, and Verilator cannot wait on a queue or
+  // struct member there.
+  bit          slot_write;
+  logic [15:0] slot_addr;
+  logic [31:0] slot_wdata;
+  logic [ 3:0] slot_strb;
+  bit          slot_done;
+  bit          slot_error;
+  logic [31:0] slot_rdata;
+  int unsigned slot_waits;
   int unsigned issued = 0;
   int unsigned served = 0;
 
@@ -62,11 +71,17 @@ interface tb_top_apb (
   task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output apb_result_t result);
     int unsigned ticket;
-    requests.push_back('{write, addr, wdata, strb});
+    wait (issued == served);
+    slot_write = write;
+    slot_addr = addr;
+    slot_wdata = wdata;
+    slot_strb = strb;
     ticket = ++issued;
     wait (served >= ticket);
-    result = results[ticket];
-    results.delete(ticket);
+    result.done  = slot_done;
+    result.error = slot_error;
+    result.rdata = slot_rdata;
+    result.waits = slot_waits;
   endtask
 
   task automatic serve(input request_t request, output apb_result_t result);
@@ -139,9 +154,12 @@ interface tb_top_apb (
     drive_idle();
     forever begin
       wait (issued > served);
-      request = requests.pop_front();
+      request = '{slot_write, slot_addr, slot_wdata, slot_strb};
       serve(request, result);
-      results[served+1] = result;
+      slot_done  = result.done;
+      slot_error = result.error;
+      slot_rdata = result.rdata;
+      slot_waits = result.waits;
       served++;
 
       // Back-to-back transfers keep psel high

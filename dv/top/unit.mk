@@ -1,35 +1,62 @@
-# bcf_top registers, interrupts, table access and resets
+# Top-level tests of bcf_top: one small top per concern over the same drivers and monitors, each on
+# the reduced build (512 VOQs, 2,048 buffers)
 TOP_BUILD := build/top
 TOP_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
-TOP_TB := dv/top/tb_top_pkg.sv dv/top/tb_top_apb.sv dv/top/tb_top_link.sv dv/top/tb_top_stream.sv \
-	dv/top/tb_top.sv dv/top/tb_top_errors.cpp dv/top/tb_top_header.cpp
+TOP_BENCH := dv/top/tb_top_pkg.sv dv/top/tb_top_apb.sv dv/top/tb_top_core.sv dv/top/tb_top_access.sv \
+	dv/top/tb_top_link.sv dv/top/tb_top_stream.sv
+TOP_CPP := dv/top/tb_top_errors.cpp dv/top/tb_top_header.cpp
+TOP_DEPS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f) $(TOP_BENCH) $(TOP_CPP) dv/top/tb_top_bench.svh \
+	include/bcf_regs.h
 
-# Directed runs of one case each, after power-up and NODE_CFG (test-top-<name> runs +test=<name>
-# with dashes for underscores)
-TOP_DIRECTED := mode-flush
+# map: the register map, the header and table access. reset: each reset alone under traffic. irq:
+# interrupt causes and the pin. mode: mode changes, late credit and multicast, one case per run.
+TOP_NAMES := map reset irq mode
+TOP_SINGLE := map reset irq
 
-.PHONY: test-top top-build $(addprefix test-top-,$(TOP_DIRECTED))
-TESTS += test-top
-# The mode change with a flush, which the RTL does not finish yet
-KNOWN_ISSUE_TESTS += $(addprefix test-top-,$(TOP_DIRECTED))
+# Cases of the mode top (test-top-<case> runs +test=<case> with dashes for underscores)
+TOP_MODE_PASS :=
+TOP_MODE_KNOWN := mode-flush mode-link-mask mode-classes mode-credit mode-mesh reorder-timeout \
+	flushed-credit restart-credit mcast
+TOP_MODE_CASES := $(TOP_MODE_PASS) $(TOP_MODE_KNOWN)
+
+# Split functions and lighter optimization keep the C++ compile short, since the runs are short.
+# TOP_BUILD_JOBS=1 compiles on one core, for timing a build.
+TOP_BUILD_JOBS ?=
+TOP_VFLAGS = $(VSIM_FLAGS) $(if $(TOP_BUILD_JOBS),--build-jobs $(TOP_BUILD_JOBS)) --timescale 1ns/1ps \
+	--no-sched-zero-delay -DBCF_PNR +incdir+dv/top --output-split-cfuncs 2000 \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+.PHONY: test-top $(addprefix top-build-,$(TOP_NAMES)) $(addprefix test-top-,$(TOP_SINGLE) $(TOP_MODE_CASES))
+TESTS += $(addprefix test-top-,$(TOP_SINGLE) $(TOP_MODE_PASS))
+KNOWN_ISSUE_TESTS += $(addprefix test-top-,$(TOP_MODE_KNOWN))
 UNIT_TOPS += bcf_regs bcf_top
 
-# The reduced build (512 VOQs, 2,048 buffers) keeps the run short
-$(TOP_BUILD)/Vtb_top: $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f) $(TOP_TB) include/bcf_regs.h
+# CI builds each top once, and its runs wait for that build
+CI_BUILDS += $(addprefix top-build-,$(TOP_NAMES))
+$(foreach name,$(TOP_SINGLE),$(eval CI_AFTER_test-top-$(name) := top-build-$(name)))
+$(foreach case,$(TOP_MODE_CASES),$(eval CI_AFTER_test-top-$(case) := top-build-mode))
+
+$(TOP_BUILD)/%/Vtb_top: dv/top/tb_top_%.sv $(TOP_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_LISTS) $(TOP_BENCH) $< $(TOP_CPP) --top-module tb_top_$* \
+	  -CFLAGS -I$(CURDIR)/include --Mdir $(@D) -o Vtb_top
+
+# Runs of one top may start together, so its build is taken under a lock and a second make finds it
+# done
+$(addprefix top-build-,$(TOP_NAMES)): top-build-%:
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) --timescale 1ns/1ps --no-sched-zero-delay -DBCF_PNR $(TOP_LISTS) $(TOP_TB) \
-	  --top-module tb_top -CFLAGS -I$(CURDIR)/include \
-	  --Mdir $(TOP_BUILD) -o Vtb_top
+	flock $(TOP_BUILD)/$*.lock $(MAKE) --no-print-directory $(TOP_BUILD)/$*/Vtb_top
 
-# The runs share one build and may start together, so the build is taken under a lock and a second
-# make finds it done
-top-build:
-	@mkdir -p build
-	flock build/top.lock $(MAKE) --no-print-directory $(TOP_BUILD)/Vtb_top
+# A run passes only when it prints PASS and exits 0. Design assertions are counted rather than
+# fatal, so that one run reports every failure.
+top_run = set -o pipefail; $(TOP_BUILD)/$(1)/Vtb_top $(RUN_FLAGS) +verilator+seed+11 \
+	+verilator+error+limit+2000 $(2) 2>&1 | tee $(TOP_BUILD)/$(3).log && grep -qx PASS $(TOP_BUILD)/$(3).log
 
-# Design assertions are counted rather than fatal, so that one run reports every failure
-test-top: top-build
-	$(TOP_BUILD)/Vtb_top $(RUN_FLAGS) +verilator+seed+11 +verilator+error+limit+2000
+$(addprefix test-top-,$(TOP_SINGLE)): test-top-%: top-build-%
+	$(call top_run,$*,,$*)
 
-$(addprefix test-top-,$(TOP_DIRECTED)): test-top-%: top-build
-	$(TOP_BUILD)/Vtb_top $(RUN_FLAGS) +verilator+seed+11 +verilator+error+limit+2000 +test=$(subst -,_,$*)
+$(addprefix test-top-,$(TOP_MODE_CASES)): test-top-%: top-build-mode
+	$(call top_run,mode,+test=$(subst -,_,$*),$*)
+
+# The top-level runs that CI counts, for a designer's own use and the mutants of bcf_regs and bcf_top
+test-top: $(addprefix test-top-,$(TOP_SINGLE) $(TOP_MODE_PASS))

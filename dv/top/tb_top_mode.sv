@@ -1,0 +1,763 @@
+// Top-level tests of mode changes under traffic, late credit and multicast groups, one per run
+module tb_top_mode;
+  `include "tb_top_bench.svh"
+
+  bit mode_busy_seen = 1'b0;
+
+  // Mode change with nothing to drain, and W1S with its strobe off
+  task automatic test_mode_done_irq();
+    logic [31:0] value;
+    bit reached;
+    $display("[%0t] IRQ_MODE_DONE", $realtime);
+    regs.set_register(REG_IRQ_ENABLE, 32'(1) << IRQ_MODE_DONE);
+    regs.write(REG_IRQ_CAUSE, 32'h1FF);
+    regs.write(REG_MODE_CTRL, MODE_CTRL_REQUEST, 4'b0000);
+    core_wait(2000);
+    regs.read(REG_IRQ_CAUSE, value);
+    check(!value[IRQ_MODE_DONE], "IRQ_MODE_DONE after a REQUEST write with PSTRB 0000");
+    regs.read_expect(REG_MODE_CTRL, 32'h0, "REQUEST with PSTRB 0000: ");
+
+    regs.set_register(REG_MODE_SHADOW, 32'hA);
+    regs.write(REG_MODE_CTRL, MODE_CTRL_REQUEST);
+    regs.wait_register(REG_MODE_CTRL, MODE_CTRL_BUSY | MODE_CTRL_REQUEST, 32'h0, 20000, reached);
+    check(reached, "MODE_CTRL.BUSY still set 20,000 cycles after a credit-size change");
+    regs.read_expect(REG_MODE, 32'hA, "after the credit-size change: ");
+    regs.read_expect(REG_MODE_CTRL, 32'h0, "after a change with nothing to drain: ");
+    regs.read(REG_IRQ_CAUSE, value);
+    check(value[IRQ_MODE_DONE], $sformatf("IRQ_CAUSE 0x%03h after a mode change", value));
+    if (value != 32'(1) << IRQ_MODE_DONE) $display("[%0t] IRQ_CAUSE 0x%03h", $realtime, value);
+    core_wait(4);
+    check(irq == 1'b1, "irq low with IRQ_MODE_DONE set and enabled");
+    regs.write(REG_IRQ_CAUSE, 32'(1) << IRQ_MODE_DONE);
+    regs.read(REG_IRQ_CAUSE, value);
+    check(!value[IRQ_MODE_DONE], "IRQ_MODE_DONE not cleared by W1C");
+    regs.read_expect(REG_IRQ_STATUS, 32'h0, "only IRQ_MODE_DONE enabled, after its W1C: ");
+    core_wait(4);
+    check(irq == 1'b0, "irq high after W1C of IRQ_MODE_DONE");
+  endtask
+
+  // Clearing ENABLE holds the queues, so a class-count change must wait for its drain timeout and
+  // flush. Writes to the shadows and a second REQUEST are refused meanwhile.
+  task automatic test_mode_flush();
+    logic [31:0] value;
+    longint unsigned data;
+    bit reached;
+    bit busy;
+    longint unsigned cleared;
+    longint unsigned packet_end;
+    longint unsigned backlog;
+    logic [63:0] entry_data;
+    $display("[%0t] mode change with a flush", $realtime);
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd3000);
+    regs.set_register(REG_IRQ_ENABLE, 32'(1) << IRQ_MODE_DONE);
+    regs.write(REG_IRQ_CAUSE, 32'h1FF);
+    stream.loss_allowed = 1'b1;
+    stream.load_percent = 100;
+    stream.run = 1'b1;
+    core_wait(300);
+
+    // XOFF on every link keeps the queues full
+    hold_xoff_data = '1;
+    core_wait(200);
+
+    // Pause the node. TREADY falls at the end of the packet in progress.
+    expect_tready = 1'b0;
+    stream.run = 1'b0;
+    regs.set_register(REG_CTRL, 32'h0);
+    cleared = core.cycle;
+    packet_end = core.cycle;
+    $display("[%0t] ENABLE cleared", $realtime);
+    fork
+      begin
+        core_wait(ENABLE_LATENCY);
+        cells_allowed = '0;
+      end
+      while (core.cycle - cleared < 400) begin
+        @(core_cb);
+        if (stream.in_packet) packet_end = core.cycle;
+        if (!stream.in_packet && core_cb.s_axis_tready === 1'b0) break;
+      end
+    join
+    check(!stream.in_packet, "TREADY fell inside a packet after ENABLE was cleared");
+    check(core.cycle - packet_end <= ENABLE_LATENCY, $sformatf(
+          "TREADY fell %0d cycles after the ENABLE write and %0d after the packet in progress",
+          core.cycle - cleared,
+          core.cycle - packet_end
+          ));
+    hold_xoff_data = '0;
+    stream.load_percent = 30;
+
+    // Classes 4 to 7 go, with data held in their queues
+    backlog = 0;
+    for (int port = 0; port < 4; port++) begin
+      for (int tc = 4; tc < CLASSES; tc++) begin
+        regs.table_read(TABLE_VOQ_STATE, 16'(OWN_NODE * 128 + port * 8 + tc), entry_data);
+        backlog += entry_data[23:0];
+      end
+    end
+    regs.set_register(REG_MODE_SHADOW, 32'h8);
+    regs.write(REG_MODE_CTRL, MODE_CTRL_REQUEST);
+    regs.read(REG_MODE_CTRL, value);
+    busy = (value & MODE_CTRL_BUSY) != 0;
+    if (busy) begin
+      regs.write_expect_error(REG_MODE_SHADOW, 32'h6, "MODE_CTRL.BUSY set: ");
+      regs.write_expect_error(REG_LINK_MASK_SHADOW, 32'h0FF, "MODE_CTRL.BUSY set: ");
+      regs.write_expect_error(REG_MODE_CTRL, MODE_CTRL_REQUEST, "MODE_CTRL.BUSY set: ");
+      regs.read_expect(REG_MODE_SHADOW, 32'h8, "after writes refused while BUSY: ");
+      regs.read_expect(REG_LINK_MASK_SHADOW, regs.shadow[REG_LINK_MASK_SHADOW],
+                      "after writes refused while BUSY: ");
+      regs.read_expect(REG_MODE, 32'hA, "while BUSY: ");
+    end else begin
+      check(backlog == 0, $sformatf(
+            "class-count change finished at once with ENABLE clear and %0d bytes queued in classes 4 to 7 of ports 0 to 3 (MODE_CTRL 0x%08h)",
+            backlog,
+            value
+            ));
+      $display("[%0t] note: the class-count change finished before MODE_CTRL was read", $realtime);
+    end
+    mode_busy_seen = busy;
+    regs.wait_register(REG_MODE_CTRL, MODE_CTRL_BUSY, 32'h0, 3000 + 20000, reached);
+    check(reached, "MODE_CTRL.BUSY still set long after DRAIN_TIMEOUT");
+    regs.read(REG_MODE_CTRL, value);
+    resync_streams();
+    regs.read_expect(REG_MODE, 32'h8, "after the class-count change: ");
+    regs.read_counter(TABLE_ING_COUNTERS, ING_FLUSHED, data);
+    if (busy) begin
+      check((value & MODE_CTRL_FLUSHED) != 0, $sformatf(
+            "MODE_CTRL 0x%08h after a drain that could not finish, expected FLUSHED", value));
+    end
+    if ((value & MODE_CTRL_FLUSHED) != 0) begin
+      check(data != 0, $sformatf(
+            "MODE_CTRL.FLUSHED set but ING:0100 is 0, with %0d bytes queued in classes 4 to 7 of ports 0 to 3 at the request",
+            backlog));
+    end
+    regs.read(REG_IRQ_CAUSE, value);
+    check(value[IRQ_MODE_DONE], $sformatf("IRQ_CAUSE 0x%03h after a flushed mode change", value));
+    regs.write(REG_IRQ_CAUSE, 32'h1FF);
+
+    // Back to eight classes and running
+    regs.set_register(REG_MODE_SHADOW, 32'hA);
+    regs.write(REG_MODE_CTRL, MODE_CTRL_REQUEST);
+    regs.wait_register(REG_MODE_CTRL, MODE_CTRL_BUSY, 32'h0, 20000, reached);
+    check(reached, "MODE_CTRL.BUSY still set after a change with nothing to drain");
+    regs.read_expect(REG_MODE, 32'hA, "after the return to eight classes: ");
+    cells_allowed = '1;
+    regs.set_register(REG_CTRL, 32'h1);
+    core_wait(8);
+    expect_tready = 1'b1;
+    stream.run = 1'b1;
+    value = stream.delivered;
+    core_wait(3000);
+    check(stream.delivered > value, "no packet delivered after ENABLE was set again");
+  endtask
+
+  // One request to the mode sequencer. MODE and LINK_MASK are polled while BUSY is set: each reads
+  // its old or its new value, and once either reads new, both must, and BUSY must have cleared.
+  task automatic mode_change(input string test_name, input logic [31:0] new_mode,
+                             input logic [31:0] new_mask, input int unsigned limit,
+                             output longint unsigned busy_cycles, output bit flushed,
+                             output bit first_busy);
+    logic [31:0] old_mode;
+    logic [31:0] old_mask;
+    logic [31:0] value;
+    logic [31:0] mode_value;
+    logic [31:0] mask_value;
+    longint unsigned requested;
+    int unsigned rises;
+    bit applied;
+    bit busy;
+    regs.read(REG_MODE, old_mode);
+    regs.read(REG_LINK_MASK, old_mask);
+    regs.set_register(REG_IRQ_ENABLE, 32'(1) << IRQ_MODE_DONE);
+    regs.write(REG_IRQ_CAUSE, 32'h1FF);
+    core_wait(4);
+    regs.set_register(REG_MODE_SHADOW, new_mode);
+    regs.set_register(REG_LINK_MASK_SHADOW, new_mask);
+    rises = core.irq_rises;
+    regs.write(REG_MODE_CTRL, MODE_CTRL_REQUEST);
+    requested = core.cycle;
+    applied = 1'b0;
+    regs.read(REG_MODE_CTRL, value);
+    first_busy = (value & MODE_CTRL_BUSY) != 0;
+    do begin
+      regs.read(REG_MODE_CTRL, value);
+      busy = (value & MODE_CTRL_BUSY) != 0;
+      regs.read(REG_MODE, mode_value);
+      regs.read(REG_LINK_MASK, mask_value);
+      check(mode_value == old_mode || mode_value == new_mode, $sformatf(
+            "%s: MODE reads 0x%0h during the change from 0x%0h to 0x%0h", test_name, mode_value,
+            old_mode, new_mode));
+      check(mask_value == old_mask || mask_value == new_mask, $sformatf(
+            "%s: LINK_MASK reads 0x%03h during the change from 0x%03h to 0x%03h", test_name,
+            mask_value, old_mask, new_mask));
+      if (applied) begin
+        check(mode_value == new_mode && mask_value == new_mask && !busy, $sformatf(
+              "%s: after the new values were seen, MODE 0x%0h LINK_MASK 0x%03h BUSY %0d",
+              test_name, mode_value, mask_value, busy));
+      end
+      if ((mode_value != old_mode || mask_value != old_mask) && (new_mode != old_mode ||
+                                                                new_mask != old_mask)) begin
+        applied = 1'b1;
+      end
+    end while (busy && core.cycle - requested < limit);
+    busy_cycles = core.cycle - requested;
+    flushed = (value & MODE_CTRL_FLUSHED) != 0;
+    check(!busy, $sformatf("%s: MODE_CTRL.BUSY still set %0d cycles after the request", test_name,
+                           busy_cycles));
+    regs.read_expect(REG_MODE, new_mode, {test_name, ", after the change: "});
+    regs.read_expect(REG_LINK_MASK, new_mask, {test_name, ", after the change: "});
+    regs.read(REG_IRQ_CAUSE, value);
+    check(value[IRQ_MODE_DONE], $sformatf("%s: IRQ_CAUSE 0x%03h after the change", test_name,
+                                          value));
+    core_wait(4);
+    check(core.irq_rises == rises + 1, $sformatf(
+          "%s: irq rose %0d times with only IRQ_MODE_DONE enabled", test_name, core.irq_rises - rises));
+    regs.write(REG_IRQ_CAUSE, 32'(1) << IRQ_MODE_DONE);
+    core_wait(500);
+    check(core.irq_rises == rises + 1, $sformatf(
+          "%s: irq rose %0d times with only IRQ_MODE_DONE enabled, 500 cycles after its W1C",
+          test_name, core.irq_rises - rises));
+    $display("[%0t] %s: MODE 0x%0h LINK_MASK 0x%03h after %0d cycles, FLUSHED %0d, first read BUSY %0d",
+             $realtime, test_name, new_mode, new_mask, busy_cycles, flushed, first_busy);
+  endtask
+
+  function automatic logic [31:0] with_classes8(input logic [31:0] mode, input bit classes8);
+    return {mode[31:2], classes8, mode[0]};
+  endfunction
+
+  // Links 10 and 11 leave the mask while traffic runs and their queues drain. Then link 9 leaves
+  // while its peer holds XOFF, so its queue cannot drain and is flushed.
+  task automatic test_mode_link_mask();
+    account_t account;
+    longint unsigned busy_cycles;
+    bit first_busy;
+    longint unsigned link_flushed;
+    longint unsigned link_flushed_after;
+    longint unsigned flushed_before;
+    longint unsigned flushed_after;
+    int unsigned seen[LINKS];
+    bit flushed;
+    $display("[%0t] link mask change under traffic", $realtime);
+    stream.loss_allowed = 1'b1;
+    stream.load_percent = 60;
+    stream.run = 1'b1;
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd100000);
+    core_wait(2000);
+    open_account(account);
+    mode_change("link mask 0xFFF to 0x3FF", regs.shadow[REG_MODE_SHADOW], 32'h3FF, 20000, busy_cycles,
+                flushed, first_busy);
+    check(!flushed, "link mask 0xFFF to 0x3FF: FLUSHED set, the queues of links 10 and 11 can drain");
+    regs.read_counter(TABLE_LINK_COUNTERS, 16'h0C0E, link_flushed);
+    check(link_flushed == account.link_flushed, $sformatf(
+          "link mask 0xFFF to 0x3FF: LINK:0C0E went from %0d to %0d without a flush",
+          account.link_flushed, link_flushed));
+    seen = data_cells_seen;
+    core_wait(3000);
+    check(data_cells_seen[10] == seen[10] && data_cells_seen[11] == seen[11], $sformatf(
+          "data cells on links 10 and 11 after they left the mask: %0d and %0d",
+          data_cells_seen[10] - seen[10], data_cells_seen[11] - seen[11]));
+    check(data_cells_seen[0] != seen[0], "no data cell on link 0 after the link mask change");
+    close_account("link mask 0xFFF to 0x3FF", account, 1'b0);
+
+    // Link 9 held in XOFF
+    stream.run = 1'b1;
+    open_account(account);
+    hold_xoff_data[9] = 1'b1;
+    core_wait(1500);
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd2000);
+    mode_change("link mask 0x3FF to 0x1FF with link 9 in XOFF", regs.shadow[REG_MODE_SHADOW], 32'h1FF, 30000,
+                busy_cycles, flushed, first_busy);
+    check(flushed, "link mask 0x3FF to 0x1FF with link 9 in XOFF: FLUSHED not set");
+    regs.read_counter(TABLE_LINK_COUNTERS, 16'h0C0E, link_flushed_after);
+    check(link_flushed_after > account.link_flushed, $sformatf(
+          "link 9 left the mask under XOFF and LINK:0C0E stayed at %0d", link_flushed_after));
+    check(busy_cycles >= 2000, $sformatf(
+          "a flushed link mask change took %0d cycles, DRAIN_TIMEOUT is 2,000", busy_cycles));
+    hold_xoff_data[9] = 1'b0;
+    seen = data_cells_seen;
+    core_wait(3000);
+    check(data_cells_seen[9] == seen[9], $sformatf(
+          "%0d data cells on link 9 after it left the mask", data_cells_seen[9] - seen[9]));
+    close_account("link mask 0x3FF to 0x1FF with link 9 in XOFF", account, 1'b1);
+
+    // All links again, with nothing to drain
+    stream.run = 1'b1;
+    open_account(account);
+    mode_change("link mask 0x1FF to 0xFFF", regs.shadow[REG_MODE_SHADOW], 32'hFFF, 2000, busy_cycles,
+                flushed, first_busy);
+    check(!flushed && !first_busy, $sformatf(
+          "link mask 0x1FF to 0xFFF with nothing to drain: FLUSHED %0d, BUSY %0d at the first read",
+          flushed, first_busy));
+    seen = data_cells_seen;
+    core_wait(3000);
+    check(data_cells_seen[11] != seen[11], "no data cell on link 11 after it rejoined the mask");
+    close_account("link mask 0x1FF to 0xFFF", account, 1'b0);
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd262144);
+  endtask
+
+  // Classes 4 to 7 go while every class carries traffic and drain without a flush, then come back
+  task automatic test_mode_classes();
+    account_t account;
+    longint unsigned busy_cycles;
+    bit first_busy;
+    longint unsigned changed;
+    longint unsigned grants_dropped;
+    longint unsigned after;
+    longint unsigned closed_before;
+    longint unsigned bad_class_before;
+    bit flushed;
+    $display("[%0t] classes 8 to 4 and back under traffic", $realtime);
+    stream.loss_allowed = 1'b1;
+    stream.load_percent = 50;
+    stream.run = 1'b1;
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd100000);
+    core_wait(2000);
+    open_account(account);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0005, closed_before);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0003, bad_class_before);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0201, grants_dropped);
+    mode_change("classes 8 to 4", with_classes8(regs.shadow[REG_MODE_SHADOW], 1'b0), regs.shadow[REG_LINK_MASK_SHADOW],
+                120000, busy_cycles, flushed, first_busy);
+    changed = core.cycle;
+    check(!flushed && busy_cycles < 100000, $sformatf(
+          "classes 8 to 4 with traffic flowing: FLUSHED %0d after %0d cycles, the drain should end before DRAIN_TIMEOUT",
+          flushed, busy_cycles));
+    regs.read_counter(TABLE_ING_COUNTERS, ING_FLUSHED, after);
+    check(after == account.flushed, $sformatf(
+          "classes 8 to 4 drained without a flush, yet ING:0100 went from %0d to %0d",
+          account.flushed, after));
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0201, after);
+    check(after == grants_dropped, $sformatf(
+          "classes 8 to 4 drained without a flush, yet ING:0201 went from %0d to %0d",
+          grants_dropped, after));
+    core_wait(3000);
+    for (int tc = 4; tc < CLASSES; tc++) begin
+      check(last_class_cell[tc] <= changed, $sformatf(
+            "class %0d data cell sent %0d cycles after classes 4 to 7 were disabled", tc,
+            last_class_cell[tc] - changed));
+    end
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0003, after);
+    check(after > bad_class_before, "classes 4 to 7 still admitted after the change to 4 classes");
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0005, after);
+    $display("[%0t] classes 8 to 4: %0d packets dropped as closed during the drain", $realtime,
+             after - closed_before);
+    close_account("classes 8 to 4", account, 1'b0);
+
+    // Back to eight, with nothing to drain
+    stream.run = 1'b1;
+    open_account(account);
+    mode_change("classes 4 to 8", with_classes8(regs.shadow[REG_MODE_SHADOW], 1'b1), regs.shadow[REG_LINK_MASK_SHADOW],
+                2000, busy_cycles, flushed, first_busy);
+    changed = core.cycle;
+    check(!flushed && !first_busy, $sformatf(
+          "classes 4 to 8 with nothing to drain: FLUSHED %0d, BUSY %0d at the first read", flushed,
+          first_busy));
+    core_wait(3000);
+    for (int tc = 4; tc < CLASSES; tc++) begin
+      check(last_class_cell[tc] > changed, $sformatf(
+            "no class %0d data cell in 3,000 cycles after the return to 8 classes", tc));
+    end
+    close_account("classes 4 to 8", account, 1'b0);
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd262144);
+  endtask
+
+  // 2 KB to 1 KB and back. Nothing drains, and no grant after the change is above 4 cells.
+  task automatic test_mode_credit();
+    account_t account;
+    longint unsigned busy_cycles;
+    bit first_busy;
+    longint unsigned cells_before;
+    longint unsigned grants_before;
+    longint unsigned cells_after;
+    longint unsigned grants_after;
+    longint unsigned issued;
+    bit flushed;
+    $display("[%0t] credit size change under traffic", $realtime);
+    stream.loss_allowed = 1'b1;
+    stream.load_percent = 60;
+    stream.run = 1'b1;
+    core_wait(2000);
+    open_account(account);
+    mode_change("credit 2 KB to 1 KB", {regs.shadow[REG_MODE_SHADOW][31:4], 2'd0, regs.shadow[REG_MODE_SHADOW][1:0]},
+                regs.shadow[REG_LINK_MASK_SHADOW], 2000, busy_cycles, flushed, first_busy);
+    check(!flushed && !first_busy, $sformatf(
+          "credit 2 KB to 1 KB with nothing to drain: FLUSHED %0d, BUSY %0d at the first read",
+          flushed, first_busy));
+    regs.grant_totals(cells_before, grants_before);
+    core_wait(4000);
+    regs.grant_totals(cells_after, grants_after);
+    check(grants_after > grants_before, "no grant in 4,000 cycles after the change to 1 KB credit");
+    check(cells_after - cells_before <= 4 * (grants_after - grants_before), $sformatf(
+          "%0d cells issued in %0d grants after the change to 1 KB credit (4 cells each at most)",
+          cells_after - cells_before, grants_after - grants_before));
+    regs.check_conservation("after the change to 1 KB credit", issued);
+    close_account("credit 2 KB to 1 KB", account, 1'b0);
+
+    stream.run = 1'b1;
+    open_account(account);
+    mode_change("credit 1 KB to 2 KB", {regs.shadow[REG_MODE_SHADOW][31:4], 2'd1, regs.shadow[REG_MODE_SHADOW][1:0]},
+                regs.shadow[REG_LINK_MASK_SHADOW], 2000, busy_cycles, flushed, first_busy);
+    check(!flushed && !first_busy, $sformatf(
+          "credit 1 KB to 2 KB with nothing to drain: FLUSHED %0d, BUSY %0d at the first read",
+          flushed, first_busy));
+    core_wait(2000);
+    regs.check_conservation("after the return to 2 KB credit", issued);
+    close_account("credit 1 KB to 2 KB", account, 1'b0);
+  endtask
+
+  // One data cell lost on link 3. The skip must come between REORDER_TIMEOUT and REORDER_TIMEOUT + 64
+  // cycles after the next cell of the source arrives, and the polling adds at most a few hundred.
+  task automatic lose_one_cell(input string test_name, input int unsigned timeout);
+    logic [31:0] value;
+    longint unsigned dropped_at;
+    int unsigned dropped;
+    int unsigned waited;
+    regs.write(REG_IRQ_CAUSE, 32'(1) << IRQ_REORDER_SKIP);
+    dropped = dropped_cells[3];
+    drop_data[3] = 1'b1;
+    while (dropped_cells[3] == dropped) @(core_cb);
+    dropped_at = core.cycle;
+    drop_data[3] = 1'b0;
+    do begin
+      regs.read(REG_IRQ_CAUSE, value);
+    end while (!value[IRQ_REORDER_SKIP] && core.cycle - dropped_at < timeout + 4000);
+    waited = int'(core.cycle - dropped_at);
+    check(value[IRQ_REORDER_SKIP], $sformatf(
+          "%s: no reorder skip %0d cycles after a lost cell, REORDER_TIMEOUT %0d", test_name,
+          waited, timeout));
+    check(waited >= timeout && waited <= timeout + 64 + 300, $sformatf(
+          "%s: reorder skip seen %0d cycles after the lost cell, REORDER_TIMEOUT %0d", test_name,
+          waited, timeout));
+    $display("[%0t] %s: skip seen %0d cycles after the lost cell", $realtime, test_name, waited);
+  endtask
+
+  // REORDER_TIMEOUT takes effect at once, without the mode sequencer
+  task automatic test_reorder_timeout();
+    account_t account;
+    logic [31:0] value;
+    int unsigned rises;
+    $display("[%0t] reorder timeout change under traffic", $realtime);
+    stream.loss_allowed = 1'b1;
+    stream.load_percent = 40;
+    stream.run = 1'b1;
+    core_wait(2000);
+    open_account(account);
+    regs.set_register(REG_IRQ_ENABLE, 32'(1) << IRQ_MODE_DONE);
+    regs.write(REG_IRQ_CAUSE, 32'h1FF);
+    rises = core.irq_rises;
+    regs.set_register(REG_REORDER_TIMEOUT, 32'd400);
+    regs.read_expect(REG_MODE_CTRL, 32'h0, "after a REORDER_TIMEOUT write: ");
+    lose_one_cell("REORDER_TIMEOUT 400", 400);
+    regs.set_register(REG_REORDER_TIMEOUT, 32'd1500);
+    core_wait(3000);
+    lose_one_cell("REORDER_TIMEOUT 1,500", 1500);
+    regs.read(REG_IRQ_CAUSE, value);
+    check(!value[IRQ_MODE_DONE] && core.irq_rises == rises, $sformatf(
+          "IRQ_MODE_DONE after REORDER_TIMEOUT writes (IRQ_CAUSE 0x%03h)", value));
+    regs.set_register(REG_REORDER_TIMEOUT, 32'd2048);
+    close_account("reorder timeout", account, 1'b1);
+  endtask
+
+  // Fabric to mesh and back. In mesh mode the fabric's words give no reachability, so the own node
+  // is not ready and its packets are dropped as unready. Peer words then make node 5 ready.
+  task automatic test_mode_mesh();
+    account_t account;
+    longint unsigned busy_cycles;
+    bit first_busy;
+    longint unsigned unready_before;
+    longint unsigned unready_after;
+    logic [63:0] data;
+    int unsigned delivered;
+    bit flushed;
+    bit reached;
+    $display("[%0t] fabric to mesh and back under traffic", $realtime);
+    stream.loss_allowed = 1'b1;
+    stream.load_percent = 50;
+    stream.run = 1'b1;
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd100000);
+    core_wait(2000);
+    open_account(account);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0004, unready_before);
+    mode_change("fabric to mesh", {regs.shadow[REG_MODE_SHADOW][31:1], 1'b1}, regs.shadow[REG_LINK_MASK_SHADOW],
+                120000, busy_cycles, flushed, first_busy);
+    check(!flushed, $sformatf("fabric to mesh with traffic flowing: FLUSHED after %0d cycles",
+                              busy_cycles));
+    regs.wait_register(REG_READY_LO, 32'hFFFF_FFFF, 32'h0, 2000, reached);
+    check(reached, "READY_LO not 0 in mesh mode with only fabric words on the links");
+    regs.read_expect(REG_LINK_UP, 32'hFFF, "in mesh mode: ");
+    core_wait(1000);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0004, unready_after);
+    check(unready_after > unready_before, "packets for the own node not dropped as unready in mesh mode");
+
+    // A peer adapter on every link
+    peer_mode = 1'b1;
+    regs.wait_register(REG_READY_LO, 32'hFFFF_FFFF, 32'(1) << peer_node, 4000, reached);
+    check(reached, $sformatf("READY_LO not 0x%08h with node %0d on every link in mesh mode",
+                             32'(1) << peer_node, peer_node));
+    regs.table_read(TABLE_LINK_COUNTERS, link_index(0, 8'h80), data);
+    check(data == 64'(1) << peer_node, $sformatf("LINK:0080 reach gauge 0x%016h in mesh mode", data));
+    close_account("fabric to mesh", account, 1'b0);
+
+    // Back to fabric mode
+    stream.run = 1'b1;
+    open_account(account);
+    peer_mode = 1'b0;
+    mode_change("mesh to fabric", {regs.shadow[REG_MODE_SHADOW][31:1], 1'b0}, regs.shadow[REG_LINK_MASK_SHADOW],
+                120000, busy_cycles, flushed, first_busy);
+    regs.wait_register(REG_READY_LO, 32'hFFFF_FFFF, 32'(OWN_READY_BIT), 4000, reached);
+    check(reached, "READY_LO not back to the own node after the return to fabric mode");
+    delivered = stream.delivered;
+    core_wait(4000);
+    check(stream.delivered > delivered, "no packet delivered after the return to fabric mode");
+    close_account("mesh to fabric", account, 1'b0);
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd262144);
+  endtask
+
+  // Grants held in the fabric while classes 4 to 7 are flushed arrive for flushed VOQs
+  task automatic test_flushed_credit();
+    account_t account;
+    longint unsigned busy_cycles;
+    bit first_busy;
+    longint unsigned dropped_grants;
+    longint unsigned after;
+    longint unsigned changed;
+    longint unsigned issued;
+    logic [63:0] data;
+    int unsigned held;
+    bit flushed;
+    $display("[%0t] credit arriving for VOQs flushed by a mode change", $realtime);
+    stream.loss_allowed = 1'b1;
+    stream.load_percent = 60;
+    stream.run = 1'b1;
+    core_wait(2000);
+    open_account(account);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0201, dropped_grants);
+    hold_control = '1;
+    core_wait(1500);
+    held = 0;
+    foreach (held_cells[link]) held += held_cells[link];
+    check(held != 0, "no control cell held in 1,500 cycles of traffic");
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd3000);
+    mode_change("classes 8 to 4 with grants held", with_classes8(regs.shadow[REG_MODE_SHADOW], 1'b0),
+                regs.shadow[REG_LINK_MASK_SHADOW], 30000, busy_cycles, flushed, first_busy);
+    changed = core.cycle;
+    check(flushed, "classes 8 to 4 with grants held: FLUSHED not set");
+    regs.read_counter(TABLE_ING_COUNTERS, ING_FLUSHED, after);
+    check(after > account.flushed, "classes 8 to 4 with grants held: ING:0100 did not move");
+    release_held = '1;
+    core_wait(2);
+    release_held = '0;
+    hold_control = '0;
+    core_wait(3000);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0201, after);
+    check(after > dropped_grants, $sformatf(
+          "%0d held control cells released after the flush, ING:0201 stayed at %0d", held, after));
+    for (int port = 0; port < PORTS; port++) begin
+      for (int tc = 4; tc < CLASSES; tc++) begin
+        regs.table_read(TABLE_VOQ_STATE, 16'(OWN_NODE * 128 + port * 8 + tc), data);
+        check(data[33:24] == '0 && data[23:0] == '0, $sformatf(
+              "VOQ %0d (port %0d class %0d) holds balance %0d and backlog %0d after its flush and late grants",
+              OWN_NODE * 128 + port * 8 + tc, port, tc, data[33:24], data[23:0]));
+      end
+    end
+    for (int tc = 4; tc < CLASSES; tc++) begin
+      check(last_class_cell[tc] <= changed, $sformatf(
+            "class %0d data cell sent after its VOQs were flushed", tc));
+    end
+    regs.check_conservation("after grants for flushed VOQs", issued);
+    close_account("credit for flushed VOQs", account, 1'b0);
+
+    stream.run = 1'b1;
+    mode_change("classes 4 to 8 after the flush", with_classes8(regs.shadow[REG_MODE_SHADOW], 1'b1),
+                regs.shadow[REG_LINK_MASK_SHADOW], 2000, busy_cycles, flushed, first_busy);
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd262144);
+    open_account(account);
+    core_wait(3000);
+    close_account("after the flush", account, 1'b0);
+  endtask
+
+  // Control cells held across a core reset reach the restarted node with the old incarnation. None
+  // of their grants may be taken, and the node must work with new credit afterwards.
+  task automatic test_restart_credit();
+    longint unsigned stale;
+    longint unsigned wrong_dst;
+    longint unsigned accepted;
+    longint unsigned issued;
+    realtime ready_after;
+    longint unsigned released_cycle;
+    int unsigned held;
+    int unsigned released;
+    int unsigned seen;
+    int unsigned seen_after;
+    int unsigned released_before[LINKS];
+    int unsigned delivered;
+    $display("[%0t] credit arriving for VOQs flushed by a restart", $realtime);
+    stream.load_percent = 60;
+    stream.run = 1'b1;
+    core_wait(2000);
+    hold_control = '1;
+    core_wait(1500);
+    held = 0;
+    foreach (held_cells[link]) held += held_cells[link];
+    check(held != 0, "no control cell held in 1,500 cycles of traffic");
+
+    // Core reset with the cells still held
+    stream.run = 1'b0;
+    stream.loss_allowed = 1'b1;
+    cut_allowed = 1'b1;
+    keepalive_limit = 0;
+    rst_n = 1'b0;
+    repeat (40) @(apb.cb);
+    hold_control = '0;
+    rst_n = 1'b1;
+    released_cycle = core.cycle;
+    regs.wait_core_ready(1us, ready_after);
+    regs.wait_init_done(released_cycle);
+    regs.reset_shadow();
+    cut_allowed = 1'b0;
+    stream.loss_allowed = 1'b0;
+    configure_node(own_inc + 2'd1);
+    seen = 0;
+    foreach (data_cells_seen[link]) seen += data_cells_seen[link];
+
+    // The held cells arrive now
+    held = 0;
+    foreach (held_cells[link]) held += held_cells[link];
+    released = 0;
+    released_before = released_cells;
+    release_held = '1;
+    core_wait(2);
+    release_held = '0;
+    foreach (released_cells[link]) released = released_cells[link] + released - released_before[link];
+    check(released == held && held != 0, $sformatf("%0d held control cells, %0d released", held, released));
+    core_wait(2000);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0007, stale);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0008, wrong_dst);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0200, accepted);
+    check(stale + wrong_dst == released, $sformatf(
+          "%0d control cells from before the restart arrived, CTL:0007 %0d and CTL:0008 %0d",
+          released, stale, wrong_dst));
+    check(accepted == 0, $sformatf("ING:0200 is %0d with no traffic since the restart", accepted));
+    seen_after = 0;
+    foreach (data_cells_seen[link]) seen_after += data_cells_seen[link];
+    check(seen_after == seen, $sformatf("%0d data cells sent with no traffic since the restart",
+                                        seen_after - seen));
+    regs.check_conservation("after control cells from before the restart", issued);
+
+    // New credit works
+    stream.run = 1'b1;
+    delivered = stream.delivered;
+    core_wait(5000);
+    check(stream.delivered > delivered, "no packet delivered after the restart");
+  endtask
+
+  // Multicast groups of the own node alone, of all 64 nodes, of one unready node and of none
+  typedef struct {
+    logic [63:0] nodes;
+    bit          to_self;
+    int unsigned unready;
+  } group_case_t;
+
+  task automatic test_mcast();
+    group_case_t cases[4];
+    entry_t entry;
+    longint unsigned copies_dropped;
+    longint unsigned empty_groups;
+    longint unsigned mcast_cells;
+    longint unsigned mcast_sent;
+    longint unsigned value;
+    int unsigned sent;
+    int unsigned delivered;
+    $display("[%0t] multicast groups", $realtime);
+    cases[0] = '{64'(1) << OWN_NODE, 1'b1, 0};
+    cases[1] = '{'1, 1'b1, 63};
+    cases[2] = '{64'(1) << 9, 1'b0, 1};
+    cases[3] = '{64'h0, 1'b0, 0};
+    for (int group = 0; group < 4; group++) begin
+      regs.table_access(TABLE_GROUPS, 16'(100 + group), 1'b1, cases[group].nodes, entry);
+      check(!entry.error, $sformatf("GROUPS[%0d] write: ERROR", 100 + group));
+    end
+    stream.run = 1'b1;
+    core_wait(2000);
+    stream.run = 1'b0;
+    finish_drain();
+    for (int group = 0; group < 4; group++) begin
+      regs.read_counter(TABLE_ING_COUNTERS, 16'h0302, copies_dropped);
+      regs.read_counter(TABLE_ING_COUNTERS, 16'h0303, empty_groups);
+      regs.read_counter(TABLE_ING_COUNTERS, 16'h0301, mcast_cells);
+      regs.read_counter(TABLE_EGR_COUNTERS, 16'h0102, mcast_sent);
+      sent = stream.sent_mcast;
+      delivered = stream.delivered_mcast;
+      stream.mcast = 1'b1;
+      stream.mcast_group = 12'(100 + group);
+      stream.mcast_to_self = cases[group].to_self;
+      stream.run = 1'b1;
+      core_wait(3000);
+      stream.run = 1'b0;
+      finish_drain();
+      stream.mcast = 1'b0;
+      sent = stream.sent_mcast - sent;
+      delivered = stream.delivered_mcast - delivered;
+      check(stream.pending() == 0, $sformatf(
+            "group %0d: %0d of %0d multicast copies to the own node never came", 100 + group,
+            stream.pending(), sent));
+      void'(stream.write_off_pending());
+      check(delivered == (cases[group].to_self ? sent : 0), $sformatf(
+            "group %0d: %0d copies delivered for %0d packets", 100 + group, delivered, sent));
+      regs.read_counter(TABLE_ING_COUNTERS, 16'h0302, value);
+      check(value - copies_dropped == cases[group].unready * sent, $sformatf(
+            "group %0d: ING:0302 went up by %0d for %0d packets, %0d unready nodes each",
+            100 + group, value - copies_dropped, sent, cases[group].unready));
+      regs.read_counter(TABLE_ING_COUNTERS, 16'h0303, value);
+      check(value - empty_groups == (cases[group].nodes == 0 ? sent : 0), $sformatf(
+            "group %0d: ING:0303 went up by %0d for %0d packets", 100 + group,
+            value - empty_groups, sent));
+      regs.read_counter(TABLE_ING_COUNTERS, 16'h0301, value);
+      check((value > mcast_cells) == cases[group].to_self, $sformatf(
+            "group %0d: ING:0301 went from %0d to %0d", 100 + group, mcast_cells, value));
+      regs.read_counter(TABLE_EGR_COUNTERS, 16'h0102, value);
+      check(value - mcast_sent == delivered, $sformatf(
+            "group %0d: EGR:0102 went up by %0d, %0d copies delivered", 100 + group,
+            value - mcast_sent, delivered));
+      $display("[%0t] group %0d: %0d packets, %0d copies delivered", $realtime, 100 + group, sent,
+               delivered);
+    end
+    stream.run = 1'b1;
+  endtask
+
+  task automatic finish_drain();
+    for (int step = 0; step < 20 && stream.pending() != 0; step++) core_wait(500);
+    core_wait(500);
+  endtask
+
+  // One case after power-up and NODE_CFG, chosen by +test=
+  initial begin
+    string test_name;
+    power_up();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    configure_node(2'd1);
+    stream.run = 1'b1;
+    core_wait(3000);
+    case (test_name)
+      "mode_flush": begin
+        test_mode_done_irq();
+        test_mode_flush();
+        if (!mode_busy_seen)
+          $display("MODE_CTRL.BUSY was never seen set, shadow writes while BUSY untested");
+      end
+      "mode_link_mask": test_mode_link_mask();
+      "mode_classes": test_mode_classes();
+      "mode_credit": test_mode_credit();
+      "mode_mesh": test_mode_mesh();
+      "reorder_timeout": test_reorder_timeout();
+      "flushed_credit": test_flushed_credit();
+      "restart_credit": test_restart_credit();
+      "mcast": test_mcast();
+      default: check(1'b0, $sformatf("no case named '%s'", test_name));
+    endcase
+    stream.loss_allowed = 1'b0;
+    finish_run(1'b1);
+    finish_checks();
+  end
+
+endmodule
