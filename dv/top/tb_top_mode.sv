@@ -203,8 +203,11 @@ module tb_top_mode;
     busy_cycles = core.cycle - requested;
     flushed = (value & MODE_CTRL_FLUSHED) != 0;
 
-    // A flush can cut the head packet of a VOQ, so the cell checker finds its place again
-    if (flushed) resync_streams();
+    // A flush can cut the head packet of a VOQ, so the cell checker finds its place again in the
+    // classes it touched. Other classes keep their place, because a VOQ that is still sending can
+    // show a cell after a later one at the point where its stream restarts.
+    if (flushed && new_mask == old_mask && new_mode[0] == old_mode[0]) resync_classes(8'hF0);
+    else if (flushed) resync_classes('1);
     check(!busy, $sformatf("%s: MODE_CTRL.BUSY still set %0d cycles after the request", test_name,
                            busy_cycles));
     regs.read_expect(REG_MODE, new_mode, {test_name, ", after the change: "});
@@ -223,6 +226,14 @@ module tb_top_mode;
     $display("[%0t] %s: MODE 0x%0h LINK_MASK 0x%03h after %0d cycles, FLUSHED %0d, first read BUSY %0d",
              $realtime, test_name, new_mode, new_mask, busy_cycles, flushed, first_busy);
   endtask
+
+  function automatic void resync_classes(input logic [CLASSES-1:0] classes);
+    foreach (voq_streams[voq]) begin
+      if (!classes[voq%CLASSES]) continue;
+      voq_streams[voq].synced = 1'b0;
+      voq_streams[voq].waiting.delete();
+    end
+  endfunction
 
   function automatic logic [31:0] with_classes8(input logic [31:0] mode, input bit classes8);
     return {mode[31:2], classes8, mode[0]};

@@ -14,9 +14,10 @@ TOP_NAMES := map reset irq mode
 TOP_SINGLE := map reset irq
 
 # Cases of the mode top (test-top-<case> runs +test=<case> with dashes for underscores)
-TOP_MODE_PASS :=
-TOP_MODE_KNOWN := mode-flush mode-link-mask mode-classes mode-credit mode-mesh reorder-timeout \
-	flushed-credit restart-credit mcast
+TOP_MODE_PASS := mode-flush mode-link-mask mode-classes mode-credit mode-mesh reorder-timeout \
+	restart-credit mcast
+# Late grants for flushed VOQs are dropped as malformed messages instead of in ING:0201
+TOP_MODE_KNOWN := flushed-credit
 TOP_MODE_CASES := $(TOP_MODE_PASS) $(TOP_MODE_KNOWN)
 
 # Split functions and lighter optimization keep the C++ compile short, since the runs are short.
