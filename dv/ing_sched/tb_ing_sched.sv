@@ -297,6 +297,7 @@ module tb_ing_sched;
     int         len;
     int         first_seg;
     int         data_bytes;
+    bit         job_first;
     logic [7:0] payload[PAYLOAD_MAX];
   } expected_cell_t;
 
@@ -319,6 +320,7 @@ module tb_ing_sched;
   function automatic void close_cell(int voq);
     open_cell.voq = voq;
     open_cell.len = open_fill;
+    open_cell.job_first = job_cells == 0;
     expected_cells.push_back(open_cell);
     open_fill = 0;
     open_cell.first_seg = SEG_NONE;
@@ -468,8 +470,10 @@ module tb_ing_sched;
       end
     end
 
-    // Sequence and incarnation, with a restart taking effect on a later cell
+    // Sequence and incarnation, with a restart taking effect at the first cell of a later job. A job
+    // already running keeps the incarnation and sequence numbers it started with.
     if (restart_due[dst] && header.seq == '0 && int'(header.dst_inc) == restart_inc[dst]) begin
+      if (!expected.job_first) fail($sformatf("dst %0d: restart taken inside a job", dst));
       restart_due[dst]  = 1'b0;
       current_inc[dst]  = restart_inc[dst];
       expected_seq[dst] = 1;
