@@ -677,6 +677,43 @@ module bcf_ing_buf
 
   // Assertions
 `ifndef SYNTHESIS
+  // Ownership of every buffer, kept apart from the free lists
+  localparam int unsigned OWNED_W = $clog2(BUFFERS);
+
+  logic               check_owned [BUFFERS];
+  logic [OWNED_W-1:0] owned_write;
+  logic [OWNED_W-1:0] owned_free;
+  logic [OWNED_W-1:0] owned_tail;
+
+  assign owned_write = OWNED_W'(write_buffer);
+  assign owned_free  = OWNED_W'(free.buffer);
+  assign owned_tail  = OWNED_W'(tail_free.buffer);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_owned <= '{default: 1'b0};
+    end else begin
+      if (write_fire) begin
+        check_owned[owned_write] <= 1'b1;
+      end
+      if (free_valid) begin
+        check_owned[owned_free] <= 1'b0;
+      end
+      if (tail_fire) begin
+        check_owned[owned_tail] <= 1'b0;
+      end
+    end
+  end
+
+  buffer_taken_while_free :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> !check_owned[owned_write]);
+  buffer_freed_while_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> check_owned[owned_free]);
+  tail_freed_while_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_fire |-> check_owned[owned_tail]);
+  two_frees_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid && tail_fire |-> free.buffer != tail_free.buffer);
   buffers_add_up :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(used_total) + 32'(free_total) == BUFFERS);
   read_and_write_use_different_banks :
