@@ -980,3 +980,14 @@ these cases.
        dropped at the source and counted in ING:0302, and takes no sequence number.
      - ``make tb-mcast-one`` (reference model, before the change); the engine's known input is not wired
        or run yet
+   * - EG-4
+     - The resynchronization as first written takes any report with (r - grant count) modulo 1,024 from
+       1 to 511 as running ahead. A flow with FLOW_LIMIT 1,023 can hold more than 512 cells in flight, so a
+       report 600 cells behind its grant count reads as 424 ahead, and the grant count would lose 600 cells
+       of grants still on their way.
+     - Moderate
+     - A report counts as ahead only while the difference plus the flow's outstanding is below 1,024,
+       since a report is never further behind than the outstanding grants. The specification states it
+       with an example.
+     - ``make test-egr_credit`` (resync: a grant held past the control bound, written off, then arriving,
+       with conservation checked every 500 cycles); the guard itself is not reached by a test

@@ -905,11 +905,16 @@ entry with received count r arrives for a flow:
 * the lost cells are written off, and d is taken off the flow's outstanding, its grant count, its old
   copy and the copy being taken, so the same loss is not found twice. The flow may be granted again at once.
 
-A report can run ahead of the egress's count, when (r - grant count) modulo 1,024 is 1 to 511. This
-happens only when a grant that was written off as lost arrives after all, for example after control held
-beyond the delivery bound. The egress then takes r as its grant count, its old copy and the copy being
-taken, counts a resynchronization, and goes on granting as usual. The cells of such a grant arrive as
-late cells. A resynchronization never stops a flow, and in normal operation it does not happen.
+A report can run ahead of the egress's count, when (r - grant count) modulo 1,024 is 1 to 511 and that
+difference plus the flow's outstanding is below 1,024. This happens only when a grant that was written off
+as lost arrives after all, for example after control held beyond the delivery bound. The egress then
+takes r as its grant count, its old copy and the copy being taken, counts a resynchronization in EGR:0206,
+and goes on granting as usual. The outstanding is left as it is. The cells of such a grant arrive as late
+cells, or come back in a return as excess. The second condition keeps a report that is merely behind by
+more than 512, which a flow with more than 512 cells outstanding can show, from passing for one ahead,
+because a report is never further behind than the grants in flight, and those are outstanding. For
+example, with 700 cells outstanding and r 600 behind the grant count, (r - grant count) modulo 1,024 is 424,
+but 424 plus 700 is not below 1,024, so nothing changes. late cells. A resynchronization never stops a flow, and in normal operation it does not happen.
 
 A grant that is merely slow is never written off by this rule, because every grant issued before the copy
 has either reached the source or been lost by the time the report is sent. When the loss is 512 cells or
@@ -978,7 +983,8 @@ d = (T - its count) modulo 1,024:
 * d from 1 to 511 is new credit given back. It is taken off the flow's outstanding, the part beyond the
   outstanding is counted as excess, and the egress count becomes T.
 * d = 0 is a repeat of a return already applied, and it is ignored.
-* d of 512 or more is an older return overtaken by a newer one. It is ignored and counted as stale.
+* d of 512 or more is an older return overtaken by a newer one. It is ignored and counted as stale in
+  EGR:0207.
 
 A return can therefore be lost without harm as long as a later one arrives. To make sure one does, the
 source repeats the latest return of every VOQ that has returned credit since its last status vector
@@ -2064,6 +2070,8 @@ Index              Owner            Content
 0x0203             bcf_egr_credit   Extra grants after the reorder timeout
 0x0204             bcf_egr_credit   Excess returned cells
 0x0205             bcf_egr_credit   Restart write-offs (events)
+0x0206             bcf_egr_credit   Resynchronized grant counts (events)
+0x0207             bcf_egr_credit   Stale returns ignored
 =================  ===============  ==========================================================
 
 PORT_CREDIT (0x07)

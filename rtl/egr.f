@@ -13,6 +13,7 @@ rtl/egr/bcf_egr_beat.sv
 rtl/egr/bcf_egr_reasm.sv
 rtl/egr/bcf_egr_credit_pkg.sv
 rtl/egr/bcf_egr_credit_ledger.sv
+rtl/egr/bcf_egr_credit_queue.sv
 rtl/egr/bcf_egr_credit_bank.sv
 rtl/egr/bcf_egr_credit_sched.sv
 rtl/egr/bcf_egr_credit.sv

@@ -22,4 +22,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/bcf_voq_ctl.sv" -match "*not used: 'msg_out
 lint_off -rule UNUSEDSIGNAL -file "*/bcf_voq_ctl.sv" -match "*not used: 'grant*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bcf_ctl.sv" -match "*not used: 'status_msg*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bcf_ctl.sv" -match "*not used: '*_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*/bcf_egr_credit.sv" -match "*not used: 'credit_msg*'*"

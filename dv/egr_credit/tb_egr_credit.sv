@@ -19,6 +19,10 @@ module tb_egr_credit;
   localparam int EGR_GRANTS = 'h200;
   localparam int EGR_LOST = 'h201;
   localparam int EGR_BACKSTOP = 'h202;
+  localparam int EGR_EXCESS = 'h204;
+  localparam int EGR_RESYNC = 'h206;
+  localparam int EGR_STALE = 'h207;
+  localparam int EGR_COUNTERS = 8;
   localparam int SNAPSHOT = 'h8000;
   localparam int CELL_CHARGE_UNITS = (PAYLOAD_MAX << 16) / BEAT_BYTES;
 
@@ -97,6 +101,18 @@ module tb_egr_credit;
     int late_cells;
     longint first_grant;
     longint closed_at;
+    int ret_total;
+    int dut_ret;
+    bit ret_repeat;
+    int lose_returns;
+    int ret_delays[$];
+    int ret_unapplied;
+    int ret_written;
+    int ret_dead;
+    bit ret_unknown;
+    longint excess;
+    longint stale;
+    int grant_delays[$];
 
     longint issued;
     longint consumed;
@@ -157,10 +173,9 @@ module tb_egr_credit;
   logic                           tbl_rsp_valid;
   bcf_tbl_rsp_t                   tbl_rsp;
   logic           [IRQ_COUNT-1:0] irq_event;
-  logic                           credit_msg_valid;
-  logic                           lane_credit_ready;
-  logic                           credit_msg_ready;
-  bcf_msg_t                       credit_msg;
+  logic           [MSG_LANES-1:0] credit_msg_valid;
+  logic           [MSG_LANES-1:0] credit_msg_ready;
+  bcf_msg_t       [MSG_LANES-1:0] credit_msg;
   logic                           consume_valid;
   bcf_consume_t                   consume;
   logic                           free_valid;
@@ -186,9 +201,9 @@ module tb_egr_credit;
       .tbl_rsp_valid   (tbl_rsp_valid),
       .tbl_rsp         (tbl_rsp),
       .irq_event       (irq_event),
-      .credit_msg_valid({1'b0, credit_msg_valid}),
-      .credit_msg_ready({lane_credit_ready, credit_msg_ready}),
-      .credit_msg      ({bcf_msg_t'('0), credit_msg}),
+      .credit_msg_valid(credit_msg_valid),
+      .credit_msg_ready(credit_msg_ready),
+      .credit_msg      (credit_msg),
       .consume_valid   (consume_valid),
       .consume         (consume),
       .free_valid      (free_valid),
@@ -226,6 +241,10 @@ module tb_egr_credit;
   int            data_max;
   int            grant_loss_pm;
   int            status_loss_pm;
+  int            return_loss_pm;
+  longint        expect_resyncs;
+  longint        msg_taken;
+  longint        two_taken;
   int            ready_pm;
   int            refresh;
   int            tx_gap           [PORTS];
@@ -329,9 +348,19 @@ module tb_egr_credit;
         r.port  = PORT_W'(fl.port);
         r.tc    = CLASS_W'(fl.tc);
         r.cells = RETURN_W'(cells > 511 ? 511 : cells);
+        fl.ret_total = (fl.ret_total + int'(r.cells)) % 1024;
+        fl.ret_repeat = 1'b1;
+        r.total = RETURN_TOTAL_W'(fl.ret_total);
         m       = '{fl.src, r, UP_RETURN, fl.id, int'(r.cells), node_gen[fl.src], cycle};
         returning[fl.port] += int'(r.cells);
-        send_up(m, 1'b0);
+        fl.ret_unapplied += int'(r.cells);
+        if (fl.lose_returns > 0 || delayed_loss(return_loss_pm)) begin
+          if (fl.lose_returns > 0) fl.lose_returns--;
+        end else if (fl.ret_delays.size() > 0) begin
+          up_ring[(cycle+fl.ret_delays.pop_front())%RING].push_back(m);
+        end else begin
+          send_up(m, 1'b0);
+        end
         cells -= int'(r.cells);
       end
     end
@@ -386,6 +415,19 @@ module tb_egr_credit;
       end
       send_up('{node, v, UP_VECTOR, even, 0, node_gen[node], cycle}, 1'b1);
     end
+    // The latest return of every VOQ that returned credit since the last vector is repeated
+    for (int f = node * PORTS * CLASSES; f < (node + 1) * PORTS * CLASSES; f++) begin
+      if (flows.exists(f) && flows[f].ret_repeat) begin
+        bcf_msg_return_t r;
+        r       = '0;
+        r.kind  = MSG_RETURN;
+        r.port  = PORT_W'(flows[f].port);
+        r.tc    = CLASS_W'(flows[f].tc);
+        r.total = RETURN_TOTAL_W'(flows[f].ret_total);
+        flows[f].ret_repeat = 1'b0;
+        send_up('{node, r, UP_RETURN, f, 0, node_gen[node], cycle}, 1'b0);
+      end
+    end
   endfunction
 
   // What the DUT holds for a flow, by the status rules, and when requests start for the bound
@@ -394,7 +436,8 @@ module tb_egr_credit;
   endfunction
 
   function automatic longint out_lower(flow_c fl);
-    return fl.ep_issued - fl.ep_consumed - fl.ep_returned - fl.ep_lost - fl.dlost;
+    return fl.ep_issued - fl.ep_consumed - fl.ep_returned - fl.ep_lost - fl.dlost - fl.ret_written
+        - fl.ret_dead;
   endfunction
 
   function automatic void note_request(flow_c fl);
@@ -463,10 +506,12 @@ module tb_egr_credit;
     return s.backlog < credit_cells ? s.backlog : credit_cells;
   endfunction
 
-  // A message taken by the DUT
-  function automatic void on_accept();
+  // A message taken by the DUT from the head of the queue or the one behind it
+  function automatic void on_accept(int at);
     up_t m;
-    m = up_fifo.pop_front();
+    m = up_fifo[at];
+    up_fifo.delete(at);
+    msg_taken++;
     // Lost-grant detection relies on reports being no later than this
     if (cycle - m.sent + ctl_max + 64 > longint'(csr.control_bound)) begin
       fail($sformatf(
@@ -478,13 +523,46 @@ module tb_egr_credit;
            ));
     end
     if (m.kind == UP_RETURN) begin
-      flows[m.flow].returned += m.cells;
-      applied_at.push_back(cycle);
-      applied_port.push_back(flows[m.flow].port);
-      applied_cells.push_back(m.cells);
-      flows[m.flow].ep_returned += m.cells;
-      uncover(flows[m.flow]);
-      note_request(flows[m.flow]);
+      flow_c           fl;
+      bcf_msg_return_t r;
+      int              d;
+      int              over;
+      fl = flows[m.flow];
+      r = m.msg;
+      // New credit when the total is ahead by 1 to 511, a repeat when equal, stale otherwise.
+      // Cells the backstop already wrote off come back as excess.
+      d = (int'(r.total) - fl.dut_ret + 1024) % 1024;
+      // After a backstop write-off the next return takes only its own cells and sets the count
+      if (fl.ret_unknown) begin
+        fl.ret_unknown = 1'b0;
+        fl.ret_dead += fl.ret_written;
+        fl.ret_written = 0;
+        d = int'(r.cells);
+        fl.dut_ret = int'(r.total);
+        fl.ret_unapplied -= d;
+        fl.returned += d;
+        fl.ep_returned += d;
+        applied_at.push_back(cycle);
+        applied_port.push_back(fl.port);
+        applied_cells.push_back(d);
+        uncover(fl);
+        note_request(fl);
+      end else if (d >= 512) begin
+        fl.stale++;
+      end else if (d > 0) begin
+        fl.dut_ret = int'(r.total);
+        over = d < fl.ret_written ? d : fl.ret_written;
+        fl.ret_written -= over;
+        fl.excess += over;
+        fl.ret_unapplied -= d;
+        fl.returned += d - over;
+        fl.ep_returned += d - over;
+        applied_at.push_back(cycle);
+        applied_port.push_back(fl.port);
+        applied_cells.push_back(d);
+        uncover(fl);
+        note_request(fl);
+      end
     end else if (m.kind == UP_STATUS) begin
       bcf_msg_status_t s;
       s = m.msg;
@@ -574,7 +652,11 @@ module tb_egr_credit;
     end
     fl.last_grant = cycle;
     if (fl.first_grant < 0) fl.first_grant = cycle;
-    if (fl.dut_status == 1 && n == (fl.dut_known && fl.dut_backlog > 0 ? fl.dut_backlog : 1)) begin
+    // A status taken in the last few cycles may reach the row of a flow that was already slow
+    // after this grant, and then it clears the cover
+    if (fl.dut_status == 1 && n == (fl.dut_known && fl.dut_backlog > 0 ? fl.dut_backlog : 1)
+        && !(fl.seen.size() > 1 && fl.seen[fl.seen.size()-1].t > cycle - 40
+             && fl.seen[fl.seen.size()-2].status == 1)) begin
       fl.covered = 1'b1;
     end
 
@@ -596,7 +678,8 @@ module tb_egr_credit;
       flight = '{f, n, node_gen[fl.src]};
       fl.grant_flight += n;
       live[fl.port] += n;
-      grant_ring[(cycle+$urandom_range(ctl_max, ctl_min))%RING].push_back(flight);
+      grant_ring[(cycle+(fl.grant_delays.size() > 0 ? fl.grant_delays.pop_front() :
+          $urandom_range(ctl_max, ctl_min)))%RING].push_back(flight);
     end
   endfunction
 
@@ -780,11 +863,13 @@ module tb_egr_credit;
     end
 
     // Inputs for the coming edge
-    credit_msg_valid = rst_n && up_fifo.size() > 0;
     credit_msg = '0;
-    if (up_fifo.size() > 0) begin
-      credit_msg.node = NODE_W'(up_fifo[0].node);
-      credit_msg.msg  = up_fifo[0].msg;
+    for (int l = 0; l < MSG_LANES; l++) begin
+      credit_msg_valid[l] = rst_n && up_fifo.size() > l;
+      if (up_fifo.size() > l) begin
+        credit_msg[l].node = NODE_W'(up_fifo[l].node);
+        credit_msg[l].msg  = up_fifo[l].msg;
+      end
     end
 
     consume_valid = 1'b0;
@@ -891,9 +976,17 @@ module tb_egr_credit;
   always @(posedge clk) begin
     if (rst_n) begin
       if (grant_msg_valid && grant_msg_ready) on_grant(grant_msg);
-      if (credit_msg_valid && credit_msg_ready) on_accept();
-      if (credit_msg_valid && !credit_msg_ready) msg_stalls++;
-      if (credit_msg_valid) msg_offered++;
+      // Lane 0 carries the older message, and the DUT takes lane 1 as the newer
+      if (credit_msg_valid[1] && credit_msg_ready[1] && credit_msg_valid[0] && credit_msg_ready[0])
+        two_taken++;
+      if (credit_msg_valid[0] && credit_msg_ready[0]) begin
+        on_accept(0);
+        if (credit_msg_valid[1] && credit_msg_ready[1]) on_accept(0);
+      end else if (credit_msg_valid[1] && credit_msg_ready[1]) begin
+        on_accept(1);
+      end
+      if (credit_msg_valid[0] && !credit_msg_ready[0]) msg_stalls++;
+      if (credit_msg_valid[0]) msg_offered++;
       if (up_fifo.size() > max_up) max_up = up_fifo.size();
       if (tbl_rsp_valid) begin
         table_answers.push_back(tbl_rsp);
@@ -904,7 +997,7 @@ module tb_egr_credit;
         fail("interrupt cause other than IRQ_CREDIT_LOST");
       end
     end else if (cycle > 1) begin
-      if (grant_msg_valid || credit_msg_ready || tbl_rsp_valid || irq_event != '0) begin
+      if (grant_msg_valid || credit_msg_ready != '0 || tbl_rsp_valid || irq_event != '0) begin
         fail("output active in reset");
       end
     end
@@ -974,6 +1067,7 @@ module tb_egr_credit;
     data_max = 200;
     grant_loss_pm = 0;
     status_loss_pm = 0;
+    return_loss_pm = 0;
     ready_pm = 1000;
     refresh = 4096;
     max_open_allowed = 60000;
@@ -1022,6 +1116,9 @@ module tb_egr_credit;
     cut_seen = 0;
     msg_stalls = 0;
     msg_offered = 0;
+    msg_taken = 0;
+    expect_resyncs = 0;
+    two_taken = 0;
     max_up = 0;
     size_counts.delete();
   endfunction
@@ -1052,7 +1149,7 @@ module tb_egr_credit;
       if (error || data != '0) fail("first table access after reset");
     end
     while (!init_done) begin
-      if (credit_msg_ready) fail("message taken before init");
+      if (credit_msg_ready != '0) fail("message taken before init");
       @(negedge clk);
     end
   endtask
@@ -1129,7 +1226,9 @@ module tb_egr_credit;
     longint        expect_lost    [PORTS];
     longint        expect_late    [PORTS];
     bit            port_restarted [PORTS];
-    longint        egr            [    6];
+    longint        egr            [EGR_COUNTERS];
+    longint        expect_excess;
+    longint        expect_stale;
 
     table_access(TABLE_PORT_CREDIT, 'hffff, 1'b1, error, data);
     if (error) fail("snapshot write refused");
@@ -1145,10 +1244,12 @@ module tb_egr_credit;
       expect_late[p] = 0;
       port_restarted[p] = 1'b0;
     end
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < EGR_COUNTERS; i++) begin
       table_read(TABLE_EGR_COUNTERS, EGR_GRANTS + i, data);
       egr[i] = longint'(data[31:0]);
     end
+    expect_excess = 0;
+    expect_stale = 0;
 
     foreach (active[i]) begin
       flow_c  fl;
@@ -1158,13 +1259,16 @@ module tb_egr_credit;
       expect_issued[fl.port] += fl.issued;
       expect_consumed[fl.port] += fl.consumed;
       expect_returned[fl.port] += fl.returned;
-      expect_lost[fl.port] += fl.lost + fl.dlost + fl.late_cells;
+      expect_lost[fl.port] += fl.lost + fl.dlost + fl.late_cells + fl.excess + fl.ret_written
+          + fl.ret_dead;
+      expect_excess += fl.excess;
+      expect_stale += fl.stale;
       expect_late[fl.port] += fl.late_cells;
       port_restarted[fl.port] |= fl.restarted;
       table_read(TABLE_FLOW_STATE, fl.id, data);
       outstanding = longint'(data[31:22]);
       written = fl.ep_issued - fl.ep_consumed - fl.ep_returned - outstanding;
-      if (written < 0 || written > fl.ep_lost + fl.dlost) begin
+      if (written < 0 || written > fl.ep_lost + fl.dlost + fl.excess + fl.ret_written + fl.ret_dead) begin
         fail($sformatf(
              "flow %0d wrote off %0d cells with %0d lost", fl.id, written, fl.ep_lost + fl.dlost));
       end
@@ -1217,7 +1321,8 @@ module tb_egr_credit;
       if (value[p][2] != expect_returned[p]) begin
         fail($sformatf("port %0d returned %0d of %0d", p, value[p][2], expect_returned[p]));
       end
-      if (losses_written && !port_restarted[p] && value[p][3] != expect_lost[p]) begin
+      if (losses_written && !port_restarted[p]
+          && value[p][3] != expect_lost[p]) begin
         fail($sformatf("port %0d wrote off %0d, lost %0d", p, value[p][3], expect_lost[p]));
       end
       if (value[p][3] > expect_lost[p] && !port_restarted[p]) begin
@@ -1234,11 +1339,16 @@ module tb_egr_credit;
       end
     end
     if (egr[0] != grants_seen) fail($sformatf("EGR grants %0d, seen %0d", egr[0], grants_seen));
-    if (egr[4] != 0) fail($sformatf("EGR excess returns %0d", egr[4]));
+    if (egr[4] != expect_excess) fail($sformatf("EGR excess returns %0d, expected %0d", egr[4],
+                                                expect_excess));
+    if (egr[7] != expect_stale) fail($sformatf("EGR stale returns %0d, expected %0d", egr[7],
+                                               expect_stale));
+    if (egr[6] != expect_resyncs) fail($sformatf("EGR resynchronizations %0d, expected %0d", egr[6],
+                                                 expect_resyncs));
     if (lost_cells > 0 && losses_written && egr[1] + egr[2] == 0) fail("lost grants not counted");
     if (egr[1] + egr[2] > 0 && lost_events_irq == 0) fail("no IRQ_CREDIT_LOST");
-    $display("  %-8s messages offered %0d cycles, stalled %0d, deepest queue %0d", test_name,
-             msg_offered, msg_stalls, max_up);
+    $display("  %-8s messages offered %0d cycles, stalled %0d, %0d taken, %0d cycles with two, deepest queue %0d",
+             test_name, msg_offered, msg_stalls, msg_taken, two_taken, max_up);
     $display(
         "  %-8s %7d cycles, %6d grants, %7d cells, lost %0d/%0d events, backstop %0d, extra %0d",
         test_name, cycle, grants_seen, grant_cells, lost_cells, egr[1], egr[2], egr[3]);
@@ -1262,7 +1372,7 @@ module tb_egr_credit;
     settle(200000, 2000);
     check_end(1'b1);
 
-    expect_error(TABLE_EGR_COUNTERS, 'h206, 1'b0);
+    expect_error(TABLE_EGR_COUNTERS, 'h200 + EGR_COUNTERS, 1'b0);
     expect_error(TABLE_EGR_COUNTERS, 'h200, 1'b1);
     expect_error(TABLE_PORT_CREDIT, 'h80, 1'b0);
     expect_error(TABLE_PORT_CREDIT, 'h10, 1'b1);
@@ -1810,6 +1920,278 @@ module tb_egr_credit;
     if (low.delivered != 1) fail("the starved packet was not delivered");
   endtask
 
+  // Per-port conservation from one snapshot: issued = consumed + returned + written off +
+  // outstanding
+  task automatic check_conservation();
+    logic        error;
+    logic [63:0] data;
+    bit          seen_port[PORTS];
+    longint      value    [5];
+    table_access(TABLE_PORT_CREDIT, 'hffff, 1'b1, error, data);
+    if (error) fail("snapshot write refused");
+    foreach (active[i]) seen_port[flows[active[i]].port] = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      if (!seen_port[p]) continue;
+      for (int k = 0; k < 5; k++) begin
+        table_read(TABLE_PORT_CREDIT, SNAPSHOT + p * 8 + k, data);
+        value[k] = longint'(data[31:0]);
+      end
+      if (value[0] != (value[1] + value[2] + value[3] + value[4]) % (64'd1 << 32)) begin
+        fail($sformatf("port %0d breaks conservation: issued %0d, consumed %0d, returned %0d, written off %0d, outstanding %0d",
+                       p, value[0], value[1], value[2], value[3], value[4]));
+      end
+    end
+  endtask
+
+  // Traffic until done with conservation checked every 500 cycles, then quiet
+  task automatic run_conserving(longint limit);
+    longint start;
+    start = cycle;
+    while (!traffic_done()) begin
+      wait_cycles(500);
+      check_conservation();
+      if (cycle - start > limit) fail("traffic did not finish");
+    end
+  endtask
+
+  task automatic read_port(int port, int k, output longint value);
+    logic        error;
+    logic [63:0] data;
+    table_access(TABLE_PORT_CREDIT, 'hffff, 1'b1, error, data);
+    table_read(TABLE_PORT_CREDIT, SNAPSHOT + port * 8 + k, data);
+    value = longint'(data[31:0]);
+  endtask
+
+  task automatic read_egr(int index, output longint value);
+    logic [63:0] data;
+    table_read(TABLE_EGR_COUNTERS, index, data);
+    value = longint'(data[31:0]);
+  endtask
+
+  // Two lanes: bursts of vector messages, first each one on both lanes in the same cycle (same
+  // flows, same banks), then all different, taken at two a cycle
+  task automatic test_lanes();
+    longint start;
+    longint taken_then;
+    real    rate[2];
+    default_settings();
+    csr.control_bound = 16'd40000;
+    refresh = 0;
+    begin_test("lanes");
+    for (int n = 0; n < SOURCES; n++) begin
+      flow_c fl;
+      fl = add_flow(n, n % PORTS, n % CLASSES, 0, 1);
+    end
+    for (int round = 0; round < 2; round++) begin
+      wait_cycles(100);
+      for (int n = 0; n < SOURCES; n++) begin
+        for (int index = 0; index < 64; index++) begin
+          bcf_msg_vector_t v;
+          int              even;
+          v = '0;
+          v.vector = 1'b1;
+          v.index = 6'(index);
+          even = n * PORTS * CLASSES + 2 * index;
+          if (flows.exists(even)) v.even.status = bcf_status_e'(flows[even].reported);
+          if (flows.exists(even + 1)) v.odd.status = bcf_status_e'(flows[even+1].reported);
+          for (int copy = 0; copy < (round == 0 ? 2 : 1); copy++) begin
+            up_fifo.push_back('{n, v, UP_VECTOR, even, 0, node_gen[n], cycle});
+          end
+        end
+      end
+      start = cycle;
+      taken_then = msg_taken;
+      while (up_fifo.size() > 0) begin
+        wait_cycles(1);
+        if (cycle - start > 40000) fail("vector burst not taken");
+      end
+      rate[round] = real'(msg_taken - taken_then) / real'(cycle - start);
+    end
+    $display("  lanes: %0.3f messages a cycle with each message on both lanes, %0.3f all different",
+             rate[0], rate[1]);
+    if (rate[0] < 1.9 || rate[1] < 1.9) fail("two lanes took under 1.9 messages a cycle");
+    settle(100000, 1000);
+    check_end(1'b1);
+  endtask
+
+  // One-cell grants to one-packet VOQs spread over every source, port and class, with one
+  // status message per packet and refresh vectors beside them
+  task automatic test_rate();
+    localparam int WARMUP = 15000;
+    localparam int SPAN = 30000;
+    longint grants_then;
+    longint taken_then;
+    real    rate;
+    real    messages;
+    default_settings();
+    refresh = 16384;
+    csr.refresh_period = 16'd16384;
+    begin_test("rate");
+    for (int i = 0; i < 1024; i++) begin
+      flow_c fl;
+      fl = add_flow(i % SOURCES, (i / SOURCES) % PORTS, (i + i / SOURCES) % CLASSES, 100000, 1);
+      fl.sizes = '{1};
+      fl.omit_off = 1'b1;
+    end
+    wait_cycles(WARMUP);
+    grants_then = grants_seen;
+    taken_then = msg_taken;
+    wait_cycles(SPAN);
+    rate = real'(grants_seen - grants_then) / real'(SPAN);
+    messages = real'(msg_taken - taken_then) / real'(SPAN);
+    $display("  rate: %0.3f one-cell grants a cycle to 1,024 one-packet VOQs, %0.3f messages taken a cycle",
+             rate, messages);
+    foreach (size_counts[n]) begin
+      if (n != 1) fail($sformatf("one-packet VOQs got %0d-cell grants", n));
+    end
+    if (rate < 0.98) fail("one-cell grants under 0.98 a cycle");
+    foreach (active[i]) flows[active[i]].to_make = 0;
+    settle(400000, 1000);
+    check_end(1'b1);
+  endtask
+
+  // A grant held past the control bound is written off as lost once the flow is quiet, and then
+  // arrives. Its cell comes back as excess, the next report runs ahead of the grant count and
+  // resynchronizes it, and the flow is granted again.
+  task automatic test_resync();
+    flow_c  fl;
+    longint resyncs;
+    longint lost;
+    longint issued_then;
+    default_settings();
+    refresh = 2048;
+    begin_test("resync");
+    dut.resync_allowed = 1'b1;
+    fl = add_flow(7, 12, 3, 1, 1);
+    fl.sizes = '{1};
+    fl.grant_delays = '{16000};
+    lost = 0;
+    while (lost == 0) begin
+      wait_cycles(500);
+      check_conservation();
+      read_egr(EGR_LOST, lost);
+      if (fl.grant_flight == 0) fail("the held grant arrived before it was written off");
+    end
+    // The held grant is now lost to the egress, and its cell will come back as excess
+    fl.ep_lost += 1;
+    fl.ret_written = 1;
+    while (fl.grant_flight > 0) begin
+      wait_cycles(500);
+      check_conservation();
+    end
+    wait_cycles(2 * refresh + 2 * ctl_max);
+    read_egr(EGR_RESYNC, resyncs);
+    $display("  resync: %0d lost-grant write-off, %0d resynchronization, %0d grants so far", lost,
+             resyncs, fl.grants);
+    if (resyncs != 1) fail("the report ahead of the grant count was not counted once");
+    expect_resyncs = 1;
+    issued_then = fl.issued;
+    fl.to_make = 5;
+    run_conserving(400000);
+    if (fl.issued == issued_then) fail("the flow was not granted after the resynchronization");
+    settle(400000, 1000);
+    check_end(1'b1);
+    dut.resync_allowed = 1'b0;
+  endtask
+
+  // A lost return, repaired by its repeat with the next vector before the backstop
+  task automatic test_return_repeat();
+    flow_c  fl;
+    longint outstanding;
+    longint backstops;
+    longint start;
+    default_settings();
+    refresh = 8192;
+    begin_test("return repeat");
+    start = cycle;
+    fl = add_flow(3, 7, 1, 1, 1);
+    fl.sizes = '{20};
+    fl.lose_returns = 1;
+    while (fl.delivered == 0 || fl.ret_unapplied == 0) begin
+      wait_cycles(16);
+      if (cycle - start > 100000) fail("no return");
+    end
+    wait_cycles(20);
+    read_port(7, 4, outstanding);
+    $display("  return repeat: %0d cells outstanding after the lost return of %0d", outstanding,
+             fl.ret_unapplied);
+    if (outstanding != fl.ret_unapplied) fail("the lost return's cells should stay outstanding");
+    run_conserving(100000);
+    while (fl.ret_unapplied > 0) begin
+      wait_cycles(500);
+      check_conservation();
+      if (cycle - start > 200000) fail("the lost return was never repaired");
+    end
+    settle(100000, 1000);
+    check_end(1'b1);
+    read_egr(EGR_BACKSTOP, backstops);
+    if (backstops != 0) fail("the lost return was left to the backstop");
+  endtask
+
+  // A lost return whose cells the backstop writes off, then its repeat, which only sets the
+  // returned count, and the next return, which is applied as usual
+  task automatic test_repeat_backstop();
+    flow_c  fl;
+    longint backstops;
+    longint excess;
+    longint returned;
+    longint start;
+    default_settings();
+    refresh = 0;
+    csr.writeoff_limit = 20'd6000;
+    begin_test("repeat backstop");
+    start = cycle;
+    fl = add_flow(9, 2, 6, 1, 1);
+    fl.sizes = '{20};
+    fl.lose_returns = 1;
+    backstops = 0;
+    while (backstops == 0) begin
+      wait_cycles(500);
+      check_conservation();
+      read_egr(EGR_BACKSTOP, backstops);
+      if (cycle - start > 100000) fail("no backstop write-off");
+    end
+    if (fl.ret_unapplied == 0) fail("no return was lost");
+    fl.ret_written = fl.ret_unapplied;
+    fl.ret_unapplied = 0;
+    fl.ret_unknown = 1'b1;
+    vectors_for(9);
+    wait_cycles(2 * ctl_max);
+    check_conservation();
+    read_egr(EGR_EXCESS, excess);
+    if (fl.ret_unknown) fail("the repeat did not arrive");
+    fl.to_make = 1;
+    run_conserving(100000);
+    wait_cycles(2 * ctl_max);
+    read_port(2, 2, returned);
+    $display("  repeat backstop: %0d cells written off by the backstop, %0d excess after the repeat, %0d returned after the next packet",
+             fl.ret_dead, excess, returned);
+    if (returned != fl.returned || returned == 0) fail("the return after the repeat was not applied");
+    settle(100000, 1000);
+    check_end(1'b1);
+  endtask
+
+  // A return overtaken by the next one of its VOQ is stale and ignored
+  task automatic test_stale_return();
+    flow_c  fl;
+    longint stale;
+    default_settings();
+    csr.control_bound = 16'd16000;
+    refresh = 0;
+    begin_test("stale return");
+    fl = add_flow(11, 14, 0, 2, 1);
+    fl.sizes = '{20};
+    fl.ret_delays = '{6000};
+    run_conserving(100000);
+    wait_cycles(8000);
+    check_conservation();
+    read_egr(EGR_STALE, stale);
+    $display("  stale return: %0d stale, %0d cells returned", stale, fl.returned);
+    if (fl.stale != 1) fail("the test did not overtake a return");
+    settle(100000, 1000);
+    check_end(1'b1);
+  endtask
+
   // Random traffic with losses, backpressure, a peer restart and a reset under traffic
   task automatic random_traffic(int flows_wanted, int packets);
     for (int i = 0; i < flows_wanted; i++) begin
@@ -1836,11 +2218,12 @@ module tb_egr_credit;
 
   task automatic restart_node(int node);
     // The message on the port goes first, so nothing of the old incarnation follows the restart
-    while (credit_msg_valid && up_fifo.size() > 0 && up_fifo[0].node == node) wait_cycles(1);
+    while (up_fifo.size() > 0 && (up_fifo[0].node == node
+           || up_fifo.size() > 1 && up_fifo[1].node == node)) wait_cycles(1);
     node_gen[node]++;
     node_restart[node] = cycle;
     restart_request = node;
-    for (int i = up_fifo.size() - 1; i >= 1; i--) begin
+    for (int i = up_fifo.size() - 1; i >= 0; i--) begin
       if (up_fifo[i].node == node) begin
         if (up_fifo[i].kind == UP_RETURN)
           returning[flows[up_fifo[i].flow].port] -= up_fifo[i].cells;
@@ -1871,6 +2254,12 @@ module tb_egr_credit;
         fl.ep_consumed = 0;
         fl.ep_returned = 0;
         fl.ep_lost = 0;
+        fl.ret_total = 0;
+        fl.dut_ret = 0;
+        fl.ret_repeat = 1'b0;
+        fl.ret_written = 0;
+        fl.ret_dead = 0;
+        fl.ret_unknown = 1'b0;
         fl.dut_status = 0;
         fl.dut_known = 1'b0;
         fl.seen.delete();
@@ -1905,6 +2294,7 @@ module tb_egr_credit;
     csr.reorder_timeout = 16'd1200;
     grant_loss_pm = 15;
     status_loss_pm = 15;
+    return_loss_pm = 30;
     ready_pm = 700;
     refresh = 4096;
     ctl_min = 100;
@@ -1979,6 +2369,12 @@ module tb_egr_credit;
     if (only == "" || only == "busy_loss") test_busy_loss();
     if (only == "full_rate_loss") test_full_rate_loss();
     if (only == "" || only == "strict_idle") test_strict_idle();
+    if (only == "" || only == "lanes") test_lanes();
+    if (only == "" || only == "rate") test_rate();
+    if (only == "" || only == "resync") test_resync();
+    if (only == "" || only == "return_repeat") test_return_repeat();
+    if (only == "" || only == "repeat_backstop") test_repeat_backstop();
+    if (only == "" || only == "stale_return") test_stale_return();
     if (only == "" || only == "random") test_random(0);
     $display("PASS tb_egr_credit, %0d cycles", cycle);
     $finish;

@@ -10,7 +10,7 @@ module bcf_egr_credit
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     parameter int unsigned QUEUE_DEPTH = 16,
     parameter int unsigned WAKE_DEPTH = 1024,
-    parameter int unsigned OUT_DEPTH = 8,
+    parameter int unsigned OUT_DEPTH = 16,
     parameter type msg_t = bcf_msg_t,
     parameter type consume_t = bcf_consume_t,
     parameter type cell_free_t = bcf_cell_free_t,
@@ -60,15 +60,6 @@ module bcf_egr_credit
     output logic                 init_done
 );
 
-  // Message lanes: only the first is taken yet
-  logic msg_in_valid;
-  logic msg_in_ready;
-  msg_t msg_in;
-
-  assign msg_in_valid = credit_msg_valid[0];
-  assign msg_in = credit_msg[0];
-  assign credit_msg_ready = {1'b0, msg_in_ready};
-
   localparam int unsigned ROWS = CFG.flows / BANKS;
   localparam int unsigned ADDR_W = $clog2(ROWS);
   localparam int unsigned SOURCES = CFG.flows / SOURCE_FLOWS;
@@ -85,7 +76,9 @@ module bcf_egr_credit
     COUNT_EXTRA     = 3,
     COUNT_EXCESS    = 4,
     COUNT_RESTARTED = 5,
-    COUNTERS        = 6
+    COUNT_RESYNC    = 6,
+    COUNT_STALE     = 7,
+    COUNTERS        = 8
   } counter_e;
 
   typedef enum logic [1:0] {
@@ -257,54 +250,61 @@ module bcf_egr_credit
   assign wake_due  = now[GRANT_SHIFT+:GRANT_STAMP_W] - wake_head.stamp >= timeout_units;
   assign wake_take = wake_valid && wake_due && !restart_busy && bank_room[wake_bank];
 
-  // Intake of messages
-  logic                               msg_take;
-  logic                               msg_vector;
-  bcf_msg_status_t                    as_status;
-  bcf_msg_return_t                    as_return;
-  bcf_msg_vector_t                    as_vector;
-  logic             [1:0]             entry_valid;
-  logic             [1:0][FLOW_W-1:0] entry_flow;
-  bcf_credit_item_t [1:0]             entry_item;
+  // Intake of messages, two lanes of up to two flow entries each
+  logic                                     msg_ready;
+  logic             [ENTRIES-1:0]             entry_valid;
+  logic             [ENTRIES-1:0][FLOW_W-1:0] entry_flow;
+  bcf_credit_item_t [ENTRIES-1:0]             entry_item;
 
-  assign msg_in_ready = init_done && !restart_busy && !restart_valid && &bank_room;
-  assign msg_take = msg_in_valid && msg_in_ready;
-  assign msg_vector = msg_in.msg[MSG_W-1];
-  assign as_status = bcf_msg_status_t'(msg_in.msg);
-  assign as_return = bcf_msg_return_t'(msg_in.msg);
-  assign as_vector = bcf_msg_vector_t'(msg_in.msg);
+  assign msg_ready = init_done && !restart_busy && !restart_valid && &bank_room;
+  assign credit_msg_ready = {MSG_LANES{msg_ready}};
 
   always_comb begin
     entry_valid = '0;
-    entry_item = '0;
-    entry_flow[0] = {msg_in.node, as_status.port, as_status.tc};
-    entry_flow[1] = {msg_in.node, as_vector.index, 1'b1};
-    if (msg_vector) begin
-      entry_flow[0] = {msg_in.node, as_vector.index, 1'b0};
-      entry_valid[0] = as_vector.even.status != bcf_status_e'(2'd3);
-      entry_valid[1] = as_vector.odd.status != bcf_status_e'(2'd3);
-      entry_item[0].vec_valid = 1'b1;
-      entry_item[0].vec_status = as_vector.even.status;
-      entry_item[0].report = 1'b1;
-      entry_item[0].received = as_vector.even.received;
-      entry_item[1].vec_valid = 1'b1;
-      entry_item[1].vec_status = as_vector.odd.status;
-      entry_item[1].report = 1'b1;
-      entry_item[1].received = as_vector.odd.received;
-    end else if (as_status.kind == MSG_STATUS) begin
-      entry_valid[0] = as_status.status != bcf_status_e'(2'd3);
-      entry_item[0].msg_valid = 1'b1;
-      entry_item[0].msg_status = as_status.status;
-      entry_item[0].msg_backlog = as_status.status == STATUS_OFF ? '0 : as_status.backlog;
-      entry_item[0].report = 1'b1;
-      entry_item[0].received = as_status.received;
-    end else if (as_return.kind == MSG_RETURN) begin
-      entry_valid[0] = as_return.cells != '0;
-      entry_item[0].returned = RETURNED_W'(as_return.cells);
-    end
-    for (int e = 0; e < 2; e++) begin
-      entry_valid[e] = entry_valid[e] && msg_take && in_table(entry_flow[e]);
-      entry_item[e].row = entry_flow[e][FLOW_W-1:BANK_W];
+    entry_item  = '0;
+    for (int l = 0; l < MSG_LANES; l++) begin
+      bcf_msg_status_t as_status;
+      bcf_msg_return_t as_return;
+      bcf_msg_vector_t as_vector;
+      int unsigned     even;
+      int unsigned     odd;
+      as_status = bcf_msg_status_t'(credit_msg[l].msg);
+      as_return = bcf_msg_return_t'(credit_msg[l].msg);
+      as_vector = bcf_msg_vector_t'(credit_msg[l].msg);
+      even = 2 * l;
+      odd = 2 * l + 1;
+      entry_flow[even] = {credit_msg[l].node, as_status.port, as_status.tc};
+      entry_flow[odd] = {credit_msg[l].node, as_vector.index, 1'b1};
+      if (as_vector.vector) begin
+        entry_flow[even] = {credit_msg[l].node, as_vector.index, 1'b0};
+        entry_valid[even] = as_vector.even.status != bcf_status_e'(2'd3);
+        entry_valid[odd] = as_vector.odd.status != bcf_status_e'(2'd3);
+        entry_item[even].vec_valid = 1'b1;
+        entry_item[even].vec_status = as_vector.even.status;
+        entry_item[even].report = 1'b1;
+        entry_item[even].received = as_vector.even.received;
+        entry_item[odd].vec_valid = 1'b1;
+        entry_item[odd].vec_status = as_vector.odd.status;
+        entry_item[odd].report = 1'b1;
+        entry_item[odd].received = as_vector.odd.received;
+      end else if (as_status.kind == MSG_STATUS) begin
+        entry_valid[even] = as_status.status != bcf_status_e'(2'd3);
+        entry_item[even].msg_valid = 1'b1;
+        entry_item[even].msg_status = as_status.status;
+        entry_item[even].msg_backlog = as_status.status == STATUS_OFF ? '0 : as_status.backlog;
+        entry_item[even].report = 1'b1;
+        entry_item[even].received = as_status.received;
+      end else if (as_return.kind == MSG_RETURN) begin
+        entry_valid[even] = 1'b1;
+        entry_item[even].ret_valid = 1'b1;
+        entry_item[even].ret_total = as_return.total;
+        entry_item[even].ret_cells = RETURN_TOTAL_W'(as_return.cells);
+      end
+      for (int e = 0; e < 2; e++) begin
+        entry_valid[2*l+e] = entry_valid[2*l+e] && credit_msg_valid[l] && msg_ready
+            && in_table(entry_flow[2*l+e]);
+        entry_item[2*l+e].row = entry_flow[2*l+e][FLOW_W-1:BANK_W];
+      end
     end
   end
 
@@ -345,8 +345,7 @@ module bcf_egr_credit
       control_valid_q <= '0;
     end else begin
       slot_valid_q[SLOT_CONTROL] <= 1'b0;
-      slot_valid_q[SLOT_MSG_EVEN] <= entry_valid[0];
-      slot_valid_q[SLOT_MSG_ODD] <= entry_valid[1];
+      slot_valid_q[SLOT_MSG+:ENTRIES] <= entry_valid;
       slot_valid_q[SLOT_CONSUME] <= consume_take;
       slot_valid_q[SLOT_PACKET] <= packet_take;
       control_valid_q <= '0;
@@ -361,10 +360,10 @@ module bcf_egr_credit
   always_ff @(posedge clk) begin
     slot_bank_q[SLOT_CONTROL] <= '0;
     slot_item_q[SLOT_CONTROL] <= '0;
-    slot_bank_q[SLOT_MSG_EVEN] <= bank_of(entry_flow[0]);
-    slot_item_q[SLOT_MSG_EVEN] <= entry_item[0];
-    slot_bank_q[SLOT_MSG_ODD] <= bank_of(entry_flow[1]);
-    slot_item_q[SLOT_MSG_ODD] <= entry_item[1];
+    for (int e = 0; e < ENTRIES; e++) begin
+      slot_bank_q[SLOT_MSG+e] <= bank_of(entry_flow[e]);
+      slot_item_q[SLOT_MSG+e] <= entry_item[e];
+    end
     slot_bank_q[SLOT_CONSUME] <= bank_of(consume_flow);
     slot_item_q[SLOT_CONSUME] <= consume_item;
     slot_bank_q[SLOT_PACKET] <= bank_of(packet_flow);
@@ -632,6 +631,8 @@ module bcf_egr_credit
         counter_add[COUNT_BACKSTOP] = counter_add[COUNT_BACKSTOP] + 32'(bank_result[b].backstop);
         counter_add[COUNT_EXTRA] = counter_add[COUNT_EXTRA] + 32'(bank_result[b].extra);
         counter_add[COUNT_RESTARTED] = counter_add[COUNT_RESTARTED] + 32'(bank_result[b].restarted);
+        counter_add[COUNT_RESYNC] = counter_add[COUNT_RESYNC] + 32'(bank_result[b].resync);
+        counter_add[COUNT_STALE] = counter_add[COUNT_STALE] + 32'(bank_result[b].stale);
         excess = excess + EXCESS_SUM_W'(bank_result[b].excess);
         credit_lost = credit_lost || bank_result[b].lost || bank_result[b].backstop
             || bank_result[b].late != '0 || bank_result[b].excess != '0;
@@ -747,11 +748,13 @@ module bcf_egr_credit
 
   // Assertions
 `ifndef SYNTHESIS
-  credit_msg_held :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    msg_in_valid && !msg_in_ready |=> msg_in_valid && $stable(
-      msg_in
-  ));
+  for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_held
+    credit_msg_held :
+    assume property (@(posedge clk) disable iff (!rst_n)
+      credit_msg_valid[l] && !credit_msg_ready[l] |=> credit_msg_valid[l] && $stable(
+        credit_msg[l]
+    ));
+  end
   grant_msg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     grant_msg_valid && !grant_msg_ready |=> grant_msg_valid && $stable(
@@ -772,7 +775,18 @@ module bcf_egr_credit
   no_event_lost :
   assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
   no_message_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !msg_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !msg_ready);
+  // Only a grant that was written off as lost and then arrived makes a report run ahead. The
+  // testbench sets resync_allowed in the case that provokes it.
+  bit resync_allowed = 1'b0;
+  logic [BANKS-1:0] resync_results;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      resync_results[b] = bank_result_valid[b] && bank_result[b].resync;
+    end
+  end
+  no_resync :
+  assert property (@(posedge clk) disable iff (!rst_n) !resync_allowed |-> resync_results == '0);
   no_pick_during_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart_state != RESTART_IDLE |-> !pick_fire);

@@ -11,7 +11,7 @@ module bcf_egr_credit_bank
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     parameter int unsigned BANK = 0,
     parameter int unsigned QUEUE_DEPTH = 16,
-    parameter int unsigned QUEUE_MARGIN = 7,
+    parameter int unsigned QUEUE_MARGIN = 2 * SLOTS,
     parameter int unsigned SCAN_GAP = 64,
     localparam int unsigned ROWS = CFG.flows / BANKS,
     localparam int unsigned ADDR_W = $clog2(ROWS)
@@ -54,7 +54,6 @@ module bcf_egr_credit_bank
     output logic ready
 );
 
-  localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned GAP_W = $clog2(SCAN_GAP);
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK);
   localparam logic [NEED_W-1:0] NEED_OPEN = NEED_W'(OPEN_NEED);
@@ -80,8 +79,10 @@ module bcf_egr_credit_bank
     logic [MERGE_W-1:0]    late;
     logic [RETURNED_W-1:0] returned;
     logic [RETURNED_W-1:0] excess;
+    logic [STALE_W:0]      stale;
     logic [WRITTEN_W-1:0]  written;
     logic                  lost;
+    logic                  resync;
     logic                  backstop;
     logic                  restarted;
     logic [CLAIM_W-1:0]    claim;
@@ -164,110 +165,25 @@ module bcf_egr_credit_bank
   assign init_active = init_row != (ADDR_W + 1)'(ROWS);
   assign ready       = !init_active;
 
-  // Same-cycle items of one row are combined first, in slot order
-  bcf_credit_item_t [SLOTS-1:0] slot_item;
-  logic             [SLOTS-1:0] slot_valid;
+  // Event queue
+  logic             waiting;
+  logic             pop;
+  bcf_credit_item_t head;
 
-  always_comb begin
-    logic merged;
-    slot_item  = item;
-    slot_valid = item_valid;
-    for (int s = 1; s < SLOTS; s++) begin
-      merged = 1'b0;
-      for (int i = 0; i < s; i++) begin
-        if (!merged && slot_valid[i] && slot_valid[s] && !slot_item[s].restart
-            && slot_item[i].row == slot_item[s].row) begin
-          slot_item[i]  = combine_items(slot_item[i], slot_item[s]);
-          slot_valid[s] = 1'b0;
-          merged        = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Event queue. tail marks the youngest entry of a row, the only one that takes merges.
-  bcf_credit_item_t                               entry       [QUEUE_DEPTH];
-  logic             [QUEUE_DEPTH-1:0]             tail;
-  logic             [   QCOUNT_W-1:0]             count;
-  logic                                           pop;
-  logic             [      SLOTS-1:0]             matched;
-  logic             [      SLOTS-1:0]             push;
-  logic             [      SLOTS-1:0]             dropped;
-  logic             [      SLOTS-1:0][QCOUNT_W:0] push_slot;
-  logic             [     QCOUNT_W:0]             count_after;
-  bcf_credit_item_t                               merged_entry[QUEUE_DEPTH];
-  logic             [QUEUE_DEPTH-1:0]             merged_tail;
-  bcf_credit_item_t                               entry_next  [QUEUE_DEPTH];
-  logic             [QUEUE_DEPTH-1:0]             tail_next;
-
-  always_comb begin
-    matched = '0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      merged_entry[i] = entry[i];
-      merged_tail[i]  = tail[i];
-      for (int s = 0; s < SLOTS; s++) begin
-        if (slot_valid[s] && i < 32'(count) && !(pop && i == 0) && entry[i].row == slot_item[s].row)
-        begin
-          if (slot_item[s].restart) begin
-            merged_tail[i] = 1'b0;
-          end else if (tail[i]) begin
-            merged_entry[i] = merge_items(merged_entry[i], slot_item[s]);
-            matched[s]      = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    count_after = (QCOUNT_W + 1)'(count) - (QCOUNT_W + 1)'(pop);
-    for (int s = 0; s < SLOTS; s++) begin
-      push[s]      = slot_valid[s] && !matched[s] && 32'(count_after) < QUEUE_DEPTH;
-      dropped[s]   = slot_valid[s] && !matched[s] && !push[s];
-      push_slot[s] = count_after;
-      if (push[s]) begin
-        count_after = count_after + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (pop) begin
-        entry_next[i] = i + 1 < QUEUE_DEPTH ? merged_entry[(i+1)%QUEUE_DEPTH] : merged_entry[i];
-        tail_next[i]  = i + 1 < QUEUE_DEPTH ? merged_tail[(i+1)%QUEUE_DEPTH] : 1'b0;
-      end else begin
-        entry_next[i] = merged_entry[i];
-        tail_next[i]  = merged_tail[i];
-      end
-      for (int s = 0; s < SLOTS; s++) begin
-        if (push[s] && 32'(push_slot[s]) == i) begin
-          entry_next[i] = slot_item[s];
-          tail_next[i]  = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      entry[i] <= entry_next[i];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count <= '0;
-      tail  <= '0;
-      room  <= 1'b0;
-    end else begin
-      count <= QCOUNT_W'(count_after);
-      tail  <= tail_next;
-      room  <= 32'(count_after) + QUEUE_MARGIN <= QUEUE_DEPTH;
-    end
-  end
-
-  assign overflow = |dropped;
+  bcf_egr_credit_queue #(
+      .DEPTH (QUEUE_DEPTH),
+      .MARGIN(QUEUE_MARGIN)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .item_valid(item_valid),
+      .item      (item),
+      .pop       (pop),
+      .head      (head),
+      .waiting   (waiting),
+      .room      (room),
+      .overflow  (overflow)
+  );
 
   // Scan position and pacing
   logic [ADDR_W-1:0] scan_row;
@@ -309,7 +225,7 @@ module bcf_egr_credit_bank
     logic [ROW_W-1:0] head_row;
     logic [ROW_W-1:0] peek_at;
     logic [ROW_W-1:0] scan_at;
-    head_row   = entry[0].row;
+    head_row   = head.row;
     peek_at    = ROW_W'(peek_row);
     scan_at    = ROW_W'(scan_row);
     issue      = 1'b0;
@@ -334,13 +250,13 @@ module bcf_egr_credit_bank
       scan_take     = 1'b1;
       issue_op.kind = OP_SCAN;
       issue_op.row  = scan_at;
-    end else if (count != '0 && !hazard(ahead_valid, ahead_row, head_row)) begin
+    end else if (waiting && !hazard(ahead_valid, ahead_row, head_row)) begin
       issue         = 1'b1;
       pop           = 1'b1;
       issue_op.kind = OP_ITEM;
       issue_op.row  = head_row;
-      issue_op.item = entry[0];
-    end else if (count == '0 && !hazard(ahead_valid, ahead_row, scan_at)) begin
+      issue_op.item = head;
+    end else if (!waiting && !hazard(ahead_valid, ahead_row, scan_at)) begin
       issue         = 1'b1;
       scan_take     = 1'b1;
       issue_op.kind = OP_SCAN;
@@ -423,6 +339,8 @@ module bcf_egr_credit_bank
     logic          [   EPOCH_W-1:0] epoch_gap;
     logic          [   MERGE_W-1:0] used;
     logic          [RETURNED_W-1:0] taken;
+    logic [RETURN_TOTAL_W-1:0] gap;
+    logic [RETURN_TOTAL_W-1:0] given;
     logic          [    NEED_W-1:0] need_used;
     logic                           is_item;
 
@@ -473,13 +391,28 @@ module bcf_egr_credit_bank
       end
     end
 
-    if (is_item && s1_op.item.returned != '0) begin
-      taken = RETURNED_W'(state.outstanding) < s1_op.item.returned ?
-          RETURNED_W'(state.outstanding) : s1_op.item.returned;
+    // A returned total ahead of ours by less than half the range is new credit, and any other
+    // is a repeat or an older return overtaken by a newer one. After a backstop write-off our
+    // count is unknown, so the next return takes only its own cells and sets the count.
+    gap = s1_op.item.ret_total - state.returned;
+    given = state.returned_unknown ? s1_op.item.ret_cells : gap;
+    if (is_item && s1_op.item.ret_valid && (state.returned_unknown
+        || gap != '0 && gap < RETURN_TOTAL_W'(TOTAL_HALF))) begin
+      taken = RETURNED_W'(state.outstanding) < RETURNED_W'(given) ?
+          RETURNED_W'(state.outstanding) : RETURNED_W'(given);
       s1_next.returned = taken;
-      s1_next.excess = s1_op.item.returned - taken;
+      s1_next.excess = RETURNED_W'(given) - taken;
       state.outstanding = state.outstanding - OUT_W'(taken);
-      state.active_stamp = active_time;
+      state.returned = s1_op.item.ret_total;
+      state.returned_unknown = 1'b0;
+      if (given != '0) begin
+        state.active_stamp = active_time;
+      end
+      gap = '0;
+    end
+    if (is_item && s1_op.item.ret_valid) begin
+      s1_next.stale = (STALE_W + 1)'(s1_op.item.ret_stale)
+          + (STALE_W + 1)'(gap >= RETURN_TOTAL_W'(TOTAL_HALF));
     end
 
     s1_next.state = state;
@@ -508,6 +441,9 @@ module bcf_egr_credit_bank
   always_comb begin
     bcf_flow_row_t                      state;
     logic          [      GCOUNT_W-1:0] behind;
+    logic          [      GCOUNT_W-1:0] ahead;
+    logic          [        GCOUNT_W:0] ahead_sum;
+    logic                               resync;
     logic                               was_open;
     logic          [ACTIVE_STAMP_W-1:0] idle;
     logic          [ GRANT_STAMP_W-1:0] age;
@@ -529,9 +465,23 @@ module bcf_egr_credit_bank
       state.covered = 1'b0;
     end
 
+    // A report ahead of the grant count follows a grant written off as lost that arrived after
+    // all. Its count is taken over, so the flow is granted as usual. The sum with the outstanding
+    // cells keeps a count merely behind by more than half the range from passing for one ahead.
+    ahead = s2.op.item.received - state.issued;
+    ahead_sum = {1'b0, ahead} + {1'b0, state.outstanding};
+    resync = s2.op.kind == OP_ITEM && s2.op.item.report && ahead != '0
+        && ahead < GCOUNT_W'(LOST_MAX + 1) && !ahead_sum[GCOUNT_W];
+    if (resync) begin
+      state.issued     = s2.op.item.received;
+      state.copy_old   = s2.op.item.received;
+      state.copy_new   = s2.op.item.received;
+      s2_next.resync   = 1'b1;
+    end
+
     // A report behind the old copy of the grant count shows cells that were lost
     behind = state.copy_old - s2.op.item.received;
-    if (s2.op.kind == OP_ITEM && s2.op.item.report && behind != '0
+    if (s2.op.kind == OP_ITEM && s2.op.item.report && !resync && behind != '0
         && behind <= GCOUNT_W'(LOST_MAX) && OUT_W'(behind) <= state.outstanding
         && state.busy_old < BUSY_W'(BUSY_LIMIT)) begin
       state.outstanding = state.outstanding - OUT_W'(behind);
@@ -563,6 +513,7 @@ module bcf_egr_credit_bank
       s2_next.written   = s2_next.written + WRITTEN_W'(state.outstanding);
       s2_next.backstop  = 1'b1;
       state.outstanding = '0;
+      state.returned_unknown = 1'b1;
     end
 
     age = grant_time - state.grant_stamp;
@@ -684,8 +635,10 @@ module bcf_egr_credit_bank
     s3_next.result.late       = s3.late;
     s3_next.result.returned   = s3.returned;
     s3_next.result.excess     = s3.excess;
+    s3_next.result.stale      = s3.stale;
     s3_next.result.written    = s3.written;
     s3_next.result.lost       = s3.lost;
+    s3_next.result.resync     = s3.resync;
     s3_next.result.backstop   = s3.backstop;
     s3_next.result.restarted  = s3.restarted;
     s3_next.result.claim      = claim;
@@ -736,24 +689,20 @@ module bcf_egr_credit_bank
 
   // Assertions
 `ifndef SYNTHESIS
-  // Only the consume slot counts consumed cells, and at most one message slot counts returns
+  // Only the consume slot counts consumed cells, and only message slots carry returns
   logic [SLOTS-1:0] counting_consumed;
   logic [SLOTS-1:0] counting_returned;
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       counting_consumed[s] = item_valid[s] && item[s].consumed != '0;
-      counting_returned[s] = item_valid[s] && item[s].returned != '0;
+      counting_returned[s] = item_valid[s] && item[s].ret_valid;
     end
   end
 
-  no_item_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) !overflow);
   one_count_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (counting_consumed & ~(SLOTS'(1) << SLOT_CONSUME)) == '0 && $onehot0(
-      counting_returned
-  ) && (counting_returned & ((SLOTS'(1) << SLOT_MSG_EVEN) | (SLOTS'(1) << SLOT_MSG_ODD))) ==
-      counting_returned);
+    (counting_consumed & ~(SLOTS'(1) << SLOT_CONSUME)) == '0
+      && (counting_returned & ~(((SLOTS'(1) << ENTRIES) - 1'b1) << SLOT_MSG)) == '0);
   pick_without_hazard :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> ready && !hazard(
       ahead_valid, ahead_row, pick.flow[FLOW_W-1:BANK_W]
@@ -766,7 +715,7 @@ module bcf_egr_credit_bank
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick.drawn <= pick.cells);
   merge_not_saturated :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && s1_op.kind == OP_ITEM |-> s1_op.item.consumed != '1 && s1_op.item.returned != '1);
+    s1_valid && s1_op.kind == OP_ITEM |-> s1_op.item.consumed != '1 && s1_op.item.ret_stale != '1);
   need_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     s4_valid |-> 32'(s4.state.need) <= OPEN_NEED);

@@ -9,13 +9,14 @@ package bcf_egr_credit_pkg;
   localparam int unsigned ROW_W = FLOW_W - BANK_W;
   localparam int unsigned SOURCE_FLOWS = PORTS * CLASSES;
 
-  // Item slots per bank and cycle: control (restart or wake), two message entries, consume, packet
-  localparam int unsigned SLOTS = 5;
+  // Item slots per bank and cycle: control (restart or wake), two entries of each message lane,
+  // consume, packet
+  localparam int unsigned ENTRIES = 2 * MSG_LANES;
+  localparam int unsigned SLOTS = ENTRIES + 3;
   localparam int unsigned SLOT_CONTROL = 0;
-  localparam int unsigned SLOT_MSG_EVEN = 1;
-  localparam int unsigned SLOT_MSG_ODD = 2;
-  localparam int unsigned SLOT_CONSUME = 3;
-  localparam int unsigned SLOT_PACKET = 4;
+  localparam int unsigned SLOT_MSG = 1;
+  localparam int unsigned SLOT_CONSUME = SLOT_MSG + ENTRIES;
+  localparam int unsigned SLOT_PACKET = SLOT_CONSUME + 1;
 
   // Store reservation
   localparam int unsigned RESERVE_CELLS = PKT_MAX_CELLS;
@@ -27,6 +28,8 @@ package bcf_egr_credit_pkg;
   localparam int unsigned GRANT_W = 5;
   localparam int unsigned MERGE_W = 8;
   localparam int unsigned RETURNED_W = 12;
+  localparam int unsigned STALE_W = 2;
+  localparam int unsigned TOTAL_HALF = 1 << (RETURN_TOTAL_W - 1);
   localparam int unsigned WRITTEN_W = OUT_W + 1;
   localparam int unsigned CLAIM_W = 10;
   localparam int unsigned LOST_MAX = 511;
@@ -59,8 +62,11 @@ package bcf_egr_credit_pkg;
   typedef struct packed {
     logic [ROW_W-1:0]      row;
     logic                  restart;
-    logic [MERGE_W-1:0]    consumed;
-    logic [RETURNED_W-1:0] returned;
+    logic [MERGE_W-1:0]        consumed;
+    logic                      ret_valid;
+    logic [RETURN_TOTAL_W-1:0] ret_total;
+    logic [RETURN_TOTAL_W-1:0] ret_cells;
+    logic [STALE_W-1:0]        ret_stale;
     logic                  msg_valid;
     bcf_status_e           msg_status;
     logic [BACKLOG_W-1:0]  msg_backlog;
@@ -81,6 +87,8 @@ package bcf_egr_credit_pkg;
     logic [OUT_W-1:0]          outstanding;
     logic [GCOUNT_W-1:0]       issued;
     logic [GCOUNT_W-1:0]       reported;
+    logic [RETURN_TOTAL_W-1:0] returned;
+    logic                      returned_unknown;
     logic [GCOUNT_W-1:0]       copy_old;
     logic [GCOUNT_W-1:0]       copy_new;
     logic [EPOCH_W-1:0]        epoch;
@@ -137,8 +145,10 @@ package bcf_egr_credit_pkg;
     logic [MERGE_W-1:0]      late;
     logic [RETURNED_W-1:0]   returned;
     logic [RETURNED_W-1:0]   excess;
+    logic [STALE_W:0]        stale;
     logic [WRITTEN_W-1:0]    written;
     logic                    lost;
+    logic                    resync;
     logic                    backstop;
     logic                    restarted;
     logic [CLAIM_W-1:0]      claim;
@@ -164,12 +174,40 @@ package bcf_egr_credit_pkg;
     return sum[MERGE_W] ? '1 : sum[MERGE_W-1:0];
   endfunction
 
-  function automatic logic [RETURNED_W-1:0] add_returned(logic [RETURNED_W-1:0] a,
-                                                         logic [RETURNED_W-1:0] b);
-    logic [RETURNED_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[RETURNED_W] ? '1 : sum[RETURNED_W-1:0];
+  function automatic logic [STALE_W-1:0] add_stale(logic [STALE_W-1:0] a, logic [STALE_W-1:0] b,
+                                                   logic one);
+    logic [STALE_W+1:0] sum;
+    sum = (STALE_W + 2)'(a) + (STALE_W + 2)'(b) + (STALE_W + 2)'(one);
+    return sum > (STALE_W + 2)'({STALE_W{1'b1}}) ? '1 : STALE_W'(sum);
   endfunction
+
+  // Of two returned totals the one ahead by less than half the range is the newer. The other is
+  // a repeat when equal and counts as stale when it came later.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bcf_credit_item_t merge_return(bcf_credit_item_t sum, bcf_credit_item_t older,
+                                                    bcf_credit_item_t newer);
+    logic [RETURN_TOTAL_W-1:0] ahead;
+    logic [  RETURN_TOTAL_W:0] cells;
+    logic                      behind;
+    bcf_credit_item_t          merged;
+    merged = sum;
+    ahead  = newer.ret_total - older.ret_total;
+    behind = ahead >= RETURN_TOTAL_W'(TOTAL_HALF);
+    cells  = (RETURN_TOTAL_W + 1)'(older.ret_cells) + (RETURN_TOTAL_W + 1)'(newer.ret_cells);
+    if (newer.ret_valid && !older.ret_valid) begin
+      merged.ret_valid = 1'b1;
+      merged.ret_total = newer.ret_total;
+      merged.ret_cells = newer.ret_cells;
+      merged.ret_stale = newer.ret_stale;
+    end else if (newer.ret_valid) begin
+      merged.ret_stale = add_stale(older.ret_stale, newer.ret_stale, behind);
+      merged.ret_total = behind ? older.ret_total : newer.ret_total;
+      merged.ret_cells = behind ? older.ret_cells : cells[RETURN_TOTAL_W] ? '1 :
+          cells[RETURN_TOTAL_W-1:0];
+    end
+    return merged;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Newer reports win, except that a vector entry after a status message keeps the message's
   // backlog when it agrees with its status. Callers merge items of one row only.
@@ -179,7 +217,7 @@ package bcf_egr_credit_pkg;
     bcf_credit_item_t sum;
     sum          = older;
     sum.consumed = add_merge(older.consumed, newer.consumed);
-    sum.returned = add_returned(older.returned, newer.returned);
+    sum          = merge_return(sum, older, newer);
     if (newer.msg_valid) begin
       sum.msg_valid   = 1'b1;
       sum.msg_status  = newer.msg_status;
@@ -204,14 +242,13 @@ package bcf_egr_credit_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Items of one cycle come from different sources, and only the consume slot counts cells
-  // consumed and only a message slot counts cells returned, so their counts are ORed.
+  // consumed, so the counts are ORed.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bcf_credit_item_t combine_items(bcf_credit_item_t older,
                                                      bcf_credit_item_t newer);
     bcf_credit_item_t sum;
     sum          = merge_items(older, newer);
     sum.consumed = older.consumed | newer.consumed;
-    sum.returned = older.returned | newer.returned;
     return sum;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

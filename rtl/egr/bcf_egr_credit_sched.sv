@@ -666,6 +666,33 @@ module bcf_egr_credit_sched
   ) >= wide(
       CLAIMS_W'(credit_cells)
   ));
+
+  // Round robin within a group, kept apart from the pointers: picks of a flow's group that passed
+  // it over while it was a candidate
+  logic [GROUPS-1:0][SOURCES-1:0][SOURCE_W:0] check_passed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        check_passed[g] <= '0;
+      end
+    end else if (pick_fire) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        if (!candidates[s] || SOURCE_W'(s) == d_source) begin
+          check_passed[c_group][s] <= '0;
+        end else begin
+          check_passed[c_group][s] <= check_passed[c_group][s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_check_turn
+    candidate_picked_in_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick_fire && candidates[s] && SOURCE_W'(s) != d_source |->
+        32'(check_passed[c_group][s]) < SOURCES - 1);
+  end
 `endif
 
 endmodule
