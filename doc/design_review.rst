@@ -1007,3 +1007,13 @@ these cases.
        with an example.
      - ``make test-egr_credit`` (resync: a grant held past the control bound, written off, then arriving,
        with conservation checked every 500 cycles); the guard itself is not reached by a test
+   * - EG-5
+     - A class whose requesting flows all have their rows busy in the bank pipelines keeps its port's
+       DRR turn without being charged, because no pick fires. A flow that takes a data cell every cycle
+       keeps its row busy, so the other classes of the port wait until it goes quiet. Found by the
+       credit-latency proof of bcf_egr_credit_sched with busy rows.
+     - Moderate
+     - A try that finds every eligible flow of the class busy ends the class's turn, and the class
+       keeps its deficit for its next turn.
+     - The proof with busy rows (not run on this design yet); ``make test-egr_credit`` (classes and
+       isolation shares)

@@ -16,4 +16,5 @@ rtl/egr/bcf_egr_credit_ledger.sv
 rtl/egr/bcf_egr_credit_queue.sv
 rtl/egr/bcf_egr_credit_bank.sv
 rtl/egr/bcf_egr_credit_sched.sv
+rtl/egr/bcf_egr_credit_table.sv
 rtl/egr/bcf_egr_credit.sv

@@ -1,7 +1,8 @@
 # bcf_egr_credit unit test
 EGR_CREDIT_BUILD := build/egr_credit
 EGR_CREDIT_RTL := rtl/egr/bcf_egr_credit_pkg.sv rtl/egr/bcf_egr_credit_queue.sv rtl/egr/bcf_egr_credit_bank.sv \
-  rtl/egr/bcf_egr_credit_sched.sv rtl/egr/bcf_egr_credit_ledger.sv rtl/egr/bcf_egr_credit.sv
+  rtl/egr/bcf_egr_credit_sched.sv rtl/egr/bcf_egr_credit_ledger.sv rtl/egr/bcf_egr_credit_table.sv \
+  rtl/egr/bcf_egr_credit.sv
 
 .PHONY: test-egr_credit
 TESTS += test-egr_credit

@@ -67,19 +67,6 @@ module bcf_egr_credit
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = 4;
-  localparam int unsigned EXCESS_SUM_W = RETURNED_W + 3;
-
-  typedef enum int unsigned {
-    COUNT_GRANTS    = 0,
-    COUNT_LOST      = 1,
-    COUNT_BACKSTOP  = 2,
-    COUNT_EXTRA     = 3,
-    COUNT_EXCESS    = 4,
-    COUNT_RESTARTED = 5,
-    COUNT_RESYNC    = 6,
-    COUNT_STALE     = 7,
-    COUNTERS        = 8
-  } counter_e;
 
   typedef enum logic [1:0] {
     RESTART_IDLE  = 2'd0,
@@ -613,138 +600,35 @@ module bcf_egr_credit
     end
   end
 
-  // Counters
-  logic [COUNTERS-1:0][31:0] counter;
-  logic [COUNTERS-1:0][31:0] counter_add;
-  logic                      credit_lost;
-
-  always_comb begin
-    logic [EXCESS_SUM_W-1:0] excess;
-    counter_add = '0;
-    excess      = '0;
-    credit_lost = 1'b0;
-    for (int b = 0; b < BANKS; b++) begin
-      if (bank_result_valid[b]) begin
-        counter_add[COUNT_GRANTS] = counter_add[COUNT_GRANTS]
-            + 32'(bank_result[b].grant && bank_result[b].issued != '0);
-        counter_add[COUNT_LOST] = counter_add[COUNT_LOST] + 32'(bank_result[b].lost);
-        counter_add[COUNT_BACKSTOP] = counter_add[COUNT_BACKSTOP] + 32'(bank_result[b].backstop);
-        counter_add[COUNT_EXTRA] = counter_add[COUNT_EXTRA] + 32'(bank_result[b].extra);
-        counter_add[COUNT_RESTARTED] = counter_add[COUNT_RESTARTED] + 32'(bank_result[b].restarted);
-        counter_add[COUNT_RESYNC] = counter_add[COUNT_RESYNC] + 32'(bank_result[b].resync);
-        counter_add[COUNT_STALE] = counter_add[COUNT_STALE] + 32'(bank_result[b].stale);
-        excess = excess + EXCESS_SUM_W'(bank_result[b].excess);
-        credit_lost = credit_lost || bank_result[b].lost || bank_result[b].backstop
-            || bank_result[b].late != '0 || bank_result[b].excess != '0;
-      end
-    end
-    counter_add[COUNT_EXCESS] = 32'(excess);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counter <= '0;
-    end else begin
-      for (int c = 0; c < COUNTERS; c++) begin
-        counter[c] <= counter[c] + counter_add[c];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_event <= '0;
-    end else begin
-      irq_event                  <= '0;
-      irq_event[IRQ_CREDIT_LOST] <= credit_lost;
-    end
-  end
-
-  // Table port: EGR from 0x0200, PORT_CREDIT and FLOW_STATE
-  logic                       egr_hit;
-  logic                       port_hit;
-  logic                       flow_hit;
-  logic          [FLOW_W-1:0] table_flow;
-  bcf_flow_row_t              as_row;
-  logic          [      63:0] peek_word;
-
-  assign egr_hit = tbl_req_valid && tbl_req.table_id == TABLE_EGR_COUNTERS
-      && tbl_req.index[15:8] == 8'h02;
-  assign port_hit = tbl_req_valid && tbl_req.table_id == TABLE_PORT_CREDIT;
-  assign flow_hit = tbl_req_valid && tbl_req.table_id == TABLE_FLOW_STATE;
-  assign table_flow = FLOW_W'(tbl_req.index);
-  assign snapshot = port_hit && tbl_req.write && tbl_req.index == 16'hffff;
-  assign read_snapshot = tbl_req.index[15];
-  assign read_port = tbl_req.index[3+:PORT_W];
-  assign read_index = tbl_req.index[2:0];
-
-  always_comb begin
-    as_row = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      if (peek_bank == BANK_W'(b)) begin
-        as_row = bank_peek_data[b];
-      end
-    end
-    peek_word        = '0;
-    peek_word[1:0]   = as_row.status;
-    peek_word[2]     = as_row.known;
-    peek_word[11:3]  = as_row.backlog;
-    peek_word[21:12] = as_row.issued;
-    peek_word[31:22] = as_row.outstanding;
-    peek_word[32]    = as_row.open;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_rsp_valid <= 1'b0;
-      tbl_rsp       <= '0;
-      peek_pending  <= 1'b0;
-      peek_issued   <= 1'b0;
-      peek_bank     <= '0;
-      peek_row      <= '0;
-    end else begin
-      tbl_rsp_valid <= 1'b0;
-      if (egr_hit) begin
-        tbl_rsp_valid <= 1'b1;
-        tbl_rsp.error <= tbl_req.write || 32'(tbl_req.index[7:0]) >= COUNTERS;
-        tbl_rsp.rdata <= !tbl_req.write && 32'(tbl_req.index[7:0]) < COUNTERS ?
-            64'(counter[tbl_req.index[2:0]]) : '0;
-      end
-      if (port_hit) begin
-        tbl_rsp_valid <= 1'b1;
-        if (tbl_req.write) begin
-          tbl_rsp.error <= tbl_req.index != 16'hffff;
-          tbl_rsp.rdata <= '0;
-        end else begin
-          tbl_rsp.error <= tbl_req.index[14:7] != '0;
-          tbl_rsp.rdata <= tbl_req.index[14:7] == '0 ? 64'(read_value) : '0;
-        end
-      end
-      if (flow_hit) begin
-        if (!tbl_req.write && in_table(
-                table_flow
-            ) && tbl_req.index[15:FLOW_W] == '0 && init_done) begin
-          peek_pending <= 1'b1;
-          peek_issued  <= 1'b0;
-          peek_bank    <= bank_of(table_flow);
-          peek_row     <= table_flow[BANK_W+:ADDR_W];
-        end else begin
-          tbl_rsp_valid <= 1'b1;
-          tbl_rsp.error <= tbl_req.write || !in_table(table_flow) || tbl_req.index[15:FLOW_W] != '0;
-          tbl_rsp.rdata <= '0;
-        end
-      end
-      if (peek_pending && |bank_peek_taken) begin
-        peek_issued <= 1'b1;
-      end
-      if (peek_pending && peek_issued && |bank_peek_done) begin
-        peek_pending  <= 1'b0;
-        tbl_rsp_valid <= 1'b1;
-        tbl_rsp.error <= 1'b0;
-        tbl_rsp.rdata <= peek_word;
-      end
-    end
-  end
+  // Counters, interrupt and table port
+  bcf_egr_credit_table #(
+      .CFG      (CFG),
+      .tbl_req_t(tbl_req_t),
+      .tbl_rsp_t(tbl_rsp_t)
+  ) u_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req          (tbl_req),
+      .tbl_rsp_valid    (tbl_rsp_valid),
+      .tbl_rsp          (tbl_rsp),
+      .irq_event        (irq_event),
+      .result_valid     (bank_result_valid),
+      .result           (bank_result),
+      .snapshot         (snapshot),
+      .read_snapshot    (read_snapshot),
+      .read_port        (read_port),
+      .read_index       (read_index),
+      .read_value       (read_value),
+      .peek_pending     (peek_pending),
+      .peek_issued      (peek_issued),
+      .peek_bank        (peek_bank),
+      .peek_row         (peek_row),
+      .bank_peek_taken  (bank_peek_taken),
+      .bank_peek_done   (bank_peek_done),
+      .bank_peek_data   (bank_peek_data)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
@@ -790,12 +674,6 @@ module bcf_egr_credit
   no_pick_during_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart_state != RESTART_IDLE |-> !pick_fire);
-  peek_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) flow_hit |-> ##[1:16] tbl_rsp_valid);
-  table_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) egr_hit || port_hit |=> tbl_rsp_valid);
-  one_request_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid |-> !peek_pending);
 `endif
 
 endmodule

@@ -192,6 +192,8 @@ module bcf_egr_credit_sched
   logic [CLASS_W-1:0]                             c_class_next;
   logic                                           c_strict;
   logic                                           c_continue;
+  logic [  PORTS-1:0]                             yield;
+  logic                                           turn_busy;
   logic [CLASSES-1:0]                             c_eligible;
 
   logic [  PORTS-1:0][CLASS_W-1:0]                drr_class;
@@ -249,7 +251,8 @@ module bcf_egr_credit_sched
     current = drr_class[c_port_next];
     c_class_next = current;
     c_strict = |strict;
-    c_continue = shared[current] && !deficit[c_port_next][current][DEFICIT_W-1] && deficit[c_port_next][current] != '0;
+    c_continue = shared[current] && !deficit[c_port_next][current][DEFICIT_W-1]
+        && deficit[c_port_next][current] != '0 && !yield[c_port_next];
     c_idle = !c_eligible[current] && !c_flying[current];
     found = 1'b0;
     if (|strict) begin
@@ -312,10 +315,18 @@ module bcf_egr_credit_sched
     if (!rst_n) begin
       drr_class <= '0;
       deficit   <= '0;
+      yield     <= '0;
     end else begin
       deficit <= deficit_next;
       if (c_take && !c_strict && !c_continue) begin
         drr_class[c_port_next] <= c_class_next;
+        yield[c_port_next]     <= 1'b0;
+      end
+      // A try whose flows are all busy in their banks ends the class's turn and keeps its deficit.
+      // Otherwise a flow that takes a cell every cycle keeps its row busy and its class holds the
+      // port's turn without being charged.
+      if (turn_busy) begin
+        yield[c_port] <= 1'b1;
       end
     end
   end
@@ -494,6 +505,8 @@ module bcf_egr_credit_sched
       end
     end
   end
+
+  assign turn_busy = enable && c_valid && c_shared && !d_found && |eligible;
 
   always_comb begin
     d_flow  = {NODE_W'(d_source), c_group};
