@@ -192,6 +192,8 @@ module bcf_egr_credit_sched
   logic [CLASS_W-1:0]                             c_class_next;
   logic                                           c_strict;
   logic                                           c_continue;
+  logic [  PORTS-1:0]                             yield;
+  logic                                           turn_busy;
   logic [CLASSES-1:0]                             c_eligible;
 
   logic [  PORTS-1:0][CLASS_W-1:0]                drr_class;
@@ -249,7 +251,8 @@ module bcf_egr_credit_sched
     current = drr_class[c_port_next];
     c_class_next = current;
     c_strict = |strict;
-    c_continue = shared[current] && !deficit[c_port_next][current][DEFICIT_W-1] && deficit[c_port_next][current] != '0;
+    c_continue = shared[current] && !deficit[c_port_next][current][DEFICIT_W-1]
+        && deficit[c_port_next][current] != '0 && !yield[c_port_next];
     c_idle = !c_eligible[current] && !c_flying[current];
     found = 1'b0;
     if (|strict) begin
@@ -312,10 +315,18 @@ module bcf_egr_credit_sched
     if (!rst_n) begin
       drr_class <= '0;
       deficit   <= '0;
+      yield     <= '0;
     end else begin
       deficit <= deficit_next;
       if (c_take && !c_strict && !c_continue) begin
         drr_class[c_port_next] <= c_class_next;
+        yield[c_port_next]     <= 1'b0;
+      end
+      // A try whose flows are all busy in their banks ends the class's turn and keeps its deficit.
+      // Otherwise a flow that takes a cell every cycle keeps its row busy and its class holds the
+      // port's turn without being charged.
+      if (turn_busy) begin
+        yield[c_port] <= 1'b1;
       end
     end
   end
@@ -495,6 +506,8 @@ module bcf_egr_credit_sched
     end
   end
 
+  assign turn_busy = enable && c_valid && c_shared && !d_found && |eligible;
+
   always_comb begin
     d_flow  = {NODE_W'(d_source), c_group};
     d_fresh = !open[c_group][d_source] && !room[c_group][d_source];
@@ -666,6 +679,33 @@ module bcf_egr_credit_sched
   ) >= wide(
       CLAIMS_W'(credit_cells)
   ));
+
+  // Round robin within a group, kept apart from the pointers: picks of a flow's group that passed
+  // it over while it was a candidate
+  logic [GROUPS-1:0][SOURCES-1:0][SOURCE_W:0] check_passed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        check_passed[g] <= '0;
+      end
+    end else if (pick_fire) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        if (!candidates[s] || SOURCE_W'(s) == d_source) begin
+          check_passed[c_group][s] <= '0;
+        end else begin
+          check_passed[c_group][s] <= check_passed[c_group][s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_check_turn
+    candidate_picked_in_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick_fire && candidates[s] && SOURCE_W'(s) != d_source |->
+        32'(check_passed[c_group][s]) < SOURCES - 1);
+  end
 `endif
 
 endmodule
