@@ -74,6 +74,7 @@ enum Counter : int {
   EGR_STALE_RETURNS,
   EGR_RESYNCS,
   CTL_RX_AGED,
+  SPRAY_CTL_AGED,
   ING_JOB_STOPS,
   ING_UNICAST_CELLS,
   ING_MCAST_CELLS,
@@ -202,6 +203,7 @@ struct Link {
   int64_t deficit = 0;
   std::deque<Cell> data_queue;
   std::deque<Cell> ctl_queue;
+  std::deque<uint64_t> ctl_since;
   uint64_t busy_until = 0;
   uint64_t last_link_word = 0;
   bool has_out = false;

@@ -25,6 +25,16 @@ void Adapter::Impl::gather_scan() {
   for (uint64_t mask = gather_mask; mask; mask &= mask - 1) {
     int node = __builtin_ctzll(mask);
     GatherBuffer& buffer = gather[node];
+
+    // Messages beyond the 60 a node holds wait at the input for at most kGatherInputAge cycles
+    for (size_t m = kMessagesPerCell; m < buffer.messages.size();) {
+      if (now < buffer.messages[m].first + kGatherInputAge) {
+        ++m;
+        continue;
+      }
+      buffer.messages.erase(buffer.messages.begin() + static_cast<long>(m));
+      count(CTL_GATHER_FULL);
+    }
     if (now < buffer.messages.front().first + kMessageAge) continue;
     count(CTL_AGED, buffer.messages.size());
     buffer.messages.clear();
@@ -81,6 +91,7 @@ void Adapter::Impl::gather_scan() {
       level_deficits();
       links[chosen].deficit += static_cast<int64_t>(kWordBytes) * cell.words;
       links[chosen].ctl_queue.push_back(cell);
+      links[chosen].ctl_since.push_back(now);
     }
     return;
   }
@@ -172,10 +183,17 @@ void Adapter::Impl::link_tick() {
       link.busy_until = now + 1;
       continue;
     }
+    // A control cell that has waited kSprayControlAge cycles, under XOFF from the peer, is dropped
+    while (!link.ctl_queue.empty() && now >= link.ctl_since.front() + kSprayControlAge) {
+      link.ctl_queue.pop_front();
+      link.ctl_since.pop_front();
+      count(SPRAY_CTL_AGED);
+    }
     if (!cfg.enable || !link.up || !((cfg.link_mask >> l) & 1) || link.has_out) continue;
     std::deque<Cell>* queue = nullptr;
     if (!link.ctl_queue.empty() && !link.xoff_ctl) {
       queue = &link.ctl_queue;
+      link.ctl_since.pop_front();
       link_ctr[l][LINK_CTL_SENT]++;
     } else if (!link.data_queue.empty() && !link.xoff_data) {
       queue = &link.data_queue;
@@ -202,6 +220,7 @@ void Adapter::Impl::set_link_state(int l, bool up, bool xoff_data, bool xoff_ctl
     count(SPRAY_CTL_LINK_DOWN, link.ctl_queue.size());
     link.data_queue.clear();
     link.ctl_queue.clear();
+    link.ctl_since.clear();
     update_ready();
     for (int node = 0; node < kNodes; ++node) {
       if (((reachable >> node) & 1) && node_in_range(node)) send_vector(node);
@@ -300,8 +319,8 @@ void Adapter::Impl::rx_control(const CellHeader& header, const Cell& cell) {
 
 // Messages of bcf_voq_ctl pass to the gather buffers two a cycle, vectors after the others. Received grants go to the source side and
 // the other messages to the credit scheduler, two a cycle each. A received message that has waited
-// kMessageAge cycles is dropped and counted, so that none is applied late, and so is one from a sender that
-// restarted meanwhile.
+// kReceiveLaneAge cycles is dropped and counted, so that none is applied late, and so is one from a sender
+// that restarted meanwhile.
 void Adapter::Impl::source_message(int node, uint32_t word) { voq_out.push_back({now, node, 0, word}); }
 
 void Adapter::Impl::control_lanes() {
@@ -331,7 +350,7 @@ void Adapter::Impl::control_lanes() {
     while (!queue->empty() && taken < 2) {
       QueuedMessage entry = queue->front();
       queue->pop_front();
-      if (now >= entry.since + kMessageAge || peers[entry.node].inc != entry.inc) {
+      if (now >= entry.since + kReceiveLaneAge || peers[entry.node].inc != entry.inc) {
         count(CTL_RX_AGED);
         continue;
       }

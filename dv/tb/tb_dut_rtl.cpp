@@ -320,7 +320,9 @@ class RtlDut : public Dut {
     // and the packets a mode change flushed
     uint64_t cell_drops = 0;
     for (uint32_t k = 0; k < kSprayCounters; ++k) {
-      if (kSprayIndex[k] != BCF_SPRAY_CTL_NO_LINK && kSprayIndex[k] != BCF_SPRAY_CTL_DROPPED_DOWN) cell_drops += low(spray_slot_[k]);
+      uint32_t index = kSprayIndex[k];
+      if (index != BCF_SPRAY_CTL_NO_LINK && index != BCF_SPRAY_CTL_DROPPED_DOWN && index != BCF_SPRAY_CTL_AGED)
+        cell_drops += low(spray_slot_[k]);
     }
     scoreboard->cell_drop_count(setup_.settings.node, cell_drops);
     for (uint32_t i = 0; i < kIngCounters; ++i) {
@@ -831,7 +833,7 @@ class RtlDut : public Dut {
   int skip_slot_ = -1;
   int packets_slot_ = -1;
   static constexpr int kLinkErrorCounters = BCF_LINK_KEEPALIVE_MISSES - BCF_LINK_CELL_CRC_ERRORS + 1;
-  static constexpr uint32_t kCtlCounters = BCF_CTL_DROP_UNSENT + 1;
+  static constexpr uint32_t kCtlCounters = BCF_CTL_DROP_RX_AGED + 1;
   int link_slot_[bcf::kLinks][kLinkErrorCounters] = {};
   int ctl_slot_[kCtlCounters] = {};
   static constexpr uint32_t kEgrIndex[] = {0x0000, 0x0001, 0x0002, 0x0003, 0x0004, 0x0005, 0x0006, 0x0007, 0x0008,
@@ -846,7 +848,7 @@ class RtlDut : public Dut {
   static constexpr uint32_t kIngCounters = sizeof(kIngIndex) / sizeof(kIngIndex[0]);
   int ing_slot_[kIngCounters] = {};
   static constexpr uint32_t kSprayIndex[] = {BCF_SPRAY_DATA_NO_LINK, BCF_SPRAY_CTL_NO_LINK, BCF_SPRAY_DATA_DROPPED_DOWN,
-                                             BCF_SPRAY_CTL_DROPPED_DOWN, BCF_SPRAY_FLUSHED};
+                                             BCF_SPRAY_CTL_DROPPED_DOWN, BCF_SPRAY_FLUSHED, BCF_SPRAY_CTL_AGED};
   static constexpr uint32_t kSprayCounters = sizeof(kSprayIndex) / sizeof(kSprayIndex[0]);
   int spray_slot_[kSprayCounters] = {};
   int ready_slot_ = -1;

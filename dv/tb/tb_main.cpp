@@ -1055,7 +1055,7 @@ void Run::report_targets() {
   if (t.incast != TrafficSpec::Incast::none) {
     uint64_t aged = 0;
     uint64_t value = 0;
-    for (const char* name : {"CTL:0010", "CTL:0011"}) {
+    for (const char* name : {"CTL:000C", "CTL:0010", "CTL:0011", "CTL:0012", "LINK:0C0F"}) {
       if (dut_->counter(name, &value)) aged += value;
     }
     add("incast, control dropped", grouped(aged) + " at the DUT, " + grouped(remote_aged_) + " at remote adapters",
