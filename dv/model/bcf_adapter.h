@@ -92,6 +92,7 @@ enum LinkCounter : int {
   LINK_FRAMING = 0x09,
   LINK_DOWN_EVENTS = 0x0B,
   LINK_UP_EVENTS = 0x0C,
+  LINK_CTL_AGED = 0x0E,
   LINK_COUNTER_COUNT = 0x10
 };
 
@@ -356,6 +357,14 @@ struct Adapter::Impl {
   std::deque<int> vector_out;
   uint64_t vector_pending = 0;
   int vector_index = 0;
+  struct ReceivedCell {
+    uint64_t since = 0;
+    int link = 0;
+    int node = 0;
+    int inc = 0;
+    std::vector<uint32_t> words;
+  };
+  std::deque<ReceivedCell> rx_cells;
   std::deque<QueuedMessage> rx_grants;
   std::deque<QueuedMessage> rx_others;
   std::array<GatherBuffer, kNodes> gather;
@@ -435,6 +444,7 @@ struct Adapter::Impl {
   void message(int node, uint32_t word);
   void source_message(int node, uint32_t word);
   void control_lanes();
+  void take_control_cell();
   void apply_message(int node, uint32_t word);
   void gather_scan();
   void spray();
@@ -444,7 +454,7 @@ struct Adapter::Impl {
   SprayResult spray_data(Cell& cell);
   void set_link_state(int link, bool up, bool xoff_data, bool xoff_ctl, uint64_t reach);
   void rx_cell(int link, const Cell& cell);
-  void rx_control(const CellHeader& header, const Cell& cell);
+  void rx_control(int link, const CellHeader& header, const Cell& cell);
   void peer_restart(int node);
 
   // Reorder, reassembly and transmit (bcf_sink.cpp)

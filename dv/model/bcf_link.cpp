@@ -249,11 +249,11 @@ void Adapter::Impl::rx_cell(int l, const Cell& cell) {
     rx_data(header, cell);
   } else {
     link_ctr[l][LINK_CTL_RECEIVED]++;
-    rx_control(header, cell);
+    rx_control(l, header, cell);
   }
 }
 
-void Adapter::Impl::rx_control(const CellHeader& header, const Cell& cell) {
+void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& cell) {
   count(CTL_CELLS_RECEIVED);
   if (!cfg.enable) {
     count(CTL_DISABLED);
@@ -287,9 +287,31 @@ void Adapter::Impl::rx_control(const CellHeader& header, const Cell& cell) {
     return;
   }
 
+  ReceivedCell received;
+  received.since = now;
+  received.link = link;
+  received.node = header.src;
+  received.inc = peer.inc;
   for (int m = 0; m < header.len / 4; ++m) {
     uint32_t word = 0;
     for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[kWordBytes + 4 * m + k]) << (8 * k);
+    received.words.push_back(word);
+  }
+  rx_cells.push_back(std::move(received));
+}
+
+// bcf_ctl takes one received control cell at a time, once its lanes have nearly drained, and sorts its
+// messages into the lanes. A cell not taken within kControlFifoAge cycles is dropped from the link's
+// control RX FIFO and counted.
+void Adapter::Impl::take_control_cell() {
+  while (!rx_cells.empty() && now >= rx_cells.front().since + kControlFifoAge) {
+    link_ctr[rx_cells.front().link][LINK_CTL_AGED]++;
+    rx_cells.pop_front();
+  }
+  if (rx_cells.empty() || rx_grants.size() > 2 || rx_others.size() > 2) return;
+  ReceivedCell cell = std::move(rx_cells.front());
+  rx_cells.pop_front();
+  for (uint32_t word : cell.words) {
     Message msg = parse_message(word);
     switch (msg.kind) {
       case MsgKind::none:
@@ -299,19 +321,19 @@ void Adapter::Impl::rx_control(const CellHeader& header, const Cell& cell) {
         break;
       case MsgKind::grant:
         count(CTL_GRANTS);
-        rx_grants.push_back({now, header.src, peer.inc, word});
+        rx_grants.push_back({now, cell.node, cell.inc, word});
         break;
       case MsgKind::ret:
         count(CTL_RETURNS);
-        rx_others.push_back({now, header.src, peer.inc, word});
+        rx_others.push_back({now, cell.node, cell.inc, word});
         break;
       case MsgKind::status:
         count(CTL_STATUS);
-        rx_others.push_back({now, header.src, peer.inc, word});
+        rx_others.push_back({now, cell.node, cell.inc, word});
         break;
       case MsgKind::vector:
         count(CTL_VECTORS);
-        rx_others.push_back({now, header.src, peer.inc, word});
+        rx_others.push_back({now, cell.node, cell.inc, word});
         break;
     }
   }
@@ -345,6 +367,7 @@ void Adapter::Impl::control_lanes() {
     vector_index = 0;
     if ((reachable >> node) & 1) repeat_returns(node);
   }
+  take_control_cell();
   for (auto* queue : {&rx_grants, &rx_others}) {
     int taken = 0;
     while (!queue->empty() && taken < 2) {

@@ -37,6 +37,7 @@ constexpr uint64_t kMessageAge = 512;
 constexpr uint64_t kGatherInputAge = 64;
 constexpr uint64_t kSprayControlAge = 96;
 constexpr uint64_t kReceiveLaneAge = 32;
+constexpr uint64_t kControlFifoAge = 64;
 constexpr uint8_t kNoSegment = 0xFF;
 constexpr uint8_t kSegmentMark = 0xB5;
 constexpr int kGroups = 4096;
