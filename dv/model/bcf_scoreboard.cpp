@@ -370,6 +370,12 @@ struct Scoreboard::Impl {
     // Multicast copies: dropped or stopped toward an unready node, an own copy before the node knew its own
     // incarnation, and cells recorded as empty entries at the destination
     if (p.mcast) {
+      // A copy whose cells took sequence numbers and were dropped before a link leaves a gap at its
+      // destination, so the cell-drop count explains it ahead of ING:0302
+      if (record.in_gap && record.cells.empty() && cell_drops_left[p.src] > 0) {
+        cell_drops_left[p.src]--;
+        return "lost at the source: " + std::to_string(counted_cell_drops[p.src]) + " data cells counted as dropped";
+      }
       // A copy stopped before its first row sends nothing, so both counters explain copies without cells
       if ((record.cells.empty() || record.source_gap || record.in_gap) && take("ING:0302", p.src))
         return "copy dropped or stopped at the source: destination unready (counted in ING:0302 or ING:0033)";
