@@ -980,3 +980,39 @@ these cases.
        dropped at the source and counted in ING:0302, and takes no sequence number.
      - ``make tb-mcast-one`` (reference model, before the change); the engine's known input is not wired
        or run yet
+
+Control-path rules
+------------------
+
+Checking the control-path rules (returns with a total and a repeat, resynchronization on a report ahead
+of the grant count, no late message, counts cleared at an incarnation change) in the credit exchange
+model of the Protocol models turned up these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CP-1
+     - A flushed VOQ returns 1 cell, and the return and its repeat with the next vector are both lost, so
+       the backstop writes the cell off while the source's total still counts it. The egress's returned
+       count then lags the source's total for good. A later return takes the dead cell off credit granted
+       after the write-off, and a data cell of that credit arrives late, outside the store gate. Once the
+       lag and a new return reach 512 cells the return is ignored as stale instead (model case CM-6).
+     - Serious
+     - After a backstop write-off the flow's returned count is unknown. The next return that the egress
+       accepts takes only its own cells off the outstanding and sets the count to its total.
+     - ``make model``; bcf_egr_credit unit test not written yet
+   * - CP-2
+     - A return stays in flight while later returns of its flow that add up to 512 to 1,023 cells arrive
+       first. Its distance from the returned count is then 1 to 511, so it is taken as a new return and
+       takes live credit off the outstanding (model case CM-7).
+     - Moderate
+     - None yet. The specification states the limit. Closing it needs the source to hold a VOQ's next
+       return while its returned count is 512 or more cells ahead of a return it sent within CONTROL_BOUND,
+       or a sequence number in returns. The model assumes the limit holds.
+     - ``make model`` (under that assumption)

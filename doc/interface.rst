@@ -955,6 +955,24 @@ The source gives credit back in return messages of up to 511 cells each:
 The egress takes a return off the flow's outstanding. The part of a return beyond the outstanding is counted
 as excess and otherwise ignored.
 
+A backstop write-off leaves the flow's returned count unknown, because the credit it writes off can hold
+returns that never arrived, and the source's total still counts them. The next return of the flow that
+the egress accepts therefore takes only its own ``cells`` off the outstanding and sets the returned count
+to its ``total``, and a repeat (0 cells) only sets the count. The distance d is applied again from the
+return after that. Taking the whole distance instead would take those dead cells off credit granted
+after the write-off, and the data cells of that credit would then arrive late and uncounted by the store
+gate. For example, a VOQ returns 1 cell, and the return and its repeat are both lost. The backstop writes
+the cell off. The flow is then granted 2 cells and the VOQ returns both. The egress sees d = 3 with 2
+outstanding.
+
+The distance is unambiguous only while every return in flight is overtaken by fewer than 512 cells of
+later returns of its flow. A return overtaken by 512 to 1,023 cells arrives with d from 1 to 511 and is
+taken as new, and the credit it takes off is live. A flow can return only what it was granted, so this
+needs more than 512 cells granted to one flow and returned unused within the delivery time of one
+return. A VOQ flushed with FLOW_LIMIT (1,023 cells) of balance returns 511, 511 and 1 cells, so its first
+return is overtaken by exactly 512 cells and is still seen as stale. The source does not limit its
+returns further today (see the design review, Control-path rules).
+
 Every unicast data cell that passes the incarnation and destination checks consumes one cell of its flow's
 outstanding, whether it is then stored, recorded as an empty entry, or dropped as stale or duplicate. A cell
 that finds the outstanding at 0 is late. It is counted as late and not as consumed, and it is stored like

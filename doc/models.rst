@@ -41,19 +41,24 @@ with the load.
 Credit exchange model
 ---------------------
 
-bcf_credit.m holds one source node with one VOQ and one egress node with that VOQ's flow at one port. Three
-paths join them:
+bcf_credit.m holds one source node with one VOQ and one egress node with that VOQ's flow at one port. It
+follows the control-path rules of the Interface Specification: returns carry the VOQ's returned count as a
+total and are repeated with the next vector, a report ahead of the egress's grant count resynchronizes it,
+messages are delivered within their bound or dropped, and an incarnation change clears the counts at both
+ends. Three paths join the two nodes:
 
 * the grant path, which carries grants and the egress node's own status vectors,
 * the request path, which carries status messages, status vector entries and returns,
 * the data path.
 
 Any cell on a path can be delivered next or lost, so paths both reorder and lose. A message sent into a
-full path is lost like any other. The source keeps the VOQ's backlog, balance, received count and the
-incarnation it holds for the egress node. The egress keeps the flow's status, outstanding credit, grant
-count, old count and the incarnation it holds for the source, plus the port's used store cells. Both sides
-follow the Interface Specification, sections Credit protocol and Incarnations and restart, except where the
-decisions below say otherwise.
+full path is lost like any other, and a repeated return is a message of its own, so it can be lost apart
+from its vector. The source keeps the VOQ's backlog, balance, received count, returned count, whether it
+has returned credit since its last vector, and the incarnation it holds for the egress node. The egress
+keeps the flow's status, outstanding credit, grant count, old count, returned count, the received count of
+the latest report, and the incarnation it holds for the source, plus the port's used store cells. Both
+sides follow the Interface Specification, sections Credit protocol and Incarnations and restart, except
+where the decisions below say otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -74,7 +79,7 @@ decisions below say otherwise.
    * - Slow threshold
      - 2, so a slow VOQ lacks one cell
      - SLOW_THRESHOLD
-   * - Received count and grant count
+   * - Received, grant and returned counts
      - modulo 6
      - modulo 1,024
    * - Messages in flight on each control path
@@ -83,9 +88,9 @@ decisions below say otherwise.
    * - Data cells in flight
      - 1
      - no limit
-   * - Restarts and flushes
-     - one restart of either node, or one flush
-     - any
+   * - Restarts, flushes and late grants
+     - one restart of either node, one flush, or one grant delivered late
+     - any, and no late message
 
 The model checks these properties:
 
@@ -97,11 +102,22 @@ The model checks these properties:
 * Credit is never created or lost unseen. The outstanding covers all live credit (grants in flight, the VOQ's
   balance, and data cells and returns in flight that the egress will still take) plus the grant cells that
   were lost and not yet written off. The lost-grant rule never writes off more than was lost.
+* Returns are never taken twice. The cells the source returned that the egress has not taken yet, less
+  those a backstop wrote off, stay below half the modulus and are part of the live credit above. A
+  return never takes off more than the outstanding, so no excess is seen without a late grant.
+* No resynchronization without a late grant. A report ahead of the grant count is an error in every run
+  but the one that delivers a grant late.
 * No permanent credit leak. From every state a state with no outstanding credit can be reached.
 * No VOQ is left holding data without credit. From every state a state with the VOQ empty can be reached.
+  In the run with a late grant this also shows that a resynchronization never stops the egress granting
+  a flow that asks for credit.
 
-A restart or a flush could otherwise lead the model out of a trap. Each run has a budget of one, and the
-liveness properties must also hold in the states reached after it is spent.
+A restart, a flush or a late grant could otherwise lead the model out of a trap. Each run has a budget of
+one, and the liveness properties must also hold in the states reached after it is spent. The late grant
+is the only case in which a message outlives its bound. It stands for a fault the age limits are meant to
+rule out, so in that run the checks on store share, data without credit and the ghost counts are off, and
+only conservation and the two liveness properties are checked. ``make model`` builds one checker per run
+(restart, flush, late grant) from the same file by setting FIRST_RUN and LAST_RUN.
 
 Time is not modelled, so each timer becomes a condition on what is still in flight:
 
@@ -114,15 +130,25 @@ Time is not modelled, so each timer becomes a condition on what is still in flig
 * A further slow grant may follow the newest one at any time, which covers every REORDER_TIMEOUT.
 * Refresh vectors leave only while the request path is empty, and the egress node's own vectors are
   modelled only while the source does not know its current incarnation.
-* The backstop fires only on a silent flow: nothing of it in flight, no balance at the source and its lost
-  grants written off. This stands for a WRITEOFF_LIMIT above AGE_LIMIT, the data latency and the time the
-  lost-grant rule needs.
+* The backstop fires only on a silent flow: nothing of it in flight, no balance at the source, its lost
+  grants written off and its latest return repeated. This stands for a WRITEOFF_LIMIT above AGE_LIMIT,
+  REFRESH_PERIOD, the data latency and the time the lost-grant rule needs.
+* A return is never overtaken by half the modulus of later returns of its flow (decision 14).
+* The rule on grant cells in flight in the normal rows is kept only in the run with a late grant, the one
+  run where it can go wrong, to keep the other runs small.
+
+Only differences of counts matter, and both ends clear their counts when an incarnation changes. While
+the VOQ and the flow agree on both incarnations, the model therefore shifts every count of that pair
+(the messages in flight included) so that the egress's grant count and returned count are 0. This merges
+states that differ only in where the counts stand and changes no outcome.
 
 The model leaves out the second source, because two flows had not finished after 8 million states and five
-minutes (the model still takes FLOWS = 2). It also leaves out a restart and a flush in one run, a second
-restart (so the 2-bit incarnation never wraps), data sequence numbers and the reorder window, and the
-scheduler's choice among flows. With a slow backlog of one cell, the one-cell grant for a flow known only
-from a vector is the same as any slow grant.
+minutes (the model still takes FLOWS = 2). It also leaves out any two of a restart, a flush and a late
+grant in one run, a second restart (so the 2-bit incarnation never wraps), a late status or return,
+data sequence numbers and the reorder window, the scheduler's choice among flows, the two lanes of each
+path (a path already reorders freely) and the rate limits of the control path, whose overload the model
+sees only as loss. With a slow backlog of one cell, the one-cell grant for a flow known only from a
+vector is the same as any slow grant.
 
 Pipeline model
 --------------
@@ -157,7 +183,9 @@ Decisions for the specification
 
 The models needed these decisions. Items 1 to 6, 9 and 10 are in the Interface Specification already,
 except for the count that item 2 needs. Items 7 and 8 change or extend it, and items 11 to 13 belong to the
-specification of bcf_voq_ctl.
+specification of bcf_voq_ctl. Items 14 to 16 come from the control-path rules. Item 6 now reads that a
+lost return is repaired by the repeat with the next vector, and left to the backstop only when the
+repeat is lost too.
 
 1. CONTROL_BOUND covers a round trip. The old count must be older than the time from the issue of a grant
    until a report that the source sent after the grant arrived reaches the egress. A count only one control
@@ -200,6 +228,13 @@ specification of bcf_voq_ctl.
     report.
 13. The status message of a VOQ is decided in the same read-modify-write, against the last status in the
     row, and leaves in the order of the eligibility events.
+14. A return's total tells an old return from a new one only while a return in flight is overtaken by
+    fewer than half the modulus of later returns of its flow (CM-7). The model assumes it.
+15. After a backstop write-off the egress's returned count of the flow is unknown, and the next return
+    it accepts takes off only its own cells and sets the count to its total (CM-6).
+16. A resynchronization takes the report's received count as the grant count and as the old count, and
+    clears the count of cells granted since the old count. The model finds no resynchronization without a
+    late grant, and with one the flow keeps being granted until its VOQ is empty.
 
 Counterexamples
 ---------------
@@ -259,3 +294,19 @@ models now pass with the fix, and each case is to become a directed test of the 
      - When the scan returns the whole balance, one cell goes back to the egress and the job sends one cell
        on the same credit. The job report then drives the balance below 0.
      - Decision 7. bcf_voq_ctl unit test, not written yet.
+   * - CM-6
+     - A VOQ is granted 1 cell and flushed, so it returns the cell (total 1). The return and its repeat
+       with the next vector are both lost, and the backstop writes the cell off. The flow is then granted
+       2 cells, which the VOQ returns unused (total 3).
+     - The egress takes the 2 cells off and ends with nothing outstanding.
+     - The egress's returned count is still 0, so d = 3, which is half the modulus of the model, and the
+       return is ignored as stale. With a smaller lag the dead cell is taken off the new credit instead,
+       and a data cell in flight then finds nothing outstanding.
+     - Decision 15. bcf_egr_credit unit test, not written yet.
+   * - CM-7
+     - A VOQ returns 1 cell (total 1), and that return stays in flight while the flow is granted and
+       returns 4 more cells in later returns that arrive first (total 5).
+     - The old return is ignored as stale.
+     - d = 1 - 5 modulo 6 = 2, below half the modulus, so the old return is taken as new and takes
+       live credit off the outstanding.
+     - Decision 14, a limit of the design for now. Not covered by a test.

@@ -1,16 +1,16 @@
 -- Credit exchange between a source VOQ and one egress port over lossy cells
 --
--- Left out to finish within five minutes: the second source (FLOWS = 2 is
--- written but had not finished after 8 million states and five minutes), a
--- restart and a flush in one run, a second restart (so the 2-bit
+-- Left out to finish within five minutes: the second source, a restart, a
+-- flush and a late grant in one run, a second restart (so the 2-bit
 -- incarnation never wraps), data sequence numbers and the reorder window,
 -- and the choice among flows. Timing is abstracted: the old count is taken
 -- whenever nothing of the flow is in flight, fewer than half the modulus
 -- are granted within its age, a repeated slow grant may follow the last one
 -- at any time, refresh vectors leave only on an empty path, and the
--- backstop fires only on a silent flow whose lost grants are written off.
--- The slow backlog is always one cell, so the one-cell grant for a flow
--- known only from a vector is not exercised.
+-- backstop fires only on a silent flow whose lost grants are written off
+-- and whose return has had its repeat. The slow backlog is always one cell,
+-- so the one-cell grant for a flow known only from a vector is not
+-- exercised.
 
 const
   FLOWS: 1;
@@ -23,11 +23,19 @@ const
   DATA_CAPACITY: 1;
   RESTARTS: 1;
   FLUSHES: 1;
+  LATES: 1;
+  RESTART_RUN: 0;
+  FLUSH_RUN: 1;
+  LATE_RUN: 2;
+  FIRST_RUN: 0;
+  LAST_RUN: 2;
   UNKNOWN: 4;
 
 type
   flow_t: scalarset(FLOWS);
   cells_t: 0..STORE;
+  balance_t: 0..STORE+CREDIT;
+  used_t: 0..STORE+CREDIT;
   backlog_t: 0..BACKLOG;
   count_t: 0..MODULUS-1;
   since_t: 0..MODULUS/2;
@@ -37,9 +45,10 @@ type
   fill_t: 0..CAPACITY;
   data_slot_t: 0..DATA_CAPACITY-1;
   data_fill_t: 0..DATA_CAPACITY;
-  key_t: 0..99999;
+  key_t: 0..999999;
   status_t: enum { OFF, SLOW, NORMAL };
   verdict_t: enum { TAKE, DROP_CONTENT, DROP_CELL };
+  run_t: FIRST_RUN..LAST_RUN;
 
   -- egress to source: grants and the egress node's own status vectors
   down_kind_t: enum { GRANT_MSG, PEER_VECTOR_MSG };
@@ -48,6 +57,7 @@ type
     cells: cells_t;
     src_inc: inc_t;
     dst_inc: seen_t;
+    late: boolean;
   end;
 
   -- source to egress: status messages, status vector entries, returns
@@ -55,8 +65,9 @@ type
   up_t: record
     kind: up_kind_t;
     status: status_t;
-    cells: cells_t;
+    cells: balance_t;
     received: count_t;
+    total: count_t;
     src_inc: inc_t;
     dst_inc: seen_t;
   end;
@@ -85,14 +96,17 @@ type
     inc: inc_t;
     egress_inc: seen_t;
     backlog: backlog_t;
-    balance: cells_t;
+    balance: balance_t;
     received: count_t;
+    returned: count_t;
+    return_due: boolean;
     reported: status_t;
     flushed: boolean;
   end;
 
-  -- lost is a ghost: cells of counted grants that were lost or dropped and
-  -- are not yet written off
+  -- lost and dead are ghosts: cells of counted grants that were lost or
+  -- dropped and are not yet written off, and cells the source returned that
+  -- the backstop wrote off before the egress saw the return
   flow_state_t: record
     source_inc: seen_t;
     status: status_t;
@@ -100,14 +114,18 @@ type
     issued: count_t;
     old: count_t;
     since: since_t;
+    reported: count_t;
+    returned: count_t;
+    returned_unknown: boolean;
     lost: cells_t;
+    dead: count_t;
   end;
 
   -- ledger is issued minus consumed, returned and written off, which is
   -- what the four port counters give
   egress_t: record
     inc: inc_t;
-    used: cells_t;
+    used: used_t;
     ledger: -8..8;
     flow: array [flow_t] of flow_state_t;
   end;
@@ -120,6 +138,8 @@ var
   data: array [flow_t] of data_channel_t;
   restarts: 0..RESTARTS;
   flushes: 0..FLUSHES;
+  lates: 0..LATES;
+  run: run_t;
 
 -- Small helpers
 
@@ -193,6 +213,7 @@ begin
   k := k * (STORE + 1) + m.cells;
   k := k * 4 + m.src_inc;
   k := k * 5 + m.dst_inc;
+  if m.late then k := k * 2 + 1; else k := k * 2; end;
   return k;
 end;
 
@@ -201,8 +222,9 @@ var k: key_t;
 begin
   if m.kind = STATUS_MSG then k := 0; elsif m.kind = VECTOR_MSG then k := 1; else k := 2; end;
   k := k * 3 + status_code(m.status);
-  k := k * (STORE + 1) + m.cells;
+  k := k * (STORE + CREDIT + 1) + m.cells;
   k := k * MODULUS + m.received;
+  k := k * MODULUS + m.total;
   k := k * 4 + m.src_inc;
   k := k * 5 + m.dst_inc;
   return k;
@@ -325,6 +347,7 @@ end;
 function grant_counted(f: flow_t; m: down_t): boolean;
 begin
   return m.kind = GRANT_MSG
+       & !m.late
        & m.src_inc = egress.inc
        & m.dst_inc = egress.flow[f].source_inc;
 end;
@@ -332,6 +355,26 @@ end;
 function pair_current(f: flow_t; src_inc: inc_t; dst_inc: seen_t): boolean;
 begin
   return src_inc = egress.flow[f].source_inc & dst_inc = egress.inc;
+end;
+
+-- Cells the source has returned and the egress has not taken yet, dead
+-- ones included
+function pending_returned(f: flow_t): count_t;
+begin
+  if pair_current(f, voq[f].inc, voq[f].egress_inc) then
+    return modulo(voq[f].returned - egress.flow[f].returned);
+  else
+    return 0;
+  end;
+end;
+
+function live_returned(f: flow_t): count_t;
+begin
+  if pair_current(f, voq[f].inc, voq[f].egress_inc) then
+    return modulo(pending_returned(f) - egress.flow[f].dead);
+  else
+    return 0;
+  end;
 end;
 
 function live_credit(f: flow_t): 0..20;
@@ -344,13 +387,8 @@ begin
         total := total + down[f].slot[i].cells;
       end;
     end;
-    if i < up[f].fill then
-      if up[f].slot[i].kind = RETURN_MSG
-       & pair_current(f, up[f].slot[i].src_inc, up[f].slot[i].dst_inc) then
-        total := total + up[f].slot[i].cells;
-      end;
-    end;
   end;
+  total := total + live_returned(f);
   for i: data_slot_t do
     if i < data[f].fill then
       if pair_current(f, data[f].slot[i].src_inc, data[f].slot[i].dst_inc) then
@@ -364,9 +402,12 @@ begin
   return total;
 end;
 
+-- A late grant has outlived the delivery bound, so the old count may pass it
 function grant_in_flight(f: flow_t): boolean;
 begin
-  return exists i: slot_t do i < down[f].fill & down[f].slot[i].kind = GRANT_MSG end;
+  return exists i: slot_t do
+    i < down[f].fill & down[f].slot[i].kind = GRANT_MSG & !down[f].slot[i].late
+  end;
 end;
 
 function return_in_flight(f: flow_t): boolean;
@@ -377,6 +418,38 @@ end;
 function report_in_flight(f: flow_t): boolean;
 begin
   return exists i: slot_t do i < up[f].fill & up[f].slot[i].kind != RETURN_MSG end;
+end;
+
+-- Only differences of counts matter, and both ends clear them when the
+-- incarnations change. While the VOQ and the flow agree on both
+-- incarnations we therefore move every count of that pair so that the
+-- egress's own counts are 0, which keeps equivalent states apart no longer.
+procedure canonicalize(f: flow_t);
+var r: count_t;
+    g: count_t;
+begin
+  if pair_current(f, voq[f].inc, voq[f].egress_inc) then
+    r := egress.flow[f].returned;
+    g := egress.flow[f].issued;
+    voq[f].returned := modulo(voq[f].returned - r);
+    voq[f].received := modulo(voq[f].received - g);
+    egress.flow[f].returned := 0;
+    egress.flow[f].issued := 0;
+    egress.flow[f].old := modulo(egress.flow[f].old - g);
+    egress.flow[f].reported := modulo(egress.flow[f].reported - g);
+    for i: slot_t do
+      if i < up[f].fill then
+        if pair_current(f, up[f].slot[i].src_inc, up[f].slot[i].dst_inc) then
+          if up[f].slot[i].kind = RETURN_MSG then
+            up[f].slot[i].total := modulo(up[f].slot[i].total - r);
+          else
+            up[f].slot[i].received := modulo(up[f].slot[i].received - g);
+          end;
+        end;
+      end;
+    end;
+    up_sort(f);
+  end;
 end;
 
 -- The old count is taken whenever no grant and no report of the flow is in
@@ -390,6 +463,7 @@ begin
     egress.flow[f].old := egress.flow[f].issued;
     egress.flow[f].since := 0;
   end;
+  canonicalize(f);
 end;
 
 -- Source VOQ
@@ -401,6 +475,7 @@ begin
   m.status := status_of(uncovered(f));
   m.cells := 0;
   m.received := voq[f].received;
+  m.total := 0;
   m.src_inc := voq[f].inc;
   m.dst_inc := voq[f].egress_inc;
   up_add(f, m);
@@ -414,19 +489,54 @@ begin
   end;
 end;
 
--- Only the balance above the backlog goes back, because the picker may
--- hold the rest as an allowance
-procedure send_return(f: flow_t);
+-- A return carries the VOQ's returned count, so the egress also takes the
+-- cells of earlier returns that were lost
+procedure send_return_message(f: flow_t; cells: balance_t);
 var m: up_t;
 begin
   m.kind := RETURN_MSG;
   m.status := OFF;
-  m.cells := voq[f].balance - voq[f].backlog;
+  m.cells := cells;
   m.received := 0;
+  m.total := voq[f].returned;
   m.src_inc := voq[f].inc;
   m.dst_inc := voq[f].egress_inc;
   up_add(f, m);
+end;
+
+-- Only the balance above the backlog goes back, because the picker may
+-- hold the rest as an allowance
+-- A return in flight is never overtaken by half the modulus of later
+-- returns of its flow, which stands for the delivery bound and a limit on
+-- the cells a flow returns within it
+function overtakes_in_window(f: flow_t; cells: balance_t): boolean;
+begin
+  return forall i: slot_t do
+    i < up[f].fill & up[f].slot[i].kind = RETURN_MSG
+    & up[f].slot[i].src_inc = voq[f].inc & up[f].slot[i].dst_inc = voq[f].egress_inc
+    -> modulo(voq[f].returned + cells - up[f].slot[i].total) < MODULUS / 2
+  end;
+end;
+
+procedure send_return(f: flow_t);
+var cells: balance_t;
+begin
+  cells := voq[f].balance - voq[f].backlog;
+  assume overtakes_in_window(f, cells);
+  voq[f].returned := modulo(voq[f].returned + cells);
+  voq[f].return_due := true;
+  send_return_message(f, cells);
   voq[f].balance := voq[f].backlog;
+end;
+
+-- The next vector repeats the latest return with no cells
+procedure send_vector(f: flow_t);
+begin
+  send_report(f, VECTOR_MSG);
+  if voq[f].return_due then
+    send_return_message(f, 0);
+    voq[f].return_due := false;
+  end;
 end;
 
 -- On first contact with the egress node or on its restart the VOQ sends a
@@ -435,15 +545,17 @@ procedure voq_header(f: flow_t; src_inc: inc_t; dst_inc: seen_t; var verdict: ve
 begin
   if voq[f].egress_inc = UNKNOWN then
     voq[f].egress_inc := src_inc;
-    send_report(f, VECTOR_MSG);
+    send_vector(f);
   elsif src_inc = voq[f].egress_inc then
   elsif src_inc = next_inc(voq[f].egress_inc) then
     cover "source sees egress restart" voq[f].backlog > 0;
     voq[f].egress_inc := src_inc;
     voq[f].balance := 0;
     voq[f].received := 0;
+    voq[f].returned := 0;
+    voq[f].return_due := false;
     voq[f].reported := status_of(uncovered(f));
-    send_report(f, VECTOR_MSG);
+    send_vector(f);
   else
     cover "source drops stale cell" true;
     verdict := DROP_CELL;
@@ -464,6 +576,8 @@ begin
   voq[f].backlog := 0;
   voq[f].balance := 0;
   voq[f].received := 0;
+  voq[f].returned := 0;
+  voq[f].return_due := false;
   voq[f].reported := OFF;
   voq[f].flushed := false;
 end;
@@ -477,7 +591,22 @@ begin
   egress.flow[f].issued := 0;
   egress.flow[f].old := 0;
   egress.flow[f].since := 0;
+  egress.flow[f].reported := 0;
+  egress.flow[f].returned := 0;
+  egress.flow[f].returned_unknown := false;
   egress.flow[f].lost := 0;
+  egress.flow[f].dead := 0;
+end;
+
+-- After a late grant the ghost can only bound the loss by the outstanding
+procedure add_lost(f: flow_t; cells: cells_t);
+begin
+  if egress.flow[f].lost + cells > egress.flow[f].outstanding then
+    assert run = LATE_RUN "lost credit beyond the outstanding";
+    egress.flow[f].lost := egress.flow[f].outstanding;
+  else
+    egress.flow[f].lost := egress.flow[f].lost + cells;
+  end;
 end;
 
 procedure write_off(f: flow_t; cells: cells_t);
@@ -515,21 +644,85 @@ end;
 -- half the modulus, shows d cells of grants known to be lost, as long as
 -- fewer than half the modulus were granted since the old count was taken.
 -- The write-off moves the counts back, so the loss is not found twice.
+--
+-- A report ahead of the grant count can only follow a grant that arrived
+-- after it was written off. The egress takes the report's count as its
+-- own, so the grants in flight do not look like half the modulus.
 procedure check_received(f: flow_t; received: count_t);
 var behind: count_t;
+    ahead: count_t;
 begin
+  ahead := modulo(received - egress.flow[f].issued);
+  if ahead > 0 & ahead < MODULUS / 2 then
+    assert run = LATE_RUN "resynchronization without a late grant";
+    cover "report ahead of the grant count" true;
+    egress.flow[f].issued := received;
+    egress.flow[f].old := received;
+    egress.flow[f].since := 0;
+  end;
+  -- The normal rows' rule on the grant cells in flight is kept only where
+  -- a late grant can upset it, to keep the other runs small
+  if run = LATE_RUN then
+    egress.flow[f].reported := received;
+  end;
+
   behind := modulo(egress.flow[f].old - received);
   if egress.flow[f].since < MODULUS / 2 then
-    assert behind <= egress.flow[f].lost | behind >= MODULUS - egress.flow[f].since
+    assert run = LATE_RUN | behind <= egress.flow[f].lost | behind >= MODULUS - egress.flow[f].since
       "received count outside the window";
     if behind > 0 & behind < MODULUS / 2 & behind <= egress.flow[f].outstanding then
-      assert behind <= egress.flow[f].lost "wrote off a grant that was not lost";
+      assert run = LATE_RUN | behind <= egress.flow[f].lost "wrote off a grant that was not lost";
       cover "lost grant written off" true;
       write_off(f, behind);
-      egress.flow[f].lost := egress.flow[f].lost - behind;
+      if behind <= egress.flow[f].lost then
+        egress.flow[f].lost := egress.flow[f].lost - behind;
+      else
+        egress.flow[f].lost := 0;
+      end;
       egress.flow[f].issued := modulo(egress.flow[f].issued - behind);
       egress.flow[f].old := received;
     end;
+  end;
+end;
+
+-- A return is taken by the distance of its total from the flow's returned
+-- count. The cells beyond the outstanding are excess. After a backstop
+-- write-off that count is unknown, since the written-off credit may hold
+-- returns that never arrived, so the next return takes only its own cells.
+procedure take_return(f: flow_t; cells: balance_t; total: count_t);
+var d: count_t;
+    taken: balance_t;
+begin
+  d := modulo(total - egress.flow[f].returned);
+  if egress.flow[f].returned_unknown then
+    cover "return after a backstop write-off" cells > 0;
+    if cells > egress.flow[f].outstanding then
+      taken := egress.flow[f].outstanding;
+    else
+      taken := cells;
+    end;
+    assert run = LATE_RUN | taken = cells "excess return of live credit";
+    egress.flow[f].outstanding := egress.flow[f].outstanding - taken;
+    egress.ledger := egress.ledger - taken;
+    egress.flow[f].dead := 0;
+    egress.flow[f].returned := total;
+    egress.flow[f].returned_unknown := false;
+  elsif d = 0 then
+    cover "repeated return ignored" true;
+  elsif d < MODULUS / 2 then
+    cover "lost return repaired" d > cells;
+    if d > egress.flow[f].outstanding then
+      taken := egress.flow[f].outstanding;
+    else
+      taken := d;
+    end;
+    assert run = LATE_RUN | d = taken "excess return of live credit";
+    cover "excess return" d > taken;
+    egress.flow[f].outstanding := egress.flow[f].outstanding - taken;
+    egress.ledger := egress.ledger - taken;
+    egress.flow[f].returned := total;
+  else
+    cover "stale return ignored" true;
   end;
 end;
 
@@ -559,6 +752,7 @@ begin
   m.cells := cells;
   m.src_inc := egress.inc;
   m.dst_inc := egress.flow[f].source_inc;
+  m.late := false;
   down_add(f, m);
 end;
 
@@ -569,11 +763,11 @@ begin
   return egress.flow[f].since + cells < MODULUS / 2;
 end;
 
--- Start. One run restarts a node, the other flushes the VOQ, because both
--- in one run take too long to check.
+-- Start. One run restarts a node, one flushes the VOQ and one delays a grant
+-- past the bound, because any two in one run take too long to check.
 
-ruleset restart_run: boolean do
-startstate "restart or flush"
+ruleset start_run: run_t do
+startstate "restart, flush or late grant"
 begin
   for f: flow_t do
     voq[f].inc := 0;
@@ -581,6 +775,8 @@ begin
     voq[f].backlog := 0;
     voq[f].balance := 0;
     voq[f].received := 0;
+    voq[f].returned := 0;
+    voq[f].return_due := false;
     voq[f].reported := OFF;
     voq[f].flushed := false;
     egress.flow[f].source_inc := 0;
@@ -593,12 +789,16 @@ begin
     undefine data[f].slot;
   end;
   egress.inc := 0;
-  if restart_run then
+  run := start_run;
+  restarts := 0;
+  flushes := 0;
+  lates := 0;
+  if start_run = RESTART_RUN then
     restarts := RESTARTS;
-    flushes := 0;
-  else
-    restarts := 0;
+  elsif start_run = FLUSH_RUN then
     flushes := FLUSHES;
+  else
+    lates := LATES;
   end;
   egress.used := 0;
   egress.ledger := 0;
@@ -647,7 +847,7 @@ ruleset f: flow_t do
     up[f].fill = 0
   ==>
   begin
-    send_report(f, VECTOR_MSG);
+    send_vector(f);
     settle(f);
   end;
 
@@ -698,10 +898,14 @@ ruleset f: flow_t do
         cover "grant for a flushed VOQ dropped" verdict = TAKE & voq[f].flushed;
         if verdict != TAKE | voq[f].flushed then
           if grant_counted(f, m) then
-            egress.flow[f].lost := egress.flow[f].lost + m.cells;
+            add_lost(f, m.cells);
           end;
         else
-          assert voq[f].balance + m.cells <= STORE "balance above port share";
+          assert run = LATE_RUN | voq[f].balance + m.cells <= STORE "balance above port share";
+          -- A late grant lifts the balance above what the egress counts,
+          -- and the slow rows may grant on top of it. Keep the search finite.
+          assume voq[f].balance + m.cells <= STORE + CREDIT;
+          cover "late grant taken" m.late;
           voq[f].balance := voq[f].balance + m.cells;
           voq[f].received := modulo(voq[f].received + m.cells);
         end;
@@ -724,6 +928,7 @@ ruleset f: flow_t do
     if egress.flow[f].status = NORMAL then
       cells := CREDIT;
       assume egress.flow[f].outstanding + cells <= STORE;
+      assume run != LATE_RUN | modulo(egress.flow[f].issued - egress.flow[f].reported) < SLOW_LIMIT;
     else
       cells := 1;
       assume egress.flow[f].outstanding = 0;
@@ -759,6 +964,7 @@ ruleset f: flow_t do
     m.cells := 0;
     m.src_inc := egress.inc;
     m.dst_inc := egress.flow[f].source_inc;
+    m.late := false;
     down_add(f, m);
     settle(f);
   end;
@@ -770,13 +976,34 @@ ruleset f: flow_t do
     & egress.flow[f].lost = 0
     & !grant_in_flight(f)
     & !return_in_flight(f)
+    & !voq[f].return_due
     & data[f].fill = 0
     & voq[f].balance = 0
   ==>
   begin
     cover "backstop write-off" true;
+    cover "return and its repeat lost" pending_returned(f) > 0;
+    egress.flow[f].dead := pending_returned(f);
+    egress.flow[f].returned_unknown := true;
     write_off(f, egress.flow[f].outstanding);
     settle(f);
+  end;
+
+  -- A grant outlives the delivery bound, which the age limits of the
+  -- control path are meant to rule out
+  ruleset i: slot_t do
+    rule "grant delayed past the bound"
+      lates > 0
+      & i < down[f].fill
+      & down[f].slot[i].kind = GRANT_MSG
+      & !down[f].slot[i].late
+    ==>
+    begin
+      lates := lates - 1;
+      down[f].slot[i].late := true;
+      down_sort(f);
+      settle(f);
+    end;
   end;
 
   ruleset i: slot_t do
@@ -792,9 +1019,7 @@ ruleset f: flow_t do
 
       if verdict = TAKE then
         if m.kind = RETURN_MSG then
-          assert m.cells <= egress.flow[f].outstanding "return exceeds outstanding";
-          egress.flow[f].outstanding := egress.flow[f].outstanding - m.cells;
-          egress.ledger := egress.ledger - m.cells;
+          take_return(f, m.cells, m.total);
         else
           egress.flow[f].status := m.status;
           check_received(f, m.received);
@@ -810,7 +1035,7 @@ ruleset f: flow_t do
     ==>
     begin
       if grant_counted(f, down[f].slot[i]) then
-        egress.flow[f].lost := egress.flow[f].lost + down[f].slot[i].cells;
+        add_lost(f, down[f].slot[i].cells);
       end;
       down_remove(f, i);
       settle(f);
@@ -837,10 +1062,15 @@ ruleset f: flow_t do
         !pair_current(f, m.src_inc, m.dst_inc);
 
       if pair_current(f, m.src_inc, m.dst_inc) then
-        assert egress.flow[f].outstanding > 0 "data cell without credit";
-        egress.flow[f].outstanding := egress.flow[f].outstanding - 1;
-        egress.ledger := egress.ledger - 1;
-        assert egress.used < STORE "store over its share";
+        if egress.flow[f].outstanding > 0 then
+          egress.flow[f].outstanding := egress.flow[f].outstanding - 1;
+          egress.ledger := egress.ledger - 1;
+        else
+          assert run = LATE_RUN "data cell without credit";
+          cover "late cell" true;
+        end;
+        assert run = LATE_RUN | egress.used < STORE "store over its share";
+        assume egress.used < STORE + CREDIT;
         egress.used := egress.used + 1;
       end;
       settle(f);
@@ -878,12 +1108,17 @@ invariant "port conservation"
   egress.ledger = outstanding_total();
 
 invariant "store within port share"
-  egress.used + outstanding_total() <= STORE;
+  run = LATE_RUN | egress.used + outstanding_total() <= STORE;
 
 invariant "outstanding covers live and lost credit"
-  forall f: flow_t do
-    live_credit(f) + egress.flow[f].lost <= egress.flow[f].outstanding
-  end;
+  run = LATE_RUN
+  | forall f: flow_t do
+      live_credit(f) + egress.flow[f].lost <= egress.flow[f].outstanding
+    end;
+
+invariant "returned counts within half the modulus"
+  run = LATE_RUN
+  | forall f: flow_t do live_returned(f) < MODULUS / 2 end;
 
 liveness "credit drains"
   forall f: flow_t do egress.flow[f].outstanding = 0 end;
