@@ -740,6 +740,68 @@ module bcf_egr_window
   assert property (@(posedge clk) disable iff (!rst_n) walk_issue |-> !pick_valid);
   walk_source_idle :
   assert property (@(posedge clk) disable iff (!rst_n) walk_issue |-> walk_req[walk_src]);
+
+  // Release order, kept apart from the head: the expected head, the cells waiting and the
+  // latest cycle at which a source had none waiting. The same properties are proved in
+  // bcf_egr_window_proof.
+  logic   [       19:0] check_cycle;
+  seq_t                 check_head                                           [SOURCES];
+  logic   [    WIN_W:0] check_waiting                                        [SOURCES];
+  logic   [       19:0] check_since                                          [SOURCES];
+  logic                 check_release;
+  logic   [    POS_W:0] check_cells;
+  logic [ROW_ENTRIES-1:0] check_mask;
+
+  assign check_release = run_valid && run.kind == RUN_RELEASE;
+
+  always_comb begin
+    check_cells = '0;
+    for (int pos = 0; pos < ROW_ENTRIES; pos++) begin
+      check_cells = check_cells + (POS_W + 1)'(r2_run[pos] && !r2_skip[pos]);
+    end
+    check_mask = ROW_ENTRIES'(((1 << r2_count) - 1) << check_head[r2_src][POS_W-1:0]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_cycle <= '0;
+      for (int source = 0; source < SOURCES; source++) begin
+        check_head[source]    <= '0;
+        check_waiting[source] <= '0;
+        check_since[source]   <= '0;
+      end
+    end else begin
+      check_cycle <= check_cycle + 1'b1;
+      for (int source = 0; source < SOURCES; source++) begin
+        logic [WIN_W:0] left;
+        left = check_waiting[source] -
+            (check_release && r2_src == src_t'(source) ? (WIN_W + 1)'(check_cells) : '0);
+        if (walk_final && walk_src == src_t'(source)) begin
+          check_head[source]    <= '0;
+          check_waiting[source] <= '0;
+        end else begin
+          check_waiting[source] <= left + (WIN_W + 1)'(f_insert && f_src == src_t'(source));
+          if (check_release && r2_src == src_t'(source)) begin
+            check_head[source] <= check_head[source] + seq_t'(r2_count);
+          end
+        end
+        if (f_insert && f_src == src_t'(source) && left == '0) begin
+          check_since[source] <= check_cycle;
+        end
+      end
+    end
+  end
+
+  release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_release |-> r2_head == check_head[r2_src] && r2_run == check_mask);
+  skip_after_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_release && (r2_skip & ~run.beyond) != '0 |->
+      check_waiting[r2_src] != '0 && check_cycle - check_since[r2_src] >= 20'(csr.reorder_timeout));
+  skip_for_cell_beyond :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_release && run.beyond != '0 |-> force_valid[r2_src] && f_valid && f_src == r2_src);
 `endif
 
 endmodule
