@@ -82,8 +82,11 @@ where the decisions below say otherwise.
    * - Received, grant and returned counts
      - modulo 6
      - modulo 1,024
-   * - Messages in flight on each control path
-     - 2
+   * - Messages in flight on the grant path
+     - 1
+     - no limit
+   * - Messages in flight on the request path
+     - 2 (a vector and its repeated return)
      - no limit
    * - Data cells in flight
      - 1
@@ -141,6 +144,10 @@ Only differences of counts matter, and both ends clear their counts when an inca
 the VOQ and the flow agree on both incarnations, the model therefore shifts every count of that pair
 (the messages in flight included) so that the egress's grant count and returned count are 0. This merges
 states that differ only in where the counts stand and changes no outcome.
+
+With one grant in flight, grants are never reordered among themselves, which the models of the first
+protocol checked with two. The control-path rules brought the request path to two messages, and the
+runs would not end within five minutes with two grants in flight as well.
 
 The model leaves out the second source, because two flows had not finished after 8 million states and five
 minutes (the model still takes FLOWS = 2). It also leaves out any two of a restart, a flush and a late

@@ -1,9 +1,9 @@
 -- Credit exchange between a source VOQ and one egress port over lossy cells
 --
--- Left out to finish within five minutes: the second source, a restart, a
--- flush and a late grant in one run, a second restart (so the 2-bit
--- incarnation never wraps), data sequence numbers and the reorder window,
--- and the choice among flows. Timing is abstracted: the old count is taken
+-- Left out to finish within five minutes: the second source, a second grant
+-- in flight, a restart, a flush and a late grant in one run, a second
+-- restart (so the 2-bit incarnation never wraps), data sequence numbers and
+-- the reorder window, and the choice among flows. Timing is abstracted: the old count is taken
 -- whenever nothing of the flow is in flight, fewer than half the modulus
 -- are granted within its age, a repeated slow grant may follow the last one
 -- at any time, refresh vectors leave only on an empty path, and the
@@ -20,6 +20,7 @@ const
   SLOW_LIMIT: 2;
   MODULUS: 6;
   CAPACITY: 2;
+  DOWN_CAPACITY: 1;
   DATA_CAPACITY: 1;
   RESTARTS: 1;
   FLUSHES: 1;
@@ -285,7 +286,7 @@ end;
 
 procedure down_add(f: flow_t; m: down_t);
 begin
-  assert down[f].fill < CAPACITY "grant path full";
+  assert down[f].fill < DOWN_CAPACITY "grant path full";
   down[f].slot[down[f].fill] := m;
   down[f].fill := down[f].fill + 1;
   down_sort(f);
@@ -543,12 +544,14 @@ end;
 -- vector, because the egress has no status for it.
 procedure voq_header(f: flow_t; src_inc: inc_t; dst_inc: seen_t; var verdict: verdict_t);
 begin
+  cover "source drops stale cell" run != RESTART_RUN
+    | (voq[f].egress_inc != UNKNOWN & src_inc != voq[f].egress_inc & src_inc != next_inc(voq[f].egress_inc));
   if voq[f].egress_inc = UNKNOWN then
     voq[f].egress_inc := src_inc;
     send_vector(f);
   elsif src_inc = voq[f].egress_inc then
   elsif src_inc = next_inc(voq[f].egress_inc) then
-    cover "source sees egress restart" voq[f].backlog > 0;
+    cover "source sees egress restart" run != RESTART_RUN | (voq[f].backlog > 0);
     voq[f].egress_inc := src_inc;
     voq[f].balance := 0;
     voq[f].received := 0;
@@ -557,7 +560,6 @@ begin
     voq[f].reported := status_of(uncovered(f));
     send_vector(f);
   else
-    cover "source drops stale cell" true;
     verdict := DROP_CELL;
     return;
   end;
@@ -619,16 +621,18 @@ end;
 -- Only control cells change the incarnation held for a peer
 procedure egress_header(f: flow_t; src_inc: inc_t; dst_inc: seen_t; var verdict: verdict_t);
 begin
+  cover "egress drops stale cell" run != RESTART_RUN
+    | (egress.flow[f].source_inc != UNKNOWN & src_inc != egress.flow[f].source_inc
+       & src_inc != next_inc(egress.flow[f].source_inc));
   if egress.flow[f].source_inc = UNKNOWN then
     egress.flow[f].source_inc := src_inc;
   elsif src_inc = egress.flow[f].source_inc then
   elsif src_inc = next_inc(egress.flow[f].source_inc) then
-    cover "source restart writes off credit" egress.flow[f].outstanding > 0;
+    cover "source restart writes off credit" run != RESTART_RUN | (egress.flow[f].outstanding > 0);
     write_off(f, egress.flow[f].outstanding);
     flow_reset(f);
     egress.flow[f].source_inc := src_inc;
   else
-    cover "egress drops stale cell" true;
     verdict := DROP_CELL;
     return;
   end;
@@ -653,9 +657,9 @@ var behind: count_t;
     ahead: count_t;
 begin
   ahead := modulo(received - egress.flow[f].issued);
+  cover "report ahead of the grant count" run != LATE_RUN | (ahead > 0 & ahead < MODULUS / 2);
   if ahead > 0 & ahead < MODULUS / 2 then
     assert run = LATE_RUN "resynchronization without a late grant";
-    cover "report ahead of the grant count" true;
     egress.flow[f].issued := received;
     egress.flow[f].old := received;
     egress.flow[f].since := 0;
@@ -717,7 +721,7 @@ begin
       taken := d;
     end;
     assert run = LATE_RUN | d = taken "excess return of live credit";
-    cover "excess return" d > taken;
+    cover "excess return" run != LATE_RUN | (d > taken);
     egress.flow[f].outstanding := egress.flow[f].outstanding - taken;
     egress.ledger := egress.ledger - taken;
     egress.flow[f].returned := total;
@@ -895,7 +899,7 @@ ruleset f: flow_t do
       voq_header(f, m.src_inc, m.dst_inc, verdict);
 
       if m.kind = GRANT_MSG then
-        cover "grant for a flushed VOQ dropped" verdict = TAKE & voq[f].flushed;
+        cover "grant for a flushed VOQ dropped" run != FLUSH_RUN | (verdict = TAKE & voq[f].flushed);
         if verdict != TAKE | voq[f].flushed then
           if grant_counted(f, m) then
             add_lost(f, m.cells);
@@ -905,7 +909,7 @@ ruleset f: flow_t do
           -- A late grant lifts the balance above what the egress counts,
           -- and the slow rows may grant on top of it. Keep the search finite.
           assume voq[f].balance + m.cells <= STORE + CREDIT;
-          cover "late grant taken" m.late;
+          cover "late grant taken" run != LATE_RUN | (m.late);
           voq[f].balance := voq[f].balance + m.cells;
           voq[f].received := modulo(voq[f].received + m.cells);
         end;
@@ -921,7 +925,7 @@ ruleset f: flow_t do
   rule "grant issued"
     egress.flow[f].status != OFF
     & egress.flow[f].source_inc != UNKNOWN
-    & down[f].fill < CAPACITY
+    & down[f].fill < DOWN_CAPACITY
   ==>
   var cells: cells_t;
   begin
@@ -945,7 +949,7 @@ ruleset f: flow_t do
     & egress.flow[f].outstanding > 0
     & free_cells() > 0
     & within_window(f, 1)
-    & down[f].fill < CAPACITY
+    & down[f].fill < DOWN_CAPACITY
   ==>
   begin
     cover "second slow grant" true;
@@ -956,7 +960,7 @@ ruleset f: flow_t do
   -- The egress node sends its own vectors to every node. Only those that
   -- tell a source of a new incarnation are modelled.
   rule "vector sent to source"
-    down[f].fill < CAPACITY & voq[f].egress_inc != egress.inc
+    down[f].fill < DOWN_CAPACITY & voq[f].egress_inc != egress.inc
   ==>
   var m: down_t;
   begin
@@ -1059,15 +1063,15 @@ ruleset f: flow_t do
       m := data[f].slot[i];
       data_remove(f, i);
       cover "data cell for an old incarnation dropped"
-        !pair_current(f, m.src_inc, m.dst_inc);
+        run != RESTART_RUN | (!pair_current(f, m.src_inc, m.dst_inc));
 
       if pair_current(f, m.src_inc, m.dst_inc) then
+        cover "late cell" run != LATE_RUN | (egress.flow[f].outstanding = 0);
         if egress.flow[f].outstanding > 0 then
           egress.flow[f].outstanding := egress.flow[f].outstanding - 1;
           egress.ledger := egress.ledger - 1;
         else
           assert run = LATE_RUN "data cell without credit";
-          cover "late cell" true;
         end;
         assert run = LATE_RUN | egress.used < STORE "store over its share";
         assume egress.used < STORE + CREDIT;

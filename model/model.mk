@@ -3,7 +3,12 @@
 RUMUR ?= rumur
 RUMUR_CC ?= cc
 RUMUR_BUILD := build/model
-RUMUR_MODELS := bcf_credit bcf_voq_pipe
+# The credit model runs once per start state (restart, flush, late grant), each its own checker
+CREDIT_RUNS := restart flush late
+credit_run_restart := 0
+credit_run_flush := 1
+credit_run_late := 2
+RUMUR_MODELS := $(CREDIT_RUNS:%=bcf_credit_%) bcf_voq_pipe
 RUMUR_SOURCES := $(RUMUR_MODELS:%=$(RUMUR_BUILD)/%.c)
 RUMUR_CHECKERS := $(RUMUR_MODELS:%=$(RUMUR_BUILD)/%)
 
@@ -23,9 +28,16 @@ model: $(RUMUR_CHECKERS)
 	done; \
 	echo "PASS: models"
 
-$(RUMUR_SOURCES): $(RUMUR_BUILD)/%.c: model/%.m
-	@command -v $(RUMUR) > /dev/null 2>&1 || { echo "FAIL: $(RUMUR) not found (apt package rumur)"; exit 1; }
+$(CREDIT_RUNS:%=$(RUMUR_BUILD)/bcf_credit_%.m): $(RUMUR_BUILD)/bcf_credit_%.m: model/bcf_credit.m
 	@mkdir -p $(RUMUR_BUILD)
+	sed 's/^  FIRST_RUN: .*/  FIRST_RUN: $(credit_run_$*);/; s/^  LAST_RUN: .*/  LAST_RUN: $(credit_run_$*);/' $< > $@
+
+$(RUMUR_BUILD)/bcf_voq_pipe.m: model/bcf_voq_pipe.m
+	@mkdir -p $(RUMUR_BUILD)
+	cp $< $@
+
+$(RUMUR_SOURCES): $(RUMUR_BUILD)/%.c: $(RUMUR_BUILD)/%.m
+	@command -v $(RUMUR) > /dev/null 2>&1 || { echo "FAIL: $(RUMUR) not found (apt package rumur)"; exit 1; }
 	$(RUMUR) --quiet --output $@ $<
 
 # Never -march=native, which gcc 12 miscompiles on some hosts
