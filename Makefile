@@ -109,11 +109,13 @@ CI_FIRST := tb-smoke-rtl test-egr_credit test-egr_reasm test-egr_reord
 checks:
 	@echo tb-build-rtl
 	@echo elab
+	@$(if $(strip $(FORMAL_PROOFS)),echo formal)
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
 	@$(foreach t,$(filter test-top,$(TESTS)),echo $(t);)
 	@$(foreach t,$(filter $(CI_FIRST),$(TESTS)) $(filter-out $(CI_FIRST) test-top,$(TESTS)),echo $(call ci_check,$(t));)
 	@echo lint
 	@$(foreach t,$(filter-out test-top,$(KNOWN_ISSUE_TESTS)),echo known:$(call ci_check,$(t));)
+	@$(foreach p,$(FORMAL_KNOWN_ISSUES),echo known:formal-$(p);)
 
 # Mutants: the committed table in dv/mutants/mutants.tsv, applied to copies
 mutants:

@@ -1,0 +1,25 @@
+# SymbiYosys proofs at small sizes, one .sby per property, outside the unit tests
+SBY ?= sby
+FORMAL_BUILD := build/formal
+
+# Proofs that pass, run by make formal, and proofs kept as known issues: egr_window and
+# egr_credit_sched did not finish within 15 minutes on a loaded machine, and egr_credit_sched_busy
+# fails (a class whose flows are busy keeps the port's turn)
+FORMAL_PROOFS :=
+FORMAL_KNOWN_ISSUES := egr_window egr_credit_sched egr_credit_sched_busy
+
+.PHONY: formal $(FORMAL_PROOFS:%=formal-%) $(FORMAL_KNOWN_ISSUES:%=formal-%)
+
+formal: $(FORMAL_PROOFS:%=formal-%)
+	@$(if $(strip $(FORMAL_PROOFS)),echo "PASS: formal ($(FORMAL_PROOFS))",echo "FAIL: formal: no proof passes yet"; exit 1)
+
+# A proof passes only when sby ends with PASS. An undecided proof, a missing tool or a crash fails.
+$(FORMAL_PROOFS:%=formal-%) $(FORMAL_KNOWN_ISSUES:%=formal-%): formal-%: dv/formal/%.sby
+	@command -v $(SBY) > /dev/null 2>&1 || { echo "FAIL: formal-$*: $(SBY) not found"; exit 1; }
+	@mkdir -p $(FORMAL_BUILD)
+	@TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$* $< > $(FORMAL_BUILD)/$*.log 2>&1; status=$$?; \
+	  grep -E 'summary: (engine|Elapsed)|DONE' $(FORMAL_BUILD)/$*.log | sed 's/^SBY [0-9:]* //'; \
+	  if [ $$status -ne 0 ] || ! grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*.log; then \
+	    echo "FAIL: formal-$*, see $(FORMAL_BUILD)/$*.log"; exit 1; \
+	  fi; \
+	  echo "PASS: formal-$*"
