@@ -3,6 +3,7 @@
 # no row busy in the banks.
 [options]
 mode bmc
+timeout 900
 depth 18
 
 [engines]

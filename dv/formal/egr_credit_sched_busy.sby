@@ -3,6 +3,7 @@
 # rows of the other flows busy at will.
 [options]
 mode bmc
+timeout 900
 depth 18
 
 [engines]
