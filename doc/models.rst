@@ -18,25 +18,38 @@ included. Each checker leaves its log in build/model/ under the model's name. Th
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 18 18 12
+   :widths: 22 14 30 34
 
-   * - Model
+   * - Checker
      - States
-     - Rules fired
-     - Time
-   * - bcf_credit
-     - 2,111,760
-     - 14,307,070
-     - 79 s
+     - Search (invariants, assertions, covers)
+     - Liveness pass
+   * - bcf_credit_restart
+     - over 7.7 million
+     - not finished after 21 minutes, no error up to then
+     - not reached
+   * - bcf_credit_flush
+     - about 3.44 million
+     - 927 s, no error, every cover hit
+     - not finished: 4,408,773 constraints, about 470 proved per second
+   * - bcf_credit_late
+     - over 12.8 million
+     - not finished after 30 minutes, no error up to then
+     - not reached
    * - bcf_voq_pipe
      - 1,217,352
-     - 11,356,880
-     - 131 s
+     - 131 s with its liveness pass, in an earlier run
+     - not rerun
 
-The times come from one ``make model`` run on the 8-core build machine while other jobs kept it loaded
-(load average 19 to 28). The checkers gain little from more threads there, and the liveness pass after the
-search takes a third of the time of bcf_credit and over half of bcf_voq_pipe. Expect the times to vary
-with the load.
+The credit checkers ran one by one from build/model/ (the ``make model`` recipe, not the target end to
+end) on the 8-core build machine while other jobs kept its load average between 50 and 65, each with
+eight threads. Only the flush run finished its search, in 15 minutes. None of them is within five
+minutes there, and the liveness pass, which proves each state's constraints one at a time, did not
+finish, so the two liveness properties of the credit model are not checked in this version. The model
+needs a further cut before they are. The candidates are the late-grant run, whose larger balances
+make it the biggest, and the request path, which could carry a vector and its repeated return as one
+message. The flush and late-grant checkers were built before the cover "source drops stale cell" was
+taken out, which changes nothing in their runs. bcf_voq_pipe did not change and was not rerun.
 
 Credit exchange model
 ---------------------
@@ -112,8 +125,8 @@ The model checks these properties:
   but the one that delivers a grant late.
 * No permanent credit leak. From every state a state with no outstanding credit can be reached.
 * No VOQ is left holding data without credit. From every state a state with the VOQ empty can be reached.
-  In the run with a late grant this also shows that a resynchronization never stops the egress granting
-  a flow that asks for credit.
+  In the run with a late grant this is what shows that a resynchronization never stops the egress
+  granting a flow that asks for credit.
 
 A restart, a flush or a late grant could otherwise lead the model out of a trap. Each run has a budget of
 one, and the liveness properties must also hold in the states reached after it is spent. The late grant
@@ -240,8 +253,9 @@ repeat is lost too.
 15. After a backstop write-off the egress's returned count of the flow is unknown, and the next return
     it accepts takes off only its own cells and sets the count to its total (CM-6).
 16. A resynchronization takes the report's received count as the grant count and as the old count, and
-    clears the count of cells granted since the old count. The model finds no resynchronization without a
-    late grant, and with one the flow keeps being granted until its VOQ is empty.
+    clears the count of cells granted since the old count. The search finds no resynchronization without a
+    late grant. That a resynchronized flow keeps being granted until its VOQ is empty is the liveness
+    property of the late-grant run, whose pass did not finish (see Running the models).
 
 Counterexamples
 ---------------

@@ -544,14 +544,16 @@ end;
 -- vector, because the egress has no status for it.
 procedure voq_header(f: flow_t; src_inc: inc_t; dst_inc: seen_t; var verdict: verdict_t);
 begin
-  cover "source drops stale cell" run != RESTART_RUN
-    | (voq[f].egress_inc != UNKNOWN & src_inc != voq[f].egress_inc & src_inc != next_inc(voq[f].egress_inc));
+  cover "source sees egress restart" run != RESTART_RUN
+    | (voq[f].egress_inc != UNKNOWN & src_inc = next_inc(voq[f].egress_inc) & voq[f].backlog > 0);
+  -- With one cell in flight on the grant path, no cell of the egress's old
+  -- incarnation can follow one of its new incarnation, so the source never
+  -- sees a stale cell here
   if voq[f].egress_inc = UNKNOWN then
     voq[f].egress_inc := src_inc;
     send_vector(f);
   elsif src_inc = voq[f].egress_inc then
   elsif src_inc = next_inc(voq[f].egress_inc) then
-    cover "source sees egress restart" run != RESTART_RUN | (voq[f].backlog > 0);
     voq[f].egress_inc := src_inc;
     voq[f].balance := 0;
     voq[f].received := 0;
@@ -621,6 +623,9 @@ end;
 -- Only control cells change the incarnation held for a peer
 procedure egress_header(f: flow_t; src_inc: inc_t; dst_inc: seen_t; var verdict: verdict_t);
 begin
+  cover "source restart writes off credit" run != RESTART_RUN
+    | (egress.flow[f].source_inc != UNKNOWN & src_inc = next_inc(egress.flow[f].source_inc)
+       & egress.flow[f].outstanding > 0);
   cover "egress drops stale cell" run != RESTART_RUN
     | (egress.flow[f].source_inc != UNKNOWN & src_inc != egress.flow[f].source_inc
        & src_inc != next_inc(egress.flow[f].source_inc));
@@ -628,7 +633,6 @@ begin
     egress.flow[f].source_inc := src_inc;
   elsif src_inc = egress.flow[f].source_inc then
   elsif src_inc = next_inc(egress.flow[f].source_inc) then
-    cover "source restart writes off credit" run != RESTART_RUN | (egress.flow[f].outstanding > 0);
     write_off(f, egress.flow[f].outstanding);
     flow_reset(f);
     egress.flow[f].source_inc := src_inc;
