@@ -25,9 +25,9 @@ included. Each checker leaves its log in build/model/ under the model's name. Th
      - Search (invariants, assertions, covers)
      - Liveness pass
    * - bcf_credit_restart
-     - over 7.7 million
-     - not finished after 21 minutes, no error up to then
-     - not reached
+     - about 8.82 million
+     - 1,337 s, no error, every cover hit
+     - not finished
    * - bcf_credit_flush
      - about 3.44 million
      - 927 s, no error, every cover hit
@@ -41,9 +41,9 @@ included. Each checker leaves its log in build/model/ under the model's name. Th
      - 131 s with its liveness pass, in an earlier run
      - not rerun
 
-The credit checkers ran one by one from build/model/ (the ``make model`` recipe, not the target end to
+The credit checkers ran side by side from build/model/ (the ``make model`` recipe, not the target end to
 end) on the 8-core build machine while other jobs kept its load average between 50 and 65, each with
-eight threads. Only the flush run finished its search, in 15 minutes. None of them is within five
+eight threads. The restart and flush runs finished their search, in 22 and 15 minutes. None is within five
 minutes there, and the liveness pass, which proves each state's constraints one at a time, did not
 finish, so the two liveness properties of the credit model are not checked in this version. The model
 needs a further cut before they are. The candidates are the late-grant run, whose larger balances
