@@ -33,8 +33,8 @@ included. Each checker leaves its log in build/model/ under the model's name. Th
      - 927 s, no error, every cover hit
      - not finished: 4,408,773 constraints, about 470 proved per second
    * - bcf_credit_late
-     - over 12.8 million
-     - not finished after 30 minutes, no error up to then
+     - over 23.7 million
+     - stopped unfinished after 38 minutes, no error up to then
      - not reached
    * - bcf_voq_pipe
      - 1,217,352
