@@ -96,19 +96,25 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=30)
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="draw only this kind, to replace a row of that kind that left the table")
     args = parser.parse_args()
 
     existing = []
     if TABLE.exists():
         with TABLE.open() as handle:
-            existing = list(csv.DictReader(handle, delimiter="\t"))
-    taken = {(row["file"], row["line"]) for row in existing}
-    pool = [c for c in candidates() if (c[3], str(c[4])) not in taken]
+            existing = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
+    # New ids follow the highest one ever used, so a dropped row's id is never reused
+    last_id = max((int(row["id"][1:]) for row in existing), default=0)
+    taken = {(row["file"], row["line"]) for row in existing} | {(row["file"], row["old"]) for row in existing}
+    pool = [c for c in candidates() if (c[3], str(c[4])) not in taken and (c[3], c[5].strip()) not in taken]
     keys = [f"{i}" for i in range(len(pool))]
     order = [pool[int(k)] for k in shuf(keys, args.seed + len(existing))]
 
     chooser = random.Random(args.seed + len(existing))
     wanted = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    if args.kind:
+        wanted = {"control": 0, "datapath": 0, args.kind: args.count}
     new_rows = []
     for unit, test, kind, file, number, text, fits in order:
         if wanted[kind] == 0:
@@ -117,7 +123,7 @@ def main():
         match = re.search(pattern, text.split("//")[0])
         mutated = text[:match.start()] + (replacement if pattern not in (r"!(?!=)", "~") else "") + text[match.end():]
         wanted[kind] -= 1
-        new_rows.append({"id": f"m{len(existing) + len(new_rows) + 1:02d}", "unit": unit, "kind": kind,
+        new_rows.append({"id": f"m{last_id + len(new_rows) + 1:02d}", "unit": unit, "kind": kind,
                          "file": file, "line": number, "old": text.strip(), "new": mutated.strip(),
                          "test": test, "waiver": ""})
     with TABLE.open("a" if existing else "w", newline="") as handle:

@@ -23,19 +23,38 @@ def copy_tree(target):
     shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns(".git", "build", "obj"))
 
 
+def locate(row):
+    """Line number of the row's old text: its own line, or the one line of its file that carries the text
+    now, since other edits move lines. None when the text is gone or not unique."""
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None
+    lines = [line.strip() for line in path.read_text().splitlines()]
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    found = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
+def test_target(row):
+    """The row's test, or its focused variant <test>-mutant where the unit makefile has one"""
+    variant = row["test"] + "-mutant"
+    probe = subprocess.run(["make", "-n", "-s", variant], cwd=ROOT, capture_output=True, text=True)
+    return variant if probe.returncode == 0 else row["test"]
+
+
 def run(row):
     work = ROOT / "build/mutants" / row["id"]
     copy_tree(work)
     path = work / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone", ""
+    number = row["at"]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     try:
-        result = subprocess.run(["make", "-s", row["test"]], cwd=work, capture_output=True, text=True,
+        result = subprocess.run(["make", "-s", row["target"]], cwd=work, capture_output=True, text=True,
                                 timeout=TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
         return "timeout (no kill)", ""
@@ -67,12 +86,28 @@ def interleaved(rows):
 def main():
     units = set(sys.argv[1:])
     with TABLE.open() as handle:
-        rows = [row for row in csv.DictReader(handle, delimiter="\t") if not units or row["unit"] in units]
+        table = csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t")
+        rows = [row for row in table if not units or row["unit"] in units]
     if not rows:
         print("no mutants for", " ".join(sorted(units)))
         return 1
+
+    # A row whose text is not found has no verdict and stops the run before any build
+    lost = []
+    for row in rows:
+        row["at"] = locate(row)
+        row["target"] = test_target(row)
+        if row["at"] is None:
+            lost.append(row)
+        elif row["at"] != int(row["line"]):
+            print(f"{row['id']} {row['file']}: old text now on line {row['at']} (table says {row['line']})")
+    for row in lost:
+        print(f"ERROR {row['id']}: old text not found once in {row['file']}: {row['old']}")
+    if lost:
+        print(f"{len(lost)} rows of the table no longer match the RTL: update their path or drop and redraw them")
+        return 2
     bad = 0
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         outcomes = dict(zip((row["id"] for row in interleaved(rows)), pool.map(run, interleaved(rows))))
     outcomes = [outcomes[row["id"]] for row in rows]
@@ -81,7 +116,7 @@ def main():
         if outcome != "killed" and not waived:
             bad += 1
         note = f" (waived: {row['waiver']})" if waived else ""
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{note}")
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['at']} {row['target']} {outcome}{note}")
     print(f"{len(rows) - bad} of {len(rows)} mutants killed or waived")
     return 1 if bad else 0
 
