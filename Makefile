@@ -7,7 +7,16 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
-VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0 -O2 --output-split 20000
+# Every simulation build carries line, branch and user cover points, and every run that make test makes
+# writes its own data file (cover_file), which make coverage merges
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
+COVERAGE_DIR := build/coverage
+COVERAGE_RUNS :=
+cover_file = +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat
+$(shell mkdir -p $(COVERAGE_DIR))
+
+VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0 -O2 --output-split 20000 \
+  $(COVERAGE_FLAGS)
 RUN_FLAGS ?= +verilator+rand+reset+2
 COMMON_F ?= -f rtl/common.f
 
@@ -25,7 +34,7 @@ MUTANT_UNITS :=
 -include model/model.mk
 include syn/syn.mk
 
-.PHONY: all lint elab test checks mutants clean prebuild lint-bcf_pkg lint-top-full lint-top-pnr lint-ram-macros elab-top-full elab-top-pnr
+.PHONY: all lint elab test coverage checks mutants clean prebuild lint-bcf_pkg lint-top-full lint-top-pnr lint-ram-macros elab-top-full elab-top-pnr
 
 all: lint test elab
 
@@ -86,6 +95,11 @@ elab-%:
 
 test: $(TESTS)
 
+# Coverage of the RTL over the runs of make test, which must have run first; a missing data file fails.
+# Exclusions and the test plan's cover points are listed in dv/coverage.
+coverage:
+	$(PYTHON) dv/coverage/report.py $(foreach run,$(COVERAGE_RUNS),$(COVERAGE_DIR)/$(run).dat)
+
 # Shared objects that several checks link, built once before they run side by side
 prebuild: $(MODEL_LIB)
 
@@ -106,10 +120,14 @@ ci_after = $(firstword $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
   $(foreach test,$(TESTS) $(KNOWN_ISSUE_TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
 ci_check = $(1)$(if $(call ci_after,$(1)),@$(call ci_after,$(1)))
 CI_FIRST := tb-smoke-rtl test-egr_credit test-egr_reasm test-egr_reord
+comma := ,
+empty :=
+space := $(empty) $(empty)
 checks:
 	@echo tb-build-rtl
 	@echo elab
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
+	@echo coverage@$(subst $(space),$(comma),$(strip $(TESTS)))
 	@$(foreach t,$(filter test-top,$(TESTS)),echo $(t);)
 	@$(foreach t,$(filter $(CI_FIRST),$(TESTS)) $(filter-out $(CI_FIRST) test-top,$(TESTS)),echo $(call ci_check,$(t));)
 	@echo lint

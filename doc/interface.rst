@@ -2237,3 +2237,30 @@ Targets
        short. A 1,280-cycle reorder timeout would fit the budget better, but the fabric's own queueing
        pushes some cells past 1,280 cycles at 95% load and they were lost, so the reset value stays at
        2,048.
+
+Coverage and mutants
+~~~~~~~~~~~~~~~~~~~~
+
+Every simulation build carries Verilator's line and user coverage (``--coverage-line --coverage-user``),
+and every run of ``make test`` writes its own data file under ``build/coverage``. ``make coverage``
+merges them with ``verilator_coverage``, folds the points of a module from every build and instance into
+one, and fails when a run's file is missing, when a test plan cover point was never hit, or when the RTL's
+line or branch figure is under 90%. The report gives both figures per module.
+
+We count Verilator's points, not source lines. A line point is a statement block, and the arms of a
+case statement or of an ``else if`` chain are blocks of their own. A branch point is one arm of an
+``if`` or of a ``?:``, so every ``if`` gives two branch points whether it has an ``else`` or not. The
+code between ```ifndef SYNTHESIS`` and ```endif`` holds assertions and cover points only and is left out.
+Every other exclusion sits in ``dv/coverage/exclusions.tsv`` with its reason.
+
+The cover points of this test plan are listed in ``dv/coverage/plan.tsv``. The corner cases of the
+requirements are immediate covers in the unit testbenches, placed after the checks of their case. The
+mode changes are ``cover property`` statements in bcf_regs, and the error counters of the Errors table
+are read from the RTL top at the end of every harness run and written into the coverage data by the
+harness, so they count top-level runs only.
+
+The mutants of ``dv/mutants/mutants.tsv`` are deliberate test bugs. ``make mutants`` applies each one to
+its own copy of the tree and runs the row's test there (or its shorter ``-mutant`` variant where the
+unit has one), and the product is never changed. A mutant is killed when the test fails with its own
+verdict, which includes a testbench cycle watchdog. A wall-clock time-out, a build error or a row whose
+text is no longer found in its file gives no verdict and fails the run.

@@ -1,7 +1,7 @@
 # Common wrapper tests: bcf_fifo against a queue, bcf_crc32_cell and the CRC functions against zlib,
 # RAM wrappers tiled from the macro models against the behavioral wrappers
 VERILATOR ?= verilator
-VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0
+VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0 $(COVERAGE_FLAGS)
 RUN_FLAGS ?= +verilator+rand+reset+2
 COMMON_F ?= -f rtl/common.f
 
@@ -30,6 +30,7 @@ $(COMMON_BUILD)/ram/Vbcf_ram_tb: rtl/common.f $(COMMON_RTL) $(RAM_MACRO_MODELS) 
 	  --top-module bcf_ram_tb --Mdir $(@D) -o Vbcf_ram_tb
 
 test-common: $(COMMON_BUILD)/fifo/Vbcf_fifo_tb $(COMMON_BUILD)/ram/Vbcf_ram_tb $(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb dv/tests/cases/crc_vectors.hex
-	$(COMMON_BUILD)/fifo/Vbcf_fifo_tb $(RUN_FLAGS) +verilator+seed+3
-	$(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb $(RUN_FLAGS) +verilator+seed+5
-	$(COMMON_BUILD)/ram/Vbcf_ram_tb $(RUN_FLAGS) +verilator+seed+9
+	$(COMMON_BUILD)/fifo/Vbcf_fifo_tb $(RUN_FLAGS) +verilator+seed+3 $(call cover_file,common-fifo)
+	$(COMMON_BUILD)/crc/Vbcf_crc32_cell_tb $(RUN_FLAGS) +verilator+seed+5 $(call cover_file,common-crc)
+	$(COMMON_BUILD)/ram/Vbcf_ram_tb $(RUN_FLAGS) +verilator+seed+9 $(call cover_file,common-ram)
+COVERAGE_RUNS += common-fifo common-crc common-ram

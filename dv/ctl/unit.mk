@@ -20,8 +20,10 @@ $(CTL_BUILD)/rate/Vtb_ctl_rate: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wil
 
 # One grant and one other message offered nearly every cycle (0.95 each) to 63 nodes
 test-ctl: $(CTL_BUILD)/Vtb_ctl $(CTL_BUILD)/rate/Vtb_ctl_rate
-	$(CTL_BUILD)/Vtb_ctl $(RUN_FLAGS) +verilator+seed+7
-	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=950
+	$(CTL_BUILD)/Vtb_ctl $(RUN_FLAGS) +verilator+seed+7 $(call cover_file,ctl)
+	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=950 \
+	  $(call cover_file,ctl-rate)
+COVERAGE_RUNS += ctl ctl-rate
 
 # The small-packet mix of 2.2 messages per cycle (0.95 grants, 1.25 statuses and vectors), a known issue:
 # bcf_voq_ctl's messages come in one per cycle
@@ -29,3 +31,4 @@ test-ctl: $(CTL_BUILD)/Vtb_ctl $(CTL_BUILD)/rate/Vtb_ctl_rate
 KNOWN_ISSUE_TESTS += test-ctl-rate
 test-ctl-rate: $(CTL_BUILD)/rate/Vtb_ctl_rate
 	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=1250
+MUTANT_UNITS += ctl

@@ -206,6 +206,8 @@ module tb_egr_credit;
   longint cycle = 0;
   string  test_name = "start";
   string  only;
+  bit     quick;
+  longint max_cycles = MAX_CYCLES;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -884,7 +886,7 @@ module tb_egr_credit;
 
   always @(negedge clk) begin
     step();
-    if (cycle > MAX_CYCLES) fail("watchdog");
+    if (cycle > max_cycles) fail("watchdog");
   end
 
   always @(posedge clk) begin
@@ -1960,6 +1962,9 @@ module tb_egr_credit;
     wait_cycles(3);
     // +test=NAME runs one test, for debugging
     if (!$value$plusargs("test=%s", only)) only = "";
+    // +quick leaves out the two long runs (isolation and strict idle), for the mutant runs
+    quick = $test$plusargs("quick");
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = MAX_CYCLES;
     if (only == "" || only == "basic") test_basic();
     if (only == "" || only == "dr10") test_dr10();
     if (only == "" || only == "dr1") test_dr1();
@@ -1973,11 +1978,11 @@ module tb_egr_credit;
     if (only == "" || only == "late_cell") test_late_cell();
     if (only == "" || only == "cm1") test_cm1();
     if (only == "" || only == "covered") test_covered();
-    if (only == "" || only == "isolation") test_isolation();
+    if (only == "" && !quick || only == "isolation") test_isolation();
     if (only == "isolation_held") test_isolation_held();
     if (only == "" || only == "busy_loss") test_busy_loss();
     if (only == "full_rate_loss") test_full_rate_loss();
-    if (only == "" || only == "strict_idle") test_strict_idle();
+    if (only == "" && !quick || only == "strict_idle") test_strict_idle();
     if (only == "" || only == "random") test_random(0);
     $display("PASS tb_egr_credit, %0d cycles", cycle);
     $finish;

@@ -14,7 +14,14 @@ $(EGR_CREDIT_BUILD)/Vtb_egr_credit: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $
 	  --top-module tb_egr_credit --Mdir $(EGR_CREDIT_BUILD) -o Vtb_egr_credit
 
 test-egr_credit: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
-	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13
+	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 $(call cover_file,egr_credit)
+COVERAGE_RUNS += egr_credit
+
+# The mutant runs leave out the isolation and strict idle runs and stop at 1,200,000 cycles, so that a
+# mutant that hangs the scheduler is caught by the cycle watchdog within minutes
+.PHONY: test-egr_credit-mutant
+test-egr_credit-mutant: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
+	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +quick +max_cycles=1200000
 
 # Isolation with the port held at its share by a slower egress, a known issue: the reserve changes hands
 # once per packet, so a source's cells in one 50,000-cycle window stray by up to a quarter of its eighth
@@ -29,3 +36,4 @@ test-egr_credit-held: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 KNOWN_ISSUE_TESTS += test-egr_credit-fullrate
 test-egr_credit-fullrate: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +test=full_rate_loss
+MUTANT_UNITS += egr_credit

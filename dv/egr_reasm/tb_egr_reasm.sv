@@ -1011,6 +1011,7 @@ module tb_egr_reasm;
       header = cells[first_cell+39].frame.data[WORD_W-1:0];
       if (header.first_seg != 8'(PKT_MAX + 4 - 38 * PAYLOAD_MAX))
         fail("padding: the long packet does not end in cell 39");
+      cover_boundary_next_to_39_cells : cover (header.first_seg == 8'(PKT_MAX + 4 - 38 * PAYLOAD_MAX));
     end
     settle(3000);
     check_drained("padding");

@@ -12,4 +12,5 @@ $(EGR_REASM_BUILD)/Vtb_egr_reasm: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) rtl
 	  --top-module tb_egr_reasm --Mdir $(EGR_REASM_BUILD) -o Vtb_egr_reasm
 
 test-egr_reasm: $(EGR_REASM_BUILD)/Vtb_egr_reasm
-	$(EGR_REASM_BUILD)/Vtb_egr_reasm $(RUN_FLAGS) +verilator+seed+5 +seed=5
+	$(EGR_REASM_BUILD)/Vtb_egr_reasm $(RUN_FLAGS) +verilator+seed+5 +seed=5 $(call cover_file,egr_reasm)
+COVERAGE_RUNS += egr_reasm

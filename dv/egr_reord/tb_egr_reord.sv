@@ -1199,6 +1199,7 @@ module tb_egr_reord;
     settle(timeout_cycles + 200);
     check_all_released("wrap");
     check_counter(C_SKIP_TIMEOUT, 2, "skip timeout");
+    cover_seq_wrap_missing : cover (1'b1);
     // The lost cell turns up after its skip and is stale
     void'(add_cell(src, SEQ_SPAN - 3, FATE_OLD, 0));
     settle(100);

@@ -12,5 +12,6 @@ $(EGR_REORD_BUILD)/Vtb_egr_reord: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) rtl
 	  --top-module tb_egr_reord --Mdir $(EGR_REORD_BUILD) -o Vtb_egr_reord
 
 test-egr_reord: $(EGR_REORD_BUILD)/Vtb_egr_reord
-	$(EGR_REORD_BUILD)/Vtb_egr_reord $(RUN_FLAGS) +verilator+seed+11 +seed=11
+	$(EGR_REORD_BUILD)/Vtb_egr_reord $(RUN_FLAGS) +verilator+seed+11 +seed=11 $(call cover_file,egr_reord)
+COVERAGE_RUNS += egr_reord
 MUTANT_UNITS += egr_reord

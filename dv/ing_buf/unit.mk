@@ -21,7 +21,8 @@ $(ING_BUF_BUILD)/full/Vtb_ing_buf: $(ING_BUF_DEPS)
 # Verilator's own $finish line is dropped so that PASS or FAIL stays the last line
 test-ing_buf: $(ING_BUF_BUILD)/pnr/Vtb_ing_buf $(ING_BUF_BUILD)/full/Vtb_ing_buf
 	set -o pipefail; $(ING_BUF_BUILD)/full/Vtb_ing_buf $(RUN_FLAGS) +verilator+seed+11 +verilator+quiet \
-	  | grep -v 'Verilog \$$finish$$'
+	  $(call cover_file,ing_buf-full) | grep -v 'Verilog \$$finish$$'
 	set -o pipefail; $(ING_BUF_BUILD)/pnr/Vtb_ing_buf $(RUN_FLAGS) +verilator+seed+7 +verilator+quiet \
-	  | grep -v 'Verilog \$$finish$$'
+	  $(call cover_file,ing_buf-pnr) | grep -v 'Verilog \$$finish$$'
+COVERAGE_RUNS += ing_buf-full ing_buf-pnr
 MUTANT_UNITS += ing_buf ing_seg

@@ -13,4 +13,5 @@ $(ING_MCAST_BUILD)/Vtb_ing_mcast: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(I
 	  dv/ing_mcast/tb_ing_mcast.sv --top-module tb_ing_mcast --Mdir $(ING_MCAST_BUILD) -o Vtb_ing_mcast
 
 test-ing_mcast: $(ING_MCAST_BUILD)/Vtb_ing_mcast
-	$(ING_MCAST_BUILD)/Vtb_ing_mcast $(RUN_FLAGS) +verilator+seed+5 +seed=5
+	$(ING_MCAST_BUILD)/Vtb_ing_mcast $(RUN_FLAGS) +verilator+seed+5 +seed=5 $(call cover_file,ing_mcast)
+COVERAGE_RUNS += ing_mcast

@@ -14,5 +14,6 @@ $(ING_SCHED_BUILD)/Vtb_ing_sched: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(I
 	  dv/ing_sched/tb_ing_sched.sv --top-module tb_ing_sched --Mdir $(ING_SCHED_BUILD) -o Vtb_ing_sched
 
 test-ing_sched: $(ING_SCHED_BUILD)/Vtb_ing_sched
-	$(ING_SCHED_BUILD)/Vtb_ing_sched $(RUN_FLAGS) +verilator+seed+7 +verilator+quiet
+	$(ING_SCHED_BUILD)/Vtb_ing_sched $(RUN_FLAGS) +verilator+seed+7 +verilator+quiet $(call cover_file,ing_sched)
+COVERAGE_RUNS += ing_sched
 MUTANT_UNITS += ing_sched

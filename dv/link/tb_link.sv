@@ -1182,6 +1182,7 @@ module tb_link;
     peer_pcs_ok = 0;
     run(32'(5 * KEEPALIVE + KEEPALIVE / 2));
     if (state.up) fail("link still up without PCS");
+    cover_link_down_mid_cell : cover (!state.up);
     peer_pcs_ok = 1;
     wait_up(3000);
 

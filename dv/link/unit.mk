@@ -12,5 +12,6 @@ $(LINK_BUILD)/Vtb_link: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rt
 	  --top-module tb_link --Mdir $(LINK_BUILD) -o Vtb_link
 
 test-link: $(LINK_BUILD)/Vtb_link
-	$(LINK_BUILD)/Vtb_link $(RUN_FLAGS) +verilator+seed+5
+	$(LINK_BUILD)/Vtb_link $(RUN_FLAGS) +verilator+seed+5 $(call cover_file,link)
+COVERAGE_RUNS += link
 MUTANT_UNITS += link

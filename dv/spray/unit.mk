@@ -12,5 +12,6 @@ $(SPRAY_BUILD)/Vtb_spray: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard 
 	  --top-module tb_spray --Mdir $(SPRAY_BUILD) -o Vtb_spray
 
 test-spray: $(SPRAY_BUILD)/Vtb_spray
-	$(SPRAY_BUILD)/Vtb_spray $(RUN_FLAGS) +verilator+seed+3
+	$(SPRAY_BUILD)/Vtb_spray $(RUN_FLAGS) +verilator+seed+3 $(call cover_file,spray)
+COVERAGE_RUNS += spray
 MUTANT_UNITS += spray

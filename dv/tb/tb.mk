@@ -20,10 +20,12 @@ TB_VDIR := $(TB_BUILD)/vdut
 TB_VLIBS := $(TB_VDIR)/libVbcf_top.a $(TB_VDIR)/libverilated.a
 TB_RTL_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 TB_RTL_SRCS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
+TB_COVERAGE_FLAGS ?= $(COVERAGE_FLAGS)
 TB_VFLAGS ?= --cc --build -j 0 --assert --x-assign unique --x-initial unique -O3 -Wno-fatal -Wno-lint -Wno-style \
-	--output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+	--output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	$(TB_COVERAGE_FLAGS)
 TB_RTL_CXXFLAGS := -DBCF_TB_RTL -I$(TB_VDIR) -isystem $(TB_VERILATOR_ROOT)/include \
-	-isystem $(TB_VERILATOR_ROOT)/include/vltstd -Iinclude
+	-isystem $(TB_VERILATOR_ROOT)/include/vltstd -Iinclude $(if $(TB_COVERAGE_FLAGS),-DBCF_TB_COVERAGE)
 
 $(TB_VDIR)/Vbcf_top.h $(TB_VLIBS) &: $(TB_RTL_SRCS)
 	@mkdir -p $(TB_VDIR)
@@ -73,13 +75,14 @@ ifeq ($(TB_RTL),1)
 TESTS += tb-smoke-rtl
 
 tb-smoke-rtl: obj/bcf_tb
-	obj/bcf_tb --dut=rtl $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-rtl.log; status=$$?; \
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl $(TB_SMOKE_RUN) --log=$(TB_BUILD)/smoke-rtl.log; status=$$?; \
 		[ $$status -eq 0 ] || [ $$status -eq 3 ]
 
 # Directed cases on the RTL top that pass
 TB_DIRECTED_RTL := tb-seq-wrap-rtl tb-cell-boundary-rtl tb-strict-idle-rtl tb-link-break-rtl tb-control-loss-rtl \
 	tb-mesh-short-rtl tb-mcast-one-rtl tb-mcast-self-rtl
 TESTS += $(TB_DIRECTED_RTL)
+COVERAGE_RUNS += tb-smoke-rtl $(TB_DIRECTED_RTL)
 
 # The group of all 64 nodes passes on the RTL top but takes about 20 minutes, so it stays outside CI
 TB_DIRECTED_RTL_LONG := tb-mcast-all-rtl
@@ -96,7 +99,7 @@ endif
 
 TB_DUT ?= model
 TB_BIN = $(if $(filter rtl,$(TB_DUT)),obj/bcf_tb,$(TB_MODEL_BIN))
-TB_RUN = $(TB_BIN) --dut=$(TB_DUT)
+TB_RUN = $(if $(filter rtl,$(TB_DUT)),BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@-rtl.dat) $(TB_BIN) --dut=$(TB_DUT)
 
 # Directed top-level cases, short enough for make test. Each fault or traffic kind checks that its case
 # happened, and the scoreboard ties every lost packet to a logged fault.

@@ -4,14 +4,20 @@
 #ifdef BCF_TB_RTL
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
+#include <string>
 #include <vector>
 
 #include "Vbcf_top.h"
 #include "bcf_regs.h"
 #include "tb_random.h"
 #include "verilated.h"
+#ifdef BCF_TB_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace tb {
 
@@ -104,7 +110,10 @@ class RtlDut : public Dut {
     program_bring_up();
   }
 
-  ~RtlDut() override { top_->final(); }
+  ~RtlDut() override {
+    top_->final();
+    write_coverage();
+  }
 
   const char* name() const override { return "rtl"; }
 
@@ -280,6 +289,47 @@ class RtlDut : public Dut {
     for (uint32_t k = 0; k < kEgrCounters; ++k) egr_slot_[k] = table_read(BCF_TABLE_EGR_COUNTERS, kEgrIndex[k]);
     for (uint32_t k = 0; k < kIngCounters; ++k) ing_slot_[k] = table_read(BCF_TABLE_ING_COUNTERS, kIngIndex[k]);
     ready_slot_ = read(BCF_REG_READY_LO, "READY_LO");
+    for (size_t k = 0; k < kCoverCounters.size(); ++k)
+      cover_slot_[k] = table_read(kCoverCounters[k].table, kCoverCounters[k].index);
+  }
+
+  // The error counters of the specification's Errors table go into the coverage data as cover points,
+  // each counting what the DUT counted. BCF_COVERAGE_FILE names the file, and the later instances of a
+  // system run add their number to it.
+  void write_coverage() {
+    const char* file = std::getenv("BCF_COVERAGE_FILE");
+    if (file == nullptr) return;
+#ifdef BCF_TB_COVERAGE
+    if (final_started_ && final_done()) {
+      cover_counts_.assign(kCoverCounters.size() + kLinkErrorCounters + 2, 0);
+      for (size_t k = 0; k < kCoverCounters.size(); ++k) cover_counts_[k] = low(cover_slot_[k]);
+      for (int k = 0; k < kLinkErrorCounters; ++k) {
+        for (int l = 0; l < bcf::kLinks; ++l) cover_counts_[kCoverCounters.size() + k] += low(link_slot_[l][k]);
+      }
+      for (int p = 0; p < bcf::kPorts; ++p) {
+        cover_counts_[kCoverCounters.size() + kLinkErrorCounters] += low(credit_slot_[p][BCF_PORT_CREDIT_WRITTEN_OFF]);
+        cover_counts_[kCoverCounters.size() + kLinkErrorCounters + 1] += low(credit_slot_[p][BCF_PORT_CREDIT_LATE]);
+      }
+      cover_names_.clear();
+      for (const CoverCounter& counter : kCoverCounters) cover_names_.push_back(counter.name);
+      for (int k = 0; k < kLinkErrorCounters; ++k) {
+        char name[16];
+        std::snprintf(name, sizeof name, "LINK:l%02X", BCF_LINK_CELL_CRC_ERRORS + k);
+        cover_names_.push_back(name);
+      }
+      cover_names_.push_back("PORT_CREDIT:written_off");
+      cover_names_.push_back("PORT_CREDIT:late");
+      for (size_t k = 0; k < cover_names_.size(); ++k) {
+        std::string name = "counter " + cover_names_[k];
+        VL_COVER_INSERT(context_.coveragep(), "harness", &cover_counts_[k], "type", "user", "page", "v_user/harness",
+                        "comment", name.c_str());
+      }
+    }
+    static int instances = 0;
+    std::string name = file;
+    if (instances++ > 0) name += "." + std::to_string(instances);
+    context_.coveragep()->write(name);
+#endif
   }
 
   bool final_done() const override { return ops_.empty() && !in_transfer_; }
@@ -721,6 +771,40 @@ class RtlDut : public Dut {
   static constexpr uint32_t kIngCounters = sizeof(kIngIndex) / sizeof(kIngIndex[0]);
   int ing_slot_[kIngCounters] = {};
   int ready_slot_ = -1;
+  struct CoverCounter {
+    uint32_t table;
+    uint32_t index;
+    const char* name;
+  };
+  static constexpr std::array<CoverCounter, 47> kCoverCounters = {{
+      {BCF_TABLE_ING_COUNTERS, 0x0002, "ING:0002"}, {BCF_TABLE_ING_COUNTERS, 0x0003, "ING:0003"},
+      {BCF_TABLE_ING_COUNTERS, 0x0004, "ING:0004"}, {BCF_TABLE_ING_COUNTERS, 0x0005, "ING:0005"},
+      {BCF_TABLE_ING_COUNTERS, 0x0006, "ING:0006"}, {BCF_TABLE_ING_COUNTERS, 0x0007, "ING:0007"},
+      {BCF_TABLE_ING_COUNTERS, 0x0008, "ING:0008"}, {BCF_TABLE_ING_COUNTERS, 0x0009, "ING:0009"},
+      {BCF_TABLE_ING_COUNTERS, 0x0100, "ING:0100"}, {BCF_TABLE_ING_COUNTERS, 0x0201, "ING:0201"},
+      {BCF_TABLE_ING_COUNTERS, 0x0203, "ING:0203"}, {BCF_TABLE_ING_COUNTERS, 0x0302, "ING:0302"},
+      {BCF_TABLE_ING_COUNTERS, 0x0303, "ING:0303"}, {BCF_TABLE_LINK_COUNTERS, 0x0C00, "LINK:0C00"},
+      {BCF_TABLE_LINK_COUNTERS, 0x0C01, "LINK:0C01"}, {BCF_TABLE_LINK_COUNTERS, 0x0C0C, "LINK:0C0C"},
+      {BCF_TABLE_LINK_COUNTERS, 0x0C0D, "LINK:0C0D"}, {BCF_TABLE_LINK_COUNTERS, 0x0C0E, "LINK:0C0E"},
+      {BCF_TABLE_CTL_COUNTERS, 0x0007, "CTL:0007"}, {BCF_TABLE_CTL_COUNTERS, 0x0008, "CTL:0008"},
+      {BCF_TABLE_CTL_COUNTERS, 0x0009, "CTL:0009"}, {BCF_TABLE_CTL_COUNTERS, 0x000A, "CTL:000A"},
+      {BCF_TABLE_CTL_COUNTERS, 0x000B, "CTL:000B"}, {BCF_TABLE_CTL_COUNTERS, 0x000C, "CTL:000C"},
+      {BCF_TABLE_CTL_COUNTERS, 0x000D, "CTL:000D"}, {BCF_TABLE_CTL_COUNTERS, 0x000E, "CTL:000E"},
+      {BCF_TABLE_CTL_COUNTERS, 0x000F, "CTL:000F"}, {BCF_TABLE_CTL_COUNTERS, 0x0010, "CTL:0010"},
+      {BCF_TABLE_EGR_COUNTERS, 0x0001, "EGR:0001"}, {BCF_TABLE_EGR_COUNTERS, 0x0002, "EGR:0002"},
+      {BCF_TABLE_EGR_COUNTERS, 0x0003, "EGR:0003"}, {BCF_TABLE_EGR_COUNTERS, 0x0004, "EGR:0004"},
+      {BCF_TABLE_EGR_COUNTERS, 0x0005, "EGR:0005"}, {BCF_TABLE_EGR_COUNTERS, 0x0006, "EGR:0006"},
+      {BCF_TABLE_EGR_COUNTERS, 0x0007, "EGR:0007"}, {BCF_TABLE_EGR_COUNTERS, 0x0008, "EGR:0008"},
+      {BCF_TABLE_EGR_COUNTERS, 0x0009, "EGR:0009"}, {BCF_TABLE_EGR_COUNTERS, 0x000A, "EGR:000A"},
+      {BCF_TABLE_EGR_COUNTERS, 0x000B, "EGR:000B"}, {BCF_TABLE_EGR_COUNTERS, 0x0103, "EGR:0103"},
+      {BCF_TABLE_EGR_COUNTERS, 0x0104, "EGR:0104"}, {BCF_TABLE_EGR_COUNTERS, 0x0105, "EGR:0105"},
+      {BCF_TABLE_EGR_COUNTERS, 0x0106, "EGR:0106"}, {BCF_TABLE_EGR_COUNTERS, 0x0201, "EGR:0201"},
+      {BCF_TABLE_EGR_COUNTERS, 0x0202, "EGR:0202"}, {BCF_TABLE_EGR_COUNTERS, 0x0204, "EGR:0204"},
+      {BCF_TABLE_EGR_COUNTERS, 0x0205, "EGR:0205"},
+  }};
+  int cover_slot_[kCoverCounters.size()] = {};
+  std::vector<uint32_t> cover_counts_;
+  std::vector<std::string> cover_names_;
   bool gauge_pending_ = false;
   bool empty_ = false;
   int gauge_buffers_ = -1;

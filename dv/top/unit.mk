@@ -29,7 +29,8 @@ top-build:
 
 # Design assertions are counted rather than fatal, so that one run reports every failure
 test-top: top-build
-	$(TOP_BUILD)/Vtb_top $(RUN_FLAGS) +verilator+seed+11 +verilator+error+limit+2000
+	$(TOP_BUILD)/Vtb_top $(RUN_FLAGS) +verilator+seed+11 +verilator+error+limit+2000 $(call cover_file,top)
+COVERAGE_RUNS += top
 
 $(addprefix test-top-,$(TOP_DIRECTED)): test-top-%: top-build
 	$(TOP_BUILD)/Vtb_top $(RUN_FLAGS) +verilator+seed+11 +verilator+error+limit+2000 +test=$(subst -,_,$*)

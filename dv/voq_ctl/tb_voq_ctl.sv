@@ -564,6 +564,7 @@ module tb_voq_ctl;
         if (g.kind == MSG_GRANT && !g.vector && !flushed[v]) begin
           model_grant(v, int'(g.cells_m1) + 1);
         end
+        cover_grant_for_flushed_voq : cover (g.kind == MSG_GRANT && !g.vector && flushed[v]);
         activity_cycle = cycle;
       end
       if (debug_voq >= 0) begin
@@ -1622,6 +1623,7 @@ module tb_voq_ctl;
       direct_queue.push_back('{start + 2 + longint'(v), DIRECT_ENQ, v, 100 + (v % 7) * 300});
     end
     wait_cycles(VOQS + 50);
+    cover_all_voqs_on : cover (backlog.sum() with (int'(item > 0)) == VOQS);
     for (int v = 0; v < VOQS; v++) voq_set.push_back(v);
     set_rates(0, 100, 100, 100, 100);
     ledger_cap = 40;

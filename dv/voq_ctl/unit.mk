@@ -13,5 +13,6 @@ $(VOQ_CTL_BUILD)/Vtb_voq_ctl: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(VOQ_C
 	  --top-module tb_voq_ctl --Mdir $(VOQ_CTL_BUILD) -o Vtb_voq_ctl
 
 test-voq_ctl: $(VOQ_CTL_BUILD)/Vtb_voq_ctl
-	$(VOQ_CTL_BUILD)/Vtb_voq_ctl $(RUN_FLAGS) +verilator+seed+11 +seed=11
+	$(VOQ_CTL_BUILD)/Vtb_voq_ctl $(RUN_FLAGS) +verilator+seed+11 +seed=11 $(call cover_file,voq_ctl)
+COVERAGE_RUNS += voq_ctl
 MUTANT_UNITS += voq_ctl

@@ -659,6 +659,31 @@ module bcf_regs
   buffers_flushed_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     buf_flush_valid |-> voq_flushed && mcast_flushed);
+
+  // Mode changes of the test plan
+  cover_mode_to_mesh :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_apply && settings.mode == MODE_FABRIC && mode_shadow[0] == MODE_MESH);
+  cover_mode_to_fabric :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_apply && settings.mode == MODE_MESH && mode_shadow[0] == MODE_FABRIC);
+  cover_classes_to_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) mode_apply && settings.classes8 && !mode_shadow[1]);
+  cover_classes_to_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) mode_apply && !settings.classes8 && mode_shadow[1]);
+  cover_credit_size_change :
+  cover property (@(posedge clk) disable iff (!rst_n) mode_apply && settings.credit != mode_shadow[3:2]);
+  cover_link_leaves_mask :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_apply && (settings.link_mask & ~link_mask_shadow) != '0);
+  cover_link_joins_mask :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_apply && (~settings.link_mask & link_mask_shadow) != '0);
+  cover_mode_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_start && drain_classes != '0);
+  cover_reorder_timeout_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    do_write && address == REORDER_TIMEOUT && write_data[15:0] != settings.reorder_timeout);
 `endif
 
 endmodule
