@@ -4,6 +4,7 @@ import csv
 import pathlib
 import re
 import shutil
+import signal
 import concurrent.futures
 import os
 import subprocess
@@ -14,7 +15,8 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 # A kill is the test's own verdict: a FAIL line, a failed assertion, a $fatal or the cycle watchdog
 KILLED = re.compile(r"^FAIL|Assertion failed|\$fatal|watchdog", re.MULTILINE | re.IGNORECASE)
 BUILD_ERROR = re.compile(r"^%Error(-[A-Z]+)?: [^\[]*:\d+:\d+:", re.MULTILINE)
-TIMEOUT_SECONDS = 900
+# Wall-clock limit of one mutant's build and run, longer on a loaded machine (MUTANT_TIMEOUT)
+TIMEOUT_SECONDS = int(os.environ.get("MUTANT_TIMEOUT", 900))
 
 
 def copy_tree(target):
@@ -53,12 +55,16 @@ def run(row):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    # The test runs in its own process group, so that a time-out stops the compilers it started too
+    process = subprocess.Popen(["make", "-s", row["target"]], cwd=work, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(["make", "-s", row["target"]], cwd=work, capture_output=True, text=True,
-                                timeout=TIMEOUT_SECONDS)
+        log, _ = process.communicate(timeout=TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return "timeout (no kill)", ""
-    log = result.stdout + result.stderr
+    result = process
     if result.returncode != 0 and KILLED.search(log):
         return "killed", log
     if result.returncode != 0 and BUILD_ERROR.search(log):
@@ -108,14 +114,19 @@ def main():
         return 2
     bad = 0
     workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
+    outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = dict(zip((row["id"] for row in interleaved(rows)), pool.map(run, interleaved(rows))))
-    outcomes = [outcomes[row["id"]] for row in rows]
-    for row, (outcome, _) in zip(rows, outcomes):
+        futures = {pool.submit(run, row): row for row in interleaved(rows)}
+        for future in concurrent.futures.as_completed(futures):
+            outcomes[futures[future]["id"]] = future.result()
+            print(f"  {futures[future]['id']} {future.result()[0]}", flush=True)
+    for row in rows:
+        outcome = outcomes[row["id"]][0]
         waived = outcome == "survived" and row["waiver"]
         if outcome != "killed" and not waived:
             bad += 1
         note = f" (waived: {row['waiver']})" if waived else ""
+        (ROOT / "build/mutants" / f"{row['id']}.log").write_text(outcomes[row["id"]][1])
         print(f"{row['id']} {row['unit']} {row['file']}:{row['at']} {row['target']} {outcome}{note}")
     print(f"{len(rows) - bad} of {len(rows)} mutants killed or waived")
     return 1 if bad else 0
