@@ -331,7 +331,8 @@ Control cells and messages
 
 The payload of a control cell is a list of 32-bit messages, all for its destination node, with message m at
 payload bytes 4m to 4m+3. Bit 31 tells a vector message from the others. A message with kind 0 is a filler
-and is ignored. Kinds 4 to 7, a status value of 3 and a return of 0 cells are malformed.
+and is ignored. Kinds 4 to 7 and a status value of 3 are malformed. A return of 0 cells is a repeat (see
+Returns, write-off and late cells).
 
 Grant (``bcf_msg_grant_t``), sent by an egress to a source for the source's VOQ {egress node, port, tc}:
 
@@ -355,8 +356,9 @@ Bits       Field      Width  Meaning
 [30:28]    kind       3      2 (return)
 [27:24]    port       4      Egress port
 [23:21]    tc         3      Class
-[20:12]    cells      9      Cells of credit given back, 1 to 511
-[11:0]     rsvd       12     Zero
+[20:12]    cells      9      Cells of credit given back, 1 to 511, or 0 in a repeat
+[11:2]     total      10     Cells the VOQ has returned so far, this return included, modulo 1,024
+[1:0]      rsvd       2      Zero
 =========  =========  =====  ====================================================================
 
 Status (``bcf_msg_status_t``), sent by a source to an egress for one VOQ:
@@ -658,34 +660,57 @@ bcf_ctl keeps up to 60 waiting messages per destination node, beside a cell's wo
 sends a control cell when 60 messages have gathered or the oldest has waited GATHER_WAIT cycles, and only
 while the node's reach bit (see Spray) is set. A message for a node that already holds 60 waits while the
 node is reachable, since that node is about to be served. If the node is not reachable, the message is
-dropped and counted. Vectors and lost-grant detection
-repair what such a loss leaves behind, and a lost return is left to the backstop write-off.
+dropped and counted. Vectors and lost-grant detection repair what such a loss leaves behind, and a lost
+return is repaired by its repeat.
 
 A message is never sent late. When the oldest waiting message of a node has waited 512 cycles without
-being sent, typically because the node has not been ready, all of that node's waiting messages are dropped
-and counted in CTL:0010, within 2 x 64 cycles more when many nodes age at once. A message that is sent
-leaves bcf_ctl within about 530 cycles of being handed over (the age limit and one cell's emission), and
-GATHER_WAIT must stay well below 512 for messages to be sent at all. Spray and a link then add at most about
-85 cycles (one data cell in progress and three control cells ahead in the link's control queue), unless
-the peer holds the control class under XOFF.
+being sent, typically because the node has not been reachable, all of that node's waiting messages are
+dropped and counted in CTL:0010, within 2 x 64 cycles more when many nodes age at once. A message that
+finds its node holding 60 messages waits at most 64 cycles at the input and is then dropped and counted in
+CTL:000C. A node's cell is started at most 512 cycles after its oldest message was taken, and GATHER_WAIT
+must stay well below 512 for messages to be sent at all. Every other queue of the control path has an age
+limit of its own as well (see Control delivery bound), so a control message either reaches its unit within
+the bound or is dropped and counted on the way.
 
-bcf_ctl takes one grant and one message of bcf_voq_ctl in the same cycle. Each of the two inputs gathers
-in its own ring per node, with its own four lane RAMs, so every lane RAM still sees at most one write per
-cycle. The 60-message limit and the send rules above apply to the two rings of a node together. When a
-node's cell is built, both rings are read in step, and the cell carries the node's grants first and the
-messages of bcf_voq_ctl behind them. Order is therefore kept per input and node, but not between a grant
-and a status of the same node, which no receiver relies on, since the receiving bcf_ctl hands grants and
-other messages to different units. When a grant and a message of bcf_voq_ctl both go to a node that has
-one free place left, the grant takes it and the other message waits for the next cycle.
+Messages move between the units in two lanes, each its own valid and ready pair. Order is kept within a
+lane but not between the two, which costs nothing because messages carry no order. Small packets spread
+over all VOQs set the rate the lanes must carry. At 128 bytes and 95% load every packet is its own
+one-packet job, so an adapter sends about 0.95 grants, 0.95 turn-on statuses and up to 0.3 vector
+messages per cycle, 2.2 in all, and receives as many. Each stage is built with margin over that demand:
 
-That is up to two outgoing messages per cycle. On receive, bcf_ctl walks a control cell one word at a time
-and hands on one grant and up to two other messages per cycle. The other messages enter a queue of 8 in
-front of bcf_egr_credit, which takes one status, vector or return per cycle, and the walk waits while
-fewer than two places are free. Small packets spread over all VOQs need more than this: 128-byte packets
-at 95% load make every packet its own job, so a node sends about 0.95 grants, 0.95 turn-on statuses and
-0.25 vector messages per cycle. Of those, 1.2 come from bcf_voq_ctl, which hands over one per cycle, and
-about 1.2 other messages per cycle arrive for bcf_egr_credit. Messages then back up, grants arrive late
-and are written off. This is a known limit of the design.
+==========================================================  ===========  ================
+Stage                                                       Demand       Capacity
+==========================================================  ===========  ================
+bcf_voq_ctl to bcf_ctl (statuses, vectors, returns)         1.25         2 (two lanes)
+bcf_egr_credit grant issue (one-cell grants)                0.95         0.98 sustained
+bcf_ctl transmit (grants and bcf_voq_ctl messages)          2.2          3 (one grant, two lanes)
+bcf_ctl receive to bcf_voq_ctl (grants)                     0.95         2 (two lanes)
+bcf_ctl receive to bcf_egr_credit (other messages)          1.25         2 (two lanes)
+==========================================================  ===========  ================
+
+bcf_voq_ctl applies two grants per cycle and bcf_egr_credit takes two other messages per cycle, so neither
+end of a lane waits on the unit behind it while the demand stays below capacity. The gather rings of
+bcf_ctl take the grant and both bcf_voq_ctl lanes in the same cycle. The 60-message limit and the send
+rules above apply to the rings of a node together, and when a node has fewer free places than messages
+arrive for it, the grant is placed first, then lane 0, and the rest wait for the next cycle. A node's cell
+carries its grants first, then the messages of lane 0 and then those of lane 1. Cells leave bcf_ctl back to
+back, a cell of n messages taking ceil(n / 4) cycles, so at GATHER_WAIT 64 a cell holds about three
+messages and bcf_ctl sends 2.2 messages per cycle with none older than about 90 cycles.
+
+On receive, bcf_ctl takes one control cell per cycle from the 12 links in turn, the next one in the cycle
+the last word of the previous one is done, and walks each cell one word of four messages at a time. Each
+cycle the first two grants and the first two other messages of the word leave for the two lanes of their
+kind, the first of a kind to the lane with fewer waiting and the second to the other one. Each lane has a
+queue of 8 messages and an output register. A second message whose lane is full waits for the next cycle
+while the other lane has room, so a lane that its unit does not serve costs rate but no message. A message
+that finds both lanes of its kind full is dropped and counted in CTL:0011, and a message that reaches the
+head of its queue 32 cycles after its cell was taken is dropped and counted in CTL:0012.
+
+When the offered messages exceed these capacities anyway, for example in a status incast (every remote
+adapter turning all 128 of its VOQs toward one node at once), messages back up and reach the age limits
+of the control path (see Control delivery bound). They are then dropped and counted, throughput falls, and
+the repair rules below put every VOQ back into service. No accepted packet is lost and no VOQ keeps data
+without credit.
 
 Status at the source
 ~~~~~~~~~~~~~~~~~~~~
@@ -725,8 +750,8 @@ Nothing is sent toward a node whose reach bit is 0. The reach vector decides rat
 vector, because bcf_ctl only sends cells to reachable nodes, so a message for an unreachable node would wait
 in its gather buffer and, once 60 wait there, be dropped. Status changes of VOQs toward an unreachable node
 are kept and the node gets a status vector when its reach bit rises. A status, return or vector message that
-is already waiting in bcf_voq_ctl when the reach bit falls is discarded and counted, and the cells of a
-discarded return are left to the backstop write-off. At most two messages for a node can be handed over
+is already waiting in bcf_voq_ctl when the reach bit falls is discarded and counted, and a discarded
+return is repaired by its repeat. At most two messages for a node can be handed over
 after its reach bit falls, so bcf_ctl drops none of ours while reach bits are steady.
 
 The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
@@ -892,12 +917,18 @@ entry with received count r arrives for a flow:
 * the lost cells are written off, and d is taken off the flow's outstanding, its grant count, its old
   copy and the copy being taken, so the same loss is not found twice. The flow may be granted again at once.
 
+A report can run ahead of the egress's count, when (r - grant count) modulo 1,024 is 1 to 511. This
+happens only when a grant that was written off as lost arrives after all, for example after control held
+beyond the delivery bound. The egress then takes r as its grant count, its old copy and the copy being
+taken, counts a resynchronization, and goes on granting as usual. The cells of such a grant arrive as
+late cells. A resynchronization never stops a flow, and in normal operation it does not happen.
+
 A grant that is merely slow is never written off by this rule, because every grant issued before the copy
 has either reached the source or been lost by the time the report is sent. When the loss is 512 cells or
 more, or the flow is busy, the rule waits for a quieter report or leaves the loss to the backstop.
 
 The 512-cell limit keeps the 10-bit count unambiguous. A flow is busy when it is granted 512 cells within
-the copy's age, which is up to 2 x CONTROL_BOUND, that is about 39 Gb/s at the reset value of 5,632. Note
+the copy's age, which is up to 2 x CONTROL_BOUND, that is about 43 Gb/s at the reset value of 5,120. Note
 also that d is the loss less the cells the source has received of grants issued after the copy. A flow
 that keeps running has received such grants by the time it reports, so its loss is found
 only from a report sent once it has been quiet for about CONTROL_BOUND. Until then the lost cells stay
@@ -915,31 +946,56 @@ which grants arrived, for example a sequence number in every grant.
 Control delivery bound
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The delivery time of a grant runs from the cycle it is issued until the cycle the source's bcf_voq_ctl
-applies it. The delivery time of a report (a status message or vector entry) runs from the cycle
-bcf_voq_ctl takes the received count it carries until the cycle the egress applies it. Lost-grant detection
-needs the longest delivery time of a grant plus the longest delivery time of a report to stay within
-CONTROL_BOUND. The two adapters and the fabric share that time:
+The delivery time of a grant runs from the cycle bcf_egr_credit offers it to bcf_ctl until the cycle the
+source's bcf_voq_ctl applies it. The delivery time of a report (a status message or vector entry) runs from
+the cycle bcf_voq_ctl takes the received count it carries until the cycle the egress applies it.
+Lost-grant detection needs the longest delivery time of a grant plus the longest delivery time of a report
+to stay within CONTROL_BOUND.
 
-* bcf_voq_ctl hands a report to bcf_ctl within 260 cycles of taking its received count. Up to 8 statuses
-  wait in each of the 8 banks, statuses take every other message of bcf_voq_ctl, and bcf_ctl takes a
-  message of bcf_voq_ctl every cycle unless the node's gathering is full. A vector message waits less.
-* The sending adapter puts the message's cell on a link within 640 cycles of the grant's issue or of the
-  handover to bcf_ctl, GATHER_WAIT included, unless the peer holds the control class under XOFF. bcf_ctl
-  drops and counts a message that it could not send in time instead of sending it late.
-* The fabric delivers the cell within its own delay bound, up to 1,200 cycles in the fabric element models.
-* The receiving adapter applies the message within 720 cycles of the cell's last word. Its bcf_ctl takes
-  one control cell at a time from the 12 links, hands on one grant per cycle and gives bcf_egr_credit one
-  other message per cycle, so its worst case is a full cell of 60 messages on every link at once.
+We make those times bounded by construction. Every queue that a control message or control cell passes
+has an age limit, and what reaches the limit is dropped and counted instead of being delivered late. A
+dropped grant is found lost, a dropped report is repaired by the next vector, and a dropped return by its
+repeat. No adapter raises XOFF on the control class. A control cell that finds the link's control RX FIFO
+full is dropped and counted in LINK:l0A, although with the age limit below the FIFO never holds more than
+64 cycles of cells, which is less than its 128 words. A fabric element may still hold our control class
+under XOFF, and the cells then age out in spray's control queue.
 
-A grant is therefore delivered within 1,360 cycles plus the fabric delay bound and a report within 1,620
-plus that bound, and CONTROL_BOUND must be at least 2,980 plus twice the fabric delay bound. That is 5,380
-with the fabric delay of up to 1,200 cycles that the targets assume, and the reset value of 5,632 covers
-it. A fabric with a longer delay bound needs a larger value. A late grant would be written off as lost
-while its cells are on their way, and those cells would then arrive as late cells. A dropped grant is found
-lost instead, and a dropped report is repaired by the next vector. Control held under XOFF for longer than
-the bound can still make grants late, and so can a message rate above what bcf_ctl takes, which small
-packets spread over every VOQ reach (see the design review, Review of bcf_voq_ctl).
+The stages and their worst cases, in cycles:
+
+========================================================================  ==========  ==============
+Stage                                                                     Worst case  Dropped at
+========================================================================  ==========  ==============
+bcf_voq_ctl, taking the received count to handing the report over (1)     260
+bcf_ctl input, a message for a node that holds 60 messages                64          CTL:000C
+bcf_ctl gather rings, handover to the start of the node's cell            512         CTL:0010
+bcf_ctl emission, 15 rows, the read stage and 3 cells ahead at the output 20
+bcf_spray, input to the link's control queue                              2
+bcf_spray control queue, until the link takes the cell                    96          LINK:0C0F
+bcf_link transmit, the cell's 16 words                                    17
+Fabric, our ``tx_data`` to the peer's ``rx_data``, wire and PCS included  F
+bcf_link receive, last word to the commit into the control RX FIFO        3
+bcf_link control RX FIFO, commit until bcf_ctl takes the cell             64          LINK:l0E
+bcf_ctl receive, the take until the message leaves its lane queue         32          CTL:0012
+bcf_ctl lane output register                                              1
+bcf_voq_ctl or bcf_egr_credit, offer to application (1)                   64
+========================================================================  ==========  ==============
+
+(1) A budget for the unit that applies or hands over the message, which takes a message in the cycle it is
+offered as long as the demand stays below the capacity of its lane (see Credit protocol).
+
+A message thus leaves the sending adapter within 64 + 512 + 20 + 2 + 96 + 17 = 711 cycles of its offer to
+bcf_ctl, and the receiving adapter applies it within 3 + 64 + 32 + 1 + 64 = 164 cycles of its cell's last
+word. A grant is delivered within 711 + F + 164 = 875 + F cycles and a report within 260 + 875 + F = 1,135
++ F cycles, so
+
+   CONTROL_BOUND >= 875 + 1,135 + 2 x F = 2,010 + 2 x F.
+
+With the fabric delay of up to 1,200 cycles that the targets assume this is 4,410 cycles. The reset value
+of 5,120 covers it with 710 cycles to spare and is also the reference model's default. A fabric with a
+longer delay bound needs a larger value, 2 x 256 cycles more for every 256 cycles of fabric delay. Note
+that the bound holds whatever the message rate, because every stage either delivers in time or drops. A
+message rate above the capacities of the credit protocol, for example in a status incast, shows up as
+dropped messages in the counters above and never as a late grant.
 
 Returns, write-off and late cells
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -952,8 +1008,23 @@ The source gives credit back in return messages of up to 511 cells each:
   so that a job never spends credit that is being returned,
 * when a VOQ is flushed by a mode change, the whole balance.
 
-The egress takes a return off the flow's outstanding. The part of a return beyond the outstanding is counted
-as excess and otherwise ignored.
+Every return carries the VOQ's returned total, the cells it has returned so far modulo 1,024, and the
+egress keeps the same count per flow. On a return with total T the egress works out
+d = (T - its count) modulo 1,024:
+
+* d from 1 to 511 is new credit given back. It is taken off the flow's outstanding, the part beyond the
+  outstanding is counted as excess, and the egress count becomes T.
+* d = 0 is a repeat of a return already applied, and it is ignored.
+* d of 512 or more is an older return overtaken by a newer one. It is ignored and counted as stale.
+
+A return can therefore be lost without harm as long as a later one arrives. To make sure one does, the
+source repeats the latest return of every VOQ that has returned credit since its last status vector
+toward that node, with the next vector it sends there. The repeat is a return with cells 0 and the VOQ's
+current total. A lost return is so repaired within REFRESH_PERIOD plus the control delivery bound,
+before the backstop. For example, a VOQ returns 5 cells with total 17 and the control cell is lost. At
+the next refresh the source sends a vector and a repeat with total 17, the egress finds d = 5 and takes
+the 5 cells off the outstanding. The totals are cleared at both ends with the received counts when the
+incarnation of either end changes (see Incarnations and restart).
 
 Every unicast data cell that passes the incarnation and destination checks consumes one cell of its flow's
 outstanding, whether it is then stored, recorded as an empty entry, or dropped as stale or duplicate. A cell
@@ -1142,7 +1213,14 @@ that is down follows the smallest deficit of its group, and a link whose peer ch
 smallest deficit of the other links of its new group.
 
 Each link has a data queue of 129 cells and a control queue of 4 cells. Each link queue sends control cells
-ahead of data cells at each cell boundary, and a due link-control word goes ahead of both.
+ahead of data cells at each cell boundary, and a due link-control word goes ahead of both. A control cell
+that the link has not taken 96 cycles after it entered its queue is withdrawn and dropped, one per link and
+cycle, and counted in LINK:0C0F. Without XOFF this does not happen, because a cell waits at most for the
+cell in progress, a link-control word and three control cells ahead of it (66 cycles).
+
+The mode sequencer's drain of a link (see Mode changes) waits until spray's two queues of the link are
+empty, the cells in the pick and write stages included, and the cell the link took last has left its
+port. Spray counts that cell's words itself, as the link sends them on the cycles after it takes the cell.
 
 When a mode change flushes the TX queues of a link (step 3 of Mode changes), spray takes the link out of
 the candidates and out of the ready and reach vectors, withdraws the cells it offers to the link and
@@ -1231,7 +1309,10 @@ that follows the header of a cell belongs to it. A cell is discarded and counted
      - cell CRC error, or link-control word CRC error
 
 A good cell goes to the RX FIFO of its class, data or control. Every good cell is accepted whether the link
-is up or not. A link raises XOFF for a class at a FIFO threshold that leaves room for the round trip. No
+is up or not. A link raises XOFF for data at a FIFO threshold that leaves room for the round trip. It never
+raises XOFF for control, because held control would arrive after the control delivery bound. A control
+cell that bcf_ctl has not taken 64 cycles after its commit into the FIFO is dropped and counted in
+LINK:l0E, the cell on offer to bcf_ctl included, which is then withdrawn. No
 cell is lost as long as no cell of that class starts on ``rx_data`` later than 60 cycles after our
 link-control word with XOFF set left ``tx_data``. That covers a partner that reacts within 4 cycles, as
 an adapter does, behind 28 cycles of wire and PCS latency each way. The threshold is 96 words of free
@@ -1504,6 +1585,18 @@ the tables are listed under Tables and counters.
      - the message
      - CTL:000B, CTL:000C, CTL:0010
      - IRQ_DROP
+   * - Received message with both lanes of its kind full, or not handed on within 32 cycles
+     - the message
+     - CTL:0011, CTL:0012
+     - IRQ_DROP
+   * - Control cell not taken from the control RX FIFO within 64 cycles of its commit
+     - the cell
+     - LINK:l0E
+     - IRQ_DROP
+   * - Control cell not taken from spray's control queue within 96 cycles
+     - the cell
+     - LINK:0C0F
+     - IRQ_DROP
    * - Peer restart
      - see Incarnations and restart
      - CTL:000D, CTL:000E, ING:0203, EGR:000B, EGR:0106, EGR:0205
@@ -1712,7 +1805,7 @@ Register map
    * - 0x0060
      - CONTROL_BOUND
      - RW
-     - [15:0] ``control_bound``, cycles (5,632)
+     - [15:0] ``control_bound``, cycles (5,120)
    * - 0x0064
      - FLOW_LIMIT
      - RW
@@ -1953,6 +2046,7 @@ k        Content
 0x0B     Link-down events
 0x0C     Link-up events
 0x0D     Keepalive intervals without a good link-control word
+0x0E     Control cells dropped: not taken within 64 cycles of their commit
 0x80     Gauge: reachability, bit n for node n
 0x81     Gauge: [0] up, [1] XOFF data received, [2] XOFF control received, [3] XOFF data sent,
          [4] XOFF control sent
@@ -1968,6 +2062,7 @@ k        Content
 0x0C     Data cells dropped from the queues of a link that went down
 0x0D     Control cells dropped from the queues of a link that went down
 0x0E     Cells flushed from link queues by a mode change
+0x0F     Control cells dropped: waited 96 cycles in a link's control queue
 =======  ================================================================================
 
 CTL (0x05)
@@ -1988,11 +2083,13 @@ Index              Content
 0x0009             Cells dropped: for another node
 0x000A             Cells dropped: bad length
 0x000B             Messages dropped: malformed
-0x000C             Messages dropped: gather buffer full
+0x000C             Messages dropped: gather buffer full (unreachable, or 64 cycles waited)
 0x000D             Peer restarts
 0x000E             Messages discarded at peer restarts
 0x000F             Control cells dropped while ENABLE is 0
 0x0010             Messages dropped: unsent after 512 cycles
+0x0011             Received messages dropped: both lanes of their kind full
+0x0012             Received messages dropped: not handed on within 32 cycles of their cell's take
 0x0100 + node      Gauge: [1:0] incarnation held for the node, [2] known
 =================  ===========================================================================
 
@@ -2135,6 +2232,16 @@ Protocol and recovery
    * - Mode changes
      - Each change of the table in Mode changes, with and without a flush, and a credit arriving for a
        flushed VOQ is dropped and counted and later written off as lost.
+   * - A link leaving the mask while it is held under XOFF with cells queued
+     - The drain waits for the queued cells, which leave once XOFF ends, and no cell starts on the link
+       after the change.
+   * - Lost returns
+     - Control cells carrying returns are lost each way. The next return or the repeat with the next vector
+       repairs them, so nothing is outstanding after the drain and PORT_CREDIT stays conserved.
+   * - Status incast
+     - Every remote adapter turns its 128 VOQs toward one node on at once, or one node turns on all of its
+       8,192 VOQs, beside 128-byte traffic. Messages may be dropped by age and counted, and no accepted
+       packet is lost and every VOQ empties.
    * - Multicast
      - Group replication, copies to unready nodes dropped, class rates, one packet per copy.
    * - Restart (``--system=4 --reset-at``)
