@@ -29,5 +29,7 @@ COVERAGE_RUNS += ctl ctl-rate
 .PHONY: test-ctl-rate
 TESTS += test-ctl-rate
 test-ctl-rate: $(CTL_BUILD)/rate/Vtb_ctl_rate
-	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=1250
+	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=1250 \
+	  $(call cover_file,ctl-rate-small)
+COVERAGE_RUNS += ctl-rate-small
 MUTANT_UNITS += ctl

@@ -230,6 +230,7 @@ TB_MODE_RTL := tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reor
 	tb-mode-mesh-rtl
 TB_MODE_RTL_ISSUES :=
 TESTS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL))
+COVERAGE_RUNS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL))
 KNOWN_ISSUE_TESTS += $(TB_MODE_RTL_ISSUES) $(TB_RTL_NEW_ISSUES)
 .PHONY: $(TB_RTL_LONG) $(TB_RTL_NEW_ISSUES) $(TB_MODE_RTL)
 
@@ -239,23 +240,23 @@ $(TB_RTL_LONG) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 TB_MODE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3
 
 tb-mode-links-rtl: obj/bcf_tb
-	obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=links:0xeff@15000 --log=$(TB_BUILD)/$@.log
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=links:0xeff@15000 --log=$(TB_BUILD)/$@.log
 
 tb-mode-tcs-rtl: obj/bcf_tb
-	obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=tcs:4@15000,tcs:8@30000 --log=$(TB_BUILD)/$@.log
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=tcs:4@15000,tcs:8@30000 --log=$(TB_BUILD)/$@.log
 
 tb-mode-credit-rtl: obj/bcf_tb
-	obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=credit:4096@15000,credit:1024@30000 --log=$(TB_BUILD)/$@.log
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=credit:4096@15000,credit:1024@30000 --log=$(TB_BUILD)/$@.log
 
 tb-mode-reorder-rtl: obj/bcf_tb
-	obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=reorder:1024@15000 --log=$(TB_BUILD)/$@.log
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl $(TB_MODE_RUN) --mode-change=reorder:1024@15000 --log=$(TB_BUILD)/$@.log
 
 tb-mode-xoff-rtl: obj/bcf_tb
-	obj/bcf_tb --dut=rtl --nodes=16 --dut-links=0x300 --traffic=uniform,load=0.95 --warmup=5000 --cycles=40000 --seed=3 \
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=16 --dut-links=0x300 --traffic=uniform,load=0.95 --warmup=5000 --cycles=40000 --seed=3 \
 		--fault=xoff:8@14900,xoff:9@14900 --mode-change=links:0x200@15000 --log=$(TB_BUILD)/$@.log
 
 tb-mode-mesh-rtl: obj/bcf_tb
-	obj/bcf_tb --dut=rtl --mode=mesh --peers=2 --tcs=4 --traffic=mix:64-9216 --seed=4 --warmup=5000 --cycles=30000 \
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --mode=mesh --peers=2 --tcs=4 --traffic=mix:64-9216 --seed=4 --warmup=5000 --cycles=30000 \
 		--mode-change=mode:fabric@10000,mode:mesh@20000 --log=$(TB_BUILD)/$@.log
 endif
 
