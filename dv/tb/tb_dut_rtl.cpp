@@ -300,6 +300,8 @@ class RtlDut : public Dut {
     ready_slot_ = read(BCF_REG_READY_LO, "READY_LO");
     for (size_t k = 0; k < kCoverCounters.size(); ++k)
       cover_slot_[k] = table_read(kCoverCounters[k].table, kCoverCounters[k].index);
+    for (int p = 0; p < bcf::kPorts; ++p)
+      late_slot_[p] = table_read(BCF_TABLE_PORT_CREDIT, BCF_PORT_CREDIT_INDEX(p, BCF_PORT_CREDIT_LATE));
   }
 
   // The error counters of the specification's Errors table go into the coverage data as cover points,
@@ -317,7 +319,7 @@ class RtlDut : public Dut {
       }
       for (int p = 0; p < bcf::kPorts; ++p) {
         cover_counts_[kCoverCounters.size() + kLinkErrorCounters] += low(credit_slot_[p][BCF_PORT_CREDIT_WRITTEN_OFF]);
-        cover_counts_[kCoverCounters.size() + kLinkErrorCounters + 1] += low(credit_slot_[p][BCF_PORT_CREDIT_LATE]);
+        cover_counts_[kCoverCounters.size() + kLinkErrorCounters + 1] += low(late_slot_[p]);
       }
       cover_names_.clear();
       for (const CoverCounter& counter : kCoverCounters) cover_names_.push_back(counter.name);
@@ -932,6 +934,7 @@ class RtlDut : public Dut {
       {BCF_TABLE_EGR_COUNTERS, 0x0205, "EGR:0205"},
   }};
   int cover_slot_[kCoverCounters.size()] = {};
+  int late_slot_[bcf::kPorts] = {};
   std::vector<uint32_t> cover_counts_;
   std::vector<std::string> cover_names_;
   bool gauge_pending_ = false;
