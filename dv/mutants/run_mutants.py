@@ -93,7 +93,7 @@ def main():
     units = set(sys.argv[1:])
     with TABLE.open() as handle:
         table = csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t")
-        rows = [row for row in table if not units or row["unit"] in units]
+        rows = [row for row in table if not units or row["unit"] in units or row["id"] in units]
     if not rows:
         print("no mutants for", " ".join(sorted(units)))
         return 1
