@@ -113,7 +113,7 @@ else
 CI_HARNESS_RUNS := tb-%-rtl
 endif
 
-# List of CI checks, one make target a line, the longest first. A check written name@other starts
+# List of CI checks, one make target a line, the longest first. make formal joins the list once it exists. A check written name@other starts
 # after the other check and reuses what it built; known issues are written known:name. Runs on the RTL
 # top wait for the harness build, and a variant of a test (test-x-name) for that test's build.
 ci_after = $(firstword $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
