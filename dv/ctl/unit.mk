@@ -20,11 +20,16 @@ $(CTL_BUILD)/rate/Vtb_ctl_rate: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wil
 
 # One grant and one other message offered nearly every cycle (0.95 each) to 63 nodes
 test-ctl: $(CTL_BUILD)/Vtb_ctl $(CTL_BUILD)/rate/Vtb_ctl_rate
-	$(CTL_BUILD)/Vtb_ctl $(RUN_FLAGS) +verilator+seed+7
-	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=950
+	$(CTL_BUILD)/Vtb_ctl $(RUN_FLAGS) +verilator+seed+7 $(call cover_file,ctl)
+	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=950 \
+	  $(call cover_file,ctl-rate)
+COVERAGE_RUNS += ctl ctl-rate
 
 # The small-packet mix of 2.2 messages per cycle (0.95 grants, 1.25 statuses and vectors) both ways
 .PHONY: test-ctl-rate
 TESTS += test-ctl-rate
 test-ctl-rate: $(CTL_BUILD)/rate/Vtb_ctl_rate
-	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=1250
+	$(CTL_BUILD)/rate/Vtb_ctl_rate $(RUN_FLAGS) +verilator+seed+7 +grant_rate=950 +other_rate=1250 \
+	  $(call cover_file,ctl-rate-small)
+COVERAGE_RUNS += ctl-rate-small
+MUTANT_UNITS += ctl

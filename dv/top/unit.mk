@@ -32,6 +32,9 @@ TESTS += $(addprefix test-top-,$(TOP_SINGLE) $(TOP_MODE_PASS))
 KNOWN_ISSUE_TESTS += $(addprefix test-top-,$(TOP_MODE_KNOWN))
 UNIT_TOPS += bcf_regs bcf_top
 
+# Coverage data of the runs that CI counts
+COVERAGE_RUNS += $(addprefix top-,$(TOP_SINGLE) $(TOP_MODE_PASS))
+
 # CI builds each top once, and its runs wait for that build
 CI_BUILDS += $(addprefix top-build-,$(TOP_NAMES))
 $(foreach name,$(TOP_SINGLE),$(eval CI_AFTER_test-top-$(name) := top-build-$(name)))
@@ -51,7 +54,7 @@ $(addprefix top-build-,$(TOP_NAMES)): top-build-%:
 # A run passes only when it prints PASS and exits 0. Design assertions are counted rather than
 # fatal, so that one run reports every failure.
 top_run = set -o pipefail; $(TOP_BUILD)/$(1)/Vtb_top $(RUN_FLAGS) +verilator+seed+11 \
-	+verilator+error+limit+2000 $(2) 2>&1 | tee $(TOP_BUILD)/$(3).log && grep -qx PASS $(TOP_BUILD)/$(3).log
+	+verilator+error+limit+2000 $(2) $(call cover_file,top-$(3)) 2>&1 | tee $(TOP_BUILD)/$(3).log && grep -qx PASS $(TOP_BUILD)/$(3).log
 
 $(addprefix test-top-,$(TOP_SINGLE)): test-top-%: top-build-%
 	$(call top_run,$*,,$*)
