@@ -702,7 +702,9 @@ the last word of the previous one is done, and walks each cell one word of four 
 cycle the first two grants and the first two other messages of the word leave for the two lanes of their
 kind, the first of a kind to the lane with fewer waiting and the second to the other one. Each lane has a
 queue of 8 messages and an output register. A second message whose lane is full waits for the next cycle
-while the other lane has room, so a lane that its unit does not serve costs rate but no message. A message
+while the other lane has room, so a lane that its unit serves slowly costs rate but no message. Lane 1 of a
+kind is used only once its unit has raised ``grant_ready[1]`` or ``credit_msg_ready[1]`` since reset, and
+until then every message of that kind goes to lane 0. A message
 that finds both lanes of its kind full is dropped and counted in CTL:0011, and a message that reaches the
 head of its queue 32 cycles after its cell was taken is dropped and counted in CTL:0012.
 

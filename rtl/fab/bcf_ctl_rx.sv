@@ -253,7 +253,7 @@ module bcf_ctl_rx
   // The first pick of a kind goes to the emptier lane and the second to the other one. A second pick
   // that finds its lane full waits for the next cycle while the first lane has room, so a lane that
   // its consumer does not serve costs throughput but no message. A pick is dropped only when both
-  // lanes of its kind are full.
+  // lanes of its kind are full, or lane 0 when lane 1 is not in use.
   localparam int unsigned KINDS = 2;
   localparam int unsigned KIND_GRANT = 0;
   localparam int unsigned KIND_CREDIT = 1;
@@ -279,6 +279,7 @@ module bcf_ctl_rx
   logic   [ KINDS-1:0][                PICKS-1:0]            placed;
   logic   [ KINDS-1:0][                PICKS-1:0]            full_drop;
   logic   [ KINDS-1:0]                                       turn;
+  logic   [QUEUES-1:0]                                       live;
 
   assign pick_slot[KIND_GRANT]  = pick_grant;
   assign pick_slot[KIND_CREDIT] = pick_credit;
@@ -291,6 +292,7 @@ module bcf_ctl_rx
     leaving    = '0;
     for (int kind = 0; kind < KINDS; kind++) begin
       logic first;
+      logic spread;
       int   first_queue;
       int   second_queue;
       for (int pick = 0; pick < PICKS; pick++) begin
@@ -302,7 +304,10 @@ module bcf_ctl_rx
           end
         end
       end
-      if (fill[kind*MSG_LANES] != fill[kind*MSG_LANES+1]) begin
+      spread = live[kind*MSG_LANES+1];
+      if (!spread) begin
+        first = 1'b0;
+      end else if (fill[kind*MSG_LANES] != fill[kind*MSG_LANES+1]) begin
         first = fill[kind*MSG_LANES] > fill[kind*MSG_LANES+1];
       end else begin
         first = turn[kind];
@@ -316,16 +321,27 @@ module bcf_ctl_rx
       };
       placed[kind][0] = picked[kind][0];
       full_drop[kind][0] = picked[kind][0] && !queue_room[first_queue];
-      queue_push[second_queue] = picked[kind][1] && queue_room[second_queue];
+      queue_push[second_queue] = spread && picked[kind][1] && queue_room[second_queue];
       queue_in[second_queue] = '{
           stamp: taken_at,
           msg: '{node: source, msg: picked_word[kind][1]}
       };
-      placed[kind][1] = picked[kind][1] && (queue_room[second_queue] || !queue_room[first_queue]);
+      placed[kind][1] = spread && picked[kind][1]
+          && (queue_room[second_queue] || !queue_room[first_queue]);
       full_drop[kind][1] = placed[kind][1] && !queue_room[second_queue];
       for (int pick = 0; pick < PICKS; pick++) begin
         leaving |= placed[kind][pick] ? pick_slot[kind][pick] : '0;
       end
+    end
+  end
+
+  // Lane 1 of a kind is used once its unit has raised its ready since reset, so a unit that
+  // serves lane 0 alone loses nothing to the other lane
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= '0;
+    end else begin
+      live <= live | lane_ready;
     end
   end
 
