@@ -721,6 +721,31 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - ``make test-voq_ctl`` (first contact: one vector to the new peer, none before and none to an
        unreachable node), not yet run on the RTL top
    * - VR-10
+     - 128-byte packets over all VOQs need about 0.95 turn-on statuses and 0.3 vector messages per cycle
+       from bcf_voq_ctl and bring about 0.95 grants per cycle back, while bcf_voq_ctl handed over one
+       message and applied one grant per cycle, and still sent the off message that VR-5 made optional.
+     - Serious
+     - Two message lanes and two grant lanes. The merge picks up to two messages per cycle (two statuses
+       from two banks, two vector words, or one of each), with statuses taking one of the two or every
+       other message of a single lane. Both grants enter the event slots, where grants for one VOQ are
+       added together and grants for one bank both enter its queue. A grant of exactly the reported slow
+       backlog is taken as an off report, so the off message is left out. Four vector steps may be in
+       flight, which keeps a vector pass at one message per cycle. The status delay bound becomes 8,320
+       cycles of both lanes taking and the report handover 130 cycles.
+     - ``make test-voq_ctl`` (2.000 messages per cycle offered two, 1.981 grants applied per cycle offered
+       two with 40% of second grants on the first grant's VOQ or bank, status delay at most 27 cycles),
+       ``obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=128-128 --seed=11``
+   * - VR-11
+     - Returned totals are 10 bits and a return carries up to 511 cells. A return lost at the egress
+       followed by returns that add up to 512 cells or more before the next vector moves the total by
+       more than 511, so the egress takes it and the repeat for old returns and ignores them. In the
+       unit test with 10% of returns lost and balances up to 1,000 cells, 1 VOQ of 512 hit this.
+     - Minor
+     - None in the protocol. The specification states the limit under Returns, write-off and late cells,
+       and the backstop writes the cells off. A wider total or a repeat sent after every return of 256
+       cells or more would close it.
+     - ``make test-voq_ctl`` (refresh case, counted and printed)
+   * - VR-10
      - The control delivery bound summed stage times that held only while the message rate stayed low and
        no peer held the control class under XOFF. At 2.2 messages per cycle (128-byte packets over all
        VOQs) bcf_ctl's emitter needed three cycles of overhead per cell, messages waited near the 512-cycle

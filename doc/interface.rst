@@ -732,27 +732,33 @@ reported backlog of 511 means 511 cells or more, and the egress then grants a no
 in flight, so a single VOQ can reach 400 Gb/s. A
 VOQ is eligible to send while it holds data and a positive balance. Its cells each use one cell of balance.
 
-A slow VOQ that one grant turns off may leave out the off message when the grant's cells equal the backlog
-of its last report, status message or vector entry. The egress turns such a flow off by itself (see Status
-at the egress). A one-packet VOQ then costs one status message and one grant instead of two status messages
-and one grant, which matters because small packets spread over all VOQs make one such job per packet. If a
-later grant finds the VOQ still off after such an omission, the VOQ sends the off message after all, so that
-the extra grants of the slow rows stop.
+A slow VOQ that one grant turns off leaves out the off message when the grant's cells equal the backlog
+of its last report, status message or vector entry (1 for a slow vector entry, as the egress takes it). The
+egress turns such a flow off by itself (see Status at the egress). A one-packet VOQ then costs one status
+message and one grant instead of two status messages and one grant, which matters because small packets
+spread over all VOQs make one such job per packet. Because the egress takes that grant as an off report,
+a VOQ that the same grant leaves on (an enqueue arrived meanwhile, for example) reports its status again. If
+a later grant finds the VOQ still off after such an omission, the VOQ sends the off message after all, so
+that the extra grants of the slow rows stop.
 
-A status message is handed to bcf_ctl within 16,640 cycles of the event that changed the status, counting
-only the cycles in which bcf_ctl can take a message from bcf_voq_ctl. Each VOQ has at most one status
-change waiting, and the bound is approached only when statuses change faster than bcf_ctl takes them, for
-example when a thousand VOQs change together. A change that is undone before its message leaves is not
-sent. For example, a VOQ that turns on and is covered by a grant
-before its status message leaves sends neither message.
+A status message is handed to bcf_ctl within 8,320 cycles of the event that changed the status, counting
+only the cycles in which bcf_ctl can take a message on both lanes, and within 16,640 cycles counting the
+cycles in which it can take one on either lane. A bank holds at most 1,040 statuses (1,024 rows in its
+resend queue, 8 in its status queue and 8 in flight), the banks are served in turn, and statuses take at
+least one message in every cycle in which both lanes take one and every other message otherwise, so
+1,040 x 8 status turns take at most 8,320 or 16,640 cycles. Each VOQ has at most one status change
+waiting, and the bound is approached only when statuses change faster than bcf_ctl takes them, for example
+when a thousand VOQs change together. A change that is undone before its message leaves is not sent. For
+example, a VOQ that turns on and is covered by a grant before its status message leaves sends neither
+message.
 
 Nothing is sent toward a node whose reach bit is 0. The reach vector decides rather than the known-peer
 vector, because bcf_ctl only sends cells to reachable nodes, so a message for an unreachable node would wait
 in its gather buffer and, once 60 wait there, be dropped. Status changes of VOQs toward an unreachable node
 are kept and the node gets a status vector when its reach bit rises. A status, return or vector message that
 is already waiting in bcf_voq_ctl when the reach bit falls is discarded and counted, and a discarded
-return is repaired by its repeat. At most two messages for a node can be handed over
-after its reach bit falls, so bcf_ctl drops none of ours while reach bits are steady.
+return is repaired by its repeat. At most four messages for a node (two in each lane) can be handed
+over after its reach bit falls, so bcf_ctl drops none of ours while reach bits are steady.
 
 The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
 
@@ -965,7 +971,7 @@ The stages and their worst cases, in cycles:
 ========================================================================  ==========  ==============
 Stage                                                                     Worst case  Dropped at
 ========================================================================  ==========  ==============
-bcf_voq_ctl, taking the received count to handing the report over (1)     260
+bcf_voq_ctl, taking the received count to handing the report over (2)     130
 bcf_ctl input, a message for a node that holds 60 messages                64          CTL:000C
 bcf_ctl gather rings, handover to the start of the node's cell            512         CTL:0010
 bcf_ctl emission, 15 rows, the read stage and 3 cells ahead at the output 20
@@ -983,15 +989,20 @@ bcf_voq_ctl or bcf_egr_credit, offer to application (1)                   64
 (1) A budget for the unit that applies or hands over the message, which takes a message in the cycle it is
 offered as long as the demand stays below the capacity of its lane (see Credit protocol).
 
+(2) A report enters its bank's status queue with at most 7 statuses ahead of it, and the banks are served
+in turn, so at most 64 statuses leave up to and including it. Statuses take every other message of a lane
+that takes messages alone and one of the two messages of a cycle in which both lanes take one, which gives
+64 x 2 cycles, and the lane queue adds 2. A vector message waits less.
+
 A message thus leaves the sending adapter within 64 + 512 + 20 + 2 + 96 + 17 = 711 cycles of its offer to
 bcf_ctl, and the receiving adapter applies it within 3 + 64 + 32 + 1 + 64 = 164 cycles of its cell's last
-word. A grant is delivered within 711 + F + 164 = 875 + F cycles and a report within 260 + 875 + F = 1,135
+word. A grant is delivered within 711 + F + 164 = 875 + F cycles and a report within 130 + 875 + F = 1,005
 + F cycles, so
 
-   CONTROL_BOUND >= 875 + 1,135 + 2 x F = 2,010 + 2 x F.
+   CONTROL_BOUND >= 875 + 1,005 + 2 x F = 1,880 + 2 x F.
 
-With the fabric delay of up to 1,200 cycles that the targets assume this is 4,410 cycles. The reset value
-of 5,120 covers it with 710 cycles to spare and is also the reference model's default. A fabric with a
+With the fabric delay of up to 1,200 cycles that the targets assume this is 4,280 cycles. The reset value
+of 5,120 covers it with 840 cycles to spare and is also the reference model's default. A fabric with a
 longer delay bound needs a larger value, 2 x 256 cycles more for every 256 cycles of fabric delay. Note
 that the bound holds whatever the message rate, because every stage either delivers in time or drops. A
 message rate above the capacities of the credit protocol, for example in a status incast, shows up as
@@ -1025,6 +1036,13 @@ before the backstop. For example, a VOQ returns 5 cells with total 17 and the co
 the next refresh the source sends a vector and a repeat with total 17, the egress finds d = 5 and takes
 the 5 cells off the outstanding. The totals are cleared at both ends with the received counts when the
 incarnation of either end changes (see Incarnations and restart).
+
+A return that bcf_voq_ctl discards because the reach bit of its node fell counts in the total all the
+same, so the vector sent when the reach bit rises carries its repeat. A repeat that finds its bank's
+return queue full goes out through the bank's retry queue shortly after the vector instead. A repeat that
+is itself discarded is not sent again, and its VOQ is repaired by its next return. Note that the total
+reaches only 511 cells: when a lost return and the returns after it add up to 512 cells or more before
+the next vector, the egress takes the newer total for an old one, and the cells are left to the backstop.
 
 Every unicast data cell that passes the incarnation and destination checks consumes one cell of its flow's
 outstanding, whether it is then stored, recorded as an empty entry, or dropped as stale or duplicate. A cell
