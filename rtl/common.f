@@ -7,4 +7,5 @@ rtl/common/bcf_sync2.sv
 rtl/common/bcf_rst_sync.sv
 rtl/common/bcf_fifo.sv
 rtl/common/bcf_rr_arb.sv
+rtl/common/bcf_event_queue.sv
 rtl/common/bcf_crc32_cell.sv

@@ -14,7 +14,6 @@ rtl/ing/bcf_ing_mcast_bucket.sv
 rtl/ing/bcf_ing_mcast.sv
 rtl/ing/bcf_ing_sched.sv
 rtl/ing/bcf_voq_pkg.sv
-rtl/ing/bcf_voq_queue.sv
 rtl/ing/bcf_voq_retry.sv
 rtl/ing/bcf_voq_bank.sv
 rtl/ing/bcf_voq_merge.sv

@@ -1,6 +1,6 @@
 # bcf_voq_ctl unit test
 VOQ_CTL_BUILD := build/voq_ctl
-VOQ_CTL_RTL := rtl/ing/bcf_voq_pkg.sv rtl/ing/bcf_voq_queue.sv rtl/ing/bcf_voq_retry.sv rtl/ing/bcf_voq_bank.sv rtl/ing/bcf_voq_merge.sv \
+VOQ_CTL_RTL := rtl/ing/bcf_voq_pkg.sv rtl/ing/bcf_voq_retry.sv rtl/ing/bcf_voq_bank.sv rtl/ing/bcf_voq_merge.sv \
   rtl/ing/bcf_voq_walk.sv rtl/ing/bcf_voq_restart.sv rtl/ing/bcf_voq_ctl.sv
 
 .PHONY: test-voq_ctl

@@ -128,26 +128,66 @@ module bcf_voq_bank
   assign init_active = init_row != (ADDR_W + 1)'(ROWS);
   assign ready       = !init_active;
 
-  // Event queue
-  bcf_voq_item_t                head;
-  logic          [QCOUNT_W-1:0] count;
-  logic                         pop;
+  // Event queue, one entry per row with later events added into it
+  bcf_voq_item_t                                   head;
+  logic          [   QCOUNT_W-1:0]                 count;
+  logic                                            pop;
+  bcf_voq_item_t                                   queue_entry [QUEUE_DEPTH];
+  bcf_voq_item_t                                   queue_merged[QUEUE_DEPTH];
+  bcf_voq_item_t                                   slot_item   [ITEM_SLOTS];
+  logic          [ITEM_SLOTS-1:0][      ROW_W-1:0] slot_row;
+  logic          [QUEUE_DEPTH-1:0][ITEM_SLOTS-1:0] queue_match;
+  logic          [ITEM_SLOTS-1:0]                  queue_dropped;
+  logic                                            double_report;
 
-  bcf_voq_queue #(
-      .DEPTH     (QUEUE_DEPTH),
-      .GRANT_ROOM(GRANT_ROOM)
+  always_comb begin
+    for (int s = 0; s < ITEM_SLOTS; s++) begin
+      slot_item[s] = item[s];
+      slot_row[s]  = item[s].row;
+    end
+  end
+
+  always_comb begin
+    double_report = 1'b0;
+    grant_queued  = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      queue_merged[i] = queue_entry[i];
+      for (int s = 0; s < ITEM_SLOTS; s++) begin
+        if (queue_match[i][s]) begin
+          queue_merged[i] = merge_items(queue_merged[i], item[s]);
+          double_report   = double_report || queue_entry[i].report && item[s].report;
+        end
+      end
+      if (i < 32'(count) && queue_entry[i].grant) begin
+        grant_queued = 1'b1;
+      end
+    end
+  end
+
+  bcf_event_queue #(
+      .item_t(bcf_voq_item_t),
+      .KEY_W (ROW_W),
+      .SLOTS (ITEM_SLOTS),
+      .DEPTH (QUEUE_DEPTH),
+      .MARGIN(GRANT_ROOM)
   ) u_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .item_valid  (item_valid),
-      .item        (item),
-      .pop         (pop),
-      .head        (head),
-      .count       (count),
-      .accept_grant(accept_grant),
-      .grant_queued(grant_queued),
-      .overflow    (overflow)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .item_valid (item_valid),
+      .item_key   (slot_row),
+      .item_fence ('0),
+      .item       (slot_item),
+      .entry      (queue_entry),
+      .merge_match(queue_match),
+      .merged     (queue_merged),
+      .pop        (pop),
+      .head       (head),
+      .count      (count),
+      .room       (accept_grant),
+      .dropped    (queue_dropped)
   );
+
+  assign overflow = |queue_dropped;
 
   // Pipeline registers
   logic                             s1_valid;
@@ -783,6 +823,9 @@ module bcf_voq_bank
 `ifndef SYNTHESIS
   // Lint takes disable iff for a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
+  // One job per VOQ at a time, so two reports never wait in one entry
+  one_report_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !double_report);
   no_write_during_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !w_valid);
   no_issue_during_init :
