@@ -10,7 +10,7 @@ module bcf_egr_credit
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     parameter int unsigned QUEUE_DEPTH = 16,
     parameter int unsigned WAKE_DEPTH = 1024,
-    parameter int unsigned OUT_DEPTH = 8,
+    parameter int unsigned OUT_DEPTH = 16,
     parameter type msg_t = bcf_msg_t,
     parameter type consume_t = bcf_consume_t,
     parameter type cell_free_t = bcf_cell_free_t,
@@ -60,15 +60,6 @@ module bcf_egr_credit
     output logic                 init_done
 );
 
-  // Message lanes: only the first is taken yet
-  logic msg_in_valid;
-  logic msg_in_ready;
-  msg_t msg_in;
-
-  assign msg_in_valid = credit_msg_valid[0];
-  assign msg_in = credit_msg[0];
-  assign credit_msg_ready = {1'b0, msg_in_ready};
-
   localparam int unsigned ROWS = CFG.flows / BANKS;
   localparam int unsigned ADDR_W = $clog2(ROWS);
   localparam int unsigned SOURCES = CFG.flows / SOURCE_FLOWS;
@@ -76,17 +67,6 @@ module bcf_egr_credit
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = 4;
-  localparam int unsigned EXCESS_SUM_W = RETURNED_W + 3;
-
-  typedef enum int unsigned {
-    COUNT_GRANTS    = 0,
-    COUNT_LOST      = 1,
-    COUNT_BACKSTOP  = 2,
-    COUNT_EXTRA     = 3,
-    COUNT_EXCESS    = 4,
-    COUNT_RESTARTED = 5,
-    COUNTERS        = 6
-  } counter_e;
 
   typedef enum logic [1:0] {
     RESTART_IDLE  = 2'd0,
@@ -257,54 +237,61 @@ module bcf_egr_credit
   assign wake_due  = now[GRANT_SHIFT+:GRANT_STAMP_W] - wake_head.stamp >= timeout_units;
   assign wake_take = wake_valid && wake_due && !restart_busy && bank_room[wake_bank];
 
-  // Intake of messages
-  logic                               msg_take;
-  logic                               msg_vector;
-  bcf_msg_status_t                    as_status;
-  bcf_msg_return_t                    as_return;
-  bcf_msg_vector_t                    as_vector;
-  logic             [1:0]             entry_valid;
-  logic             [1:0][FLOW_W-1:0] entry_flow;
-  bcf_credit_item_t [1:0]             entry_item;
+  // Intake of messages, two lanes of up to two flow entries each
+  logic                                     msg_ready;
+  logic             [ENTRIES-1:0]             entry_valid;
+  logic             [ENTRIES-1:0][FLOW_W-1:0] entry_flow;
+  bcf_credit_item_t [ENTRIES-1:0]             entry_item;
 
-  assign msg_in_ready = init_done && !restart_busy && !restart_valid && &bank_room;
-  assign msg_take = msg_in_valid && msg_in_ready;
-  assign msg_vector = msg_in.msg[MSG_W-1];
-  assign as_status = bcf_msg_status_t'(msg_in.msg);
-  assign as_return = bcf_msg_return_t'(msg_in.msg);
-  assign as_vector = bcf_msg_vector_t'(msg_in.msg);
+  assign msg_ready = init_done && !restart_busy && !restart_valid && &bank_room;
+  assign credit_msg_ready = {MSG_LANES{msg_ready}};
 
   always_comb begin
     entry_valid = '0;
-    entry_item = '0;
-    entry_flow[0] = {msg_in.node, as_status.port, as_status.tc};
-    entry_flow[1] = {msg_in.node, as_vector.index, 1'b1};
-    if (msg_vector) begin
-      entry_flow[0] = {msg_in.node, as_vector.index, 1'b0};
-      entry_valid[0] = as_vector.even.status != bcf_status_e'(2'd3);
-      entry_valid[1] = as_vector.odd.status != bcf_status_e'(2'd3);
-      entry_item[0].vec_valid = 1'b1;
-      entry_item[0].vec_status = as_vector.even.status;
-      entry_item[0].report = 1'b1;
-      entry_item[0].received = as_vector.even.received;
-      entry_item[1].vec_valid = 1'b1;
-      entry_item[1].vec_status = as_vector.odd.status;
-      entry_item[1].report = 1'b1;
-      entry_item[1].received = as_vector.odd.received;
-    end else if (as_status.kind == MSG_STATUS) begin
-      entry_valid[0] = as_status.status != bcf_status_e'(2'd3);
-      entry_item[0].msg_valid = 1'b1;
-      entry_item[0].msg_status = as_status.status;
-      entry_item[0].msg_backlog = as_status.status == STATUS_OFF ? '0 : as_status.backlog;
-      entry_item[0].report = 1'b1;
-      entry_item[0].received = as_status.received;
-    end else if (as_return.kind == MSG_RETURN) begin
-      entry_valid[0] = as_return.cells != '0;
-      entry_item[0].returned = RETURNED_W'(as_return.cells);
-    end
-    for (int e = 0; e < 2; e++) begin
-      entry_valid[e] = entry_valid[e] && msg_take && in_table(entry_flow[e]);
-      entry_item[e].row = entry_flow[e][FLOW_W-1:BANK_W];
+    entry_item  = '0;
+    for (int l = 0; l < MSG_LANES; l++) begin
+      bcf_msg_status_t as_status;
+      bcf_msg_return_t as_return;
+      bcf_msg_vector_t as_vector;
+      int unsigned     even;
+      int unsigned     odd;
+      as_status = bcf_msg_status_t'(credit_msg[l].msg);
+      as_return = bcf_msg_return_t'(credit_msg[l].msg);
+      as_vector = bcf_msg_vector_t'(credit_msg[l].msg);
+      even = 2 * l;
+      odd = 2 * l + 1;
+      entry_flow[even] = {credit_msg[l].node, as_status.port, as_status.tc};
+      entry_flow[odd] = {credit_msg[l].node, as_vector.index, 1'b1};
+      if (as_vector.vector) begin
+        entry_flow[even] = {credit_msg[l].node, as_vector.index, 1'b0};
+        entry_valid[even] = as_vector.even.status != bcf_status_e'(2'd3);
+        entry_valid[odd] = as_vector.odd.status != bcf_status_e'(2'd3);
+        entry_item[even].vec_valid = 1'b1;
+        entry_item[even].vec_status = as_vector.even.status;
+        entry_item[even].report = 1'b1;
+        entry_item[even].received = as_vector.even.received;
+        entry_item[odd].vec_valid = 1'b1;
+        entry_item[odd].vec_status = as_vector.odd.status;
+        entry_item[odd].report = 1'b1;
+        entry_item[odd].received = as_vector.odd.received;
+      end else if (as_status.kind == MSG_STATUS) begin
+        entry_valid[even] = as_status.status != bcf_status_e'(2'd3);
+        entry_item[even].msg_valid = 1'b1;
+        entry_item[even].msg_status = as_status.status;
+        entry_item[even].msg_backlog = as_status.status == STATUS_OFF ? '0 : as_status.backlog;
+        entry_item[even].report = 1'b1;
+        entry_item[even].received = as_status.received;
+      end else if (as_return.kind == MSG_RETURN) begin
+        entry_valid[even] = 1'b1;
+        entry_item[even].ret_valid = 1'b1;
+        entry_item[even].ret_total = as_return.total;
+        entry_item[even].ret_cells = RETURN_TOTAL_W'(as_return.cells);
+      end
+      for (int e = 0; e < 2; e++) begin
+        entry_valid[2*l+e] = entry_valid[2*l+e] && credit_msg_valid[l] && msg_ready
+            && in_table(entry_flow[2*l+e]);
+        entry_item[2*l+e].row = entry_flow[2*l+e][FLOW_W-1:BANK_W];
+      end
     end
   end
 
@@ -345,8 +332,7 @@ module bcf_egr_credit
       control_valid_q <= '0;
     end else begin
       slot_valid_q[SLOT_CONTROL] <= 1'b0;
-      slot_valid_q[SLOT_MSG_EVEN] <= entry_valid[0];
-      slot_valid_q[SLOT_MSG_ODD] <= entry_valid[1];
+      slot_valid_q[SLOT_MSG+:ENTRIES] <= entry_valid;
       slot_valid_q[SLOT_CONSUME] <= consume_take;
       slot_valid_q[SLOT_PACKET] <= packet_take;
       control_valid_q <= '0;
@@ -361,10 +347,10 @@ module bcf_egr_credit
   always_ff @(posedge clk) begin
     slot_bank_q[SLOT_CONTROL] <= '0;
     slot_item_q[SLOT_CONTROL] <= '0;
-    slot_bank_q[SLOT_MSG_EVEN] <= bank_of(entry_flow[0]);
-    slot_item_q[SLOT_MSG_EVEN] <= entry_item[0];
-    slot_bank_q[SLOT_MSG_ODD] <= bank_of(entry_flow[1]);
-    slot_item_q[SLOT_MSG_ODD] <= entry_item[1];
+    for (int e = 0; e < ENTRIES; e++) begin
+      slot_bank_q[SLOT_MSG+e] <= bank_of(entry_flow[e]);
+      slot_item_q[SLOT_MSG+e] <= entry_item[e];
+    end
     slot_bank_q[SLOT_CONSUME] <= bank_of(consume_flow);
     slot_item_q[SLOT_CONSUME] <= consume_item;
     slot_bank_q[SLOT_PACKET] <= bank_of(packet_flow);
@@ -614,144 +600,45 @@ module bcf_egr_credit
     end
   end
 
-  // Counters
-  logic [COUNTERS-1:0][31:0] counter;
-  logic [COUNTERS-1:0][31:0] counter_add;
-  logic                      credit_lost;
-
-  always_comb begin
-    logic [EXCESS_SUM_W-1:0] excess;
-    counter_add = '0;
-    excess      = '0;
-    credit_lost = 1'b0;
-    for (int b = 0; b < BANKS; b++) begin
-      if (bank_result_valid[b]) begin
-        counter_add[COUNT_GRANTS] = counter_add[COUNT_GRANTS]
-            + 32'(bank_result[b].grant && bank_result[b].issued != '0);
-        counter_add[COUNT_LOST] = counter_add[COUNT_LOST] + 32'(bank_result[b].lost);
-        counter_add[COUNT_BACKSTOP] = counter_add[COUNT_BACKSTOP] + 32'(bank_result[b].backstop);
-        counter_add[COUNT_EXTRA] = counter_add[COUNT_EXTRA] + 32'(bank_result[b].extra);
-        counter_add[COUNT_RESTARTED] = counter_add[COUNT_RESTARTED] + 32'(bank_result[b].restarted);
-        excess = excess + EXCESS_SUM_W'(bank_result[b].excess);
-        credit_lost = credit_lost || bank_result[b].lost || bank_result[b].backstop
-            || bank_result[b].late != '0 || bank_result[b].excess != '0;
-      end
-    end
-    counter_add[COUNT_EXCESS] = 32'(excess);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counter <= '0;
-    end else begin
-      for (int c = 0; c < COUNTERS; c++) begin
-        counter[c] <= counter[c] + counter_add[c];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_event <= '0;
-    end else begin
-      irq_event                  <= '0;
-      irq_event[IRQ_CREDIT_LOST] <= credit_lost;
-    end
-  end
-
-  // Table port: EGR from 0x0200, PORT_CREDIT and FLOW_STATE
-  logic                       egr_hit;
-  logic                       port_hit;
-  logic                       flow_hit;
-  logic          [FLOW_W-1:0] table_flow;
-  bcf_flow_row_t              as_row;
-  logic          [      63:0] peek_word;
-
-  assign egr_hit = tbl_req_valid && tbl_req.table_id == TABLE_EGR_COUNTERS
-      && tbl_req.index[15:8] == 8'h02;
-  assign port_hit = tbl_req_valid && tbl_req.table_id == TABLE_PORT_CREDIT;
-  assign flow_hit = tbl_req_valid && tbl_req.table_id == TABLE_FLOW_STATE;
-  assign table_flow = FLOW_W'(tbl_req.index);
-  assign snapshot = port_hit && tbl_req.write && tbl_req.index == 16'hffff;
-  assign read_snapshot = tbl_req.index[15];
-  assign read_port = tbl_req.index[3+:PORT_W];
-  assign read_index = tbl_req.index[2:0];
-
-  always_comb begin
-    as_row = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      if (peek_bank == BANK_W'(b)) begin
-        as_row = bank_peek_data[b];
-      end
-    end
-    peek_word        = '0;
-    peek_word[1:0]   = as_row.status;
-    peek_word[2]     = as_row.known;
-    peek_word[11:3]  = as_row.backlog;
-    peek_word[21:12] = as_row.issued;
-    peek_word[31:22] = as_row.outstanding;
-    peek_word[32]    = as_row.open;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_rsp_valid <= 1'b0;
-      tbl_rsp       <= '0;
-      peek_pending  <= 1'b0;
-      peek_issued   <= 1'b0;
-      peek_bank     <= '0;
-      peek_row      <= '0;
-    end else begin
-      tbl_rsp_valid <= 1'b0;
-      if (egr_hit) begin
-        tbl_rsp_valid <= 1'b1;
-        tbl_rsp.error <= tbl_req.write || 32'(tbl_req.index[7:0]) >= COUNTERS;
-        tbl_rsp.rdata <= !tbl_req.write && 32'(tbl_req.index[7:0]) < COUNTERS ?
-            64'(counter[tbl_req.index[2:0]]) : '0;
-      end
-      if (port_hit) begin
-        tbl_rsp_valid <= 1'b1;
-        if (tbl_req.write) begin
-          tbl_rsp.error <= tbl_req.index != 16'hffff;
-          tbl_rsp.rdata <= '0;
-        end else begin
-          tbl_rsp.error <= tbl_req.index[14:7] != '0;
-          tbl_rsp.rdata <= tbl_req.index[14:7] == '0 ? 64'(read_value) : '0;
-        end
-      end
-      if (flow_hit) begin
-        if (!tbl_req.write && in_table(
-                table_flow
-            ) && tbl_req.index[15:FLOW_W] == '0 && init_done) begin
-          peek_pending <= 1'b1;
-          peek_issued  <= 1'b0;
-          peek_bank    <= bank_of(table_flow);
-          peek_row     <= table_flow[BANK_W+:ADDR_W];
-        end else begin
-          tbl_rsp_valid <= 1'b1;
-          tbl_rsp.error <= tbl_req.write || !in_table(table_flow) || tbl_req.index[15:FLOW_W] != '0;
-          tbl_rsp.rdata <= '0;
-        end
-      end
-      if (peek_pending && |bank_peek_taken) begin
-        peek_issued <= 1'b1;
-      end
-      if (peek_pending && peek_issued && |bank_peek_done) begin
-        peek_pending  <= 1'b0;
-        tbl_rsp_valid <= 1'b1;
-        tbl_rsp.error <= 1'b0;
-        tbl_rsp.rdata <= peek_word;
-      end
-    end
-  end
+  // Counters, interrupt and table port
+  bcf_egr_credit_table #(
+      .CFG      (CFG),
+      .tbl_req_t(tbl_req_t),
+      .tbl_rsp_t(tbl_rsp_t)
+  ) u_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req          (tbl_req),
+      .tbl_rsp_valid    (tbl_rsp_valid),
+      .tbl_rsp          (tbl_rsp),
+      .irq_event        (irq_event),
+      .result_valid     (bank_result_valid),
+      .result           (bank_result),
+      .snapshot         (snapshot),
+      .read_snapshot    (read_snapshot),
+      .read_port        (read_port),
+      .read_index       (read_index),
+      .read_value       (read_value),
+      .peek_pending     (peek_pending),
+      .peek_issued      (peek_issued),
+      .peek_bank        (peek_bank),
+      .peek_row         (peek_row),
+      .bank_peek_taken  (bank_peek_taken),
+      .bank_peek_done   (bank_peek_done),
+      .bank_peek_data   (bank_peek_data)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
-  credit_msg_held :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    msg_in_valid && !msg_in_ready |=> msg_in_valid && $stable(
-      msg_in
-  ));
+  for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_held
+    credit_msg_held :
+    assume property (@(posedge clk) disable iff (!rst_n)
+      credit_msg_valid[l] && !credit_msg_ready[l] |=> credit_msg_valid[l] && $stable(
+        credit_msg[l]
+    ));
+  end
   grant_msg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     grant_msg_valid && !grant_msg_ready |=> grant_msg_valid && $stable(
@@ -772,16 +659,21 @@ module bcf_egr_credit
   no_event_lost :
   assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
   no_message_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !msg_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !msg_ready);
+  // Only a grant that was written off as lost and then arrived makes a report run ahead. The
+  // testbench sets resync_allowed in the case that provokes it.
+  bit resync_allowed = 1'b0;
+  logic [BANKS-1:0] resync_results;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      resync_results[b] = bank_result_valid[b] && bank_result[b].resync;
+    end
+  end
+  no_resync :
+  assert property (@(posedge clk) disable iff (!rst_n) !resync_allowed |-> resync_results == '0);
   no_pick_during_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart_state != RESTART_IDLE |-> !pick_fire);
-  peek_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) flow_hit |-> ##[1:16] tbl_rsp_valid);
-  table_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) egr_hit || port_hit |=> tbl_rsp_valid);
-  one_request_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid |-> !peek_pending);
 `endif
 
 endmodule
