@@ -662,9 +662,10 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - Serious
      - A slow flow whose grant equals its reported backlog is covered at the egress and turns off when its
        outstanding falls to 0, so the source may leave out the off message (Status at the source and
-       Status at the egress). The egress rule is not yet built in bcf_egr_credit or the model, so
-       bcf_voq_ctl still sends the off message.
-     - Not run at the top level (found by reasoning and by the small-packet unit test)
+       Status at the egress). bcf_egr_credit applies the rule, and bcf_voq_ctl leaves the off message
+       out since VR-10.
+     - ``make test-voq_ctl`` (normal reports: a covering grant leaves the off message out, a later
+       grant brings it back)
    * - VR-6
      - A single VOQ toward a model adapter stays normal. bcf_voq_ctl sent a status only when the status
        changed or a slow backlog changed, so once the grants covered the backlog of the last report (or
