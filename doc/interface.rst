@@ -1039,7 +1039,10 @@ any other cell.
 
 As a backstop, a flow whose outstanding has seen no grant, consumption or return for WRITEOFF_LIMIT cycles
 has it written off. WRITEOFF_LIMIT must exceed AGE_LIMIT plus the data latency plus REFRESH_PERIOD plus twice
-CONTROL_BOUND, so that sources return unused credit first.
+CONTROL_BOUND, so that sources return unused credit first. The egress keeps a flow's last activity in units
+of 4,096 cycles and finds the flow with a scan of its bank, which visits each of the bank's 1,024 flows once
+per lap. A lap takes 1,024 cycles in a bank that has nothing else to do and at most 65,536 cycles under any
+load. The write-off therefore comes at most 8,191 cycles plus one lap after WRITEOFF_LIMIT.
 
 Conservation
 ~~~~~~~~~~~~

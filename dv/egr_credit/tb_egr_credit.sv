@@ -101,6 +101,7 @@ module tb_egr_credit;
     int late_cells;
     longint first_grant;
     longint closed_at;
+    longint last_active;
     int ret_total;
     int dut_ret;
     bit ret_repeat;
@@ -651,6 +652,7 @@ module tb_egr_credit;
       end
     end
     fl.last_grant = cycle;
+    fl.last_active = cycle;
     if (fl.first_grant < 0) fl.first_grant = cycle;
     // A status taken in the last few cycles may reach the row of a flow that was already slow
     // after this grant, and then it clears the cover
@@ -890,6 +892,7 @@ module tb_egr_credit;
       used[fl.port]++;
       live[fl.port]--;
       fl.cell_arrival[c.seq] = cycle;
+      fl.last_active = cycle;
       uncover(fl);
       note_request(fl);
     end
@@ -2149,7 +2152,12 @@ module tb_egr_credit;
       wait_cycles(500);
       check_conservation();
       read_egr(EGR_BACKSTOP, backstops);
-      if (cycle - start > 100000) fail("no backstop write-off");
+      // The bank has nothing else to do, so its scan laps in 1,024 cycles
+      if (fl.delivered > 0
+          && cycle > fl.last_active + longint'(csr.writeoff_limit) + 8191 + 1024 + 600) begin
+        fail($sformatf("no backstop write-off %0d cycles after the flow's last activity",
+                       cycle - fl.last_active));
+      end
     end
     if (fl.ret_unapplied == 0) fail("no return was lost");
     fl.ret_written = fl.ret_unapplied;
