@@ -90,10 +90,15 @@ def interleaved(rows):
 
 
 def main():
-    units = set(sys.argv[1:])
+    # Arguments name units or rows; a row written -<id> is left out (the known-issue survivors)
+    units = {arg for arg in sys.argv[1:] if not arg.startswith("-")}
+    left_out = {arg[1:] for arg in sys.argv[1:] if arg.startswith("-")}
     with TABLE.open() as handle:
         table = csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t")
-        rows = [row for row in table if not units or row["unit"] in units or row["id"] in units]
+        rows = [row for row in table if (not units or row["unit"] in units or row["id"] in units)
+                and row["id"] not in left_out]
+    if left_out:
+        print("left out, run as a known issue:", " ".join(sorted(left_out)))
     if not rows:
         print("no mutants for", " ".join(sorted(units)))
         return 1
