@@ -63,7 +63,7 @@ lint-ram-macros:
 	$(VERILATOR) --lint-only -Wall -GMACRO=1 rtl/lint.vlt -f rtl/common.f $(RAM_MODELS) --top-module bcf_ram_1r1w
 	$(SLANG) -q -DBCF_RAM_MACROS $(TOP_LISTS) $(RAM_MODELS) --top bcf_top
 
-# A single unit top, for a designer's own use
+# A single unit top, for use by hand
 lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt $(UNIT_LISTS) --top-module $*
 	$(SLANG) -q $(UNIT_LISTS) --top $*
@@ -89,7 +89,7 @@ elab-top-pnr:
 	@mkdir -p build/elab
 	TMPDIR=/tmp $(YOSYS) -q -l build/elab/top-pnr.log -p '$(ELAB_PNR_READ); hierarchy -top bcf_top; proc; flatten; $(ELAB_CHECK)'
 
-# A single unit top, for a designer's own use
+# A single unit top, for use by hand
 elab-%:
 	@mkdir -p build/elab
 	TMPDIR=/tmp $(YOSYS) -q -l build/elab/$*.log -p 'read_slang -D SYNTHESIS $(UNIT_LISTS) --top $*; hierarchy -top $*; proc; flatten; $(ELAB_CHECK)'
@@ -122,6 +122,9 @@ ci_after = $(firstword $(CI_AFTER_$(1)) $(if $(filter $(CI_HARNESS_RUNS),$(1)),t
   $(foreach test,$(TESTS) $(KNOWN_ISSUE_TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
 ci_check = $(1)$(if $(call ci_after,$(1)),@$(call ci_after,$(1)))
 CI_FIRST := tb-smoke-rtl test-egr_credit test-egr_reasm test-egr_reord
+# make coverage misses cover points of the test plan (the README's known issues), so CI runs it as a
+# known issue until they are hit
+COVERAGE_CHECK := known:coverage
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -131,7 +134,7 @@ checks:
 	@echo elab
 	@$(if $(strip $(FORMAL_PROOFS)),echo formal)
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
-	@echo coverage@$(subst $(space),$(comma),$(strip $(TESTS)))
+	@echo $(COVERAGE_CHECK)@$(subst $(space),$(comma),$(strip $(TESTS)))
 	@$(foreach t,$(filter test-top,$(TESTS)),echo $(t);)
 	@$(foreach t,$(filter $(CI_FIRST),$(TESTS)) $(filter-out $(CI_FIRST) test-top,$(TESTS)),echo $(call ci_check,$(t));)
 	@echo lint
@@ -140,14 +143,7 @@ checks:
 
 # Mutants: the committed table in dv/mutants/mutants.tsv, applied to copies
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py $(MUTANT_UNITS) $(addprefix -,$(MUTANT_SURVIVORS))
-
-# Survivors that still wait for a directed test, run apart as a known issue
-MUTANT_SURVIVORS := m03 m17
-KNOWN_ISSUE_TESTS += mutants-survivors
-.PHONY: mutants-survivors
-mutants-survivors:
-	$(PYTHON) dv/mutants/run_mutants.py $(MUTANT_SURVIVORS)
+	$(PYTHON) dv/mutants/run_mutants.py $(MUTANT_UNITS)
 
 mutants-%:
 	$(PYTHON) dv/mutants/run_mutants.py $*

@@ -4,6 +4,7 @@ import csv
 import pathlib
 import re
 import shutil
+import signal
 import concurrent.futures
 import os
 import subprocess
@@ -14,7 +15,8 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 # A kill is the test's own verdict: a FAIL line, a failed assertion, a $fatal or the cycle watchdog
 KILLED = re.compile(r"^FAIL|Assertion failed|\$fatal|watchdog", re.MULTILINE | re.IGNORECASE)
 BUILD_ERROR = re.compile(r"^%Error(-[A-Z]+)?: [^\[]*:\d+:\d+:", re.MULTILINE)
-TIMEOUT_SECONDS = 900
+# Wall-clock limit of one mutant's build and run, longer on a loaded machine (MUTANT_TIMEOUT)
+TIMEOUT_SECONDS = int(os.environ.get("MUTANT_TIMEOUT", 900))
 
 
 def copy_tree(target):
@@ -23,23 +25,46 @@ def copy_tree(target):
     shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns(".git", "build", "obj"))
 
 
+def locate(row):
+    """Line number of the row's old text: its own line, or the one line of its file that carries the text
+    now, since other edits move lines. None when the text is gone or not unique."""
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None
+    lines = [line.strip() for line in path.read_text().splitlines()]
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    found = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
+def test_target(row):
+    """The row's test, or its focused variant <test>-mutant where the unit makefile has one"""
+    variant = row["test"] + "-mutant"
+    probe = subprocess.run(["make", "-n", "-s", variant], cwd=ROOT, capture_output=True, text=True)
+    return variant if probe.returncode == 0 else row["test"]
+
+
 def run(row):
     work = ROOT / "build/mutants" / row["id"]
     copy_tree(work)
     path = work / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone", ""
+    number = row["at"]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    # The test runs in its own process group, so that a time-out stops the compilers it started too
+    process = subprocess.Popen(["make", "-s", row["target"]], cwd=work, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(["make", "-s", row["test"]], cwd=work, capture_output=True, text=True,
-                                timeout=TIMEOUT_SECONDS)
+        log, _ = process.communicate(timeout=TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return "timeout (no kill)", ""
-    log = result.stdout + result.stderr
+    result = process
     if result.returncode != 0 and KILLED.search(log):
         return "killed", log
     if result.returncode != 0 and BUILD_ERROR.search(log):
@@ -67,21 +92,42 @@ def interleaved(rows):
 def main():
     units = set(sys.argv[1:])
     with TABLE.open() as handle:
-        rows = [row for row in csv.DictReader(handle, delimiter="\t") if not units or row["unit"] in units]
+        table = csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t")
+        rows = [row for row in table if not units or row["unit"] in units or row["id"] in units]
     if not rows:
         print("no mutants for", " ".join(sorted(units)))
         return 1
+
+    # A row whose text is not found has no verdict and stops the run before any build
+    lost = []
+    for row in rows:
+        row["at"] = locate(row)
+        row["target"] = test_target(row)
+        if row["at"] is None:
+            lost.append(row)
+        elif row["at"] != int(row["line"]):
+            print(f"{row['id']} {row['file']}: old text now on line {row['at']} (table says {row['line']})")
+    for row in lost:
+        print(f"ERROR {row['id']}: old text not found once in {row['file']}: {row['old']}")
+    if lost:
+        print(f"{len(lost)} rows of the table no longer match the RTL: update their path or drop and redraw them")
+        return 2
     bad = 0
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
+    outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = dict(zip((row["id"] for row in interleaved(rows)), pool.map(run, interleaved(rows))))
-    outcomes = [outcomes[row["id"]] for row in rows]
-    for row, (outcome, _) in zip(rows, outcomes):
+        futures = {pool.submit(run, row): row for row in interleaved(rows)}
+        for future in concurrent.futures.as_completed(futures):
+            outcomes[futures[future]["id"]] = future.result()
+            print(f"  {futures[future]['id']} {future.result()[0]}", flush=True)
+    for row in rows:
+        outcome = outcomes[row["id"]][0]
         waived = outcome == "survived" and row["waiver"]
         if outcome != "killed" and not waived:
             bad += 1
         note = f" (waived: {row['waiver']})" if waived else ""
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}{note}")
+        (ROOT / "build/mutants" / f"{row['id']}.log").write_text(outcomes[row["id"]][1])
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['at']} {row['target']} {outcome}{note}")
     print(f"{len(rows) - bad} of {len(rows)} mutants killed or waived")
     return 1 if bad else 0
 

@@ -225,16 +225,20 @@ tb-small-128-2down tb-small-64-2down: tb-small-%-2down: $(TB_BIN)
 # for 30,000 cycles, so their cells wait, and the drain of link 8, which leaves the mask, must wait for them.
 ifeq ($(TB_RTL),1)
 TB_RTL_LONG := tb-incast-remote-rtl tb-incast-dut-rtl
-TB_RTL_NEW_ISSUES := tb-return-loss-rtl tb-small-rtl
+# Lost returns repaired on the RTL top; 128-byte packets over every VOQ still miss their throughput
+TB_RTL_NEW := tb-return-loss-rtl
+TB_RTL_NEW_ISSUES := tb-small-rtl
+TESTS += $(TB_RTL_NEW)
+COVERAGE_RUNS += $(TB_RTL_NEW)
 TB_MODE_RTL := tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl \
 	tb-mode-mesh-rtl
 TB_MODE_RTL_ISSUES :=
 TESTS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL))
 COVERAGE_RUNS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL))
 KNOWN_ISSUE_TESTS += $(TB_MODE_RTL_ISSUES) $(TB_RTL_NEW_ISSUES)
-.PHONY: $(TB_RTL_LONG) $(TB_RTL_NEW_ISSUES) $(TB_MODE_RTL)
+.PHONY: $(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES) $(TB_MODE_RTL)
 
-$(TB_RTL_LONG) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
+$(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 	$(MAKE) tb-$* TB_DUT=rtl
 
 TB_MODE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3
