@@ -69,7 +69,7 @@ the fabric model by the C++ harness.
 | --- | --- |
 | `make tb-smoke`, `make tb-smoke-rtl` | a short uniform run on the model and on the RTL top (in `make test`) |
 | `make tb-link-break tb-control-loss tb-all-voqs tb-cell-boundary tb-seq-wrap tb-strict-idle` | the directed top-level cases on the model (in `make test`); `TB_DUT=rtl` runs them on the RTL top, and all but tb-all-voqs are in `make test` on the RTL top too |
-| `make tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down` | multicast groups of one node, of all 64 nodes, of nodes including the DUT, and toward a node whose links go down, on the model (in `make test`); one and self also run on the RTL top in `make test`, and `make tb-mcast-all-rtl` passes on the RTL top outside CI (about 20 minutes) |
+| `make tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down` | multicast groups of one node, of all 64 nodes, of nodes including the DUT, and toward a node whose links go down, on the model (in `make test`); one and self also run on the RTL top in `make test`, and `make tb-mcast-all-rtl` (about 20 minutes, outside CI) passed on the RTL before the control-path changes and was not run again |
 | `make tb-mesh-short` | a short mesh run with two peers, on the model and on the RTL top (in `make test`) |
 | `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`); on the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
@@ -88,7 +88,7 @@ yet.
 Unicast packets cross the RTL top in fabric mode and in mesh mode, and multicast copies to groups of one
 node, of all 64 nodes and of nodes that include the adapter itself, with every packet and every copy checked against the
 reference model (`make tb-smoke-rtl`, `make tb-mesh-short-rtl`, `make tb-mcast-one-rtl`,
-`make tb-mcast-all-rtl`, `make tb-mcast-self-rtl`). The mode sequencer closes admission per class, ends a drain on class occupancy and on
+`make tb-mcast-self-rtl`, and `make tb-mcast-all-rtl` before the control-path changes). The mode sequencer closes admission per class, ends a drain on class occupancy and on
 spray's link queue counts, flushes bcf_voq_ctl, the multicast engine, bcf_ing_buf and the link queues after
 DRAIN_TIMEOUT, applies the new values together and raises IRQ_MODE_DONE once. Every mode change runs in
 mid-traffic on the RTL top with every packet checked by the reference model (`make tb-mode-links-rtl` and
