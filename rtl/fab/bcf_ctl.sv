@@ -239,20 +239,11 @@ module bcf_ctl
   // Lint takes disable iff for a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_check
+    // The grant and credit lanes out are checked where bcf_ctl_rx drives them
     status_held :
     assume property (@(posedge clk) disable iff (!rst_n)
       status_msg_valid[lane] && !status_msg_ready[lane] |=> status_msg_valid[lane] && $stable(
         status_msg[lane]
-    ));
-    grant_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid[lane] && !grant_ready[lane] |=> grant_valid[lane] && $stable(
-        grant[lane]
-    ));
-    credit_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      credit_msg_valid[lane] && !credit_msg_ready[lane] |=> credit_msg_valid[lane] && $stable(
-        credit_msg[lane]
     ));
   end
   grant_in_held :
