@@ -225,7 +225,8 @@ APB
 The slave follows APB4. Registers are 32 bits wide at word-aligned byte addresses, and ``paddr[1:0]`` is
 ignored. PSTRB selects the bytes a write changes, which applies to write-one fields too. PPROT is ignored.
 An access to an address not in the register map answers PSLVERR with read data 0. A write to a read-only
-register is ignored and answers without error. Registers of the APB domain answer without wait states.
+register is ignored and answers without error. Registers of the APB domain answer without wait states,
+except for the first access after ``presetn`` rises (see Clocks and resets).
 Registers of the core domain go through the crossing and take a few cycles of each clock with PREADY low.
 
 Formats
@@ -330,9 +331,9 @@ Control cells and messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The payload of a control cell is a list of 32-bit messages, all for its destination node, with message m at
-payload bytes 4m to 4m+3. Bit 31 tells a vector message from the others. A message with kind 0 is a filler
-and is ignored. Kinds 4 to 7 and a status value of 3 are malformed. A return of 0 cells is a repeat (see
-Returns, write-off and late cells).
+payload bytes 4m to 4m+3. Bit 31 tells a vector message from the others. A message of all zeros is a filler
+and is ignored. Any other message with kind 0 is malformed, and so are kinds 4 to 7 and a status value of 3.
+A return of 0 cells is a repeat (see Returns, write-off and late cells).
 
 Grant (``bcf_msg_grant_t``), sent by an egress to a source for the source's VOQ {egress node, port, tc}:
 
@@ -448,7 +449,8 @@ Queues, flows and contexts
      - vcount of multicast copies at the source
 
 The reduced layout build keeps 512 VOQs and 512 flows, which are nodes 0 to 3 as destination and as source.
-Packets to other nodes are dropped as bad destination, and cells from other sources as out of range.
+Packets to other nodes are dropped as bad destination, and cells from other sources as out of range. A
+multicast copy to a node of 4 or more is dropped and counted in ING:0302.
 
 Ingress
 -------
@@ -461,7 +463,8 @@ this order:
 =====  ======================  ==================================================================================
 Order  Reason                  Condition
 =====  ======================  ==================================================================================
-1      bad destination         node x 128 is not below the build's VOQ count, or port not below its port count
+1      bad destination         unicast: node x 128 is not below the build's VOQ count, or port not below its
+                               port count. Multicast: the group is not below the group count
 2      bad class               tc is 4 or more while MODE.classes8 is 0
 3      unready destination     unicast and ``ready_vec[node]`` is 0 at the first beat
 4      closed                  the queue is closed by a mode change in progress
@@ -764,7 +767,7 @@ over after its reach bit falls, so bcf_ctl drops none of ours while reach bits a
 
 The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
 
-* every REFRESH_PERIOD cycles to every node whose reach bit is set,
+* in a vector pass started every REFRESH_PERIOD cycles, to every node whose reach bit is set,
 * to every reachable node at once when one of its own links goes down,
 * to a peer as soon as it learns that peer's incarnation, at first contact or at a restart,
 * to a known peer whose reach bit rises (a node not known yet gets its vector at first contact, because a
@@ -772,13 +775,18 @@ The source also sends status vectors (64 messages covering all 128 local VOQs) t
 
 Entries for a class that is not active report off.
 
+bcf_voq_ctl walks its VOQs in a fixed order, one lap every 4,096 cycles (2,048 in the reduced build). A
+vector pass takes one lap, and a node's entries leave when the walk reaches that node's VOQs. Periodic
+vectors to one node are therefore a whole number of laps apart, at least one lap and less than
+REFRESH_PERIOD plus one lap. A pass that falls due while another runs starts when that one ends.
+
 Status at the egress
 ~~~~~~~~~~~~~~~~~~~~
 
 The egress keeps, per flow, the status and backlog of the latest status message. A vector entry sets the
 status, and if it changes the status it also marks the backlog unknown. A flow never heard from is off.
 Messages carry no order, so an old status message can overtake a newer one. The wrong status then lasts at
-most until the next vector arrives, that is REFRESH_PERIOD plus the control latency.
+most until the next vector arrives, that is REFRESH_PERIOD plus one walk lap plus the control latency.
 
 A slow flow is covered once a grant issued to it equals its backlog, taken as 1 when the backlog is known
 only from a vector. A covered flow turns off when its outstanding falls to 0, as if an off message had
@@ -981,11 +989,11 @@ Stage                                                                     Worst 
 bcf_voq_ctl, taking the received count to handing the report over (2)     130
 bcf_ctl input, a message for a node that holds 60 messages                64          CTL:000C
 bcf_ctl gather rings, handover to the start of the node's cell            512         CTL:0010
-bcf_ctl emission, 15 rows, the read stage and 3 cells ahead at the output 20
+bcf_ctl emission, 15 rows, read stage and 3 cells ahead at the output     20
 bcf_spray, input to the link's control queue                              2
 bcf_spray control queue, until the link takes the cell                    96          LINK:0C0F
 bcf_link transmit, the cell's 16 words                                    17
-Fabric, our ``tx_data`` to the peer's ``rx_data``, wire and PCS included  F
+Fabric, ``tx_data`` to the peer's ``rx_data``, wire and PCS included      F
 bcf_link receive, last word to the commit into the control RX FIFO        3
 bcf_link control RX FIFO, commit until bcf_ctl takes the cell             64          LINK:l0E
 bcf_ctl receive, the take until the message leaves its lane queue         32          CTL:0012
@@ -1026,6 +1034,12 @@ The source gives credit back in return messages of up to 511 cells each:
   so that a job never spends credit that is being returned,
 * when a VOQ is flushed by a mode change, the whole balance.
 
+The age of a balance is kept in units of 256 cycles from its last change and is looked at by the VOQ walk
+(see Status at the source). The first visit after the age has reached AGE_LIMIT withdraws the offer, and the
+balance is returned two visits later, or earlier once a running job has reported. A balance left unused is
+therefore returned at the latest AGE_LIMIT plus 256 cycles plus three walk laps after its last change, as
+long as its node is reachable. The exact time within that is left free.
+
 Every return carries the VOQ's returned total, the cells it has returned so far modulo 1,024, and the
 egress keeps the same count per flow. On a return with total T the egress works out
 d = (T - its count) modulo 1,024:
@@ -1039,7 +1053,8 @@ d = (T - its count) modulo 1,024:
 A return can therefore be lost without harm as long as a later one arrives. To make sure one does, the
 source repeats the latest return of every VOQ that has returned credit since its last status vector
 toward that node, with the next vector it sends there. The repeat is a return with cells 0 and the VOQ's
-current total. A lost return is so repaired within REFRESH_PERIOD plus the control delivery bound,
+current total. A lost return is so repaired within REFRESH_PERIOD plus one walk lap plus the control
+delivery bound,
 before the backstop. For example, a VOQ returns 5 cells with total 17 and the control cell is lost. At
 the next refresh the source sends a vector and a repeat with total 17, the egress finds d = 5 and takes
 the 5 cells off the outstanding. The totals are cleared at both ends with the received counts when the
@@ -1076,8 +1091,9 @@ that finds the outstanding at 0 is late. It is counted as late and not as consum
 any other cell.
 
 As a backstop, a flow whose outstanding has seen no grant, consumption or return for WRITEOFF_LIMIT cycles
-has it written off. WRITEOFF_LIMIT must exceed AGE_LIMIT plus the data latency plus REFRESH_PERIOD plus twice
-CONTROL_BOUND, so that sources return unused credit first. The egress keeps a flow's last activity in units
+has it written off. WRITEOFF_LIMIT must exceed the latest age return (AGE_LIMIT plus 256 cycles plus three
+walk laps) plus the data latency plus REFRESH_PERIOD plus one walk lap plus twice CONTROL_BOUND, so that
+sources return unused credit first. The egress keeps a flow's last activity in units
 of 4,096 cycles and finds the flow with a scan of its bank, which visits each of the bank's 1,024 flows once
 per lap. A lap takes 1,024 cycles in a bank that has nothing else to do and at most 65,536 cycles under any
 load. The write-off therefore comes at most 8,191 cycles plus one lap after WRITEOFF_LIMIT.
@@ -1098,8 +1114,10 @@ Incarnations and restart
 
 Software sets the 2-bit incarnation in NODE_CFG once after every core reset and increments it from one
 initialization to the next. Every cell carries its sender's incarnation as src_inc, and as dst_inc the
-incarnation the sender holds for the destination (0 while it knows none). Every node keeps, per peer, the
-newest incarnation it has seen and whether it has seen one at all. Only control cells change these values.
+incarnation the sender holds for the destination (0 while it knows none). A control cell takes its dst_inc
+when bcf_ctl builds it and keeps it while it waits in bcf_ctl's output queue and spray's control queue.
+Every node keeps, per peer, the newest incarnation it has seen and whether it has seen one at all. Only
+control cells change these values.
 
 .. list-table::
    :header-rows: 1
@@ -1224,10 +1242,14 @@ between IDLE_LIMIT and IDLE_LIMIT + 8,192 cycles of counted idle time.
 The transmitter sends complete packets on the egress stream. Within a port it serves classes by strict
 priority, highest class number first, and within a class in order of completion. Ports take turns among
 those with a complete packet and a bucket that is not negative. Each port bucket gains PORT_RATE per cycle,
-holds at most 16 beats and is charged one beat (128 bytes) per beat sent, the last one included. A
-packet is started only when its port's bucket is not negative, and its beats then follow without waiting
-for the bucket. The stream moves at most one beat per cycle, so a port sending 64-byte packets reaches at
-most 230 Gb/s and one sending 129-byte packets at most 232 Gb/s. Configured rates must allow for this.
+holds at most 16 beats and is charged one beat (128 bytes) per beat sent, the last one included. A packet is
+started only when its port's bucket is not negative, and its beats then follow without waiting for the
+bucket. Strict priority applies to packets not yet chosen. The transmitter chooses ahead of the stream, and
+a packet already chosen when TREADY falls still leaves ahead of a higher-class packet completed later. What
+can be chosen ahead is bounded by the transmitter's queues: 4 packet descriptors, a ring of 16 cell pieces
+and 4 beats of output. The stream moves at most one beat per cycle, so a port sending 64-byte packets
+reaches at most 230 Gb/s and one sending 129-byte packets at most 232 Gb/s. Configured rates must allow for
+this.
 
 Spray
 -----
@@ -1369,14 +1391,14 @@ anyway is dropped and counted.
 Keepalive and reachability
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A link is down after reset. Good words are the words of link-control words and of cells that pass their
-CRC. The link comes up at a good link-control word once at least LINK_UP_WORDS good words have arrived with
-no error in between. A CRC error, a framing error or a keepalive interval without a good link-control word
-starts the count again. The link goes down after three keepalive intervals in a row without a good
-link-control word, between 3 x KEEPALIVE_INTERVAL and 3 x KEEPALIVE_INTERVAL + 16 cycles after the last
-one. A peer that sends one at least every KEEPALIVE_INTERVAL cycles thus survives two lost words in a row,
-and the third takes the link down. Coming up
-raises IRQ_LINK_UP and going down raises IRQ_LINK_DOWN.
+A link is down after reset. Good words are the words of link-control words and of cells that pass their CRC.
+The link comes up at a good link-control word once at least LINK_UP_WORDS good words have arrived with no
+error in between, that link-control word included. A CRC error, a framing error or a keepalive interval
+without a good link-control word starts the count again. The link goes down after three keepalive intervals
+in a row without a good link-control word, between 3 x KEEPALIVE_INTERVAL and 3 x KEEPALIVE_INTERVAL + 16
+cycles after the last one. A peer that sends one at least every KEEPALIVE_INTERVAL cycles thus survives two
+lost words in a row, and the third takes the link down. Coming up raises IRQ_LINK_UP and going down raises
+IRQ_LINK_DOWN.
 
 Reachability follows every good link-control word. In fabric mode it is the ``reach`` field of the latest
 word with reach_valid set. In mesh mode it is the single node of the latest word from an adapter, so links
@@ -1746,7 +1768,8 @@ Where two events meet on one address or resource, the outcome is as follows.
      - Applied one after the other. The outstanding never goes below 0, and the excess counts as an excess
        return.
    * - A status message and a vector entry for one flow
-     - The one applied last wins. A wrong status lasts at most one refresh period plus the control latency.
+     - The one applied last wins. A wrong status lasts at most REFRESH_PERIOD plus one walk lap plus the
+       control latency.
    * - A link going down as spray places a cell on it
      - The cell is counted once, either as dropped at link down or as having no candidate.
    * - An XOFF change in the middle of a TX cell
@@ -2005,8 +2028,8 @@ ING (0x01)
 =======  ==============  ==================================================================
 Index    Owner           Content
 =======  ==============  ==================================================================
-0x0000   bcf_ing_seg     Packets accepted
-0x0001   bcf_ing_seg     Bytes accepted
+0x0000   bcf_ing_seg     Packets accepted at the first beat, also those dropped later
+0x0001   bcf_ing_seg     Bytes of the packets in 0x0000
 0x0002   bcf_ing_seg     Dropped: bad destination
 0x0003   bcf_ing_seg     Dropped: bad class
 0x0004   bcf_ing_seg     Dropped: unready destination
@@ -2384,7 +2407,8 @@ Targets
        (a share between 0.97/8 and 1.03/8 of the port's delivered bytes). Other ports lose nothing and run
        at 99% or more.
    * - Fabric delay random between 200 and 1,200 cycles
-     - Every packet leaves in order, and the 99.9th-percentile reorder wait is at most 1,064 cycles.
+     - Every packet leaves in order, and the 99.9th-percentile reorder wait is at most 1,064 cycles. A
+       cell's reorder wait runs from its arrival at the egress to its in-order release from the window.
    * - Link cut at full load
      - Only packets with a cell on the cut link are lost, and every VOQ resumes within REORDER_TIMEOUT plus
        1,000 cycles. The time is measured from the cut to the first delivery after the last gap of every
