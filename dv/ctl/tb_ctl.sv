@@ -255,6 +255,11 @@ module tb_ctl;
       end
     end
     built.data[WORD_W-1:0] = header;
+    present_cell(link, built);
+  endtask
+
+  // Called on a falling edge, returns on the falling edge after the take
+  task automatic present_cell(input int link, input bcf_cell_t built);
     rx_ctl[link] = built;
     rx_ctl_valid[link] = 1'b1;
     // Ready is sampled away from the clock edge to avoid racing the DUT's flops
@@ -312,11 +317,14 @@ module tb_ctl;
     end
   end
 
+  // +case=<name> runs one directed case alone, with no random traffic
+  string only_case = "";
+
   // One link at a time keeps the expected order simple; links change between cells
   initial begin : rx_stimulus
     wait (rst_n);
     repeat (20) @(negedge clk);
-    for (int round = 0; round < 1500; round++) begin
+    for (int round = 0; round < (only_case == "" ? 1500 : 0); round++) begin
       int unsigned source;
       int unsigned choice;
       logic [INC_W-1:0] inc;
@@ -401,6 +409,75 @@ module tb_ctl;
     expect_credit.delete();
   endtask
 
+  // A status of class 5 and a grant of class 6 with classes8 0 are handed on like any other, because
+  // the class count only concerns the ingress
+  task automatic high_classes_in_four_class_mode();
+    bcf_cell_t                   built;
+    bcf_cell_hdr_t               header;
+    bcf_msg_grant_t              high_grant;
+    bcf_msg_status_t             high_status;
+    logic            [     63:0] malformed_before;
+    logic            [     63:0] grants_before;
+    logic            [     63:0] statuses_before;
+    logic            [     63:0] value;
+    int unsigned                 handed_before;
+    logic            [INC_W-1:0] inc;
+    csr.classes8 = 1'b0;
+    read_counter('hB, malformed_before);
+    read_counter('h3, grants_before);
+    read_counter('h5, statuses_before);
+    handed_before = rx_handed;
+    inc = model_known[3] ? model_inc[3] : '0;
+    model_known[3] = 1'b1;
+    model_inc[3] = inc;
+    high_grant = '0;
+    high_grant.kind = MSG_GRANT;
+    high_grant.port = PORT_W'(11);
+    high_grant.tc = CLASS_W'(6);
+    high_grant.cells_m1 = 4'd3;
+    high_status = '0;
+    high_status.kind = MSG_STATUS;
+    high_status.port = PORT_W'(14);
+    high_status.tc = CLASS_W'(5);
+    high_status.status = STATUS_NORMAL;
+    high_status.received = GCOUNT_W'(21);
+    high_status.backlog = BACKLOG_W'(40);
+    expect_grants.push_back('{high_grant, NODE_W'(3)});
+    expect_credit.push_back('{high_status, NODE_W'(3)});
+    header = '0;
+    header.kind = KIND_CONTROL;
+    header.src = NODE_W'(3);
+    header.dst = OWN_NODE;
+    header.src_inc = inc;
+    header.dst_inc = OWN_INC;
+    header.len = PAYLOAD_W'(8);
+    built = '0;
+    built.words = WORDS_W'(2);
+    built.data[WORD_W-1:0] = header;
+    built.data[WORD_W+:MSG_W] = high_status;
+    built.data[WORD_W+MSG_W+:MSG_W] = high_grant;
+    @(negedge clk);
+    present_cell(5, built);
+    repeat (20) @(negedge clk);
+    read_counter('hB, value);
+    if (value != malformed_before)
+      fail($sformatf("classes8 0: %0d messages malformed", value - malformed_before));
+    read_counter('h3, value);
+    if (value != grants_before + 1)
+      fail("classes8 0: the class 6 grant was not counted as a grant");
+    read_counter('h5, value);
+    if (value != statuses_before + 1)
+      fail("classes8 0: the class 5 status was not counted as a status");
+    $display("rx: classes8 0, a class 5 status and a class 6 grant, %0d of 2 handed on",
+             rx_handed - handed_before);
+    if (rx_handed - handed_before != 2 || expect_grants.size() != 0 || expect_credit.size() != 0) begin
+      fail("classes8 0: the class 5 status and the class 6 grant were not both handed on");
+    end
+    expect_grants.delete();
+    expect_credit.delete();
+    csr.classes8 = 1'b1;
+  endtask
+
   // Run
   initial begin
     csr = '0;
@@ -426,10 +503,19 @@ module tb_ctl;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
     phase_unreachable = 1'b0;
-    stimulus_on = 1'b1;
+    void'($value$plusargs("case=%s", only_case));
+    stimulus_on = only_case == "";
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    if (only_case != "") begin
+      repeat (20) @(negedge clk);
+      case (only_case)
+        "four_classes": high_classes_in_four_class_mode();
+        default: fail($sformatf("no case %s", only_case));
+      endcase
+      finish_run();
+    end
     repeat (CYCLES / 2) @(negedge clk);
     phase_unreachable = 1'b1;
     repeat (CYCLES / 2) @(negedge clk);
@@ -456,6 +542,8 @@ module tb_ctl;
     held_cell(1, 8, 0, 4, 4);
     // Full queues: 20 grants a lane, one held at the output and 8 queued, 11 dropped, the queued aged
     held_cell(2, 40, 22, 16, 2);
+
+    high_classes_in_four_class_mode();
 
     // Messages dropped after the last delivery to their node are still queued in the model
     foreach (first_wait[node]) begin
@@ -499,13 +587,17 @@ module tb_ctl;
     if (grant_pairs == 0 || credit_pairs == 0) fail("no cycle handed on two grants or two messages");
     $display("rx: %0d cells, %0d restarts, %0d cycles with two grants, %0d with two other messages",
              rx_cells, restarts_seen, grant_pairs, credit_pairs);
+    finish_run();
+  end
+
+  task automatic finish_run();
     if (errors == 0) $display("PASS");
     else begin
       $display("FAIL %0d errors", errors);
       $fatal(1);
     end
     $finish;
-  end
+  endtask
 
   // Cycle watchdog
   initial begin

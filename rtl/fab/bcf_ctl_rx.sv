@@ -177,21 +177,18 @@ module bcf_ctl_rx
   logic [        LANES-1:0]            done;
   logic                                word_done;
   logic [        LANES-1:0]            leaving;
-  logic [        CLASS_W:0]            classes;
 
-  assign lanes   = payload[WORD_W-1:0];
-  assign classes = csr.classes8 ? (CLASS_W + 1)'(8) : (CLASS_W + 1)'(4);
+  assign lanes = payload[WORD_W-1:0];
 
+  // Messages of every class are sorted alike. A 4-class mode limits only what our own ingress
+  // admits, so grants of classes 4 to 7 go on to bcf_voq_ctl, which drops and counts them.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_classify
-    bcf_msg_grant_t  as_grant;
-    bcf_msg_status_t as_status;
+    bcf_msg_grant_t as_grant;
 
     assign as_grant = lanes[lane];
-    assign as_status = lanes[lane];
-    assign is_grant[lane] = !as_grant.vector && as_grant.kind == MSG_GRANT
-        && {1'b0, as_grant.tc} < classes && as_grant.rsvd == '0;
-    assign is_credit[lane] = as_grant.vector
-        || ((as_grant.kind == MSG_RETURN || as_grant.kind == MSG_STATUS) && {1'b0, as_status.tc} < classes);
+    assign is_grant[lane] = !as_grant.vector && as_grant.kind == MSG_GRANT && as_grant.rsvd == '0;
+    assign is_credit[lane] = as_grant.vector || as_grant.kind == MSG_RETURN
+        || as_grant.kind == MSG_STATUS;
     assign is_bad[lane] = !is_grant[lane] && !is_credit[lane];
   end
 
