@@ -600,6 +600,18 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - None yet. A longer GATHER_WAIT fills cells further but adds to the control delivery time. A known
        issue.
      - ``make test-ctl`` prints the share (unit level, bcf_ctl's own cells, not measured on the links)
+   * - FU-20
+     - A peer's refresh vector is still in bcf_ctl's receive lanes when the peer's restart cell is taken.
+       bcf_egr_credit holds its ready low from the notice until its sweep of the peer's flows ends, and
+       the entry waiting in a lane output register, which no longer ages, is applied to a cleared flow
+       afterwards. Its received count of 21 runs ahead of the grant count of 0, EGR:0206 counts a
+       resynchronization and the egress counts from 21 while the peer counts from 0. Grants of the older
+       incarnation reach bcf_voq_ctl the same way.
+     - Serious
+     - Every lane message carries the incarnation of its cell. One of an older incarnation is dropped as
+       it leaves its queue, or taken back from the output register in the cycle of the restart notice,
+       and counted in CTL:000E. The lane handshake allows valid to fall in that cycle.
+     - ``make test-ctl`` (the restart_lanes case, and the restarts of the random phase)
 
 Review of bcf_voq_ctl
 ---------------------

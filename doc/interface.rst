@@ -708,6 +708,13 @@ until then every message of that kind goes to lane 0. A message
 that finds both lanes of its kind full is dropped and counted in CTL:0011, and a message that reaches the
 head of its queue 32 cycles after its cell was taken is dropped and counted in CTL:0012.
 
+Every message in a receive lane keeps the incarnation of the cell that carried it, so that a message of a
+peer's older incarnation is dropped rather than handed on after the peer's restart (see Incarnations and
+restart). Such a message is dropped as it leaves its queue. One that already waits in the lane's output
+register is withdrawn in the cycle of the restart notice, in which bcf_voq_ctl and bcf_egr_credit take no
+message. This is the only case in which a lane's valid falls without the message being taken, and the
+handshake checks of the unit behind a lane must allow for it.
+
 When the offered messages exceed these capacities anyway, for example in a status incast (every remote
 adapter turning all 128 of its VOQs toward one node at once), messages back up and reach the age limits
 of the control path (see Control delivery bound). They are then dropped and counted, throughput falls, and
@@ -1136,6 +1143,9 @@ When node N sees a restart of peer P:
 * P's partial packets at N are discarded and counted. Complete packets still leave.
 * The outstanding credit of P's flows at N is written off, their grant counts return to 0 and their status
   becomes off.
+* Messages that N received in P's cells of the older incarnation and has not yet handed on to bcf_voq_ctl
+  or bcf_egr_credit are dropped and counted in CTL:000E, or in CTL:0012 when they reach the age limit
+  first. Those handed on before the notice are applied before the clearing above.
 
 A job toward P that is already running when the restart is seen finishes with the incarnation and sequence
 numbers it started with. P drops those cells as wrong incarnation.
@@ -2132,7 +2142,8 @@ Index              Content
 0x000B             Messages dropped: malformed
 0x000C             Messages dropped: gather buffer full (unreachable, or 64 cycles waited)
 0x000D             Peer restarts
-0x000E             Messages discarded at peer restarts
+0x000E             Messages discarded at peer restarts, both those waiting to be sent to the peer and
+                   those received from its older incarnation and not yet handed on
 0x000F             Control cells dropped while ENABLE is 0
 0x0010             Messages dropped: unsent after 512 cycles
 0x0011             Received messages dropped: both lanes of their kind full
@@ -2309,6 +2320,10 @@ Protocol and recovery
      - Grants delayed and reordered within CONTROL_BOUND are never written off.
    * - Delayed cell from before a peer's restart
      - It is dropped as stale incarnation and declares no restart.
+   * - Messages of a peer's older incarnation still in the receive lanes at its restart
+     - None is handed on after the restart notice, and each is counted in CTL:000E.
+   * - Messages of classes 4 to 7 received while classes8 is 0
+     - They are handed on like those of other classes. A grant for a disabled VOQ is counted in ING:0201.
    * - Strict-priority class at full load
      - A lower class's partial packet waiting for credit does not reach its idle limit.
 

@@ -38,6 +38,13 @@ module tb_ctl;
     return message;
   endfunction
 
+  function automatic logic [MSG_W-1:0] random_vector();
+    bcf_msg_vector_t vector;
+    vector = bcf_msg_vector_t'($urandom);
+    vector.vector = 1'b1;
+    return vector;
+  endfunction
+
   function automatic logic [MSG_W-1:0] random_credit();
     bcf_msg_status_t message;
     bcf_msg_vector_t vector;
@@ -195,9 +202,13 @@ module tb_ctl;
   endtask
 
   // Receive side: control cells built by the testbench
+  // A message of a cell taken before its source's restart notice is stale from the notice on
   typedef struct {
     logic [MSG_W-1:0]  msg;
     logic [NODE_W-1:0] node;
+    logic [INC_W-1:0]  inc;
+    int unsigned       cell_index;
+    bit                stale;
   } expected_t;
 
   expected_t expect_grants[$];
@@ -207,7 +218,8 @@ module tb_ctl;
   int unsigned restarts_expected = 0;
   int unsigned restarts_seen = 0;
   int unsigned rx_cells = 0;
-  // Message kinds of a cell: random, grants and others in pairs, or grants only
+  // Message kinds of a cell: random, grants and others in pairs, grants only, or 8 grants and then
+  // vector messages
   int unsigned rx_pattern = 0;
   logic rx_finished = 1'b0;
 
@@ -243,15 +255,19 @@ module tb_ctl;
       model_inc[source]   = inc;
     end
     for (int index = 0; index < int'(messages); index++) begin
-      grant_kind = rx_pattern == 1 ? index % 4 < 2 : rx_pattern == 2 ? 1'b1 : 1'($urandom_range(1));
+      grant_kind = rx_pattern == 1 ? index % 4 < 2 : rx_pattern == 2 ? 1'b1
+          : rx_pattern == 3 ? index < 8 : 1'($urandom_range(1));
       message = grant_kind ? random_grant() : random_credit();
+      if (rx_pattern == 3 && !grant_kind) begin
+        message = random_vector();
+      end
       if (flaw == 3 && index == 0) begin
         message = '0;
       end
       built.data[WORD_W+MSG_W*index+:MSG_W] = message;
       if (accept && message != '0) begin
-        if (grant_kind) expect_grants.push_back('{message, source});
-        else expect_credit.push_back('{message, source});
+        if (grant_kind) expect_grants.push_back('{message, source, inc, rx_cells, 1'b0});
+        else expect_credit.push_back('{message, source, inc, rx_cells, 1'b0});
       end
     end
     built.data[WORD_W-1:0] = header;
@@ -288,23 +304,58 @@ module tb_ctl;
   // Order is kept within a lane but not between the two, so each message is matched with the first
   // waiting one of the same content
   int unsigned rx_handed = 0;
+  int unsigned rx_handed_stale = 0;
 
   task automatic take_expected(ref expected_t queue[$], input bcf_msg_t seen, input string kind);
+    int stale_match;
+    stale_match = -1;
     foreach (queue[index]) begin
       if (queue[index].msg == seen.msg && queue[index].node == seen.node) begin
-        queue.delete(index);
-        rx_handed++;
-        return;
+        if (!queue[index].stale) begin
+          queue.delete(index);
+          rx_handed++;
+          return;
+        end
+        if (stale_match < 0) stale_match = index;
       end
+    end
+    if (stale_match >= 0) begin
+      fail($sformatf(
+           "%s %h from %0d handed on after its source's restart notice", kind, seen.msg, seen.node
+           ));
+      queue.delete(stale_match);
+      rx_handed_stale++;
+      return;
     end
     fail($sformatf("unexpected %s %h from %0d", kind, seen.msg, seen.node));
   endtask
+
+  // The restart cell itself and the cells taken after it keep their messages
+  task automatic mark_stale(ref expected_t queue[$], input bcf_restart_t notice);
+    foreach (queue[index]) begin
+      if (queue[index].node == notice.node && queue[index].inc != notice.incarnation
+          && queue[index].cell_index < rx_cells) begin
+        queue[index].stale = 1'b1;
+      end
+    end
+  endtask
+
+  function automatic int unsigned count_stale(ref expected_t queue[$]);
+    int unsigned total;
+    total = 0;
+    foreach (queue[index]) total += int'(queue[index].stale);
+    return total;
+  endfunction
 
   int unsigned grant_pairs = 0;
   int unsigned credit_pairs = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (restart_valid) begin
+        mark_stale(expect_grants, restart);
+        mark_stale(expect_credit, restart);
+      end
       if (grant_valid && grant_ready) take_expected(expect_grants, grant, "grant");
       if (lane_grant_valid && lane_grant_ready) take_expected(expect_grants, lane_grant, "grant");
       if (credit_msg_valid && credit_msg_ready) take_expected(expect_credit, credit_msg, "message");
@@ -361,6 +412,9 @@ module tb_ctl;
 
   logic [63:0] counter_value;
   logic [63:0] discarded;
+  int unsigned lost;
+  int unsigned stale_lost;
+  int unsigned rx_restart_drops = 0;
   logic [63:0] aged;
   logic [63:0] rx_full;
   logic [63:0] rx_aged;
@@ -442,8 +496,8 @@ module tb_ctl;
     high_status.status = STATUS_NORMAL;
     high_status.received = GCOUNT_W'(21);
     high_status.backlog = BACKLOG_W'(40);
-    expect_grants.push_back('{high_grant, NODE_W'(3)});
-    expect_credit.push_back('{high_status, NODE_W'(3)});
+    expect_grants.push_back('{high_grant, NODE_W'(3), inc, rx_cells, 1'b0});
+    expect_credit.push_back('{high_status, NODE_W'(3), inc, rx_cells, 1'b0});
     header = '0;
     header.kind = KIND_CONTROL;
     header.src = NODE_W'(3);
@@ -476,6 +530,64 @@ module tb_ctl;
     expect_grants.delete();
     expect_credit.delete();
     csr.classes8 = 1'b1;
+  endtask
+
+  // Source 4 sends 8 grants and 16 vector messages and then restarts, while the consumers take nothing
+  // until 4 cycles after the restart notice. Every message of the old cell sits in a lane at the
+  // notice, within the age limit, so all 24 must be dropped and counted in CTL:000E, and the restart
+  // cell's own messages handed on.
+  task automatic restart_behind_held_lanes();
+    logic [63:0] discarded_before;
+    logic [63:0] full_before;
+    logic [63:0] aged_before;
+    logic [63:0] value;
+    int unsigned handed_before;
+    int unsigned stale_before;
+    int unsigned new_messages;
+    int unsigned stale_left;
+    logic [INC_W-1:0] inc;
+    inc = model_known[4] ? model_inc[4] : '0;
+    send_rx_cell(2, NODE_W'(4), inc, 4, 0);
+    repeat (30) @(negedge clk);
+    expect_grants.delete();
+    expect_credit.delete();
+    read_counter('hE, discarded_before);
+    read_rx_drops(full_before, aged_before);
+    handed_before  = rx_handed;
+    stale_before   = rx_handed_stale;
+    consumers_held = 1'b1;
+    repeat (2) @(negedge clk);
+    rx_pattern = 3;
+    send_rx_cell(7, NODE_W'(4), inc, 24, 0);
+    rx_pattern   = 1;
+    new_messages = 4;
+    send_rx_cell(8, NODE_W'(4), inc + 1'b1, new_messages, 0);
+    rx_pattern = 0;
+    wait (restart_valid);
+    repeat (5) @(negedge clk);
+    consumers_held = 1'b0;
+    repeat (40) @(negedge clk);
+    read_counter('hE, value);
+    read_rx_drops(rx_full, rx_aged);
+    $display(
+        "rx: restart behind held lanes, %0d old messages handed on after the notice, %0d dropped at the restart, %0d new handed on",
+        rx_handed_stale - stale_before, value - discarded_before, rx_handed - handed_before);
+    if (value - discarded_before != 64'd24 || rx_full != full_before || rx_aged != aged_before) begin
+      fail($sformatf(
+           "restart behind held lanes: %0d counted at the restart, %0d full, %0d aged, expected 24, 0, 0",
+           value - discarded_before,
+           rx_full - full_before,
+           rx_aged - aged_before
+           ));
+    end
+    stale_left = count_stale(expect_grants) + count_stale(expect_credit);
+    if (rx_handed - handed_before != new_messages || expect_grants.size() + expect_credit.size() != 24
+        || stale_left != 24) begin
+      fail("restart behind held lanes: the restart cell's messages not all handed on");
+    end
+    rx_restart_drops += 24;
+    expect_grants.delete();
+    expect_credit.delete();
   endtask
 
   // Run
@@ -512,6 +624,7 @@ module tb_ctl;
       repeat (20) @(negedge clk);
       case (only_case)
         "four_classes": high_classes_in_four_class_mode();
+        "restart_lanes": restart_behind_held_lanes();
         default: fail($sformatf("no case %s", only_case));
       endcase
       finish_run();
@@ -528,12 +641,23 @@ module tb_ctl;
     // Received messages lost in the random phase are the ones counted
     wait (rx_finished);
     repeat (200) @(negedge clk);
+    // What is lost beyond the full and aged counts can only be stale messages dropped at a restart,
+    // which CTL:000E counts beside the transmit discards
     read_rx_drops(rx_full, rx_aged);
-    $display("rx: %0d messages handed on, %0d dropped full, %0d aged in the random phase", rx_handed,
-             rx_full, rx_aged);
-    if (rx_full + rx_aged != 64'(expect_grants.size() + expect_credit.size())) begin
-      fail($sformatf("%0d received messages lost, %0d counted", expect_grants.size() + expect_credit.size(),
-                     rx_full + rx_aged));
+    lost = expect_grants.size() + expect_credit.size();
+    stale_lost = count_stale(expect_grants) + count_stale(expect_credit);
+    $display(
+        "rx: %0d messages handed on, %0d dropped full, %0d aged, %0d of %0d lost stale in the random phase",
+        rx_handed, rx_full, rx_aged, stale_lost, lost);
+    if (rx_full + rx_aged > 64'(lost) || 64'(lost - stale_lost) > rx_full + rx_aged) begin
+      fail($sformatf(
+           "%0d received messages lost, %0d of them stale, %0d counted full or aged",
+           lost,
+           stale_lost,
+           rx_full + rx_aged
+           ));
+    end else begin
+      rx_restart_drops += lost - int'(rx_full + rx_aged);
     end
     expect_grants.delete();
     expect_credit.delete();
@@ -544,6 +668,7 @@ module tb_ctl;
     held_cell(2, 40, 22, 16, 2);
 
     high_classes_in_four_class_mode();
+    restart_behind_held_lanes();
 
     // Messages dropped after the last delivery to their node are still queued in the model
     foreach (first_wait[node]) begin
@@ -565,8 +690,14 @@ module tb_ctl;
     read_counter('h10, counter_value);
     discarded += counter_value;
     aged = counter_value;
-    if (discarded != dropped)
-      fail($sformatf("drop and discard counters %0d, model %0d", discarded, dropped));
+    if (discarded != 64'(dropped + rx_restart_drops)) begin
+      fail($sformatf(
+           "drop and discard counters %0d, model %0d sent and %0d received",
+           discarded,
+           dropped,
+           rx_restart_drops
+           ));
+    end
     if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
       fail($sformatf(
            "%0d grants and %0d credit messages not delivered",

@@ -100,6 +100,7 @@ module bcf_ctl
   logic [       2:0] msg_malformed;
   logic [       2:0] msg_full;
   logic [       2:0] msg_rx_aged;
+  logic [       3:0] msg_restarted;
 
   bcf_ctl_tx #(
       .msg_t (msg_t),
@@ -161,7 +162,8 @@ module bcf_ctl
       .msg_vector      (msg_vector),
       .msg_malformed   (msg_malformed),
       .msg_full        (msg_full),
-      .msg_aged        (msg_rx_aged)
+      .msg_aged        (msg_rx_aged),
+      .msg_restarted   (msg_restarted)
   );
 
   // Counters
@@ -184,7 +186,7 @@ module bcf_ctl
     increment[COUNT_MSGS_MALFORMED] = STEP_W'(msg_malformed);
     increment[COUNT_MSGS_FULL] = STEP_W'(msg_dropped);
     increment[COUNT_RESTARTS] = STEP_W'(restart_valid);
-    increment[COUNT_MSGS_DISCARDED] = STEP_W'(msg_discarded);
+    increment[COUNT_MSGS_DISCARDED] = STEP_W'(msg_discarded) + STEP_W'(msg_restarted);
     increment[COUNT_CELLS_DISABLED] = STEP_W'(cell_disabled);
     increment[COUNT_MSGS_AGED] = STEP_W'(msg_aged);
     increment[COUNT_RX_FULL] = STEP_W'(msg_full);

@@ -6,7 +6,9 @@
 // successor incarnation is announced as a restart. The cell is then walked one word of four messages
 // at a time, and each cycle the first two grants and the first two other messages still waiting in the
 // word go to the queues of the two lanes of each kind. A message that finds its queue full, or that
-// reaches the front of it AGE_LIMIT cycles after its cell was taken, is dropped and counted.
+// reaches the front of it AGE_LIMIT cycles after its cell was taken, is dropped and counted. So is a
+// message whose source has restarted since its cell was taken, because the units behind us clear that
+// source's state at the restart notice.
 module bcf_ctl_rx
   import bcf_pkg::*;
 #(
@@ -52,7 +54,8 @@ module bcf_ctl_rx
     output logic [1:0] msg_vector,
     output logic [2:0] msg_malformed,
     output logic [2:0] msg_full,
-    output logic [2:0] msg_aged
+    output logic [2:0] msg_aged,
+    output logic [3:0] msg_restarted
 );
 
   localparam int unsigned LANES = 4;
@@ -159,11 +162,13 @@ module bcf_ctl_rx
 
   typedef struct packed {
     logic [AGE_W-1:0] stamp;
+    logic [INC_W-1:0] inc;
     msg_t             msg;
   } entry_t;
 
   logic [CELL_W-WORD_W-1:0]            payload;
   logic [       NODE_W-1:0]            source;
+  logic [        INC_W-1:0]            source_inc;
   logic [        AGE_W-1:0]            taken_at;
   logic [        AGE_W-1:0]            now;
   logic [        LANES-1:0]            waiting;
@@ -236,9 +241,10 @@ module bcf_ctl_rx
 
   always_ff @(posedge clk) begin
     if ((!busy || finishing) && accept) begin
-      payload  <= taken.data[CELL_W-1:WORD_W];
-      source   <= sender;
-      taken_at <= now;
+      payload    <= taken.data[CELL_W-1:WORD_W];
+      source     <= sender;
+      source_inc <= header.src_inc;
+      taken_at   <= now;
     end else if (busy && word_done) begin
       payload <= payload >> WORD_W;
     end
@@ -266,10 +272,15 @@ module bcf_ctl_rx
   logic   [QUEUES-1:0]                                       head_valid;
   entry_t [QUEUES-1:0]                                       head;
   logic   [QUEUES-1:0]                                       head_aged;
+  logic   [QUEUES-1:0]                                       head_restarted;
   logic   [QUEUES-1:0]                                       head_pop;
+  logic   [QUEUES-1:0]                                       head_load;
   logic   [QUEUES-1:0]                                       lane_valid;
   logic   [QUEUES-1:0]                                       lane_ready;
+  logic   [QUEUES-1:0]                                       lane_restarted;
+  logic   [QUEUES-1:0]                                       lane_offer;
   msg_t   [QUEUES-1:0]                                       lane_msg;
+  logic   [QUEUES-1:0][                INC_W-1:0]            lane_inc;
   logic   [ KINDS-1:0][                PICKS-1:0][LANES-1:0] pick_slot;
   logic   [ KINDS-1:0][                PICKS-1:0]            picked;
   logic   [ KINDS-1:0][                PICKS-1:0][MSG_W-1:0] picked_word;
@@ -314,6 +325,7 @@ module bcf_ctl_rx
       queue_push[first_queue] = picked[kind][0];
       queue_in[first_queue] = '{
           stamp: taken_at,
+          inc: source_inc,
           msg: '{node: source, msg: picked_word[kind][0]}
       };
       placed[kind][0] = picked[kind][0];
@@ -321,6 +333,7 @@ module bcf_ctl_rx
       queue_push[second_queue] = spread && picked[kind][1] && queue_room[second_queue];
       queue_in[second_queue] = '{
           stamp: taken_at,
+          inc: source_inc,
           msg: '{node: source, msg: picked_word[kind][1]}
       };
       placed[kind][1] = spread && picked[kind][1]
@@ -369,34 +382,45 @@ module bcf_ctl_rx
         .almost_full()
     );
 
-    // The age is checked as a message moves to the lane output, which then holds it until taken
+    // The age and the source's incarnation are checked as a message moves to the lane output,
+    // which then holds it until taken
     assign head_aged[queue] = head_valid[queue] && now - head[queue].stamp >= AGE_W'(AGE_LIMIT);
-    assign head_pop[queue] = head_valid[queue] && (head_aged[queue] || !lane_valid[queue]
-        || lane_ready[queue]);
+    assign head_restarted[queue] = head_valid[queue] && !head_aged[queue]
+        && head[queue].inc != peer_inc[head[queue].msg.node];
+    assign head_pop[queue] = head_valid[queue] && (head_aged[queue] || head_restarted[queue]
+        || !lane_valid[queue] || lane_ready[queue] || lane_restarted[queue]);
+    assign head_load[queue] = head_pop[queue] && !head_aged[queue] && !head_restarted[queue];
+
+    // A restart notice takes back a message of the older incarnation still waiting at the output.
+    // Valid falls without ready here, and both consumers hold ready low in the notice cycle.
+    assign lane_restarted[queue] = lane_valid[queue] && restart_valid
+        && restart.node == lane_msg[queue].node && restart.incarnation != lane_inc[queue];
+    assign lane_offer[queue] = lane_valid[queue] && !lane_restarted[queue];
     assign fill[queue] = FILL_W'(queue_count[queue]) + FILL_W'(lane_valid[queue]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lane_valid[queue] <= 1'b0;
-      end else if (head_pop[queue] && !head_aged[queue]) begin
+      end else if (head_load[queue]) begin
         lane_valid[queue] <= 1'b1;
-      end else if (lane_ready[queue]) begin
+      end else if (lane_ready[queue] || lane_restarted[queue]) begin
         lane_valid[queue] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (head_pop[queue] && !head_aged[queue]) begin
+      if (head_load[queue]) begin
         lane_msg[queue] <= head[queue].msg;
+        lane_inc[queue] <= head[queue].inc;
       end
     end
   end
 
   for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_out
-    assign grant_valid[lane] = lane_valid[lane];
+    assign grant_valid[lane] = lane_offer[lane];
     assign grant[lane] = lane_msg[lane];
     assign lane_ready[lane] = grant_ready[lane];
-    assign credit_msg_valid[lane] = lane_valid[MSG_LANES+lane];
+    assign credit_msg_valid[lane] = lane_offer[MSG_LANES+lane];
     assign credit_msg[lane] = lane_msg[MSG_LANES+lane];
     assign lane_ready[MSG_LANES+lane] = credit_msg_ready[lane];
   end
@@ -422,6 +446,7 @@ module bcf_ctl_rx
 
   assign msg_full = 3'($countones(full_drop));
   assign msg_aged = 3'($countones(head_aged));
+  assign msg_restarted = 4'($countones(head_restarted)) + 4'($countones(lane_restarted));
 
   // Assertions
 `ifndef SYNTHESIS
@@ -438,15 +463,20 @@ module bcf_ctl_rx
   take_after_word :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !busy || finishing);
   for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_check
+    // Held until taken, or until a restart notice for the message's source
     grant_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid[lane] && !grant_ready[lane] |=> grant_valid[lane] && $stable(
         grant[lane]
+    ) || restart_valid && restart.node == $past(
+        grant[lane].node
     ));
     credit_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       credit_msg_valid[lane] && !credit_msg_ready[lane] |=> credit_msg_valid[lane] && $stable(
         credit_msg[lane]
+    ) || restart_valid && restart.node == $past(
+        credit_msg[lane].node
     ));
   end
   // A cell's walk takes at most four cycles a word, so no stamp wraps before its message leaves
@@ -454,6 +484,10 @@ module bcf_ctl_rx
     head_stamp_fresh :
     assert property (@(posedge clk) disable iff (!rst_n)
       head_valid[queue] |-> now - head[queue].stamp <= AGE_W'(AGE_LIMIT + 4 * CELL_WORDS));
+    // Nothing of an older incarnation of its source is ever offered
+    offer_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lane_offer[queue] |-> lane_inc[queue] == peer_inc[lane_msg[queue].node]);
   end
 `endif
 
