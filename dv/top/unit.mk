@@ -14,10 +14,11 @@ TOP_NAMES := map reset irq mode
 TOP_SINGLE := map reset irq
 
 # Cases of the mode top (test-top-<case> runs +test=<case> with dashes for underscores)
-TOP_MODE_PASS := mode-flush mode-link-mask mode-classes mode-credit reorder-timeout restart-credit mcast
-# Late grants for flushed VOQs are dropped as malformed messages instead of in ING:0201. Fabric to mesh
-# and back leaves one packet missing at the egress that the ingress counters do not account for.
-TOP_MODE_KNOWN := flushed-credit mode-mesh
+TOP_MODE_PASS := mode-flush mode-link-mask mode-classes mode-credit reorder-timeout restart-credit mcast \
+	flushed-credit
+# Fabric to mesh and back leaves one packet missing at the egress that the ingress counters do not
+# account for.
+TOP_MODE_KNOWN := mode-mesh
 TOP_MODE_CASES := $(TOP_MODE_PASS) $(TOP_MODE_KNOWN)
 
 # Split functions and lighter optimization keep the C++ compile short, since the runs are short.

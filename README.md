@@ -75,7 +75,7 @@ the fabric model by the C++ harness.
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
 | `make tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down tb-incast-remote tb-incast-dut` | 128-byte and 64-byte packets over every VOQ with 12 and 10 links, and status incasts beside 128-byte load, outside CI (`-rtl` for the RTL top where listed in `dv/tb/tb.mk`) |
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
-| `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, multicast groups (in `make test`, two as known issues) |
+| `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, multicast groups (in `make test`, fabric to mesh and back as a known issue) |
 | `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
 | `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build |
 
@@ -206,7 +206,6 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Small packets over all VOQs miss the throughput target | 128-byte uniform traffic at 95% load now delivers every accepted packet with no mismatch on the RTL top (`make tb-small-rtl`, a known-issue check, 60,000 cycles after warm-up), but only 0.7107 of offered enters the DUT (0.9947 leaves it) against 0.99, and the control cells take 9.9% of the links' bytes into the DUT and 8.7% out of it. Remote flows into the DUT wait a mean of about 22,000 cycles for their grants, and the cause has not been found. 64-byte packets in the same run length deliver every packet too, with 0.8316 in and 0.9963 out. The runs with links 0x3ff (`make tb-small-128-2down tb-small-64-2down TB_DUT=rtl`) and the 200,000-cycle runs were not made on the RTL. |
 | Control bytes on the links | At 2.2 messages per cycle bcf_ctl's cells take 12.2% of the 12 links' bytes (`make test-ctl-rate`, unit), and the 128-byte run gives about 9.9% into the DUT and 8.7% out of it (13% with the model as DUT, `make tb-small`). Cells now leave as soon as they can, so they carry fewer messages. With 63 destinations and the 512-cycle age limit, one header word per cell keeps the share above about 5.6% whatever the gather rule, so meeting 5% needs a denser cell format. At the throughput target's load the share is 2.15% into and 2.28% out of the DUT (`make tb-uniform TB_DUT=rtl`), within the target. |
 | A return overtaken by 512 or more returned cells | The 10-bit returned total cannot tell such a return from a new one, so it takes live credit off the outstanding, and a lost return followed by 512 cells of returns before the next vector is left to the backstop. It needs a flow granted and returning over 512 unused cells within one return's delivery time. Found by the credit model (design review, Control-path rules). |
-| Late control cells after a class-count flush (`make test-top-flushed-credit`, a known-issue check) | Control cells held in the link models across a flush of classes 4 to 7 are counted as malformed messages on release (CTL:000B rises by 419), and ING:0201 stays 0 where the specification counts a grant for a flushed VOQ. |
 | Flush of a queue that a pick holds open | Found by reading the RTL and the specification, not reproduced. bcf_voq_ctl clears the backlog of every flushed VOQ, while bcf_ing_buf keeps a queue whose pick stays open through all three passes. The packets kept beyond the pick then have no backlog and the newest of them are never asked for. The specification needs a rule for this case before either unit changes. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The other three adapters keep 1.0018 of their offered load with no loss between them, the restart is seen by all three and no buffer is left after the drain, but 4 packets from node 2 to node 1, admitted just before the peers saw node 1's restart, are not tied to a counted fault. Their cells were probably sent to the old incarnation, since node 1 counted 146 cells with the wrong incarnation. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
