@@ -1355,6 +1355,13 @@ that follows the header of a cell belongs to it. A cell is discarded and counted
    * - CRC mismatch
      - cell CRC error, or link-control word CRC error
 
+A run of words without ``rx_start`` ends at the next word with ``rx_start``. Such words that follow a
+cut-short cell or a bad start word belong to that error and are skipped without a count of their own, and
+so are the words that arrive before the first ``rx_start`` after a reset. For example, a good link-control
+word followed by eight words without ``rx_start`` gives one framing error, and a cell cut short by
+``rx_pcs_ok`` whose last words then arrive with ``rx_pcs_ok`` high gives one cut-short count and nothing
+else.
+
 A good cell goes to the RX FIFO of its class, data or control. Every good cell is accepted whether the link
 is up or not. A link raises XOFF for data at a FIFO threshold that leaves room for the round trip. It never
 raises XOFF for control, because held control would arrive after the control delivery bound. A control

@@ -33,7 +33,8 @@ module tb_link;
     EV_CRC,
     EV_FRAMING,
     EV_LCW,
-    EV_LCW_BAD
+    EV_LCW_BAD,
+    EV_STRAY
   } event_e;
 
   typedef enum int {
@@ -217,7 +218,7 @@ module tb_link;
   int unsigned lcw_sent = 0;
   int unsigned misses = 0;
   int unsigned downs = 0, ups = 0;
-  int unsigned irq_down = 0, irq_up = 0, irq_crc = 0;
+  int unsigned irq_down = 0, irq_up = 0, irq_crc = 0, want_irq_crc = 0;
   int unsigned b2b_idle = 0, b2b_cycles = 0;
   int unsigned xoff_seen_data = 0, xoff_seen_ctl = 0;
   int unsigned wire_cells = 0;
@@ -438,6 +439,11 @@ module tb_link;
     word.item = item;
     word.cut_item = -1;
     word.ev = ev;
+    // The next start word after a cell's own words cuts it
+    if (start && cut_pending >= 0) begin
+      word.cut_item = cut_pending;
+      cut_pending = -1;
+    end
     item_words.push_back(word);
   endfunction
 
@@ -593,9 +599,27 @@ module tb_link;
   endfunction
 
   // Events of the words as the DUT sees them
+  function automatic int unsigned rx_errors();
+    return want_cell_crc + want_lcw_crc + want_cut + want_framing;
+  endfunction
+
+  // Every word that gives one or more receive errors raises IRQ_CRC_ERROR once
   function automatic void port_event(peer_word_t word);
+    int unsigned errors_before;
+    errors_before = rx_errors();
+    word_event(word);
+    if (rx_errors() != errors_before) want_irq_crc++;
+  endfunction
+
+  function automatic void word_event(peer_word_t word);
     // Words are ignored until NODE_CFG
     if (!csr.configured) return;
+    if (word.ev == EV_STRAY) begin
+      want_framing++;
+      good_words = 0;
+      lcw_since_error = 0;
+      return;
+    end
     if (word.valid && word.start && word.pcs_ok && word.item >= 0) begin
       clean[word.item] = 1'b1;
     end
@@ -797,10 +821,6 @@ module tb_link;
     peer_lcw_timer++;
     if (item_words.size() == 0) plan_item();
     word = item_words.pop_front();
-    if (cut_pending >= 0 && word.start) begin
-      word.cut_item = cut_pending;
-      cut_pending   = -1;
-    end
     if (!peer_pcs_ok) begin
       if (word.valid && !word.start && word.item >= 0 && current_cell == word.item
           && !current_cut) begin
@@ -1004,8 +1024,17 @@ module tb_link;
     check_counter(13, misses, "keepalive misses");
     check_counter(14, aged_ctl, "control cells aged");
     check_lcw_counters();
-    if (irq_down != downs || irq_up != ups || irq_crc != want_cell_crc + want_lcw_crc)
-      fail("interrupt pulses differ");
+    if (irq_down != downs || irq_up != ups || irq_crc != want_irq_crc) begin
+      fail($sformatf(
+           "interrupt pulses differ: down %0d of %0d, up %0d of %0d, CRC error %0d of %0d",
+           irq_down,
+           downs,
+           irq_up,
+           ups,
+           irq_crc,
+           want_irq_crc
+           ));
+    end
   endtask
 
   task automatic restart_books();
@@ -1027,6 +1056,7 @@ module tb_link;
     irq_down = 0;
     irq_up = 0;
     irq_crc = 0;
+    want_irq_crc = 0;
     expect_q[0].delete();
     expect_q[1].delete();
     fifo_words = '{0, 0};
@@ -1217,6 +1247,47 @@ module tb_link;
     if (state.up) fail("link still up without keepalives");
     peer_lcw_on = 1;
     wait_up(3000);
+
+    // Stray words: a run of words without rx_start outside a cell is one framing error, and so is
+    // a bad start word with the words skipped after it
+    begin
+      logic [31:0] framing_before;
+      logic [31:0] framing_after;
+      int unsigned irq_before;
+      bcf_cell_hdr_t header;
+      peer_cells_on = 0;
+      while (item_words.size() != 0) @(posedge clk);
+      run(2 * WIRE);
+      read_counter(LINK_ID * 256 + 9, framing_before, answered);
+      irq_before = irq_crc;
+      @(negedge clk);
+      plan_lcw();
+      for (int word = 0; word < 8; word++) begin
+        push_word(1'b0, {$urandom, $urandom, $urandom, $urandom}, -1, word == 0 ? EV_STRAY : EV_NONE);
+      end
+      header = bcf_cell_hdr_t'(make_cell(1'b0, 100, item_id));
+      header.kind = KIND_RSVD;
+      push_word(1'b1, WORD_W'(header), int'(item_id), EV_FRAMING);
+      item_id++;
+      for (int word = 0; word < 5; word++) begin
+        push_word(1'b0, {$urandom, $urandom, $urandom, $urandom}, -1, EV_NONE);
+      end
+      plan_lcw();
+      for (int word = 0; word < 3; word++) begin
+        push_word(1'b0, {$urandom, $urandom, $urandom, $urandom}, -1, word == 0 ? EV_STRAY : EV_NONE);
+      end
+      while (item_words.size() != 0) @(posedge clk);
+      run(2 * WIRE + 4);
+      read_counter(LINK_ID * 256 + 9, framing_after, answered);
+      $display("Stray words: LINK:l09 +%0d, IRQ_CRC_ERROR %0d pulses", framing_after - framing_before,
+               irq_crc - irq_before);
+      if (framing_after != framing_before + 3) begin
+        fail($sformatf("stray words gave %0d framing errors, not 3", framing_after - framing_before));
+      end
+      if (irq_crc != irq_before + 3) fail($sformatf(
+            "stray words raised IRQ_CRC_ERROR %0d times, not 3", irq_crc - irq_before));
+      peer_cells_on = 1;
+    end
 
     // Link drops in mid-cell and stays away for five intervals
     while (!(item_words.size() > 3 && item_words[0].valid && !item_words[0].start)) begin

@@ -372,7 +372,7 @@ module bcf_link
     irq_event                = '0;
     irq_event[IRQ_LINK_DOWN] = go_down;
     irq_event[IRQ_LINK_UP]   = go_up;
-    irq_event[IRQ_CRC_ERROR] = crc_error;
+    irq_event[IRQ_CRC_ERROR] = crc_error || framing_errors != '0;
     irq_event[IRQ_DROP]      = overflow || |ctl_aged;
   end
 

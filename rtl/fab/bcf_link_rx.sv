@@ -3,7 +3,9 @@
 // Words are registered at the port and framed by `start` and the header length. Each word
 // updates a running raw CRC, and the last word of a cell commits it to its class FIFO or
 // discards it. A cell that is cut short (a missing word, an early `start`, or PCS ok falling)
-// is discarded. A link-control word is checked on its own and handed up.
+// is discarded. A link-control word is checked on its own and handed up. Words without `start`
+// outside a cell are skipped up to the next `start`, and a run of them counts as one framing error
+// unless it follows a cut or a bad start word, to which it then belongs.
 module bcf_link_rx
   import bcf_pkg::*;
   import bcf_crc_pkg::*;
@@ -104,6 +106,8 @@ module bcf_link_rx
   logic          [WORDS_W-1:0] header_words;
   logic                        cell_start;
   logic                        bad_header;
+  logic                        skipping;
+  logic                        stray;
   logic                        lcw_start;
   logic                        header_fits;
   logic                        last;
@@ -126,6 +130,7 @@ module bcf_link_rx
   assign bad_header = start && header.kind != KIND_LINK && !(header_cell && header_len_ok);
   assign lcw_start = start && header.kind == KIND_LINK;
   assign header_fits = 32'(header_ctl ? ctl_free : data_free) >= 32'(header_words);
+  assign stray = present && !word_start && !in_cell && !skipping;
 
   // Running raw CRC, with the header CRC field taken as zero
   assign crc_next = crc32_raw_word(
@@ -152,6 +157,18 @@ module bcf_link_rx
       end else if (body) begin
         remaining <= remaining - 1'b1;
       end
+    end
+  end
+
+  // Skip to the next start word
+  // We leave reset skipping, so that a partner caught in mid-cell costs no framing error.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skipping <= 1'b1;
+    end else if (start) begin
+      skipping <= bad_header;
+    end else if (cut || stray) begin
+      skipping <= 1'b1;
     end
   end
 
@@ -229,7 +246,7 @@ module bcf_link_rx
   assign lcw_crc_error  = lcw_start && !lcw_ok;
   assign crc_error      = lcw_crc_error || cell_crc_error;
   assign cut_short      = cut;
-  assign framing_errors = 2'(cut) + 2'(bad_header);
+  assign framing_errors = 2'(cut) + 2'(bad_header || stray);
   assign overflow       = cell_start && !header_fits;
   assign good_words     = lcw_valid ? WORDS_W'(1) : last && crc_ok ? cell_words : '0;
 
@@ -246,6 +263,10 @@ module bcf_link_rx
     in_cell |-> remaining != '0 && remaining < cell_words);
   writes_one_class :
   assert property (@(posedge clk) disable iff (!rst_n) !(data_write && ctl_write));
+  stray_outside_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) stray |-> !cut && !start);
+  one_error_per_skip :
+  assert property (@(posedge clk) disable iff (!rst_n) skipping && !start |-> !stray && !bad_header);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
