@@ -888,6 +888,16 @@ and the packer without an outcome.
      - It is sent like any other copy and accepted under the incarnation rules, which the status vectors
        a node sends to itself satisfy. In mesh mode the own node is never ready and the copy is dropped.
      - ``make test-ing_mcast`` (copy to the own node issued), the egress side not run yet
+   * - MC-5
+     - One class with a full bucket and 6,009-byte packets to three nodes at MCAST_RATE 2,333. The engine
+       reads four packets ahead while the bucket is not negative and charges each copy only when it is
+       issued, so five packets are chosen against one level and their copies leave in one burst, 68,630
+       bytes beyond a full bucket, the rate and one packet's copies.
+     - Moderate
+     - A class is not chosen again until every copy of its previous packet has been charged. The packets
+       read ahead are then of different classes.
+     - ``make test-ing_mcast`` (burst bound at MCAST_RATE 2,333 with 6,009-byte packets and at 7,072 with
+       958-byte packets, three nodes each)
 
 Ingress buffer
 --------------

@@ -497,7 +497,9 @@ copy cell. A class is served while its bucket is not negative.
 
 The replication engine (bcf_ing_mcast, inside bcf_ing_sched) serves one packet at a time. It takes the classes
 in turn among those that hold a packet and whose bucket is not negative, and it reads up to four packets and
-their masks ahead of the one being copied. The packet in hand takes one node of its mask per cycle. The ready
+their masks ahead of the one being copied. A class is taken again only once every copy of its previous packet
+has been charged, so the packets read ahead are all of different classes and each one sees a bucket that
+holds the charges of the packets before it. The packet in hand takes one node of its mask per cycle. The ready
 and known bits of that node are sampled in that cycle. A node that is ready and known gets a copy, and any
 other node is dropped (ING:0302). The known bit matters for a node that only receives multicast from us. It
 first hears from us at a refresh vector, and until then it would drop every copy as coming from an unknown
@@ -509,7 +511,10 @@ copy of the next packet, and packets of one class are copied in the order they w
 Each copy is charged to its class bucket when it is issued, with the bytes its cells carry, 4 + 4 x
 ceil(L/4) for a packet of L bytes. A dropped copy is not charged. The bucket starts at 0 after reset. Because
 a packet's copies are charged one by one, a bucket can go as far below zero as one packet's copies take,
-and the class then waits until the bucket has refilled. Over a long run every class that always holds
+and the class then waits until the bucket has refilled. From any moment on, the copies of a class therefore
+carry at most 4,096 bytes plus MCAST_RATE over the time since, plus one packet's copies. For example, at
+MCAST_RATE 2,333 a class that copies 6,009-byte packets to three nodes sends at most 4,096 + 4.56 x t +
+18,036 bytes in the t cycles from a full bucket. Over a long run every class that always holds
 packets gets its configured rate. For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that
 copies 1,500-byte packets to three nodes starts a new packet about every 564 cycles.
 

@@ -131,6 +131,8 @@ module tb_ing_mcast;
   bit                     ready_static = 1'b1;
   longint                 static_since = -1000;
   int                     len_max = 9216;
+  int                     len_fixed = 0;
+  int                     enq_class = -1;
   int                     group_pool              [      $];
   longint                 class_bytes             [CLASSES];
   longint                 expected_drops = 0;
@@ -213,7 +215,7 @@ module tb_ing_mcast;
         enqueue(inject.pop_front());
       end else if (enq_percent != 0 && $urandom_range(1, 100) <= enq_percent) begin
         int tc;
-        tc = $urandom_range(0, CLASSES - 1);
+        tc = enq_class >= 0 ? enq_class : $urandom_range(0, CLASSES - 1);
         if (pending[tc].size() < enq_fill && !mcast_full[tc] && group_pool.size() != 0) begin
           packet_t packet;
           packet = '{
@@ -221,7 +223,7 @@ module tb_ing_mcast;
               tc: tc,
               port: $urandom_range(0, PORTS - 1),
               group: group_pool[$urandom_range(0, group_pool.size()-1)],
-              len: draw_len(),
+              len: len_fixed != 0 ? len_fixed : draw_len(),
               mask: '0,
               sent: '0,
               frees: 0,
@@ -269,6 +271,26 @@ module tb_ing_mcast;
     end else begin
       job_ready  <= $urandom_range(1, 100) <= job_percent;
       copy_ready <= $urandom_range(1, 100) <= copy_percent;
+    end
+  end
+
+  // Burst bound of one class: from its first copy on, the copy bytes stay within a full bucket,
+  // the rate and one packet's copies
+  bit     bound_on = 1'b0;
+  int     bound_tc = 0;
+  int     bound_copies = 0;
+  longint bound_start = -1;
+  longint bound_bytes = 0;
+  longint bound_margin = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && bound_on && copy_valid && copy_ready && int'(copy.tc) == bound_tc) begin
+      longint limit;
+      if (bound_start < 0) bound_start = cycle;
+      bound_bytes += longint'(stream_bytes(len_fixed));
+      limit = 4096 + longint'(bound_copies * stream_bytes(len_fixed)) +
+          (longint'(csr.mcast_rate[bound_tc]) * (cycle - bound_start + 1)) / 512;
+      if (limit - bound_bytes < bound_margin) bound_margin = limit - bound_bytes;
     end
   end
 
@@ -508,6 +530,13 @@ module tb_ing_mcast;
     flushed_packets = 0;
   endtask
 
+  typedef struct {
+    int rate;
+    int len;
+  } bound_case_t;
+
+  bound_case_t bound_cases[2] = '{'{rate: 2333, len: 6009}, '{rate: 7072, len: 958}};
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -714,6 +743,48 @@ module tb_ing_mcast;
     set_rates(65535);
     wait_idle("rates");
     check_counters("rates");
+
+    // Burst bound of one backlogged class whose bucket starts full
+    foreach (bound_cases[index]) begin
+      clear_model();
+      reset_dut();
+      groups[10] = 64'h0000_0400_0002_0010;
+      group_pool = '{10};
+      len_fixed = bound_cases[index].len;
+      enq_class = 0;
+      csr.mcast_rate[0] = 16'(bound_cases[index].rate);
+      job_percent = 100;
+      copy_percent = 100;
+      group_percent = 100;
+      group_delay_max = 0;
+      ready_static = 1'b1;
+      static_since = cycle;
+      ready_vec = '1;
+      // 4,096 bytes at the slowest rate take under 900 cycles
+      repeat (2000) @(posedge clk);
+      bound_on = 1'b1;
+      bound_tc = 0;
+      bound_copies = 3;
+      bound_start = -1;
+      bound_bytes = 0;
+      bound_margin = 1 << 30;
+      enq_fill = 48;
+      enq_percent = 100;
+      repeat (40000) @(posedge clk);
+      enq_percent = 0;
+      bound_on = 1'b0;
+      set_rates(65535);
+      wait_idle("bound");
+      check_counters("bound");
+      $display("[%0d] bound, rate %0d, %0d-byte packets to 3 nodes: %0d bytes, margin %0d", cycle,
+               bound_cases[index].rate, len_fixed, bound_bytes, bound_margin);
+      if (bound_margin < 0) begin
+        fail($sformatf(
+             "class copies went %0d bytes past the bucket, rate and one packet", -bound_margin));
+      end
+    end
+    len_fixed = 0;
+    enq_class = -1;
 
     // Copy rate of the engine with every sink ready, one-node and all-node groups of 64 bytes
     clear_model();

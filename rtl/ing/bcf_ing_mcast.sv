@@ -2,7 +2,8 @@
 //
 // Each multicast packet leaves a descriptor (port, group, length) in the queue of its class here
 // when bcf_ing_buf enqueues it. A round robin over the classes whose token bucket is not negative
-// pops descriptors a few packets ahead and reads their group masks. The packet in hand then takes
+// pops descriptors a few packets ahead and reads their group masks, taking a class again only once
+// every copy of its previous packet has been charged. The packet in hand then takes
 // one node of its mask per cycle in ascending order: a ready node gets a copy job, an unready one
 // is dropped and counted. The last copy job frees the buffers, and when no copy is left to do that
 // a release job does, so every packet is freed by exactly one job.
@@ -175,8 +176,13 @@ module bcf_ing_mcast
 
   // Class choice
   // A packet is chosen only while its class bucket is not negative and a place is free for it
-  // among the packets read ahead, so the mask answers never need a ready.
+  // among the packets read ahead, so the mask answers never need a ready. A class stays open from
+  // its choice until the last copy of that packet is in its bucket. Packets chosen back to back
+  // would all see the same level, and the bucket could then fall below zero by several packets.
   logic [     CLASSES-1:0] bucket_ok;
+  logic [     CLASSES-1:0] class_open;
+  logic                    closing;
+  logic [     CLASS_W-1:0] closing_tc;
   logic [     CLASSES-1:0] class_req;
   logic [PREP_COUNT_W-1:0] ahead;
   logic                    load;
@@ -189,7 +195,7 @@ module bcf_ing_mcast
 
   always_comb begin
     for (int tc = 0; tc < CLASSES; tc++) begin
-      class_req[tc] = desc_count[tc] != '0 && bucket_ok[tc];
+      class_req[tc] = desc_count[tc] != '0 && bucket_ok[tc] && !class_open[tc];
     end
   end
 
@@ -358,6 +364,27 @@ module bcf_ing_mcast
     end
   end
 
+  // The last copy is charged in the cycle after finish, so the class closes one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closing    <= 1'b0;
+      closing_tc <= '0;
+      class_open <= '0;
+    end else begin
+      closing <= finish;
+      if (finish) begin
+        closing_tc <= current_tc;
+      end
+      for (int tc = 0; tc < CLASSES; tc++) begin
+        if (closing && closing_tc == CLASS_W'(tc)) begin
+          class_open[tc] <= 1'b0;
+        end else if (select && select_grant[tc]) begin
+          class_open[tc] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (load) begin
       current_tc    <= packet.tc;
@@ -516,6 +543,10 @@ module bcf_ing_mcast
     end
   end
 
+  int unsigned packets_open;
+
+  assign packets_open = 32'(ahead) + 32'(current_valid) + 32'(closing);
+
   no_enqueue_into_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
     flush_valid && enq_valid |-> !flush.classes[enq.tc]);
@@ -549,6 +580,12 @@ module bcf_ing_mcast
     current_valid |-> current_cells >= 1 && 32'(current_cells) <= PKT_FULL_CELLS);
   load_has_mask :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> packet_valid && mask_valid);
+  one_packet_per_class :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(class_open) == packets_open);
+  closing_open_class :
+  assert property (@(posedge clk) disable iff (!rst_n) closing |-> class_open[closing_tc]);
+  in_hand_class_open :
+  assert property (@(posedge clk) disable iff (!rst_n) current_valid |-> class_open[current_tc]);
 `endif
 
 endmodule
