@@ -600,6 +600,17 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - None yet. A longer GATHER_WAIT fills cells further but adds to the control delivery time. A known
        issue.
      - ``make test-ctl`` prints the share (unit level, bcf_ctl's own cells, not measured on the links)
+   * - FU-20
+     - Mesh mode with two peers on six links each and control cells for both in random order. Spray kept
+       one round-robin pointer over all 12 links, so each pick for one peer moved it past the other
+       group and the next cell for a peer wrapped to the lowest link of its group. One group's links took
+       149, 73, 36, 19, 7 and 3 control cells, and with a link moved to the other group the data and
+       control bytes of that group spread over 528 bytes, against 512.
+     - Moderate
+     - The turn is kept per link. A cell takes its first candidate that has not had a control cell since
+       its candidates last all had one, so groups that share no link rotate on their own.
+     - ``make test-spray`` (mesh control cells to two peers beside data, then with link 5 moved, at most
+       one control cell apart per group and each group within 512 bytes)
 
 Review of bcf_voq_ctl
 ---------------------

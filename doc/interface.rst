@@ -1250,7 +1250,12 @@ XOFF stops a link's transmitter but not its queue, so a queue under XOFF takes c
 has room for them. The cell adds its length in bytes (16 x words) to its link's deficit. Control cells take
 their candidates in turn, those without XOFF for control first, and add their bytes to the deficits too, so
 the links are level in bytes of both kinds. After reset the turn starts at link (node number modulo 12), so
-that nodes started together do not send their control cells for one destination over one plane. While a link
+that nodes started together do not send their control cells for one destination over one plane. The turn is
+kept per link. A link is marked when it takes a control cell, and a control cell goes to the first candidate
+from the start link on that is not marked. When every candidate of a cell is marked, the marks of those
+candidates are cleared and the cell goes to the first of them. Destinations whose candidates share no link
+therefore keep separate turns. For example, in mesh mode with one peer on links 0 to 5 and another on links
+6 to 11, control cells that alternate between the peers take links 0, 6, 1, 7, 2, 8 and so on. While a link
 is down or out of the mask its deficit follows the smallest deficit among the links that are set in the mask
 and up. A link that becomes a candidate again therefore starts level with the least loaded link, and it
 neither takes a run of cells nor waits for the others to catch up. A link that comes up is used from the

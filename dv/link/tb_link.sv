@@ -442,7 +442,7 @@ module tb_link;
     // The next start word after a cell's own words cuts it
     if (start && cut_pending >= 0) begin
       word.cut_item = cut_pending;
-      cut_pending = -1;
+      cut_pending   = -1;
     end
     item_words.push_back(word);
   endfunction
@@ -1263,7 +1263,8 @@ module tb_link;
       @(negedge clk);
       plan_lcw();
       for (int word = 0; word < 8; word++) begin
-        push_word(1'b0, {$urandom, $urandom, $urandom, $urandom}, -1, word == 0 ? EV_STRAY : EV_NONE);
+        push_word(1'b0, {$urandom, $urandom, $urandom, $urandom}, -1,
+                  word == 0 ? EV_STRAY : EV_NONE);
       end
       header = bcf_cell_hdr_t'(make_cell(1'b0, 100, item_id));
       header.kind = KIND_RSVD;
@@ -1274,18 +1275,20 @@ module tb_link;
       end
       plan_lcw();
       for (int word = 0; word < 3; word++) begin
-        push_word(1'b0, {$urandom, $urandom, $urandom, $urandom}, -1, word == 0 ? EV_STRAY : EV_NONE);
+        push_word(1'b0, {$urandom, $urandom, $urandom, $urandom}, -1,
+                  word == 0 ? EV_STRAY : EV_NONE);
       end
       while (item_words.size() != 0) @(posedge clk);
       run(2 * WIRE + 4);
       read_counter(LINK_ID * 256 + 9, framing_after, answered);
-      $display("Stray words: LINK:l09 +%0d, IRQ_CRC_ERROR %0d pulses", framing_after - framing_before,
-               irq_crc - irq_before);
+      $display("Stray words: LINK:l09 +%0d, IRQ_CRC_ERROR %0d pulses",
+               framing_after - framing_before, irq_crc - irq_before);
       if (framing_after != framing_before + 3) begin
-        fail($sformatf("stray words gave %0d framing errors, not 3", framing_after - framing_before));
+        fail($sformatf("stray words gave %0d framing errors, not 3", framing_after - framing_before
+             ));
       end
-      if (irq_crc != irq_before + 3) fail($sformatf(
-            "stray words raised IRQ_CRC_ERROR %0d times, not 3", irq_crc - irq_before));
+      if (irq_crc != irq_before + 3)
+        fail($sformatf("stray words raised IRQ_CRC_ERROR %0d times, not 3", irq_crc - irq_before));
       peer_cells_on = 1;
     end
 

@@ -99,6 +99,7 @@ module tb_spray;
   int unsigned unchecked_pct = 0;
   int unsigned stall_pct = 0;
   logic [NODES-1:0] dst_mask = '1;
+  logic [NODES-1:0] ctl_dst_mask = '1;
   logic [NODES-1:0] late_mask = '0;
   int unsigned fixed_words = 0;
   int cells_left = -1;
@@ -285,6 +286,7 @@ module tb_spray;
         ctl_cell_valid <= 1'b0;
         if ($urandom_range(99) < ctl_pct) begin
           dst = NODE_W'($urandom);
+          while (!ctl_dst_mask[dst]) dst = NODE_W'($urandom);
           entry.dst = dst;
           entry.ctl = 1;
           entry.delivered = 0;
@@ -591,6 +593,41 @@ module tb_spray;
     return high - low;
   endfunction
 
+  function automatic int unsigned ctl_spread(logic [LINKS-1:0] links);
+    int unsigned low;
+    int unsigned high;
+    low  = '1;
+    high = 0;
+    for (int link = 0; link < LINKS; link++) begin
+      if (links[link]) begin
+        if (link_ctl_cells[link] < low) low = link_ctl_cells[link];
+        if (link_ctl_cells[link] > high) high = link_ctl_cells[link];
+      end
+    end
+    return high - low;
+  endfunction
+
+  // Control cells of each mesh group taken in turn over its links, and the group level in bytes
+  task automatic check_mesh_groups(input string phase, input logic [LINKS-1:0] first_group);
+    logic [LINKS-1:0] groups[2];
+    groups = '{first_group, ~first_group};
+    for (int group = 0; group < 2; group++) begin
+      string counts;
+      counts = "";
+      for (int link = 0; link < LINKS; link++) begin
+        if (groups[group][link]) counts = {counts, $sformatf(" %0d", link_ctl_cells[link])};
+      end
+      $display(
+          "%s, group %03x: control cells per link%s, %0d bytes between the busiest and idlest link",
+          phase, groups[group], counts, spread(groups[group]));
+      if (ctl_spread(groups[group]) > 1)
+        fail($sformatf("%s: control cells not rotated over group %03x", phase, groups[group]));
+      if (spread(groups[group]) > longint'(BALANCE_LIMIT)) begin
+        fail($sformatf("%s: group %03x is not level", phase, groups[group]));
+      end
+    end
+  endtask
+
   task automatic clear_bytes();
     link_bytes = '{default: 0};
     link_ctl_cells = '{default: 0};
@@ -786,6 +823,33 @@ module tb_spray;
         || spread(12'hf00) > longint'(BALANCE_LIMIT)) begin
       fail("mesh: a peer's group is not level");
     end
+
+    // Control cells to both peers of six links in random order beside data, then with link 5 moved
+    // to the second peer. Each peer's control cells take its group's links in turn.
+    @(negedge clk);
+    for (int link = 0; link < LINKS; link++) begin
+      link_state[link].reach = NODES'(1) << (link < 6 ? 1 : 2);
+    end
+    topology_change();
+    clear_bytes();
+    dst_mask = NODES'(1) << 1 | NODES'(1) << 2;
+    ctl_dst_mask = dst_mask;
+    data_pct = 60;
+    ctl_pct = 3;
+    run(20000);
+    settle("mesh control");
+    check_mesh_groups("Mesh control", 12'h03f);
+    @(negedge clk);
+    link_state[5].reach = NODES'(1) << 2;
+    topology_change();
+    run(200);
+    clear_bytes();
+    data_pct = 60;
+    ctl_pct  = 3;
+    run(20000);
+    settle("mesh moved");
+    check_mesh_groups("Mesh, link 5 moved", 12'h01f);
+    ctl_dst_mask = '1;
 
     // A burst of full cells to one peer of six links at the buffer's row rate, about one cell every
     // two cycles, more than the group drains. The peer stays ready through 300 cycles of it.

@@ -7,7 +7,7 @@ UNIT_TOPS += bcf_spray
 
 $(SPRAY_BUILD)/Vtb_spray: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/fab/bcf_spray*.sv) dv/spray/tb_spray.sv dv/link/zlib_crc32.cpp
 	@mkdir -p $(SPRAY_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) $(COMMON_F) rtl/fab/bcf_spray_pick.sv rtl/fab/bcf_spray.sv \
+	$(VERILATOR) $(VSIM_FLAGS) $(COMMON_F) rtl/fab/bcf_spray_turn.sv rtl/fab/bcf_spray_pick.sv rtl/fab/bcf_spray.sv \
 	  dv/spray/tb_spray.sv dv/link/zlib_crc32.cpp -LDFLAGS -lz \
 	  --top-module tb_spray --Mdir $(SPRAY_BUILD) -o Vtb_spray
 

@@ -334,9 +334,9 @@ module bcf_spray
     end
   end
 
-  bcf_rr_arb #(
+  bcf_spray_turn #(
       .N(LINKS)
-  ) u_ctl_arb (
+  ) u_ctl_turn (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (ctl_request_turned),
