@@ -4,8 +4,8 @@
 // updates a running raw CRC, and the last word of a cell commits it to its class FIFO or
 // discards it. A cell that is cut short (a missing word, an early `start`, or PCS ok falling)
 // is discarded. A link-control word is checked on its own and handed up. Words without `start`
-// outside a cell are skipped up to the next `start`, and a run of them counts as one framing error
-// unless it follows a cut or a bad start word, to which it then belongs.
+// outside a cell are skipped up to the next `start`, and a run of them is one framing error unless
+// it follows reset, a cut or a bad start word.
 module bcf_link_rx
   import bcf_pkg::*;
   import bcf_crc_pkg::*;
@@ -265,8 +265,9 @@ module bcf_link_rx
   assert property (@(posedge clk) disable iff (!rst_n) !(data_write && ctl_write));
   stray_outside_cell :
   assert property (@(posedge clk) disable iff (!rst_n) stray |-> !cut && !start);
-  one_error_per_skip :
-  assert property (@(posedge clk) disable iff (!rst_n) skipping && !start |-> !stray && !bad_header);
+  skip_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stray || bad_header || cut && !start |=> skipping);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
