@@ -902,8 +902,8 @@ and the packer without an outcome.
    * - MC-5
      - One class with a full bucket and 6,009-byte packets to three nodes at MCAST_RATE 2,333. The engine
        reads four packets ahead while the bucket is not negative and charges each copy only when it is
-       issued, so five packets are chosen against one level and their copies leave in one burst, 68,630
-       bytes beyond a full bucket, the rate and one packet's copies.
+       issued, so several packets are chosen against one level and their copies leave in bursts, up to
+       72,093 bytes beyond a full bucket, the rate and one packet's copies.
      - Moderate
      - A class is not chosen again until every copy of its previous packet has been charged. The packets
        read ahead are then of different classes.
