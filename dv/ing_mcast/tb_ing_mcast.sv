@@ -536,6 +536,7 @@ module tb_ing_mcast;
   } bound_case_t;
 
   bound_case_t bound_cases[2] = '{'{rate: 2333, len: 6009}, '{rate: 7072, len: 958}};
+  string pass_names[3] = '{"one-node groups", "64-node groups", "one-node groups of one class"};
 
   initial begin
     int seed;
@@ -802,21 +803,26 @@ module tb_ing_mcast;
     copy_percent = 100;
     group_percent = 100;
     group_delay_max = 0;
-    for (int pass = 0; pass < 2; pass++) begin
+    foreach (pass_names[pass]) begin
       longint start_copies;
       longint start_cycle;
       if (pass == 1) group_pool = '{64};
+      if (pass == 2) begin
+        group_pool.delete();
+        for (int group = 0; group < 64; group++) group_pool.push_back(group);
+        enq_class = 0;
+      end
       enq_percent = 100;
       repeat (2000) @(posedge clk);
       start_copies = copies_seen;
       start_cycle  = cycle;
       repeat (20000) @(posedge clk);
-      $display("[%0d] copy rate, %s groups: %0.3f copies per cycle", cycle,
-               pass == 0 ? string'("one-node") : string'("64-node"),
+      $display("[%0d] copy rate, %s: %0.3f copies per cycle", cycle, pass_names[pass],
                real'(copies_seen - start_copies) / real'(cycle - start_cycle));
       enq_percent = 0;
       wait_idle("copy rate");
     end
+    enq_class = -1;
     check_counters("copy rate");
 
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);

@@ -140,6 +140,7 @@ its own testbench against a model written from the specification.
 | Control bytes on the links at 2.2 messages per cycle, GATHER_WAIT 64 (unit) | under 5% | 12.2%, missed | `make test-ctl-rate` |
 | Per-source share of a 100 Gb/s port, 8 sources, every 50,000-cycle window (unit) | within 3% of one eighth | 0.987 to 1.011 | `make test-egr_credit` |
 | Multicast class rate against MCAST_RATE (unit) | within 2% | within 0.02% | `make test-ing_mcast` |
+| Multicast copies per cycle, 64-byte packets to one node, every class / one class (unit) | none set | 0.998 / 0.167 | `make test-ing_mcast` |
 | Multicast copy bytes of one class beyond a full bucket plus the rate (unit) | at most one packet's copies | within it by 41 bytes (6,009-byte packets) and 124 bytes (958-byte packets) | `make test-ing_mcast` |
 | Mutants killed, of 30 one-line test bugs | 30, at most two waived | 29 killed, m32 waived as equivalent (an elaboration check of a parameter) | `make mutants` |
 | Reorder release in order and at most once, skips only beyond the window (bounded proof) | proved | passes at depth 9 | `make formal` |
