@@ -499,9 +499,9 @@ The replication engine (bcf_ing_mcast, inside bcf_ing_sched) serves one packet a
 in turn among those that hold a packet and whose bucket is not negative, and it reads up to four packets and
 their masks ahead of the one being copied. A class is taken again only once every copy of its previous packet
 has been charged, so the packets read ahead are all of different classes and each one sees a bucket that
-holds the charges of the packets before it. A class alone therefore starts at most one packet every six
-cycles, which for 64-byte packets to one node is 0.167 copies per cycle, while several classes together
-keep the engine at one copy per cycle. The packet in hand takes one node of its mask per cycle. The ready
+holds the charges of the packets before it. A class alone therefore loses five cycles between the node
+steps of one packet and those of the next. For 64-byte packets to one node that is 0.167 copies per
+cycle, while several classes together keep the engine at one copy per cycle. The packet in hand takes one node of its mask per cycle. The ready
 and known bits of that node are sampled in that cycle. A node that is ready and known gets a copy, and any
 other node is dropped (ING:0302). The known bit matters for a node that only receives multicast from us. It
 first hears from us at a refresh vector, and until then it would drop every copy as coming from an unknown
@@ -517,7 +517,8 @@ and the class then waits until the bucket has refilled. From any moment on, the 
 carry at most 4,096 bytes plus MCAST_RATE over the time since, plus one packet's copies. For example, at
 MCAST_RATE 2,333 a class that copies 6,009-byte packets to three nodes sends at most 4,096 + 4.56 x t +
 18,036 bytes in the t cycles from a full bucket. Over a long run every class that always holds
-packets gets its configured rate. For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that
+packets gets its configured rate, as long as that rate leaves room for those five cycles per packet.
+For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that
 copies 1,500-byte packets to three nodes starts a new packet about every 564 cycles.
 
 A copy carries exactly one packet, as given under Data cell payload. Its cells carry the mcast flag, the
