@@ -598,7 +598,7 @@ module tb_link;
     end
   endfunction
 
-  // Events of the words as the DUT sees them
+  // Receive errors counted so far
   function automatic int unsigned rx_errors();
     return want_cell_crc + want_lcw_crc + want_cut + want_framing;
   endfunction
@@ -611,6 +611,7 @@ module tb_link;
     if (rx_errors() != errors_before) want_irq_crc++;
   endfunction
 
+  // Events of the words as the DUT sees them
   function automatic void word_event(peer_word_t word);
     // Words are ignored until NODE_CFG
     if (!csr.configured) return;
