@@ -500,8 +500,8 @@ in turn among those that hold a packet and whose bucket is not negative, and it 
 their masks ahead of the one being copied. A class is taken again only once every copy of its previous packet
 has been charged, so the packets read ahead are all of different classes and each one sees a bucket that
 holds the charges of the packets before it. A class alone therefore loses five cycles between the node
-steps of one packet and those of the next. For 64-byte packets to one node that is 0.167 copies per
-cycle, while several classes together keep the engine at one copy per cycle. The packet in hand takes one node of its mask per cycle. The ready
+steps of one packet and those of the next. For packets to one node that is one copy in six cycles, while
+several classes together keep the engine at one copy per cycle. The packet in hand takes one node of its mask per cycle. The ready
 and known bits of that node are sampled in that cycle. A node that is ready and known gets a copy, and any
 other node is dropped (ING:0302). The known bit matters for a node that only receives multicast from us. It
 first hears from us at a refresh vector, and until then it would drop every copy as coming from an unknown
