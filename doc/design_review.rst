@@ -612,6 +612,17 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        it leaves its queue, or taken back from the output register in the cycle of the restart notice,
        and counted in CTL:000E. The lane handshake allows valid to fall in that cycle.
      - ``make test-ctl`` (the restart_lanes case, and the restarts of the random phase)
+   * - FU-21
+     - Mesh mode with two peers on six links each and control cells for both in random order. Spray kept
+       one round-robin pointer over all 12 links, so each pick for one peer moved it past the other
+       group and the next cell for a peer wrapped to the lowest link of its group. One group's links took
+       149, 73, 36, 19, 7 and 3 control cells, and with a link moved to the other group the data and
+       control bytes of that group spread over 528 bytes, against 512.
+     - Moderate
+     - The turn is kept per link. A cell takes its first candidate that has not had a control cell since
+       its candidates last all had one, so groups that share no link rotate on their own.
+     - ``make test-spray`` (mesh control cells to two peers beside data, then with link 5 moved, at most
+       one control cell apart per group and each group within 512 bytes)
 
 Review of bcf_voq_ctl
 ---------------------
@@ -900,6 +911,16 @@ and the packer without an outcome.
      - It is sent like any other copy and accepted under the incarnation rules, which the status vectors
        a node sends to itself satisfy. In mesh mode the own node is never ready and the copy is dropped.
      - ``make test-ing_mcast`` (copy to the own node issued), the egress side not run yet
+   * - MC-5
+     - One class with a full bucket and 6,009-byte packets to three nodes at MCAST_RATE 2,333. The engine
+       reads four packets ahead while the bucket is not negative and charges each copy only when it is
+       issued, so several packets are chosen against one level and their copies leave in bursts, up to
+       72,093 bytes beyond a full bucket, the rate and one packet's copies.
+     - Moderate
+     - A class is not chosen again until every copy of its previous packet has been charged. The packets
+       read ahead are then of different classes.
+     - ``make test-ing_mcast`` (burst bound at MCAST_RATE 2,333 with 6,009-byte packets and at 7,072 with
+       958-byte packets, three nodes each)
 
 Ingress buffer
 --------------

@@ -500,7 +500,11 @@ copy cell. A class is served while its bucket is not negative.
 
 The replication engine (bcf_ing_mcast, inside bcf_ing_sched) serves one packet at a time. It takes the classes
 in turn among those that hold a packet and whose bucket is not negative, and it reads up to four packets and
-their masks ahead of the one being copied. The packet in hand takes one node of its mask per cycle. The ready
+their masks ahead of the one being copied. A class is taken again only once every copy of its previous packet
+has been charged, so the packets read ahead are all of different classes and each one sees a bucket that
+holds the charges of the packets before it. A class alone therefore loses five cycles between the node
+steps of one packet and those of the next. For packets to one node that is one copy in six cycles, while
+several classes together keep the engine at one copy per cycle. The packet in hand takes one node of its mask per cycle. The ready
 and known bits of that node are sampled in that cycle. A node that is ready and known gets a copy, and any
 other node is dropped (ING:0302). The known bit matters for a node that only receives multicast from us. It
 first hears from us at a refresh vector, and until then it would drop every copy as coming from an unknown
@@ -512,8 +516,12 @@ copy of the next packet, and packets of one class are copied in the order they w
 Each copy is charged to its class bucket when it is issued, with the bytes its cells carry, 4 + 4 x
 ceil(L/4) for a packet of L bytes. A dropped copy is not charged. The bucket starts at 0 after reset. Because
 a packet's copies are charged one by one, a bucket can go as far below zero as one packet's copies take,
-and the class then waits until the bucket has refilled. Over a long run every class that always holds
-packets gets its configured rate. For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that
+and the class then waits until the bucket has refilled. From any moment on, the copies of a class therefore
+carry at most 4,096 bytes plus MCAST_RATE over the time since, plus one packet's copies. For example, at
+MCAST_RATE 2,333 a class that copies 6,009-byte packets to three nodes sends at most 4,096 + 4.56 x t +
+18,036 bytes in the t cycles from a full bucket. Over a long run every class that always holds
+packets gets its configured rate, as long as that rate leaves room for those five cycles per packet.
+For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that
 copies 1,500-byte packets to three nodes starts a new packet about every 564 cycles.
 
 A copy carries exactly one packet, as given under Data cell payload. Its cells carry the mcast flag, the
@@ -1277,7 +1285,12 @@ XOFF stops a link's transmitter but not its queue, so a queue under XOFF takes c
 has room for them. The cell adds its length in bytes (16 x words) to its link's deficit. Control cells take
 their candidates in turn, those without XOFF for control first, and add their bytes to the deficits too, so
 the links are level in bytes of both kinds. After reset the turn starts at link (node number modulo 12), so
-that nodes started together do not send their control cells for one destination over one plane. While a link
+that nodes started together do not send their control cells for one destination over one plane. The turn is
+kept per link. A link is marked when it takes a control cell, and a control cell goes to the first candidate
+from the start link on that is not marked. When every candidate of a cell is marked, the marks of those
+candidates are cleared and the cell goes to the first of them. Destinations whose candidates share no link
+therefore keep separate turns. For example, in mesh mode with one peer on links 0 to 5 and another on links
+6 to 11, control cells that alternate between the peers take links 0, 6, 1, 7, 2, 8 and so on. While a link
 is down or out of the mask its deficit follows the smallest deficit among the links that are set in the mask
 and up. A link that becomes a candidate again therefore starts level with the least loaded link, and it
 neither takes a run of cells nor waits for the others to catch up. A link that comes up is used from the
@@ -1386,6 +1399,13 @@ that follows the header of a cell belongs to it. A cell is discarded and counted
      - cut short
    * - CRC mismatch
      - cell CRC error, or link-control word CRC error
+
+A run of words without ``rx_start`` ends at the next word with ``rx_start``. Such words that follow a
+cut-short cell or a bad start word belong to that error and are skipped without a count of their own, and
+so are the words that arrive before the first ``rx_start`` after a reset. For example, a good link-control
+word followed by eight words without ``rx_start`` gives one framing error, and a cell cut short by
+``rx_pcs_ok`` whose last words then arrive with ``rx_pcs_ok`` high gives one cut-short count and nothing
+else.
 
 A good cell goes to the RX FIFO of its class, data or control. Every good cell is accepted whether the link
 is up or not. A link raises XOFF for data at a FIFO threshold that leaves room for the round trip. It never
