@@ -842,6 +842,23 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
        must answer by emptying their queues into LINK:0C0E. Spray has no such input yet, so the pulse is
        unused in bcf_top and the cells are still sent late.
      - Not run (no flush in spray)
+   * - RR-9
+     - Both resets assert asynchronously, and each cleared flops whose outputs the other reset domain
+       of the crossing sampled. A ``presetn`` fall in the setup and hold window of the edge that ends
+       the setup phase of a core write cleared the launch while the request and its fields took it,
+       so the core could run a write made of the new access's request and the previous access's
+       address or data (a write of MODE_SHADOW turned into one of CTRL). A ``rst_n`` fall at the edge
+       where a read answer was taken cleared the synchronized acknowledge and the answer fields, so
+       PRDATA could mix read data and zeros with PSLVERR low.
+     - Serious
+     - Each reset reaches the other domain's flops through a synchronizer, two ``pclk`` edges after it
+       falls, and the request fields follow the bus until the launch. The answer fields in the core
+       have no reset, and the core takes a request only once it has seen the request low after its
+       own reset. PREADY, PRDATA and PSLVERR still clear at once with ``presetn``.
+     - ``make test-top-reset`` (each reset falls between ``pclk`` edges in the setup phase of a write,
+       while an access waits and while an answer is taken, and must not change the launch, the
+       synchronized acknowledge or CORE_READY, or an answer being taken, before the next edge). A
+       zero-delay simulation cannot show the metastable outcome itself.
 
 Multicast
 ---------

@@ -49,10 +49,11 @@ registers, counters, tables and peer incarnations included. From the moment ``rs
 is written again, ``s_axis_tready``, ``m_axis_tvalid``, ``tx_valid`` and ``irq`` are low and the link
 receivers ignore their inputs. Interrupt causes are still recorded in that time. The APB side keeps working.
 An access to a core register answers with PSLVERR and read data 0 while BRIDGE.CORE_READY is 0, and an
-access that is waiting for the core when ``rst_n`` falls ends the same way. CORE_READY falls within 4
-``pclk`` cycles of ``rst_n`` falling and rises within 4 ``pclk`` plus 4 ``clk`` cycles of ``rst_n`` rising,
-so an access in the first ``pclk`` cycle after the release still gets PSLVERR. The first access once
-CORE_READY is 1 completes normally.
+access that is waiting for the core when ``rst_n`` falls ends the same way. An access that the core has
+already answered can still complete normally, because its answer is on its way back. CORE_READY falls
+within 4 ``pclk`` cycles of ``rst_n`` falling and rises within 4 ``pclk`` plus 4 ``clk`` cycles of
+``rst_n`` rising, so an access in the first ``pclk`` cycle after the release still gets PSLVERR. The
+first access once CORE_READY is 1 completes normally.
 
 Streams and links are cut by a core reset. An ingress packet in progress is lost, and the next beat after
 the reset is taken as the first beat of a packet. An egress packet in progress stops without TLAST, so the
@@ -60,12 +61,13 @@ downstream logic must treat a core reset as a reset of the egress stream. A cell
 stops, and the peer sees a cut-short cell.
 
 An APB reset (``presetn`` low) on its own returns the APB slave and its side of the crossing to idle.
-PREADY is low and no transfer is accepted while ``presetn`` is low. The core keeps running with the
-configuration it has and traffic is not disturbed. A core access that was in flight when ``presetn`` fell
-still completes in the core (a write takes effect) and its answer is dropped. The first access after
-``presetn`` rises completes normally. It can see PREADY held low for up to 16 ``clk`` plus 8 ``pclk``
-cycles longer than usual while the dropped access finishes, because its request and acknowledge must
-both fall across the crossing first.
+PREADY, PRDATA and PSLVERR are low from the moment ``presetn`` falls, and the slave state follows two
+``pclk`` edges later. Until then a core access in its setup phase can still be handed to the core. The
+core keeps running with the configuration it has and traffic is not disturbed. A core access that was in
+flight when ``presetn`` fell still completes in the core (a write takes effect) and its answer is
+dropped. The first access after ``presetn`` rises completes normally. It can see PREADY held low for up
+to 16 ``clk`` plus 8 ``pclk`` cycles longer than usual while the dropped access finishes, because its
+request and acknowledge must both fall across the crossing first.
 
 After ``rst_n`` rises the block clears its tables and free lists. STATUS.INIT_DONE rises within 16,384
 ``clk`` cycles. The block then waits for software to write NODE_CFG (node number and incarnation). Until

@@ -19,9 +19,72 @@ module tb_top_reset;
     check(!entry.error, "GROUPS[7] write: ERROR");
   endtask
 
-  // APB reset alone, in the middle of a core access and of traffic
-  task automatic test_apb_reset(input bit during_write);
+  // What the request and answer registers of the crossing take at the next pclk edge
+  typedef struct packed {
+    logic        launch;
+    logic        ack;
+    logic        core_ready;
+    logic [31:0] ack_rdata;
+    logic        ack_error;
+  } crossing_t;
+
+  function automatic crossing_t crossing();
+    crossing_t now;
+    now.launch = dut.u_regs.u_apb.launch;
+    now.ack = dut.u_regs.u_apb.ack;
+    now.core_ready = dut.u_regs.u_apb.core_ready;
+    now.ack_rdata = dut.u_regs.ack_rdata;
+    now.ack_error = dut.u_regs.ack_error;
+    return now;
+  endfunction
+
+  // Either reset may fall between pclk edges. The request and answer registers of the crossing must
+  // then see the same inputs at the next edge as they would have without it, or a flop of one reset
+  // domain could resolve differently from its neighbours. The answer fields count only while the
+  // acknowledge is high, since the core may load them at any clk edge before that.
+  task automatic cut_between_edges(input bit core_side, input realtime after_edge,
+                                   output crossing_t prior);
+    crossing_t later;
+    string side;
+    side = core_side ? "core" : "APB";
+    #(after_edge - 0.1ns);
+    prior = crossing();
+    #0.1ns;
+    if (core_side) rst_n = 1'b0;
+    else apb.presetn = 1'b0;
+    #0.1ns;
+    later = crossing();
+    check(later.launch == prior.launch, $sformatf(
+          "%s reset between pclk edges moved the launch of a request from %0d to %0d",
+          side,
+          prior.launch,
+          later.launch
+          ));
+    check(later.ack == prior.ack && later.core_ready == prior.core_ready, $sformatf(
+          "%s reset between pclk edges moved the acknowledge from %0d to %0d, CORE_READY from %0d to %0d",
+          side,
+          prior.ack,
+          later.ack,
+          prior.core_ready,
+          later.core_ready
+          ));
+    if (prior.ack) begin
+      check(later.ack_rdata == prior.ack_rdata && later.ack_error == prior.ack_error, $sformatf(
+            "%s reset between pclk edges moved the answer from 0x%08h error %0d to 0x%08h error %0d",
+            side,
+            prior.ack_rdata,
+            prior.ack_error,
+            later.ack_rdata,
+            later.ack_error
+            ));
+    end
+  endtask
+
+  // APB reset alone, in the middle of a core access and of traffic. In the setup phase the request
+  // is being launched, so the write must still reach the core.
+  task automatic test_apb_reset(input bit during_write, input bit in_setup);
     apb_result_t result;
+    crossing_t cut;
     logic [31:0] value;
     int unsigned delivered;
     int unsigned delivered_during;
@@ -29,10 +92,11 @@ module tb_top_reset;
     int unsigned extra_waits;
     logic [15:0] target;
     logic [31:0] new_value;
-    $display("[%0t] APB reset during a %s", $realtime,
+    $display("[%0t] APB reset during the %s phase of a %s", $realtime,
+             in_setup ? string'("setup") : string'("access"),
              during_write ? string'("write") : string'("read"));
     target = during_write ? REG_GATHER_WAIT : REG_TBL_INDEX;
-    new_value = during_write ? 32'd40 : 32'h0;
+    new_value = during_write ? (in_setup ? 32'd41 : 32'd40) : 32'h0;
     apply_settings(1);
     regs.write(REG_IRQ_CAUSE, 32'h1FF);
     stream.loss_allowed = 1'b0;
@@ -40,14 +104,22 @@ module tb_top_reset;
     delivered = stream.delivered;
     regs.transfer(1'b0, REG_GATHER_WAIT, '0, '0, result);
     normal_waits = result.waits;
+    // Let the acknowledge of that read fall, so that the next request is launched in its setup phase
+    repeat (20) @(apb.cb);
 
     fork
       regs.transfer(during_write, target, new_value, 4'hF, result);
       begin
-        @(apb.cb);
-        while (!(apb.psel && apb.penable && apb.cb.pready !== 1'b1)) @(apb.cb);
-        #1.3ns;
-        apb.presetn = 1'b0;
+        if (in_setup) begin
+          wait (apb.psel === 1'b1);
+          cut_between_edges(1'b0, 1.2ns, cut);
+          check(cut.launch,
+                "no request was being launched when the APB reset fell in the setup phase");
+        end else begin
+          @(apb.cb);
+          while (!(apb.psel && apb.penable && apb.cb.pready !== 1'b1)) @(apb.cb);
+          cut_between_edges(1'b0, 1.3ns, cut);
+        end
       end
     join
     check(!result.done, $sformatf(
@@ -91,16 +163,20 @@ module tb_top_reset;
     regs.read_expect(REG_STATUS, STATUS_INIT_DONE | STATUS_CONFIGURED, "after the APB reset: ");
   endtask
 
-  // Core reset alone, in the middle of a core access and of traffic
-  task automatic test_core_reset(input bit during_write, input logic [INC_W-1:0] next_inc);
+  // Core reset alone, in the middle of a core access and of traffic. The reset falls either while
+  // the access waits for the core or once the core's answer has crossed back and is being taken.
+  task automatic test_core_reset(input bit during_write, input logic [INC_W-1:0] next_inc,
+                                 input bit answered);
     apb_result_t result;
+    crossing_t cut;
     logic [31:0] value;
     logic [63:0] data;
     realtime released;
     realtime ready_after;
     longint unsigned released_cycle;
-    $display("[%0t] core reset during a %s", $realtime,
-             during_write ? string'("write") : string'("read"));
+    $display("[%0t] core reset during a %s, %s", $realtime,
+             during_write ? string'("write") : string'("read"),
+             answered ? string'("answer taken") : string'("waiting for the core"));
     apply_settings(2);
     stream.run = 1'b1;
     core_wait(2000);
@@ -114,16 +190,35 @@ module tb_top_reset;
       begin
         @(apb.cb);
         while (!(apb.psel && apb.penable && apb.cb.pready !== 1'b1)) @(apb.cb);
-        #0.7ns;
-        rst_n = 1'b0;
+        if (answered) begin
+          while (dut.u_regs.u_apb.ack !== 1'b1) begin
+            @(posedge pclk);
+            #0.2ns;
+          end
+          cut_between_edges(1'b1, 0.5ns, cut);
+        end else begin
+          cut_between_edges(1'b1, 0.7ns, cut);
+        end
       end
     join
-    check(result.done && result.error, $sformatf(
-          "core %s cut by the core reset: done %0d PSLVERR %0d, expected PSLVERR",
-          during_write ? string'("write") : string'("read"),
-          result.done,
-          result.error
-          ));
+    if (answered) begin
+      // An answer already on its way back may be taken whole or refused whole
+      check(result.done, "core access answered before the core reset did not complete");
+      if (!during_write && !result.error) begin
+        check(result.rdata == regs.shadow[REG_CLASS_WEIGHT], $sformatf(
+              "CLASS_WEIGHT read answered across the core reset: 0x%08h, expected 0x%08h",
+              result.rdata,
+              regs.shadow[REG_CLASS_WEIGHT]
+              ));
+      end
+    end else begin
+      check(result.done && result.error, $sformatf(
+            "core %s cut by the core reset: done %0d PSLVERR %0d, expected PSLVERR",
+            during_write ? string'("write") : string'("read"),
+            result.done,
+            result.error
+            ));
+    end
     stream.run = 1'b0;
     stream.loss_allowed = 1'b0;
     expect_tready = 1'b0;
@@ -198,10 +293,12 @@ module tb_top_reset;
     configure_node(2'd1);
     stream.run = 1'b1;
     core_wait(3000);
-    test_apb_reset(1'b1);
-    test_apb_reset(1'b0);
-    test_core_reset(1'b0, 2'd2);
-    test_core_reset(1'b1, 2'd3);
+    test_apb_reset(1'b1, 1'b0);
+    test_apb_reset(1'b0, 1'b0);
+    test_apb_reset(1'b1, 1'b1);
+    test_core_reset(1'b0, 2'd2, 1'b0);
+    test_core_reset(1'b1, 2'd3, 1'b0);
+    test_core_reset(1'b0, 2'd0, 1'b1);
     finish_run(1'b0);
     finish_checks();
   end

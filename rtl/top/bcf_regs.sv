@@ -98,9 +98,13 @@ module bcf_regs
       .core_ready_async(core_ready)
   );
 
+  // The request reads as raised until the synchronizer has sampled it. A short core reset can end
+  // before the APB side has dropped the request it cut, and the core must not run that access.
   logic req;
 
-  bcf_sync2 u_req_sync (
+  bcf_sync2 #(
+      .RESET_VALUE(1'b1)
+  ) u_req_sync (
       .clk  (clk),
       .rst_n(rst_n),
       .d    (req_apb),
@@ -117,24 +121,29 @@ module bcf_regs
     if (!rst_n) begin
       core_ready <= 1'b0;
       ack <= 1'b0;
-      ack_rdata <= '0;
-      ack_error <= 1'b0;
     end else begin
-      core_ready <= 1'b1;
       if (!req) begin
+        core_ready <= 1'b1;
         ack <= 1'b0;
       end
       if (done) begin
         ack <= 1'b1;
-        ack_rdata <= done_rdata;
-        ack_error <= done_error;
       end
+    end
+  end
+
+  // The answer has no reset. The APB side may be taking it when rst_n falls, and it must see the
+  // whole answer, not a mix with zeros. It is loaded before ack rises and read only while ack is seen.
+  always_ff @(posedge clk) begin
+    if (done) begin
+      ack_rdata <= done_rdata;
+      ack_error <= done_error;
     end
   end
 
   logic busy;
 
-  assign start = req && !ack && !busy;
+  assign start = req && core_ready && !ack && !busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
