@@ -678,9 +678,10 @@ module bcf_regs
   cover property (@(posedge clk) disable iff (!rst_n) mode_apply && !settings.classes8 && mode_shadow[1]);
   cover_credit_size_change :
   cover property (@(posedge clk) disable iff (!rst_n) mode_apply && settings.credit != mode_shadow[3:2]);
+  // Taken at the request, because the close has already cut the live mask down by the apply step
   cover_link_leaves_mask :
   cover property (@(posedge clk) disable iff (!rst_n)
-    mode_apply && (settings.link_mask & ~link_mask_shadow) != '0);
+    mode_request && (settings.link_mask & ~link_mask_shadow) != '0);
   cover_link_joins_mask :
   cover property (@(posedge clk) disable iff (!rst_n)
     mode_apply && (~settings.link_mask & link_mask_shadow) != '0);
