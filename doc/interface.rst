@@ -34,15 +34,16 @@ A packet takes this path through the units:
 Clocks and resets
 -----------------
 
-======  =========  ==============================================================================
-Clock   Frequency  Contents
-======  =========  ==============================================================================
-clk     450 MHz    Every datapath, every configuration register, counters, tables and ``irq``
-pclk    any        The APB slave, the ID and BRIDGE registers and the APB side of the crossing
-======  =========  ==============================================================================
+======  =============  ==========================================================================
+Clock   Frequency      Contents
+======  =============  ==========================================================================
+clk     450 MHz        Every datapath, every configuration register, counters, tables and ``irq``
+pclk    up to 200 MHz  The APB slave, the ID and BRIDGE registers and the APB side of the crossing
+======  =============  ==========================================================================
 
-The two clocks are asynchronous. Both resets are active low. They assert asynchronously and are released
-through a reset synchronizer inside the block.
+The two clocks are asynchronous. The block is timed with ``pclk`` at 200 MHz, and any slower ``pclk``
+works. Both resets are active low. They assert asynchronously and are released through a reset
+synchronizer inside the block.
 
 A core reset (``rst_n`` low) on its own returns all core state to its reset values, the configuration
 registers, counters, tables and peer incarnations included. From the moment ``rst_n`` falls until NODE_CFG

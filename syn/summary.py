@@ -72,7 +72,7 @@ def sections(path):
             parts[name] = []
         elif name is not None:
             parts[name].append(line)
-    for needed in ("as mapped", "worst setup slack", "unit paths", "failing paths", "loop ing_deq",
+    for needed in ("as mapped", "worst setup slack", "worst hold slack", "unit paths", "failing paths", "loop ing_deq",
                    "loop spray_pick", "crossings", "end"):
         if needed not in parts:
             fail(f"{path}: section '{needed}' missing")
@@ -120,8 +120,8 @@ def describe(check):
 
 
 def worst(lines, name):
-    found = re.search(r"^worst slack (max )?(-?[\d.]+)", "\n".join(lines), re.MULTILINE)
-    total = re.search(r"^tns (max )?(-?[\d.]+)", "\n".join(lines), re.MULTILINE)
+    found = re.search(r"^worst slack (max |min )?(-?[\d.]+)", "\n".join(lines), re.MULTILINE)
+    total = re.search(r"^tns (max |min )?(-?[\d.]+)", "\n".join(lines), re.MULTILINE)
     if not found or not total:
         fail(f"{name}: worst slack or total negative slack not reported")
     return float(found.group(2)), float(total.group(2))
@@ -129,7 +129,7 @@ def worst(lines, name):
 
 def read_timing(out):
     """Worst slacks, paths, loops and crossings of every unit from its own timing log (bcf_link has 12)."""
-    timing = defaultdict(lambda: {"mapped": [], "slack": [], "tns": 0.0, "paths": [], "failing": [],
+    timing = defaultdict(lambda: {"mapped": [], "slack": [], "hold": [], "tns": 0.0, "paths": [], "failing": [],
                                   "loops": {}, "crossings": []})
     for path in sorted(out.glob("sta-*-*.log")):
         lines = path.read_text().splitlines()
@@ -142,6 +142,7 @@ def read_timing(out):
         slack, tns = worst(parts["worst setup slack"], f"{path} after repair_design")
         entry["slack"].append(slack)
         entry["tns"] += tns
+        entry["hold"].append(worst(parts["worst hold slack"], f"{path} hold")[0])
         entry["paths"] += [describe(check) for check in json_checks(parts["unit paths"], f"{path} unit paths")]
         entry["failing"] += [describe(check) for check in json_checks(parts["failing paths"], f"{path} failing")]
         for loop in ("loop ing_deq", "loop spray_pick"):
@@ -166,8 +167,9 @@ def main():
         if unit != "top" and unit not in timing:
             fail(f"no timing log for unit {unit}")
 
-    print(f"Synthesis of bcf_top ({target}), each unit timed alone at the slow corner, clk 2,222 ps")
-    print(f"{'unit':<12} {'cells':>9} {'area um2':>12} {'mapped ps':>9} {'worst ps':>9} {'TNS ps':>10}  RAM macros")
+    print(f"Synthesis of bcf_top ({target}), each unit timed alone at the slow corner, clk 2,222 ps, pclk 5,000 ps")
+    print(f"{'unit':<12} {'cells':>9} {'area um2':>12} {'mapped ps':>9} {'worst ps':>9} {'TNS ps':>10} {'hold ps':>8}  "
+          "RAM macros")
     total_cells = 0
     total_area = 0.0
     for name in sorted(units, key=lambda unit: (unit == "top", unit)):
@@ -176,14 +178,16 @@ def main():
         mapped = f"{min(entry['mapped']):.0f}" if entry else "-"
         worst_slack = f"{min(entry['slack']):.0f}" if entry else "not timed"
         tns = f"{entry['tns']:.0f}" if entry else "-"
+        hold = f"{min(entry['hold']):.0f}" if entry else "-"
         macros = ", ".join(f"{count} {macro}" for macro, count in sorted(unit["macros"].items())) or "-"
         count = f" (x{unit['instances']})" if unit["instances"] > 1 else ""
-        print(f"{name + count:<12} {unit['cells']:>9} {unit['area']:>12.0f} {mapped:>9} {worst_slack:>9} {tns:>10}  {macros}")
+        print(f"{name + count:<12} {unit['cells']:>9} {unit['area']:>12.0f} {mapped:>9} {worst_slack:>9} {tns:>10} "
+              f"{hold:>8}  {macros}")
         total_cells += unit["cells"]
         total_area += unit["area"]
     print(f"{'total':<12} {total_cells:>9} {total_area:>12.0f}")
-    print("mapped: worst slack as Yosys left it; worst and TNS: after repair_design. Unit ports are budgeted a third "
-          "of the period each side; the glue of bcf_top (top) is not timed.")
+    print("mapped: worst slack as Yosys left it; worst, TNS and hold: after repair_design, ideal clocks. Unit ports "
+          "are budgeted a third of the period each side; the glue of bcf_top (top) is not timed.")
 
     print("\nWorst setup paths by unit (slack ps, logic levels, start -> end)")
     for name in sorted(timing):
@@ -213,7 +217,7 @@ def main():
         print(f"{loop[5:]:<12} {path['slack']:>7.0f} {path['levels']:>3}  {path['start']} -> {path['end']}  {verdict}")
 
     # The APB handshake and the buses it holds end in bcf_regs
-    print("\nClock crossings in bcf_regs (clk and pclk, groups lifted)")
+    print("\nClock crossings in bcf_regs (clk and pclk, slack ps against the bound of each direction)")
     crossings = timing.get("regs", {"crossings": []})["crossings"]
     print(f"{len(crossings)} endpoints")
     for line in crossings:

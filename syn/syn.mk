@@ -5,6 +5,8 @@ OPENROAD ?= openroad
 FLOW_HOME ?= /opt/orfs/flow
 SYN_CONFIG ?= full
 SYN_PERIOD := 2222
+# The fastest pclk of the specification (200 MHz)
+SYN_APB_PERIOD := 5000
 # One round of delay-driven mapping and sizing. The stock flow's speed script repeats its mapping five
 # times and takes longer than the rest of synthesis on the largest units.
 SYN_ABC_SCRIPT ?= syn/abc_map.script
@@ -53,6 +55,7 @@ synth-netlist:
 # Each unit is timed alone after repair_design, with its ports budgeted. The full top does not fit in
 # the machine's memory as one OpenROAD design, and the glue of bcf_top is not timed.
 SYN_STA_ENV = SYN_PLATFORM=$(SYN_PLATFORM) SYN_MACROS="$(SYN_MACROS)" SYN_PERIOD=$(SYN_PERIOD) \
+  SYN_APB_PERIOD=$(SYN_APB_PERIOD) \
   SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB) $(SYN_MACRO_LIBS)"
 
 $(SYN_OUT)/sta-%.done: $(SYN_OUT)/netlist-%.v syn/unit_sta.tcl

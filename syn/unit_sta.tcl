@@ -13,7 +13,9 @@ read_verilog $::env(SYN_NETLIST)
 link_design $::env(SYN_MODULE)
 
 # Every unit runs on clk. Its inputs arrive and its outputs are needed at a third of the period, which
-# leaves the rest for the wires and glue between units. The APB ports of bcf_regs run on pclk.
+# leaves the rest for the wires and glue between units. The APB ports of bcf_regs run on pclk, at the
+# fastest pclk of the specification. Each port also has a 20 ps minimum delay for hold.
+set apb_period $::env(SYN_APB_PERIOD)
 create_clock -name clk -period $period [get_ports clk]
 set clocks {}
 set core_ports {}
@@ -39,19 +41,25 @@ proc budget {clock period ports} {
     }
   }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock [expr {$period / 3.0}] $inputs
+    set_input_delay -clock $clock -max [expr {$period / 3.0}] $inputs
+    set_input_delay -clock $clock -min 20 $inputs
     set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock [expr {$period / 3.0}] $outputs
+    set_output_delay -clock $clock -max [expr {$period / 3.0}] $outputs
+    set_output_delay -clock $clock -min 20 $outputs
     set_load 3.9 $outputs
   }
 }
 budget clk $period $core_ports
 if {[llength $apb_ports] > 0} {
-  create_clock -name pclk -period 5000 [get_ports pclk]
-  set_clock_groups -asynchronous -name core_apb -group [get_clocks clk] -group [get_clocks pclk]
-  budget pclk 5000 $apb_ports
+  create_clock -name pclk -period $apb_period [get_ports pclk]
+  budget pclk $apb_period $apb_ports
+  # The crossing paths, bounded as in the SDC
+  set_max_delay -ignore_clock_latency [expr {2 * $period}] -from [get_clocks pclk] -to [get_clocks clk]
+  set_max_delay -ignore_clock_latency [expr {2 * $apb_period}] -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 }
 
 # Before placement only data pins are timed, because the reset nets are not yet buffered
@@ -74,6 +82,10 @@ write_verilog $::env(SYN_REPAIRED)
 section "worst setup slack"
 report_worst_slack -max -digits 0
 report_tns -max -digits 0
+
+section "worst hold slack"
+report_worst_slack -min -digits 0
+report_tns -min -digits 0
 
 section "unit paths"
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -format json
@@ -117,14 +129,13 @@ if {[string match {bcf_spray$*} $::env(SYN_MODULE)] && [llength $pick] > 0} {
   report_checks -path_delay max -from $pick -to $pick -format json
 }
 
-# Paths between the clocks, timed with the clock groups lifted
+# Paths between the clocks, each with its slack against the bound
 section "crossings"
 if {[llength [get_ports -quiet pclk]] > 0} {
-  unset_clock_groups -asynchronous -name core_apb
   foreach {from to} {clk pclk pclk clk} {
     foreach path [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -group_path_count 5000 \
         -endpoint_path_count 1] {
-      puts "crossing $from $to [get_full_name [$path pin]]"
+      puts "crossing $from $to [get_full_name [$path pin]] [sta::format_time [$path slack] 0]"
     }
   }
 }
