@@ -133,7 +133,7 @@ module bcf_regs
   end
 
   // The answer has no reset. The APB side may be taking it when rst_n falls, and it must see the
-  // whole answer, not a mix with zeros. It is loaded before ack rises and read only while ack is seen.
+  // whole answer, not a mix with zeros. It is loaded with ack and read only while ack is seen.
   always_ff @(posedge clk) begin
     if (done) begin
       ack_rdata <= done_rdata;
