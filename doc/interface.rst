@@ -62,7 +62,8 @@ downstream logic must treat a core reset as a reset of the egress stream. A cell
 stops, and the peer sees a cut-short cell.
 
 An APB reset (``presetn`` low) on its own returns the APB slave and its side of the crossing to idle.
-PREADY, PRDATA and PSLVERR are low from the moment ``presetn`` falls, and the slave state follows two
+PREADY, PRDATA and PSLVERR are low from the moment ``presetn`` falls, so no transfer is accepted while it
+is low, and the slave state follows two
 ``pclk`` edges later. Until then a core access in its setup phase can still be handed to the core. The
 core keeps running with the configuration it has and traffic is not disturbed. A core access that was in
 flight when ``presetn`` fell still completes in the core (a write takes effect) and its answer is

@@ -180,16 +180,17 @@ Overload and small packets on the RTL as it is now, each with no mismatch:
 ## Synthesis
 
 `make synth` synthesizes each unit alone with Yosys for ASAP7, every RAM mapped through its wrapper to
-fakeram or fakeregfile macros, and times it in OpenROAD at the slow corner at 450 MHz (2,222 ps), its
-inputs arriving and outputs due a third of the period from the clock edges. The figures below come from
-the unit RTL of the previous release and were not made again after the control-path changes.
+fakeram or fakeregfile macros, and times it in OpenROAD at the slow corner at 450 MHz (2,222 ps), the APB ports of bcf_regs at the
+fastest pclk (200 MHz, 5,000 ps), inputs arriving and outputs due a third of the period from the clock edges. The
+bcf_regs row was made on the current RTL. The other figures come from the unit RTL of an earlier release and
+were not made again after the control-path changes.
 
 | Unit | Cells | Area (µm²) | RAM macros | Worst setup slack (ps) |
 | --- | --- | --- | --- | --- |
 | bcf_ing_buf | 408,651 | 1,633,618 | 4,096 fakeram7_256x32, 656 fakeregfile_128x64 | +190 |
 | bcf_ing_seg | 7,483 | 2,282 | none | +211 |
 | bcf_ing_sched | 229,477 | 76,060 | 160 fakeregfile_128x64 | +237 |
-| bcf_regs | 10,646 | 1,484 | none | +912 |
+| bcf_regs | 10,683 | 1,496 | none | +963 (hold +6, crossings +3,505 and +9,675; `make build/syn/full/sta-misc.done`) |
 | bcf_egr_reord | 335,265 | 1,218,166 | 2,048 fakeram7_256x32, 1,728 fakeregfile_128x64 | −349 |
 | bcf_ctl | 60,662 | 26,417 | 64 fakeregfile_128x64 | −1,539 |
 | bcf_spray | 697,987 | 220,313 | 396 fakeregfile_128x64 | −206 |
@@ -199,7 +200,8 @@ the unit RTL of the previous release and were not made again after the control-p
 
 The two loops the plan keeps in one cycle close: the link RAM output feeding its own read address with
 +652 ps over 33 levels, and the spray choice with +658 ps over 38 levels. In bcf_regs the only clock
-crossings are the two synchronizers and the request and acknowledge buses they qualify.
+crossings are the synchronizers and the request and acknowledge buses they qualify, which the constraints
+bound with path delays of two cycles of the receiving clock.
 
 ## Known issues
 
@@ -225,9 +227,10 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | bcf_egr_credit's repeat-after-backstop case alone | Run alone (`+test=repeat_backstop`) it fails its check that the next return is applied, and it passes inside the full `make test-egr_credit`. |
-| Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,151 of 1,166 (98.7%) and its branch points (both arms of every `if` and `?:`) 1,781 of 1,810 (98.4%), against 90%. The check fails on the test plan's cover points: the sequence wrap with a missing cell has no data, a link leaving the mask is not hit, and 61 of the error counters read at the end of the RTL top-level runs stay at 0, because no top-level run injects their faults. `make test-egr_reord` is built without the coverage options, because with them it fails its skip bound (a skip 66 cycles late against 64), so the sequence-wrap cover point has no data. |
+| Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,151 of 1,166 (98.7%) and its branch points (both arms of every `if` and `?:`) 1,781 of 1,810 (98.4%), against 90%. The check fails on the test plan's cover points: the sequence wrap with a missing cell has no data, and 61 of the error counters read at the end of the RTL top-level runs stay at 0, because no top-level run injects their faults. `make test-egr_reord` is built without the coverage options, because with them it fails its skip bound (a skip 66 cycles late against 64), so the sequence-wrap cover point has no data. |
 | Formal | `make formal-egr_credit_sched` (a requesting flow granted within 12 cycles, depth 18) did not finish, and `make formal-egr_credit_sched_busy` (the same with busy rows) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. The reorder release proof (`make formal-egr_window`) is bounded at depth 9, which does not reach a timeout skip. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. |
+| Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
