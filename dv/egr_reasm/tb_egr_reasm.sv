@@ -983,6 +983,82 @@ module tb_egr_reasm;
              "multicast", n_packets, n_mcast);
   endtask
 
+  // Cells after a lost cell, and the copy cells after an empty entry, hold no segment header and must
+  // be freed when they arrive. IDLE_LIMIT stays at its reset value, so nothing here waits for the scan.
+  task automatic test_lost_cells();
+    int          counters  [4] = '{'h0007, 'h0009, 'h0103, 'h0105};
+    int          expected  [4] = '{3, 1, 3, 0};
+    logic [63:0] base_count[4];
+    logic [63:0] count;
+    int          lossy     [3];
+    int          copy;
+    int          voq;
+    reset_units();
+    ready_pct = 100;
+    foreach (counters[index]) table_read(counters[index], base_count[index]);
+
+    // 40 packets over random flows. Three of them lose a cell that has later cells of the packet
+    // behind it: the second cell, the first cell with the segment header, and one in the middle.
+    lossy = '{5, 17, 29};
+    for (int packet = 0; packet < 40; packet++) begin
+      int src;
+      int port;
+      int tc;
+      int id;
+      int total;
+      int lost;
+      src  = $urandom_range(5);
+      port = $urandom_range(15);
+      tc   = $urandom_range(7);
+      voq  = context_of(src, port, tc, 0);
+      lost = -1;
+      if (packet == lossy[0] || packet == lossy[1] || packet == lossy[2]) begin
+        id = new_packet(src, port, tc, 0, rand_range(1200, 2500));
+        total = (SEG_HDR_BYTES + 4 * ((packets[id].length + 3) / 4) + MAX_CELL - 1) / MAX_CELL;
+        lost = packet == lossy[0] ? 1 : packet == lossy[1] ? 0 : rand_range(2, total - 2);
+      end else begin
+        id = new_packet(src, port, tc, 0, rand_range(200, 2500));
+      end
+      stream_packet(voq, id);
+      for (int index = 0; stream_byte[voq].size() != 0; index++) begin
+        cut_cell(voq, src, port, tc, 0, 0, index == lost, index);
+      end
+      wait_cycles(rand_range(4, 20));
+    end
+    settle(2000);
+
+    // With the stream held, a copy of 2 cells and the first cell of a 5-cell copy fill a multicast
+    // share of 3, so the second cell of that copy becomes an empty entry. Its last 3 cells come after
+    // the held cells have gone.
+    ready_pct = 0;
+    csr.mcast_share = 13'd3;
+    wait_cycles(10);
+    send_copy(6, 1, 2, 300, 0);
+    voq = context_of(7, 4, 3, 1);
+    copy = new_packet(7, 4, 3, 1, 1000);
+    packets[copy].doomed = 1;
+    stream_packet(voq, copy);
+    for (int index = 0; stream_byte[voq].size() != 0; index++) begin
+      cut_cell(voq, 7, 4, 3, 1, 0, 0, index < 2 ? 2 + index : 600 + index);
+    end
+    wait_cycles(300);
+    ready_pct = 100;
+    settle(2000);
+    csr.mcast_share = 13'd1024;
+    check_drained("lost cells");
+
+    // Three skips, one empty entry, a gap discard for each of the two packets that were open and for
+    // the copy, and no idle discard
+    foreach (counters[index]) begin
+      table_read(counters[index], count);
+      if (count[31:0] - base_count[index][31:0] != 32'(expected[index]))
+        fail($sformatf("lost cells: EGR:%04h went up by %0d, expected %0d", counters[index],
+                       count[31:0] - base_count[index][31:0], expected[index]));
+    end
+    $display("  %-30s %0d packets out around three lost cells and an empty entry", "lost cells",
+             n_packets);
+  endtask
+
   // Lengths that leave pad bytes, and a packet that ends on a cell boundary ahead of a 9,216-byte
   // packet in 39 cells. With the stream held, every packet has to be complete in the queues.
   task automatic test_padding();
@@ -1059,6 +1135,7 @@ module tb_egr_reasm;
     if ($value$plusargs("test=%s", only)) begin
       case (only)
         "mcast": test_mcast();
+        "lost":  test_lost_cells();
         default: fail($sformatf("no test named %s", only));
       endcase
       finish_run();
@@ -1071,6 +1148,7 @@ module tb_egr_reasm;
     test_pacing();
     test_idle_restart();
     test_mcast();
+    test_lost_cells();
     finish_run();
   end
 

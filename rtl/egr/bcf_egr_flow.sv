@@ -375,11 +375,7 @@ module bcf_egr_flow
             s1_lost = 1'b1;
             s1_actions[1].event_valid = unicast;
             s1_actions[1].pkt_event = packet_event(s1_cell.flow.src, ctx.port, s1_tc, 1'b0, 1'b1);
-            if (s1_has_header) begin
-              closed = 1'b1;
-            end else begin
-              ctx.mode = MODE_DROP;
-            end
+            closed = 1'b1;
           end else if (!s1_has_header) begin
             if (LEN_W'(len) < stride) begin
               ctx.remaining = ctx.remaining - LEN_W'(len);
@@ -393,9 +389,9 @@ module bcf_egr_flow
             end else begin
               // The packet ended inside the cell and no header followed
               s1_bad = 1'b1;
+              closed = 1'b1;
               s1_actions[1].event_valid = unicast;
               s1_actions[1].pkt_event = packet_event(s1_cell.flow.src, ctx.port, s1_tc, 1'b0, 1'b1);
-              ctx.mode = MODE_DROP;
             end
           end else if (LEN_W'(s1_lead) == stride) begin
             s1_actions[1].desc_valid = 1'b1;
@@ -414,16 +410,10 @@ module bcf_egr_flow
           end
         end
         MODE_DROP: begin
-          closed = s1_has_header;
+          closed = 1'b1;
         end
         default: begin
-          if (!s1_has_header) begin
-            ctx.mode         = MODE_DROP;
-            ctx.first_slot   = slot;
-            ctx.first_offset = '0;
-            ctx.second_valid = 1'b0;
-            ctx.port         = s1_cell.flow.port;
-          end else if (s1_lead != '0) begin
+          if (s1_lead != '0 || !s1_has_header) begin
             s1_actions[1].desc_valid = 1'b1;
             s1_actions[1].desc.drop = 1'b1;
             s1_actions[1].desc.first_slot = slot;
@@ -436,7 +426,8 @@ module bcf_egr_flow
         end
       endcase
 
-      // A range that ends in the lead bytes is dropped through them
+      // An open range is dropped through the lead bytes, which are the whole cell when it holds no
+      // header. A cell without a header never waits in a range for the next one.
       if (closed) begin
         s1_actions[1].desc_valid = 1'b1;
         s1_actions[1].desc = range_desc(ctx, 1'b1, slot, s1_lead, s1_lead == len);
