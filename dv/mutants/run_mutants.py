@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the given units to a copy of the tree and run its test; a survivor fails."""
+"""Run each test once unmutated, then apply each mutant of the given units to a copy of the tree and run
+its test; a survivor fails."""
 import csv
 import pathlib
 import re
@@ -46,6 +47,30 @@ def test_target(row):
     return variant if probe.returncode == 0 else row["test"]
 
 
+def run_target(work, target):
+    """Exit status and log of one make target in a copy, or None for the status on a time-out"""
+    # The test runs in its own process group, so that a time-out stops the compilers it started too
+    process = subprocess.Popen(["make", "-s", target], cwd=work, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        log, _ = process.communicate(timeout=TIMEOUT_SECONDS)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ""
+    return process.returncode, log
+
+
+def baseline(target):
+    """The target on an unmutated copy, which must pass before any of its mutants is scored"""
+    work = ROOT / "build/mutants" / ("base-" + target)
+    copy_tree(work)
+    status, log = run_target(work, target)
+    if status is None:
+        return "timeout", log
+    return ("passed" if status == 0 else "failed"), log
+
+
 def run(row):
     work = ROOT / "build/mutants" / row["id"]
     copy_tree(work)
@@ -55,21 +80,14 @@ def run(row):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    # The test runs in its own process group, so that a time-out stops the compilers it started too
-    process = subprocess.Popen(["make", "-s", row["target"]], cwd=work, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    try:
-        log, _ = process.communicate(timeout=TIMEOUT_SECONDS)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
+    status, log = run_target(work, row["target"])
+    if status is None:
         return "timeout (no kill)", ""
-    result = process
-    if result.returncode != 0 and KILLED.search(log):
+    if status != 0 and KILLED.search(log):
         return "killed", log
-    if result.returncode != 0 and BUILD_ERROR.search(log):
+    if status != 0 and BUILD_ERROR.search(log):
         return "build error (no kill)", log
-    if result.returncode != 0:
+    if status != 0:
         return "failed without verdict (no kill)", log
     return "survived", log
 
@@ -114,13 +132,35 @@ def main():
         return 2
     bad = 0
     workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
-    outcomes = {}
+
+    # Each test runs once unmutated. A test that fails there would kill every mutant, so its rows
+    # are neither run nor scored, and the run fails.
+    targets = sorted({row["target"] for row in rows})
+    broken = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run, row): row for row in interleaved(rows)}
+        futures = {pool.submit(baseline, target): target for target in targets}
+        for future in concurrent.futures.as_completed(futures):
+            target = futures[future]
+            verdict, log = future.result()
+            (ROOT / "build/mutants" / f"base-{target}.log").write_text(log)
+            print(f"  {target} unmutated: {verdict}", flush=True)
+            if verdict != "passed":
+                broken[target] = verdict
+    for target, verdict in sorted(broken.items()):
+        print(f"FAIL {target} on the unmutated tree: {verdict}, see build/mutants/base-{target}.log")
+
+    outcomes = {}
+    scored = [row for row in rows if row["target"] not in broken]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {pool.submit(run, row): row for row in interleaved(scored)}
         for future in concurrent.futures.as_completed(futures):
             outcomes[futures[future]["id"]] = future.result()
             print(f"  {futures[future]['id']} {future.result()[0]}", flush=True)
     for row in rows:
+        if row["target"] in broken:
+            bad += 1
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['at']} {row['target']} not scored")
+            continue
         outcome = outcomes[row["id"]][0]
         waived = outcome == "survived" and row["waiver"]
         if outcome != "killed" and not waived:

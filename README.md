@@ -50,7 +50,7 @@ protocol models are described in `doc/models.rst`.
 | `make test` | every unit testbench, the model self-test, the top-level SV tests, the harness smoke runs on the model and on the RTL top, and the directed top-level cases |
 | `make coverage` | merges the line and user coverage data that every simulation run of `make test` writes, reports line and branch points per module, and fails under 90% or when a cover point of `dv/coverage/plan.tsv` is not hit |
 | `make formal` | the SymbiYosys proofs that pass (`make formal-<name>` runs one, see `dv/formal/unit.mk`) |
-| `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test |
+| `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run) |
 | `make model` | the rumur models of the credit protocol, one checker per run (outside CI) |
 | `make obj/bcf_tb` | the C++ harness, with the Verilated top when `rtl/top/bcf_top.sv` is present |
 | `.ci/run` | what CI runs; it ends with `N passed, N failed` |
