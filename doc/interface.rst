@@ -1453,7 +1453,8 @@ Software writes new values into MODE_SHADOW and LINK_MASK_SHADOW and sets MODE_C
 sequencer in bcf_regs then runs these steps, with MODE_CTRL.BUSY set throughout:
 
 1. Close. Admission closes for the classes of the affected queues from the cycle after the REQUEST write,
-   and their packets are dropped as closed (ING:0005). Spray stops using links that leave the mask.
+   and their packets are dropped as closed (ING:0005). Spray stops using links that leave the mask,
+   and from here LINK_MASK reads the links still in use (the old mask ANDed with the new one).
 2. Drain. The sequencer waits until bcf_ing_buf holds no buffer of an affected class and the TX queues of
    the affected links are empty. Closed VOQs still take grants, since they drain only with credit.
 3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, MODE_CTRL.FLUSHED is set and what is left is

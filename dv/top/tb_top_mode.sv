@@ -151,8 +151,10 @@ module tb_top_mode;
     check(stream.delivered > value, "no packet delivered after ENABLE was set again");
   endtask
 
-  // One request to the mode sequencer. MODE and LINK_MASK are polled while BUSY is set: each reads
-  // its old or its new value, and once either reads new, both must, and BUSY must have cleared.
+  // One request to the mode sequencer. MODE and LINK_MASK are polled while BUSY is set: MODE reads its
+  // old or its new value, and LINK_MASK its old value, the links still in use (old and new together)
+  // or its new value. Once either reads a new value that the links in use do not explain, both must
+  // read new, and BUSY must have cleared.
   task automatic mode_change(input string test_name, input logic [31:0] new_mode,
                              input logic [31:0] new_mask, input int unsigned limit,
                              output longint unsigned busy_cycles, output bit flushed,
@@ -162,12 +164,14 @@ module tb_top_mode;
     logic [31:0] value;
     logic [31:0] mode_value;
     logic [31:0] mask_value;
+    logic [31:0] kept_mask;
     longint unsigned requested;
     int unsigned rises;
     bit applied;
     bit busy;
     regs.read(REG_MODE, old_mode);
     regs.read(REG_LINK_MASK, old_mask);
+    kept_mask = old_mask & new_mask;
     regs.set_register(REG_IRQ_ENABLE, 32'(1) << IRQ_MODE_DONE);
     regs.write(REG_IRQ_CAUSE, 32'h1FF);
     core_wait(4);
@@ -187,7 +191,7 @@ module tb_top_mode;
       check(mode_value == old_mode || mode_value == new_mode, $sformatf(
             "%s: MODE reads 0x%0h during the change from 0x%0h to 0x%0h", test_name, mode_value,
             old_mode, new_mode));
-      check(mask_value == old_mask || mask_value == new_mask, $sformatf(
+      check(mask_value == old_mask || mask_value == kept_mask || mask_value == new_mask, $sformatf(
             "%s: LINK_MASK reads 0x%03h during the change from 0x%03h to 0x%03h", test_name,
             mask_value, old_mask, new_mask));
       if (applied) begin
@@ -195,8 +199,8 @@ module tb_top_mode;
               "%s: after the new values were seen, MODE 0x%0h LINK_MASK 0x%03h BUSY %0d",
               test_name, mode_value, mask_value, busy));
       end
-      if ((mode_value != old_mode || mask_value != old_mask) && (new_mode != old_mode ||
-                                                                new_mask != old_mask)) begin
+      if ((mode_value != old_mode || mask_value != old_mask && mask_value != kept_mask) &&
+          (new_mode != old_mode || new_mask != old_mask)) begin
         applied = 1'b1;
       end
     end while (busy && core.cycle - requested < limit);
@@ -227,6 +231,21 @@ module tb_top_mode;
              $realtime, test_name, new_mode, new_mask, busy_cycles, flushed, first_busy);
   endtask
 
+  // Cells flushed from a TX queue never leave, so the sequence check moves past the numbers they held.
+  // Every cell that was not flushed must have left by then.
+  function automatic int unsigned skip_flushed_seqs();
+    int unsigned skipped;
+    skipped = 0;
+    foreach (seq_waiting[dst]) begin
+      while (seq_waiting[dst].size() != 0) begin
+        if (seq_waiting[dst].exists(int'(next_seq[dst]))) seq_waiting[dst].delete(int'(next_seq[dst]));
+        else skipped++;
+        next_seq[dst]++;
+      end
+    end
+    return skipped;
+  endfunction
+
   function automatic void resync_classes(input logic [CLASSES-1:0] classes);
     foreach (voq_streams[voq]) begin
       if (!classes[voq%CLASSES]) continue;
@@ -239,9 +258,8 @@ module tb_top_mode;
     return {mode[31:2], classes8, mode[0]};
   endfunction
 
-  // Links 10 and 11 leave the mask while traffic runs and their queues drain. Then link 9 leaves
-  // while every link of the mask is under XOFF, the only state in which spray puts cells on an XOFF
-  // link, so that its queue is flushed if it holds a cell.
+  // Links 10 and 11 leave the mask while traffic runs and their queues drain. Then link 9 leaves with
+  // cells in its TX queue and XOFF held, so the drain times out and the queue is flushed.
   task automatic test_mode_link_mask();
     account_t account;
     longint unsigned busy_cycles;
@@ -251,6 +269,7 @@ module tb_top_mode;
     longint unsigned flushed_before;
     longint unsigned flushed_after;
     int unsigned seen[LINKS];
+    int unsigned skipped;
     bit flushed;
     $display("[%0t] link mask change under traffic", $realtime);
     stream.loss_allowed = 1'b1;
@@ -274,34 +293,41 @@ module tb_top_mode;
     check(data_cells_seen[0] != seen[0], "no data cell on link 0 after the link mask change");
     close_account("link mask 0xFFF to 0x3FF", account, 1'b0);
 
-    // Link 9 held in XOFF
+    // Link 9 keeps its cells. XOFF on every link for 100 cycles lets the TX queues fill, since spray
+    // uses an XOFF link only when every link is under XOFF. Held much longer, the node reads unready
+    // and the ingress drops its packets instead. Then XOFF stays on link 9 alone, and the stream stops
+    // so that fewer than 256 later cells pass the held ones before they are flushed.
     open_account(account);
+    stream.load_percent = 100;
     stream.run = 1'b1;
-    hold_xoff_data[9:0] = '1;
-    core_wait(1500);
-    regs.set_register(REG_DRAIN_TIMEOUT, 32'd2000);
-    mode_change("link mask 0x3FF to 0x1FF with links 0 to 9 in XOFF", regs.shadow[REG_MODE_SHADOW],
-                32'h1FF, 30000, busy_cycles, flushed, first_busy);
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd3000);
+    core_wait(1000);
+    hold_xoff_data = '1;
+    core_wait(100);
+    stream.run = 1'b0;
+    hold_xoff_data = 12'h200;
+    mode_change("link mask 0x3FF to 0x1FF with link 9 in XOFF", regs.shadow[REG_MODE_SHADOW], 32'h1FF,
+                30000, busy_cycles, flushed, first_busy);
     regs.read_counter(TABLE_LINK_COUNTERS, 16'h0C0E, link_flushed_after);
-    if (flushed) begin
-      check(link_flushed_after > account.link_flushed, $sformatf(
-            "link 9 left the mask under XOFF, FLUSHED is set and LINK:0C0E stayed at %0d",
-            link_flushed_after));
-      check(busy_cycles >= 2000, $sformatf(
-            "a flushed link mask change took %0d cycles, DRAIN_TIMEOUT is 2,000", busy_cycles));
-    end else begin
-      check(link_flushed_after == account.link_flushed, $sformatf(
-            "link mask change without FLUSHED, yet LINK:0C0E went from %0d to %0d",
-            account.link_flushed, link_flushed_after));
-      $display("[%0t] note: link 9 held no cell when it left the mask, so no flush was exercised",
-               $realtime);
-    end
+    check(flushed, "link mask 0x3FF to 0x1FF with link 9 in XOFF: FLUSHED not set");
+    check(link_flushed_after > account.link_flushed, $sformatf(
+          "link 9 left the mask under XOFF and LINK:0C0E stayed at %0d", link_flushed_after));
+    check(busy_cycles >= 3000, $sformatf(
+          "a flushed link mask change took %0d cycles, DRAIN_TIMEOUT is 3,000", busy_cycles));
+    skipped = skip_flushed_seqs();
+    check(skipped <= link_flushed_after - account.link_flushed, $sformatf(
+          "%0d sequence numbers never left the links, %0d cells flushed", skipped,
+          link_flushed_after - account.link_flushed));
+    $display("[%0t] %0d cells flushed from the TX queue of link 9, %0d sequence numbers not sent",
+             $realtime, link_flushed_after - account.link_flushed, skipped);
     hold_xoff_data = '0;
+    stream.load_percent = 60;
+    stream.run = 1'b1;
     seen = data_cells_seen;
     core_wait(3000);
     check(data_cells_seen[9] == seen[9], $sformatf(
           "%0d data cells on link 9 after it left the mask", data_cells_seen[9] - seen[9]));
-    close_account("link mask 0x3FF to 0x1FF with links 0 to 9 in XOFF", account, 1'b1);
+    close_account("link mask 0x3FF to 0x1FF with link 9 in XOFF", account, 1'b1);
 
     // All links again, with nothing to drain
     open_account(account);

@@ -92,7 +92,9 @@ reference model (`make tb-smoke-rtl`, `make tb-mesh-short-rtl`, `make tb-mcast-o
 spray's link queue counts, flushes bcf_voq_ctl, the multicast engine, bcf_ing_buf and the link queues after
 DRAIN_TIMEOUT, applies the new values together and raises IRQ_MODE_DONE once. Every mode change runs in
 mid-traffic on the RTL top with every packet checked by the reference model (`make tb-mode-links-rtl` and
-its siblings) and at the SV level (`make test-top-mode-flush` and its siblings).
+its siblings) and at the SV level (`make test-top-mode-flush` and its siblings). In
+`make test-top-mode-link-mask` link 9 leaves the mask with cells in its TX queue under XOFF, and the change
+must flush them after DRAIN_TIMEOUT, set FLUSHED and count them in LINK:0C0E.
 
 Control messages move between bcf_voq_ctl, bcf_ctl and bcf_egr_credit in two lanes each way, every queue
 on the control path has an age limit past which a message or control cell is dropped and counted, and the
