@@ -2,7 +2,12 @@
 module bcf_egr_window_proof
   import bcf_pkg::*;
   import bcf_egr_pkg::*;
-(
+#(
+    // Cells one window ahead of the head, which force skips
+    parameter bit BEYOND = 1'b1,
+    // Cycles after reset in which cells arrive, 0 for no limit
+    parameter int unsigned ARRIVAL_CYCLES = 0
+) (
     input logic         clk,
     input logic         arrival_valid,
     input bcf_arrival_t arrival,
@@ -24,7 +29,9 @@ module bcf_egr_window_proof
       flows: 256
   };
   localparam int unsigned SOURCES = 2;
-  localparam logic [15:0] TIMEOUT = 16'd0;
+  // The largest timeout below one coarse time unit (8 cycles). Its first skip comes as early as with 0,
+  // at step 18, and the check that a skip waited the timeout does not hold trivially.
+  localparam logic [15:0] TIMEOUT = 16'd7;
   localparam logic [SEQ_W-1:0] WINDOW = SEQ_W'(1 << WIN_W);
 
   typedef logic [SEQ_W-1:0] seq_t;
@@ -100,8 +107,13 @@ module bcf_egr_window_proof
 
   always_comb begin
     assume (arrival.tag.src < NODE_W'(SOURCES));
-    // The first two rows of the window, the same rows one window ahead, and stale numbers
-    assume (arrival.tag.seq[SEQ_W-2:4] == '0 || arrival.tag.seq[SEQ_W-2:4] == 7'h40);
+    // The first two rows of the window, and with BEYOND the same rows one window ahead and stale
+    // numbers
+    if (BEYOND) begin
+      assume (arrival.tag.seq[SEQ_W-2:4] == '0 || arrival.tag.seq[SEQ_W-2:4] == 7'h40);
+    end else begin
+      assume (arrival.tag.seq[SEQ_W-1:4] == '0);
+    end
     assume (arrival.tag.empty == EMPTY_NONE ? arrival.tag.slot == STORE_W'(arrival.tag.seq) : 1'b1);
     assume (arrival.tag.empty != 2'd3);
     if (held_valid) begin
@@ -198,6 +210,13 @@ module bcf_egr_window_proof
     end
   end
 
+  // Arrivals stop after ARRIVAL_CYCLES, apart from one held at the intake
+  always_comb begin
+    if (ARRIVAL_CYCLES != 0 && 32'(cycle) >= ARRIVAL_CYCLES && !held_valid) begin
+      assume (!arrival_valid);
+    end
+  end
+
   // Properties
   logic [2:0] watch_pos;
   logic       watch_in_run;
@@ -231,6 +250,7 @@ module bcf_egr_window_proof
       if (run.beyond != '0) begin
         assert (beyond_waiting);
       end
+      cover ((run.skip & ~run.beyond) != '0);
     end
     // Once: the watched cell is released exactly when it waits, and never skipped while it waits
     if (rst_n && watch_in_run) begin

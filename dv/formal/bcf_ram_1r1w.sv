@@ -1,5 +1,5 @@
 // Model of the RAM wrapper for proofs: it starts cleared, as after the clearing walk of its users,
-// and keeps only the first DEPTH / 64 rows of each half, which a short proof never leaves
+// and keeps only the first DEPTH / 64 rows of each half, at least 8, which a short proof never leaves
 module bcf_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
@@ -17,7 +17,7 @@ module bcf_ram_1r1w #(
 );
 
   localparam int unsigned HALF = DEPTH / 2;
-  localparam int unsigned KEEP = DEPTH / 64 > 0 ? DEPTH / 64 : 1;
+  localparam int unsigned KEEP = DEPTH / 64 > 8 ? DEPTH / 64 : HALF < 8 ? HALF : 8;
   localparam int unsigned KEEP_W = KEEP > 1 ? $clog2(KEEP) : 1;
 
   logic [1:0][KEEP-1:0][WIDTH-1:0] mem;

@@ -1,8 +1,8 @@
-# Reorder release of bcf_egr_window: in order, once, skips only after the timeout
-# Bounded: 9 cycles after reset, which reaches releases and skips for a cell beyond the window but
-# not the earliest timeout skip (about 20 cycles at REORDER_TIMEOUT 0). Depth 22 did not finish
-# within 15 minutes on a loaded machine. The RAMs start cleared and init_done starts set, which stands for the clearing walk
-# after reset, and the RAM model keeps only the rows a short proof uses.
+# Reorder release of bcf_egr_window: in order, once, skips only after the timeout or for a cell beyond
+# the window. Bounded at depth 9, which reaches releases and skips for a cell beyond the window but no
+# timeout skip, since the first one comes at step 18 (egr_window_timeout.sby goes deeper without cells
+# beyond the window). The RAMs start cleared and init_done starts set, which stands for the clearing
+# walk after reset, and the RAM model keeps only the rows a short proof uses.
 [options]
 mode bmc
 depth 9

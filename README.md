@@ -121,7 +121,7 @@ its own testbench against a model written from the specification.
 | wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
 | reference model | `make test-model` | per-packet verdicts through a 12-plane fabric stand-in |
 | harness | `make tb-link-break` and the other directed cases | a link cut mid-cell, lost control cells, lost returns, all 8,192 VOQs at once, cell boundaries next to 39-cell packets, sequence wrap with a lost cell, a partial packet behind a strict class, mode changes in mid-traffic, each with every loss tied to a fault |
-| bcf_egr_window | `make formal` | in-order release, each cell released under its own sequence number and at most once, skips only for a cell beyond the window, proved bounded at depth 9 (26 s in the CI run); the same properties run as SVA in every simulation |
+| bcf_egr_window | `make formal` | in-order release, each cell released under its own sequence number and at most once, and skips only for a cell beyond the window or after REORDER_TIMEOUT (7 in the proofs), bounded at depth 9 with cells beyond the window (`make formal-egr_window`, 23 s) and at depth 19 with cells arriving in the first 8 cycles and within the window (`make formal-egr_window_timeout`, 323 s), where a cover reaches a timeout skip at step 18 (`make formal-egr_window_cover`); the same properties run as SVA in every simulation |
 
 ## Measured results
 
@@ -143,7 +143,7 @@ its own testbench against a model written from the specification.
 | Per-source share of a 100 Gb/s port, 8 sources, every 50,000-cycle window (unit) | within 3% of one eighth | 0.987 to 1.011 | `make test-egr_credit` |
 | Multicast class rate against MCAST_RATE (unit) | within 2% | within 0.04% | `make test-ing_mcast` |
 | Mutants killed, of 30 one-line test bugs | 30, at most two waived | 29 killed, m32 waived as equivalent (an elaboration check of a parameter) | `make mutants` |
-| Reorder release in order and at most once, skips only beyond the window (bounded proof) | proved | passes at depth 9 | `make formal` |
+| Reorder release in order and at most once, skips only beyond the window or after the timeout (bounded proofs) | proved | passes at depth 9, and at depth 19 with arrivals limited as above | `make formal` |
 
 The requirements' runs on the RTL top (64 nodes, fabric delay 200 to 1,200 cycles, 200,000 cycles after
 warm-up). Every packet's verdict comes from the reference model, and none of the runs below had a mismatch.
@@ -226,7 +226,7 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | bcf_egr_credit's repeat-after-backstop case alone | Run alone (`+test=repeat_backstop`) it fails its check that the next return is applied, and it passes inside the full `make test-egr_credit`. |
 | Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,151 of 1,166 (98.7%) and its branch points (both arms of every `if` and `?:`) 1,781 of 1,810 (98.4%), against 90%. The check fails on the test plan's cover points: the sequence wrap with a missing cell has no data, a link leaving the mask is not hit, and 61 of the error counters read at the end of the RTL top-level runs stay at 0, because no top-level run injects their faults. `make test-egr_reord` is built without the coverage options, because with them it fails its skip bound (a skip 66 cycles late against 64), so the sequence-wrap cover point has no data. |
-| Formal | `make formal-egr_credit_sched` (a requesting flow granted within 12 cycles, depth 18) did not finish, and `make formal-egr_credit_sched_busy` (the same with busy rows) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. The reorder release proof (`make formal-egr_window`) is bounded at depth 9, which does not reach a timeout skip. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
+| Formal | `make formal-egr_credit_sched` (a requesting flow granted within 12 cycles, depth 18) did not finish, and `make formal-egr_credit_sched_busy` (the same with busy rows) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. |
 | Synthesis is incomplete | `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
@@ -237,6 +237,6 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 
 ## Tools
 
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices for `make formal`, ccache, g++ with
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and bitwuzla for `make formal`, ccache, g++ with
 zlib, Python 3 and, for `make model`, rumur from Debian's packages. `.ci/run` installs what Debian provides
 and fails lint plainly when slang is missing, and `make formal` fails plainly when sby is missing.
