@@ -50,7 +50,7 @@ protocol models are described in `doc/models.rst`.
 | `make test` | every unit testbench, the model self-test, the top-level SV tests, the harness smoke runs on the model and on the RTL top, and the directed top-level cases |
 | `make coverage` | merges the line and user coverage data that every simulation run of `make test` writes, reports line and branch points per module, and fails under 90% or when a cover point of `dv/coverage/plan.tsv` is not hit |
 | `make formal` | the SymbiYosys proofs that pass (`make formal-<name>` runs one, see `dv/formal/unit.mk`) |
-| `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test |
+| `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run) |
 | `make model` | the rumur models of the credit protocol, one checker per run (outside CI) |
 | `make obj/bcf_tb` | the C++ harness, with the Verilated top when `rtl/top/bcf_top.sv` is present |
 | `.ci/run` | what CI runs; it ends with `N passed, N failed` |
@@ -92,7 +92,9 @@ reference model (`make tb-smoke-rtl`, `make tb-mesh-short-rtl`, `make tb-mcast-o
 spray's link queue counts, flushes bcf_voq_ctl, the multicast engine, bcf_ing_buf and the link queues after
 DRAIN_TIMEOUT, applies the new values together and raises IRQ_MODE_DONE once. Every mode change runs in
 mid-traffic on the RTL top with every packet checked by the reference model (`make tb-mode-links-rtl` and
-its siblings) and at the SV level (`make test-top-mode-flush` and its siblings).
+its siblings) and at the SV level (`make test-top-mode-flush` and its siblings). In
+`make test-top-mode-link-mask` link 9 leaves the mask with cells in its TX queue under XOFF, and the change
+must flush them after DRAIN_TIMEOUT, set FLUSHED and count them in LINK:0C0E.
 
 Control messages move between bcf_voq_ctl, bcf_ctl and bcf_egr_credit in two lanes each way, every queue
 on the control path has an age limit past which a message or control cell is dropped and counted, and the
@@ -113,13 +115,13 @@ its own testbench against a model written from the specification.
 | bcf_link | `make test-link` | no control XOFF from the receiver, aged control cells dropped within 64 to 68 cycles and counted, back-to-back cells of every length at one word per cycle, CRC against zlib, XOFF both ways, cut cells, one framing error and one IRQ_CRC_ERROR per run of words without start, keepalive loss and return, nothing sent or taken before NODE_CFG, no cell started while ENABLE is 0 |
 | bcf_ctl | `make test-ctl`, `make test-ctl-rate` | a grant and two bcf_voq_ctl messages taken per cycle and two grants and two other messages per cycle handed on at receive (2.200 of 2.2 per cycle both ways, none lost), the age limits of the receive lanes and the 64-cycle wait for a full node dropping and counting exactly what is past them, gathering per node, parsing, incarnation rules, zero in unused header fields, messages unsent after 512 cycles dropped and counted, a grant and a bcf_voq_ctl message taken in the same cycle (1.901 messages per cycle taken of 1.9 offered to 63 nodes for 100,000 cycles, none lost or reordered), two non-grant messages per cycle on receive, messages of every class handed on with 4 classes, no message of a peer's older incarnation handed on after its restart notice (each counted in CTL:000E) |
 | bcf_egr_reord | `make test-egr_reord` | in-order release at one cell per cycle, two losses skipped within one timeout, sequence wrap with a missing cell, segment maps of padded packets, a link cut at full load with every skip within the timeout plus 64 cycles while the release is busy |
-| bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit at lengths 65, 66, 67, 1,499 and 9,215, a packet ending on a cell boundary next to a 39-cell packet, discards, one egress beat per cycle, multicast contexts beside unicast flows (whole, stopped, idle and emptied copies, the port of each copy, no packet events, frees marked multicast) |
+| bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit at lengths 65, 66, 67, 1,499 and 9,215, a packet ending on a cell boundary next to a 39-cell packet, discards, one egress beat per cycle, multicast contexts beside unicast flows (whole, stopped, idle and emptied copies, the port of each copy, no packet events, frees marked multicast), cells without a segment header freed as they arrive after a lost cell, at an unsynchronized context and after an empty copy entry, with the store empty again at the reset value of IDLE_LIMIT |
 | bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.991 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, the resynchronization, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
 | bcf_regs, bcf_top | `make test-top-map`, `test-top-reset`, `test-top-irq`, `test-top-mode-*` | four small SV tops over shared drivers and monitors: reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, each mode change in mid-traffic, credit for a VOQ flushed by a mode change or a restart, the reorder timeout under traffic, multicast groups |
 | wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
 | reference model | `make test-model` | per-packet verdicts through a 12-plane fabric stand-in |
 | harness | `make tb-link-break` and the other directed cases | a link cut mid-cell, lost control cells, lost returns, all 8,192 VOQs at once, cell boundaries next to 39-cell packets, sequence wrap with a lost cell, a partial packet behind a strict class, mode changes in mid-traffic, each with every loss tied to a fault |
-| bcf_egr_window | `make formal` | in-order release, each cell released under its own sequence number and at most once, skips only for a cell beyond the window, proved bounded at depth 9 (26 s in the CI run); the same properties run as SVA in every simulation |
+| bcf_egr_window | `make formal` | in-order release, each cell released under its own sequence number and at most once, and skips only for a cell beyond the window or after REORDER_TIMEOUT (7 in the proofs), bounded at depth 9 with cells beyond the window (`make formal-egr_window`, 23 s) and at depth 19 with cells arriving in the first 8 cycles and within the window (`make formal-egr_window_timeout`, 323 s), where a cover reaches a timeout skip at step 18 (`make formal-egr_window_cover`); the same properties run as SVA in every simulation |
 
 ## Measured results
 
@@ -143,7 +145,7 @@ its own testbench against a model written from the specification.
 | Multicast copies per cycle, 64-byte packets to one node, every class / one class (unit) | none set | 0.998 / 0.167 | `make test-ing_mcast` |
 | Multicast copy bytes of one class beyond a full bucket plus the rate (unit) | at most one packet's copies | within it by 41 bytes (6,009-byte packets) and 124 bytes (958-byte packets) | `make test-ing_mcast` |
 | Mutants killed, of 30 one-line test bugs | 30, at most two waived | 29 killed, m32 waived as equivalent (an elaboration check of a parameter) | `make mutants` |
-| Reorder release in order and at most once, skips only beyond the window (bounded proof) | proved | passes at depth 9 | `make formal` |
+| Reorder release in order and at most once, skips only beyond the window or after the timeout (bounded proofs) | proved | passes at depth 9, and at depth 19 with arrivals limited as above | `make formal` |
 
 The requirements' runs on the RTL top (64 nodes, fabric delay 200 to 1,200 cycles, 200,000 cycles after
 warm-up). Every packet's verdict comes from the reference model, and none of the runs below had a mismatch.
@@ -228,7 +230,7 @@ bound with path delays of two cycles of the receiving clock.
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | bcf_egr_credit's repeat-after-backstop case alone | Run alone (`+test=repeat_backstop`) it fails its check that the next return is applied, and it passes inside the full `make test-egr_credit`. |
 | Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,151 of 1,166 (98.7%) and its branch points (both arms of every `if` and `?:`) 1,781 of 1,810 (98.4%), against 90%. The check fails on the test plan's cover points: the sequence wrap with a missing cell has no data, and 61 of the error counters read at the end of the RTL top-level runs stay at 0, because no top-level run injects their faults. `make test-egr_reord` is built without the coverage options, because with them it fails its skip bound (a skip 66 cycles late against 64), so the sequence-wrap cover point has no data. |
-| Formal | `make formal-egr_credit_sched` (a requesting flow granted within 12 cycles, depth 18) did not finish, and `make formal-egr_credit_sched_busy` (the same with busy rows) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. The reorder release proof (`make formal-egr_window`) is bounded at depth 9, which does not reach a timeout skip. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
+| Formal | `make formal-egr_credit_sched` (a requesting flow granted within 12 cycles, depth 18) did not finish, and `make formal-egr_credit_sched_busy` (the same with busy rows) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
@@ -240,6 +242,6 @@ bound with path delays of two cycles of the receiving clock.
 
 ## Tools
 
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices for `make formal`, ccache, g++ with
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and bitwuzla for `make formal`, ccache, g++ with
 zlib, Python 3 and, for `make model`, rumur from Debian's packages. `.ci/run` installs what Debian provides
 and fails lint plainly when slang is missing, and `make formal` fails plainly when sby is missing.
