@@ -260,11 +260,16 @@ Bits       Field        Width  Meaning
 [55:48]    first_seg    8      Payload offset of the first segment header that starts here, 0xFF if none
                                (data cells)
 [63:56]    len          8      Payload length in bytes
-[95:64]    rsvd2        32     Zero
+[64]       announce     1      The sender has not yet taken an answer from the destination since its core
+                               reset (control cells)
+[65]       answer       1      The last control cell the sender accepted from the destination had announce
+                               set (control cells)
+[95:66]    rsvd2        30     Zero
 [127:96]   crc          32     CRC-32 of the cell, bytes 12 to 15
 =========  ===========  =====  ==========================================================================
 
-Fields a control cell does not use (seq, port, tc, vcount, first_seg) are sent as zero and ignored.
+Fields a control cell does not use (seq, port, tc, vcount, first_seg) are sent as zero and ignored, and so
+are announce and answer in a data cell.
 Reserved fields and the bytes past ``len`` in the last word are sent as zero and ignored on receive,
 although the CRC covers them.
 
@@ -1098,33 +1103,91 @@ Incarnations and restart
 
 Software sets the 2-bit incarnation in NODE_CFG once after every core reset and increments it from one
 initialization to the next. Every cell carries its sender's incarnation as src_inc, and as dst_inc the
-incarnation the sender holds for the destination (0 while it knows none). Every node keeps, per peer, the
-newest incarnation it has seen and whether it has seen one at all. Only control cells change these values.
+incarnation the sender holds for the destination (0 while it knows none). Every node records, per peer, the
+peer's incarnation and whether it has recorded one at all. Only control cells change these values.
+
+Two bits cannot tell a restart by value alone. A peer can restart several times before any of its cells
+reaches us, and after four restarts it is back at the value we hold. We therefore also use what a restarted
+node does not know yet, which is whether its peers have taken its restart. Each node keeps two flags and a
+hold per peer:
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 16 84
+
+   * - State
+     - Meaning
+   * - announcing
+     - Set toward every peer by a core reset. It is cleared when we take a control cell from the peer with
+       answer set and dst_inc equal to our own incarnation. While it is set, our control cells toward the
+       peer have announce set.
+   * - answering
+     - The announce bit of the last control cell we accepted from the peer. While it is set, our control
+       cells toward the peer have answer set.
+   * - hold
+     - Covers the CONTROL_BOUND cycles after a take that records the peer's incarnation (first contact or
+       restart) or clears answering. We take no restart of the peer in those cycles. CONTROL_BOUND 0
+       gives no hold.
+
+A control cell that passes the destination and length checks is handled by this table. "Recorded" is the
+incarnation we hold for the sender.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
 
    * - Received
      - Outcome
    * - Control cell from a peer not yet known
-     - Accepted. The peer's incarnation is recorded. This is not a restart.
-   * - Control cell, src_inc equal to the recorded value
-     - Accepted.
-   * - Control cell, src_inc one more than the recorded value (modulo 4)
-     - Accepted as a restart of the peer, with the actions below, IRQ_PEER_RESTART and a count.
-   * - Control cell, any other src_inc
+     - Accepted. Its src_inc is recorded and the hold starts. This is not a restart.
+   * - Control cell, src_inc equal to the recorded value, announce clear
+     - Accepted. If we were answering, answering is cleared and the hold starts.
+   * - Control cell, src_inc equal to the recorded value, announce set, while we answer
+     - Accepted. The peer has not taken our answer yet.
+   * - Control cell, src_inc equal to the recorded value, announce set, not answering, hold over
+     - Accepted as a restart of the peer back to the same incarnation.
+   * - Control cell, src_inc other than the recorded value, hold over
+     - Accepted as a restart of the peer.
+   * - Any other control cell, that is one with another src_inc, or with announce set while we do not
+       answer, during the hold
      - Dropped and counted. Nothing changes. A cell delayed across the peer's restart lands here.
    * - Control cell accepted, dst_inc not our own incarnation
-     - The restart rule above still applies, but the messages are dropped and the cell is counted.
+     - The rules above still apply, but the messages are dropped and the cell is counted.
    * - Data cell, src_inc equal to the recorded value and dst_inc equal to our own incarnation
      - Accepted.
    * - Any other data cell, or a data cell from a peer not yet known
      - Dropped and counted, without consuming credit.
 
-We check dst_inc on control cells too. Without that check, a grant issued before we learned of a source's
-restart could reach the restarted source and be spent as credit we had already written off, and a status
-report from before our own restart would feed stale received counts into lost-grant detection.
+A restart records the new src_inc, starts the hold and sets off the actions below, IRQ_PEER_RESTART and a
+count. Any accepted cell can also clear our announcing toward the peer.
+
+We rely on two facts. First, a control cell reaches the peer's bcf_ctl within 202 + F cycles of the cycle
+its header is built (the stages from bcf_ctl emission to bcf_ctl receive under Control delivery bound),
+which is well within CONTROL_BOUND. Every cell sent before a peer's restart has therefore arrived or been
+lost by the end of the hold that our take of the restart starts, and an announcing cell overtaken by the
+peer's first cell without announce arrives within the hold that this cell starts. Second, a restarted
+node announces until it takes our answer, and it sends us a status vector at least every REFRESH_PERIOD.
+A restart whose cells were lost or fell into a hold is therefore taken with a later cell, and a lost
+answer only makes the peer announce longer, which we take as repeats.
+
+For example, N records incarnation 1 for P and P restarts three times without reaching N, so that it comes
+back with incarnation 0. Its first cell has src_inc 0 and announce set. N takes it as a restart, starts
+its hold and answers. P clears announcing when it takes one of N's answers with dst_inc equal to 0, and
+the first cell of P without announce clears N's answering and starts a new hold at N. Had P restarted four
+times instead, the cell would carry src_inc 1, and since N no longer answers P, its announce alone makes it
+a restart. A cell that P sent with announce before its last reset and that reaches N 2,000 cycles after N
+took the restart falls in the hold and is dropped.
+
+A node that learned a peer's incarnation at first contact from a cell sent before the peer's own restart
+records a stale value. The peer's next cells then carry another src_inc, and the first of them after the
+hold is taken as a restart, with or without announce.
+
+One case stays open. Say P restarts back to the incarnation we hold for it while we still answer that
+value, or while one of our answers to it or one of P's own cells with it is still on its way. The new
+incarnation's announcing cells then look like those of the earlier one and are taken as repeats, or an
+answer meant for the earlier one ends its announcing. No restart is taken, and the pair keeps the sequence
+numbers, windows and credit of the earlier incarnation. It needs four restarts of P within about a round
+trip of the earlier incarnation's first cells, none of the incarnations in between reaching us.
 
 When node N sees a restart of peer P:
 
@@ -2137,7 +2200,7 @@ Index              Content
 0x0010             Messages dropped: unsent after 512 cycles
 0x0011             Received messages dropped: both lanes of their kind full
 0x0012             Received messages dropped: not handed on within 32 cycles of their cell's take
-0x0100 + node      Gauge: [1:0] incarnation held for the node, [2] known
+0x0100 + node      Gauge: [1:0] incarnation held for the node, [2] known, [3] announcing, [4] answering
 =================  ===========================================================================
 
 EGR (0x06)
