@@ -40,6 +40,10 @@ included. Each checker leaves its log in build/model/ under the model's name. Th
      - 1,217,352
      - 131 s with its liveness pass, in an earlier run
      - not rerun
+   * - bcf_restart
+     - 8,287,485
+     - 55 s, no error, every cover hit
+     - proved, 133 s in all
 
 The credit checkers ran side by side from build/model/ (the ``make model`` recipe, not the target end to
 end) on the 8-core build machine while other jobs kept its load average between 50 and 65, each with
@@ -50,6 +54,9 @@ needs a further cut before they are. The candidates are the late-grant run, whos
 make it the biggest, and the request path, which could carry a vector and its repeated return as one
 message. The flush and late-grant checkers were built before the cover "source drops stale cell" was
 taken out, which changes nothing in their runs. bcf_voq_pipe did not change and was not rerun.
+bcf_restart was run alone with ``make model RUMUR_MODELS=bcf_restart`` on the same shared machine. The
+credit model keeps its single restart, which is taken the same way under the present incarnation rules,
+and was not rerun after they changed.
 
 Credit exchange model
 ---------------------
@@ -198,6 +205,37 @@ confirms the rule of DR-2 in the Design review.
 The model leaves out the other rows of the bank except as cycles in which the read port is taken, status
 refresh scans, flush and the data path behind the picker.
 
+Restart model
+-------------
+
+model/bcf_restart.m checks the incarnation rules of the Interface Specification (Incarnations and
+restart) on their own. Two nodes exchange control cells that carry src_inc, dst_inc, announce and answer,
+and each node keeps the recorded incarnation of the other, the two flags and the hold. Either node can
+restart at any time, four times in all, which is enough to come back to the incarnation its peer holds.
+Cells can be lost and are delivered in any order within the delay bound. Time moves in ticks, a cell is
+delivered or lost within one tick of being sent, and the hold lasts two ticks, so that it covers a cell
+sent just before a restart that is taken just after the tick. Up to two cells can be in flight in each
+direction.
+
+Each life of a node is numbered in the model, and its incarnation is that number modulo 4. Cells carry
+the life of their sender and answers the life they answer, which the hardware cannot see. The model
+checks three properties:
+
+* A restart is taken only from a cell of a newer life than the one recorded. No old cell declares a
+  restart, and no cell of the current life declares a second one.
+* Announcing ends only on an answer to the current life.
+* From every state the pair can come to agree (liveness): each node holds the other's current life and
+  neither announces nor answers. A quiet pair, with nothing in flight and neither flag set, always agrees.
+
+The specification leaves one case open, a restart back to the incarnation that the peer still answers,
+or while an answer to it or one of the node's own cells with it is still in flight. The model marks a run
+that enters it and checks the properties above only on the other runs. The covers show that a restart
+back to the same incarnation, a restart two and three ahead, a restart taken from a cell without announce,
+repeats while the answer is lost, and old cells dropped in the hold all occur outside it.
+
+The model leaves out messages and everything a restart does to them, other peers, and the timing of
+status vectors (a node may send at any time). Core reset and the NODE_CFG write are one step.
+
 Decisions for the specification
 -------------------------------
 
@@ -331,3 +369,17 @@ models now pass with the fix, and each case is to become a directed test of the 
      - d = 1 - 5 modulo 6 = 2, below half the modulus, so the old return is taken as new and takes
        live credit off the outstanding.
      - Decision 14, a limit of the design for now. Not covered by a test.
+   * - RM-1
+     - A node sends a cell with incarnation 0, restarts to 1 and sends again. Its peer takes the cell of
+       incarnation 1 first, at first contact, and the cell of incarnation 0 arrives a tick later. The hold
+       is one tick, shorter than the delay bound.
+     - The old cell is dropped.
+     - The old cell is taken as a restart back to incarnation 0, so the pair ends up apart.
+     - The hold covers the delay bound. ``make test-ctl`` (restart cases: cells of incarnations 0, 1 and 2
+       after a restart to 3)
+   * - RM-2
+     - Both nodes fresh. Node 1 sends a cell and restarts four times, back to incarnation 0, before the
+       cell arrives. Node 0 takes it at first contact and answers, and node 1 takes the answer.
+     - Node 0 takes node 1's current life.
+     - Node 1 ends its announcing on an answer to its first life, and node 0 never takes the current one.
+     - None. It is the open case of the Interface Specification, and the model leaves it out.

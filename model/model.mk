@@ -8,7 +8,7 @@ CREDIT_RUNS := restart flush late
 credit_run_restart := 0
 credit_run_flush := 1
 credit_run_late := 2
-RUMUR_MODELS := $(CREDIT_RUNS:%=bcf_credit_%) bcf_voq_pipe
+RUMUR_MODELS := $(CREDIT_RUNS:%=bcf_credit_%) bcf_voq_pipe bcf_restart
 RUMUR_SOURCES := $(RUMUR_MODELS:%=$(RUMUR_BUILD)/%.c)
 RUMUR_CHECKERS := $(RUMUR_MODELS:%=$(RUMUR_BUILD)/%)
 
@@ -32,7 +32,7 @@ $(CREDIT_RUNS:%=$(RUMUR_BUILD)/bcf_credit_%.m): $(RUMUR_BUILD)/bcf_credit_%.m: m
 	@mkdir -p $(RUMUR_BUILD)
 	sed 's/^  FIRST_RUN: .*/  FIRST_RUN: $(credit_run_$*);/; s/^  LAST_RUN: .*/  LAST_RUN: $(credit_run_$*);/' $< > $@
 
-$(RUMUR_BUILD)/bcf_voq_pipe.m: model/bcf_voq_pipe.m
+$(RUMUR_BUILD)/bcf_voq_pipe.m $(RUMUR_BUILD)/bcf_restart.m: $(RUMUR_BUILD)/%.m: model/%.m
 	@mkdir -p $(RUMUR_BUILD)
 	cp $< $@
 
