@@ -1079,3 +1079,33 @@ model of the Protocol models turned up these cases.
        return while its returned count is 512 or more cells ahead of a return it sent within CONTROL_BOUND,
        or a sequence number in returns. The model assumes the limit holds.
      - ``make model`` (under that assumption)
+
+Incarnation rule
+----------------
+
+The successor rule of SR-5 turned out to lose restarts, and its replacement was checked with the restart
+model of the Protocol models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IR-1
+     - A peer is reset twice or three times before any cell of the incarnations in between reaches us, and
+       comes back two or three ahead of the value we hold. Every control cell of it is dropped as stale, its
+       VOQs toward us keep their data without credit, and it drops our messages as wrong dst_inc, until
+       our own core reset. After four such resets it is back at our value and is taken as no restart, with
+       sequence numbers and windows out of step.
+     - Serious
+     - A restarted node marks its control cells with announce until it takes an answer from the peer. Any
+       other src_inc, or announce while we do not answer the peer, is a restart, except within
+       CONTROL_BOUND cycles of the last restart, first contact or end of our answer, which keeps a cell
+       delayed across a restart from declaring one. A restart back to the value the peer still answers
+       stays open and is a known issue.
+     - ``make model`` (bcf_restart), ``make test-ctl`` (restart cases: two ahead, three ahead, four
+       restarts, an overtaken announcing cell and cells of earlier incarnations in the hold)

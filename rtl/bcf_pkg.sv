@@ -133,7 +133,9 @@ package bcf_pkg;
   // Cell header, bits [127:0] of word 0
   typedef struct packed {
     logic [31:0]          crc;
-    logic [31:0]          rsvd2;
+    logic [29:0]          rsvd2;
+    logic                 answer;
+    logic                 announce;
     logic [PAYLOAD_W-1:0] len;
     logic [PAYLOAD_W-1:0] first_seg;
     logic [VCOUNT_W-1:0]  vcount;

@@ -26,6 +26,7 @@ module tb_ctl;
   int unsigned delivered = 0;
   int unsigned dropped = 0;
   int unsigned tx_cells = 0;
+  int unsigned answer_cells = 0;
   int unsigned latest_cell = 0;
 
   function automatic logic [MSG_W-1:0] random_grant();
@@ -144,6 +145,12 @@ module tb_ctl;
       fail($sformatf("bad control cell header %h words %0d", header, sent.words));
       return;
     end
+    if (header.answer) answer_cells++;
+    if (header.announce != model_announcing[header.dst] || header.answer != model_answering[header.dst]) begin
+      fail($sformatf("node %0d cell announce %0d answer %0d, expected %0d %0d", header.dst,
+                     header.announce, header.answer, model_announcing[header.dst],
+                     model_answering[header.dst]));
+    end
     // The node was reachable when the cell was chosen, a few cycles back
     if (cycle - last_reach[header.dst] > 8)
       fail($sformatf("cell sent to unreachable node %0d", header.dst));
@@ -202,10 +209,16 @@ module tb_ctl;
 
   expected_t expect_grants[$];
   expected_t expect_credit[$];
+  // Incarnation rules per source: recorded value, answering, the cycle the hold started, and whether we
+  // still announce toward it
   logic [INC_W-1:0] model_inc[NODES];
   bit model_known[NODES];
+  bit model_answering[NODES];
+  bit model_announcing[NODES] = '{default: 1'b1};
+  int unsigned model_hold_start[NODES];
   int unsigned restarts_expected = 0;
   int unsigned restarts_seen = 0;
+  int unsigned stale_expected = 0;
   int unsigned rx_cells = 0;
   // Message kinds of a cell: random, grants and others in pairs, or grants only
   int unsigned rx_pattern = 0;
@@ -213,19 +226,29 @@ module tb_ctl;
 
   task automatic send_rx_cell(input int link, input logic [NODE_W-1:0] source,
                               input logic [INC_W-1:0] inc, input int unsigned messages,
-                              input int unsigned flaw);
+                              input int unsigned flaw, input bit announce = 1'b0,
+                              input bit answer = 1'b0);
     bcf_cell_hdr_t header;
     bcf_cell_t built;
     logic [MSG_W-1:0] message;
+    logic [MSG_W-1:0] content[$];
+    bit grant_kinds[$];
+    bit holding;
+    bit current;
+    bit renew;
+    bit keep;
     bit accept;
     bit learn;
     bit grant_kind;
+    int unsigned take_cycle;
     header = '0;
     header.kind = KIND_CONTROL;
     header.src = source;
     header.dst = flaw == 1 ? OWN_NODE + 1'b1 : OWN_NODE;
     header.src_inc = inc;
     header.dst_inc = flaw == 2 ? OWN_INC + 1'b1 : OWN_INC;
+    header.announce = announce;
+    header.answer = answer;
     // Fields a control cell does not use are ignored on receive
     header.seq = SEQ_W'($urandom);
     header.vcount = VCOUNT_W'($urandom);
@@ -233,15 +256,6 @@ module tb_ctl;
     header.len = PAYLOAD_W'(messages * 4);
     built = '0;
     built.words = WORDS_W'(1 + (messages * 4 + 15) / 16);
-    // A wrong dst_inc still teaches the sender's incarnation; a first contact is no restart
-    learn = flaw != 1 && (!model_known[source] || inc == model_inc[source]
-                          || inc == model_inc[source] + 1'b1);
-    accept = learn && flaw != 2;
-    if (learn && model_known[source] && inc != model_inc[source]) restarts_expected++;
-    if (learn) begin
-      model_known[source] = 1'b1;
-      model_inc[source]   = inc;
-    end
     for (int index = 0; index < int'(messages); index++) begin
       grant_kind = rx_pattern == 1 ? index % 4 < 2 : rx_pattern == 2 ? 1'b1 : 1'($urandom_range(1));
       message = grant_kind ? random_grant() : random_credit();
@@ -249,10 +263,8 @@ module tb_ctl;
         message = '0;
       end
       built.data[WORD_W+MSG_W*index+:MSG_W] = message;
-      if (accept && message != '0) begin
-        if (grant_kind) expect_grants.push_back('{message, source});
-        else expect_credit.push_back('{message, source});
-      end
+      content.push_back(message);
+      grant_kinds.push_back(grant_kind);
     end
     built.data[WORD_W-1:0] = header;
     rx_ctl[link] = built;
@@ -263,6 +275,32 @@ module tb_ctl;
       @(negedge clk);
       #0.5;
     end
+    take_cycle = cycle;
+
+    // A wrong dst_inc still teaches the sender's incarnation; a first contact is no restart. The hold
+    // covers the CONTROL_BOUND cycles after the take that started it.
+    current = model_known[source] && inc == model_inc[source];
+    holding = model_known[source] && take_cycle - model_hold_start[source] <= int'(csr.control_bound);
+    renew = model_known[source] && !holding && (!current || announce && !model_answering[source]);
+    keep = current && (!announce || model_answering[source]);
+    learn = flaw != 1 && (!model_known[source] || renew || keep);
+    accept = learn && flaw != 2;
+    if (flaw != 1 && !learn) stale_expected++;
+    if (learn && renew) restarts_expected++;
+    if (learn) begin
+      if (!keep || model_answering[source] && !announce) model_hold_start[source] = take_cycle;
+      model_known[source] = 1'b1;
+      model_inc[source] = inc;
+      model_answering[source] = announce;
+      if (answer && flaw != 2) model_announcing[source] = 1'b0;
+    end
+    foreach (content[index]) begin
+      if (accept && content[index] != '0) begin
+        if (grant_kinds[index]) expect_grants.push_back('{content[index], source});
+        else expect_credit.push_back('{content[index], source});
+      end
+    end
+
     @(negedge clk);
     rx_ctl_valid[link] = 1'b0;
     rx_cells++;
@@ -401,6 +439,89 @@ module tb_ctl;
     expect_credit.delete();
   endtask
 
+  // Restart handshake with one peer, cells spaced past or inside the hold
+  localparam logic [NODE_W-1:0] RESTART_PEER = 6'd7;
+  localparam int unsigned RESTART_BOUND = 400;
+
+  task automatic handshake_cell(input logic [INC_W-1:0] inc, input bit announce, input bit answer,
+                                input bit restart_expected, input int unsigned gap);
+    int unsigned restarts_before;
+    restarts_before = restarts_expected;
+    // Cells start on a falling edge, since a table read ends half a cycle later
+    repeat (gap + 1) @(negedge clk);
+    send_rx_cell(0, RESTART_PEER, inc, 4, 0, announce, answer);
+    if (restarts_expected - restarts_before != int'(restart_expected)) begin
+      fail($sformatf("restart model disagrees with the case: incarnation %0d announce %0d", inc,
+                     announce));
+    end
+    repeat (4) @(negedge clk);
+    if (restarts_seen != restarts_expected) begin
+      fail($sformatf("incarnation %0d announce %0d: %0d restarts seen, expected %0d", inc, announce,
+                     restarts_seen, restarts_expected));
+      restarts_seen = restarts_expected;
+    end
+  endtask
+
+  task automatic check_handshake_gauge();
+    read_counter('h100 + int'(RESTART_PEER), counter_value);
+    if (counter_value[4:0] != {1'(model_answering[RESTART_PEER]), 1'(model_announcing[RESTART_PEER]),
+                               1'(model_known[RESTART_PEER]), model_inc[RESTART_PEER]}) begin
+      fail($sformatf("peer %0d gauge %h, model answering %0d announcing %0d incarnation %0d",
+                     RESTART_PEER, counter_value[4:0], model_answering[RESTART_PEER],
+                     model_announcing[RESTART_PEER], model_inc[RESTART_PEER]));
+    end
+  endtask
+
+  task automatic restart_cases();
+    int unsigned restarts_before;
+    int unsigned stale_before;
+    logic [63:0] stale_count;
+    csr.control_bound = 16'(RESTART_BOUND);
+    restarts_before = restarts_expected;
+    stale_before = stale_expected;
+    read_counter('h7, stale_count);
+    // First contact, then two ahead
+    handshake_cell(2'd1, 1'b0, 1'b0, 1'b0, 0);
+    handshake_cell(2'd3, 1'b1, 1'b0, 1'b1, RESTART_BOUND + 50);
+    check_handshake_gauge();
+    // Our cells toward an announcing peer answer it
+    stimulus_on = 1'b1;
+    repeat (400) @(negedge clk);
+    stimulus_on = 1'b0;
+    repeat (1500) @(negedge clk);
+    if (answer_cells == 0) fail("handshake: no cell toward the announcing peer answered it");
+    // Its answer ends our announcing, and its first cell without announce our answer
+    handshake_cell(2'd3, 1'b0, 1'b1, 1'b0, 0);
+    check_handshake_gauge();
+    // Three ahead, repeated while its answer is lost, then four restarts back to the same value
+    handshake_cell(2'd2, 1'b1, 1'b0, 1'b1, RESTART_BOUND + 50);
+    handshake_cell(2'd2, 1'b1, 1'b0, 1'b0, RESTART_BOUND + 50);
+    handshake_cell(2'd2, 1'b0, 1'b0, 1'b0, 0);
+    handshake_cell(2'd2, 1'b1, 1'b0, 1'b1, RESTART_BOUND + 50);
+    handshake_cell(2'd2, 1'b0, 1'b0, 1'b0, 0);
+    // An announcing cell overtaken by the first one without announce is dropped in the hold
+    handshake_cell(2'd2, 1'b1, 1'b0, 1'b0, 50);
+    // Cells of earlier incarnations delayed across a restart declare none
+    handshake_cell(2'd3, 1'b1, 1'b0, 1'b1, RESTART_BOUND + 50);
+    handshake_cell(2'd0, 1'b1, 1'b0, 1'b0, 50);
+    handshake_cell(2'd2, 1'b0, 1'b0, 1'b0, 50);
+    handshake_cell(2'd1, 1'b1, 1'b0, 1'b0, RESTART_BOUND - 200);
+    check_handshake_gauge();
+    repeat (200) @(negedge clk);
+    read_counter('h7, counter_value);
+    $display("handshake: %0d restarts, %0d cells dropped as stale", restarts_expected - restarts_before,
+             counter_value - stale_count);
+    if (restarts_expected - restarts_before != 4 || stale_expected - stale_before != 4
+        || counter_value - stale_count != 64'(stale_expected - stale_before)) begin
+      fail($sformatf("handshake: expected 4 restarts and 4 stale cells, counted %0d stale",
+                     counter_value - stale_count));
+    end
+    if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
+      fail($sformatf("handshake: %0d grants and %0d credit messages not handed on", expect_grants.size(),
+                     expect_credit.size()));
+    end
+  endtask
+
   // Run
   initial begin
     csr = '0;
@@ -456,6 +577,8 @@ module tb_ctl;
     held_cell(1, 8, 0, 4, 4);
     // Full queues: 20 grants a lane, one held at the output and 8 queued, 11 dropped, the queued aged
     held_cell(2, 40, 22, 16, 2);
+
+    restart_cases();
 
     // Messages dropped after the last delivery to their node are still queued in the model
     foreach (first_wait[node]) begin

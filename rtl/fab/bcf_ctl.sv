@@ -100,6 +100,8 @@ module bcf_ctl
   logic [       2:0] msg_malformed;
   logic [       2:0] msg_full;
   logic [       2:0] msg_rx_aged;
+  logic [ NODES-1:0] announcing;
+  logic [ NODES-1:0] answering;
 
   bcf_ctl_tx #(
       .msg_t (msg_t),
@@ -116,6 +118,8 @@ module bcf_ctl
       .grant_msg       (grant_msg),
       .reach_vec       (reach_vec),
       .peer_inc        (peer_inc),
+      .announcing      (announcing),
+      .answering       (answering),
       .ctl_cell_valid  (ctl_cell_valid),
       .ctl_cell_ready  (ctl_cell_ready),
       .ctl_cell        (ctl_cell),
@@ -149,6 +153,8 @@ module bcf_ctl
       .restart         (restart),
       .peer_inc        (peer_inc),
       .peer_known      (peer_known),
+      .announcing      (announcing),
+      .answering       (answering),
       .cell_received   (cell_received),
       .cell_disabled   (cell_disabled),
       .cell_stale      (cell_stale),
@@ -219,7 +225,10 @@ module bcf_ctl
         tbl_rsp.rdata <= 64'(counter[tbl_req.index[4:0]]);
       end else if (gauge_hit) begin
         tbl_rsp.rdata <= 64'({
-          peer_known[tbl_req.index[NODE_W-1:0]], peer_inc[tbl_req.index[NODE_W-1:0]]
+          answering[tbl_req.index[NODE_W-1:0]],
+          announcing[tbl_req.index[NODE_W-1:0]],
+          peer_known[tbl_req.index[NODE_W-1:0]],
+          peer_inc[tbl_req.index[NODE_W-1:0]]
         });
       end else begin
         tbl_rsp.rdata <= '0;

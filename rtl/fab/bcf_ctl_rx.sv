@@ -2,8 +2,8 @@
 //
 // Good control cells from the 12 links are taken one at a time by round robin, the next one in the
 // cycle the last word of the previous one is done. The header is checked against our node and
-// incarnation and against the newest incarnation seen from the sender, and a sender that moved to the
-// successor incarnation is announced as a restart. The cell is then walked one word of four messages
+// incarnation and against the incarnation recorded for the sender, and its announce bit with our
+// hold and answering flag decides a restart. The cell is then walked one word of four messages
 // at a time, and each cycle the first two grants and the first two other messages still waiting in the
 // word go to the queues of the two lanes of each kind. A message that finds its queue full, or that
 // reaches the front of it AGE_LIMIT cycles after its cell was taken, is dropped and counted.
@@ -38,6 +38,10 @@ module bcf_ctl_rx
 
     output logic [NODES-1:0][INC_W-1:0] peer_inc,
     output logic [NODES-1:0]            peer_known,
+
+    // Restart handshake flags per peer, sent in our control cells
+    output logic [NODES-1:0] announcing,
+    output logic [NODES-1:0] answering,
 
     // Count events
     output logic cell_received,
@@ -101,9 +105,12 @@ module bcf_ctl_rx
   bcf_cell_hdr_t              header;
   logic          [NODE_W-1:0] sender;
   logic                       known;
-  logic          [ INC_W-1:0] newest;
-  logic                       successor;
+  logic          [ INC_W-1:0] recorded;
   logic                       current;
+  logic                       holding;
+  logic                       renew;
+  logic                       keep;
+  logic                       settle;
   logic                       bad_shape;
   logic                       wrong_inc;
   logic                       learn;
@@ -112,16 +119,19 @@ module bcf_ctl_rx
   assign header = taken.data[WORD_W-1:0];
   assign sender = header.src;
   assign known = peer_known[sender];
-  assign newest = peer_inc[sender];
-  assign current = known && header.src_inc == newest;
-  assign successor = known && header.src_inc == newest + 1'b1;
+  assign recorded = peer_inc[sender];
+  assign current = known && header.src_inc == recorded;
+  // A peer that announces while we no longer answer it has restarted, even back to the value we hold
+  assign renew = known && !holding && (!current || (header.announce && !answering[sender]));
+  assign keep = current && (!header.announce || answering[sender]);
+  assign settle = keep && answering[sender] && !header.announce;
   assign bad_shape = header.kind != KIND_CONTROL || header.dst != csr.node || header.len[1:0] != 2'b00
       || header.len == 0 || header.len > PAYLOAD_W'(PAYLOAD_MAX)
       || taken.words != WORDS_W'((header.len + 8'd15) >> 4) + 1'b1;
   assign wrong_inc = header.dst_inc != csr.incarnation;
   // A cell with a wrong dst_inc still teaches us the sender's incarnation and only its messages are
   // dropped, because a peer that has not heard from us yet sends 0 there.
-  assign learn = take && csr.enable && !bad_shape && (!known || current || successor);
+  assign learn = take && csr.enable && !bad_shape && (!known || renew || keep);
   assign accept = learn && !wrong_inc;
 
   // Peer incarnations, set only by control cells
@@ -132,19 +142,57 @@ module bcf_ctl_rx
       restart_valid <= 1'b0;
       restart <= '0;
     end else begin
-      restart_valid <= learn && successor;
+      restart_valid <= learn && renew;
       restart.node <= sender;
       restart.incarnation <= header.src_inc;
-      if (learn && !current) begin
+      if (learn && !keep) begin
         peer_inc[sender]   <= header.src_inc;
         peer_known[sender] <= 1'b1;
       end
     end
   end
 
+  // Restart handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      announcing <= '1;
+      answering  <= '0;
+    end else if (learn) begin
+      answering[sender] <= header.announce;
+      if (header.answer && !wrong_inc) begin
+        announcing[sender] <= 1'b0;
+      end
+    end
+  end
+
+  // Hold after a first contact, a restart or the end of our answer
+  localparam int unsigned BOUND_W = $bits(csr.control_bound);
+
+  logic [NODES-1:0][BOUND_W-1:0] hold;
+  logic [NODES-1:0]              held;
+
+  assign holding = held[sender];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold <= '0;
+      held <= '0;
+    end else begin
+      for (int node = 0; node < NODES; node++) begin
+        if (learn && (!keep || settle) && sender == NODE_W'(node)) begin
+          hold[node] <= csr.control_bound;
+          held[node] <= csr.control_bound != '0;
+        end else if (held[node]) begin
+          hold[node] <= hold[node] - 1'b1;
+          held[node] <= hold[node] != BOUND_W'(1);
+        end
+      end
+    end
+  end
+
   assign cell_received = take && csr.enable;
   assign cell_disabled = take && !csr.enable;
-  assign cell_stale = take && csr.enable && !bad_shape && known && !current && !successor;
+  assign cell_stale = take && csr.enable && !bad_shape && known && !renew && !keep;
   assign cell_wrong_inc = learn && wrong_inc;
   assign cell_misrouted = take && csr.enable && header.dst != csr.node;
   assign cell_malformed = take && csr.enable && header.dst == csr.node && bad_shape;
@@ -435,6 +483,14 @@ module bcf_ctl_rx
   restart_moves_on :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart_valid |-> peer_known[restart.node] && peer_inc[restart.node] == restart.incarnation);
+  restart_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) learn && renew |-> !held[sender]);
+  answer_needs_peer :
+  assert property (@(posedge clk) disable iff (!rst_n) (answering & ~peer_known) == '0);
+  for (genvar node = 0; node < NODES; node++) begin : g_hold_check
+    held_tracks_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) held[node] == (hold[node] != '0));
+  end
   second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     |pick_grant[1] |-> pick_grant[1] > pick_grant[0] && |pick_credit[1] |-> pick_credit[1] > pick_credit[0]);

@@ -36,6 +36,10 @@ module bcf_ctl_tx
     input logic [NODE_W-1:0]            restart_node,
     input logic [ NODES-1:0][INC_W-1:0] peer_inc,
 
+    // Restart handshake flags per peer, from bcf_ctl_rx
+    input logic [NODES-1:0] announcing,
+    input logic [NODES-1:0] answering,
+
     // Control cells to bcf_spray
     output logic  ctl_cell_valid,
     input  logic  ctl_cell_ready,
@@ -520,6 +524,8 @@ module bcf_ctl_tx
     header.dst = data_node;
     header.src_inc = csr.incarnation;
     header.dst_inc = peer_inc[data_node];
+    header.announce = announcing[data_node];
+    header.answer = answering[data_node];
     header.len = PAYLOAD_W'({data_total, 2'b00});
     built = '0;
     built.data = {build_next, header};
