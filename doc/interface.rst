@@ -1186,8 +1186,9 @@ One case stays open. Say P restarts back to the incarnation we hold for it while
 value, or while one of our answers to it or one of P's own cells with it is still on its way. The new
 incarnation's announcing cells then look like those of the earlier one and are taken as repeats, or an
 answer meant for the earlier one ends its announcing. No restart is taken, and the pair keeps the sequence
-numbers, windows and credit of the earlier incarnation. It needs four restarts of P within about a round
-trip of the earlier incarnation's first cells, none of the incarnations in between reaching us.
+numbers, windows and credit of the earlier incarnation. We normally answer an incarnation for about one
+round trip after its first cell reaches us (longer when its cells are lost), so the case needs four
+restarts of P in that time, none of the incarnations in between reaching us.
 
 When node N sees a restart of peer P:
 
@@ -2372,6 +2373,9 @@ Protocol and recovery
      - Grants delayed and reordered within CONTROL_BOUND are never written off.
    * - Delayed cell from before a peer's restart
      - It is dropped as stale incarnation and declares no restart.
+   * - Restarts of a peer that we never saw
+     - A peer that comes back two or three incarnations on, or four (back at the value we hold), is taken
+       as one restart. Its repeated announcing cells while our answer is lost are no further restart.
    * - Strict-priority class at full load
      - A lower class's partial packet waiting for credit does not reach its idle limit.
 
