@@ -179,9 +179,11 @@ Second review
      - A cell delayed across its source's restart carries the old incarnation and triggers a false restart at
        the destination.
      - Serious
-     - Each node accepts only the newest incarnation of a peer or its successor. Only control cells declare
-       a restart, and anything else is dropped and counted.
-     - ``make model``, ``make test-ctl`` (incarnation rules), ``make test-egr_reord`` (wrong incarnation)
+     - Only control cells declare a restart. A restart is not taken within CONTROL_BOUND cycles of the
+       last one, and a cell that falls there is dropped and counted. This replaced the first fix, which
+       took only the successor incarnation as a restart (see IR-1).
+     - ``make model``, ``make test-ctl`` (incarnation rules, restart cases), ``make test-egr_reord`` (wrong
+       incarnation)
    * - SR-6
      - A strict-priority class takes every grant of a port, and a lower class's partial packet passes its
        idle limit and is discarded with no fault.
