@@ -212,8 +212,9 @@ module tb_top_map;
     regs.table_read(TABLE_EGR_COUNTERS, 16'h000C, data);
     check(data[15:0] == 16'(STORE_CELLS) && data[47:32] == '0, $sformatf(
           "EGR:000C is 0x%016h after reset, expected %0d free and 0 used", data, STORE_CELLS));
+    // Only the announcing bit is set, toward every node
     regs.table_read(TABLE_CTL_COUNTERS, CTL_PEER_INC + 16'(OWN_NODE), data);
-    check(data == '0, $sformatf("CTL:%04h is 0x%016h after reset", CTL_PEER_INC + OWN_NODE, data));
+    check(data == 64'h8, $sformatf("CTL:%04h is 0x%016h after reset", CTL_PEER_INC + OWN_NODE, data));
     regs.table_read(TABLE_VOQ_STATE, 16'(OWN_NODE * 128), data);
     check(data == '0, $sformatf(
           "VOQ_STATE of queue %0d is 0x%016h after reset", OWN_NODE * 128, data));
@@ -301,8 +302,9 @@ module tb_top_map;
     check(lcw_sent > 0, "LINK:0002 is 0 with the link running");
     regs.read_counter(TABLE_ING_COUNTERS, ING_UNICAST_CELLS, first);
     check(first > 0, "ING:0300 is 0 after data cells were sent");
+    // Bits 3 and 4 follow the handshake with ourselves, which needs three of our own cells to ourselves
     regs.table_read(TABLE_CTL_COUNTERS, CTL_PEER_INC + 16'(OWN_NODE), data);
-    check(data == {61'h0, 1'b1, own_inc}, $sformatf(
+    check(data[63:5] == '0 && data[2:0] == {1'b1, own_inc}, $sformatf(
           "CTL:%04h is 0x%016h, expected known with incarnation %0d",
           CTL_PEER_INC + OWN_NODE,
           data,

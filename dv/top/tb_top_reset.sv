@@ -168,8 +168,9 @@ module tb_top_reset;
     check(data == '0, $sformatf("GROUPS[5] is 0x%016h after the core reset", data));
     regs.table_read(TABLE_ING_COUNTERS, ING_PACKETS, data);
     check(data == '0, $sformatf("ING:0000 is %0d after the core reset", data));
+    // Only the announcing bit is set, toward every node
     regs.table_read(TABLE_CTL_COUNTERS, CTL_PEER_INC + 16'(OWN_NODE), data);
-    check(data == '0, $sformatf(
+    check(data == 64'h8, $sformatf(
           "CTL:%04h is 0x%016h after the core reset", CTL_PEER_INC + OWN_NODE, data));
     regs.table_read(TABLE_PORT_CREDIT, 16'h0000, data);
     check(data == '0, $sformatf("PORT_CREDIT:0000 is %0d after the core reset", data));
