@@ -179,9 +179,11 @@ Second review
      - A cell delayed across its source's restart carries the old incarnation and triggers a false restart at
        the destination.
      - Serious
-     - Each node accepts only the newest incarnation of a peer or its successor. Only control cells declare
-       a restart, and anything else is dropped and counted.
-     - ``make model``, ``make test-ctl`` (incarnation rules), ``make test-egr_reord`` (wrong incarnation)
+     - Only control cells declare a restart. A restart is not taken within CONTROL_BOUND cycles of the
+       last one, and a cell that falls there is dropped and counted. This replaced the first fix, which
+       took only the successor incarnation as a restart (see IR-1).
+     - ``make model``, ``make test-ctl`` (incarnation rules, restart cases), ``make test-egr_reord`` (wrong
+       incarnation)
    * - SR-6
      - A strict-priority class takes every grant of a port, and a lower class's partial packet passes its
        idle limit and is discarded with no fault.
@@ -1129,3 +1131,33 @@ model of the Protocol models turned up these cases.
        return while its returned count is 512 or more cells ahead of a return it sent within CONTROL_BOUND,
        or a sequence number in returns. The model assumes the limit holds.
      - ``make model`` (under that assumption)
+
+Incarnation rule
+----------------
+
+The successor rule of SR-5 turned out to lose restarts, and its replacement was checked with the restart
+model of the Protocol models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IR-1
+     - A peer is reset twice or three times before any cell of the incarnations in between reaches us, and
+       comes back two or three ahead of the value we hold. Every control cell of it is dropped as stale, its
+       VOQs toward us keep their data without credit, and it drops our messages as wrong dst_inc, until
+       our own core reset. After four such resets it is back at our value and is taken as no restart, with
+       sequence numbers and windows out of step.
+     - Serious
+     - A restarted node marks its control cells with announce until it takes an answer from the peer. Any
+       other src_inc, or announce while we do not answer the peer, is a restart, except within
+       CONTROL_BOUND cycles of the last restart, first contact or end of our answer, which keeps a cell
+       delayed across a restart from declaring one. A restart back to the value the peer still answers
+       stays open and is a known issue.
+     - ``make model`` (bcf_restart), ``make test-ctl`` (restart cases: two ahead, three ahead, four
+       restarts, an overtaken announcing cell and cells of earlier incarnations in the hold)
