@@ -2291,6 +2291,13 @@ Protocol and recovery
      - Every remote adapter turns its 128 VOQs toward one node on at once, or one node turns on all of its
        8,192 VOQs, beside 128-byte traffic. Messages may be dropped by age and counted, and no accepted
        packet is lost and every VOQ empties.
+   * - Status vectors beside data
+     - A peer sends a status vector every 400 cycles, ten times, alone, beside data cells into the node,
+       beside the node's traffic to itself, and beside both. No received message is dropped (CTL:0011 and
+       CTL:0012 stay at 0).
+   * - Messages of classes 4 to 7 after a change to 4 classes
+     - A status of class 5 for one of the node's ports is applied and answered with a grant, and a grant
+       of class 6 for a disabled VOQ is counted once in ING:0201. CTL:000B stays at 0.
    * - Multicast
      - Group replication, copies to unready nodes dropped, class rates, one packet per copy.
    * - Restart (``--system=4 --reset-at``)

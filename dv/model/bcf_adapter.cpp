@@ -216,6 +216,8 @@ void Adapter::update(const Settings& settings) {
 
 const Settings& Adapter::settings() const { return impl_->cfg; }
 
+void Adapter::refresh() { impl_->send_vectors(); }
+
 const Counters& Adapter::counters() const {
   impl_->export_counters();
   return impl_->exported;

@@ -432,6 +432,7 @@ struct Adapter::Impl {
   void repeat_returns(int node);
   void age_scan();
   void refresh_scan();
+  void send_vectors();
   void schedule();
   bool build_cell(bool stop_early);
   void end_job();

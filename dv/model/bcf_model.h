@@ -272,6 +272,9 @@ class Adapter {
   bool idle() const;
   bool check(std::string* why) const;
 
+  // A status vector to every reachable node now, as at the end of a refresh period, for directed tests
+  void refresh();
+
   // Credit state of one egress flow, for directed tests
   int flow_outstanding(int src, int port, int tc) const;
 

@@ -277,6 +277,10 @@ void Adapter::Impl::age_scan() {
 void Adapter::Impl::refresh_scan() {
   if (now < next_refresh) return;
   next_refresh = now + std::max<uint32_t>(1, cfg.refresh_period);
+  send_vectors();
+}
+
+void Adapter::Impl::send_vectors() {
   for (int node = 0; node < kNodes; ++node) {
     if (((reachable >> node) & 1) && node_in_range(node)) send_vector(node);
   }

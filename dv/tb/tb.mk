@@ -179,6 +179,20 @@ TESTS += tb-return-loss
 tb-return-loss: $(TB_BIN)
 	$(TB_RUN) $(TB_SHORT) --fault=retdrop:2@10000,retdrop:8@20000 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
+# Node 1 sends the DUT a status vector every 400 cycles, ten times, alone, beside 300 packets into the DUT, beside
+# 200 packets from the DUT to itself, and beside both. That is 0.16 messages per cycle on the receive lanes on
+# average, so no received message may be dropped by age (CTL:0012) or for full lanes (CTL:0011).
+TB_CTL_AGE_PHASES := vectors vectors,remote=300 vectors,self=200 vectors,remote=300,self=200
+.PHONY: tb-ctl-age
+TESTS += tb-ctl-age
+
+tb-ctl-age: $(TB_BIN)
+	@status=0; for phase in $(TB_CTL_AGE_PHASES); do \
+		echo "tb-ctl-age: --traffic=$$phase"; \
+		$(TB_RUN) --nodes=2 --traffic=$$phase --warmup=0 --cycles=6000 --seed=3 \
+			--log=$(TB_BUILD)/$@-$(TB_DUT)-$${phase//[,=]/-}.log || status=1; \
+	done; exit $$status
+
 # Status incasts beside uniform 128-byte traffic: every remote adapter turns its 128 VOQs toward the DUT on
 # at once, or the DUT turns on all 8,192 of its VOQs at once. Messages may be dropped by age and throughput
 # may fall, but nothing accepted is lost and every VOQ empties after the drain. They take minutes on the
@@ -240,6 +254,22 @@ KNOWN_ISSUE_TESTS += $(TB_MODE_RTL_ISSUES) $(TB_RTL_NEW_ISSUES)
 
 $(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 	$(MAKE) tb-$* TB_DUT=rtl
+
+# Received control messages dropped by age in the receive lanes while data cells reach the egress, and
+# messages of classes 5 and 6 after a change to 4 classes, which must not count as malformed. Once the change
+# is done, node 1 sends one control cell with a slow status of class 5 for port 3 (backlog 1, nothing
+# received) and a grant of class 6 for the DUT's disabled VOQ toward it. The DUT must then grant that flow
+# and count the grant in ING:0201 exactly once.
+TB_CONTROL_RTL_ISSUES := tb-ctl-age-rtl tb-late-class-rtl
+KNOWN_ISSUE_TESTS += $(TB_CONTROL_RTL_ISSUES)
+.PHONY: $(TB_CONTROL_RTL_ISSUES)
+
+tb-ctl-age-rtl: obj/bcf_tb
+	$(MAKE) tb-ctl-age TB_DUT=rtl
+
+tb-late-class-rtl: obj/bcf_tb
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=2 --traffic=lateclass,port=3 \
+		--mode-change=tcs:4@1000 --warmup=0 --cycles=10000 --seed=3 --log=$(TB_BUILD)/$@.log
 
 TB_MODE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3
 

@@ -896,7 +896,8 @@ class RtlDut : public Dut {
   static constexpr uint32_t kIngIndex[] = {BCF_ING_PACKETS,         BCF_ING_FLUSHED_PACKETS,
                                            BCF_ING_SCHED_JOB_STOPS, BCF_ING_SCHED_PICK_CANCELS,
                                            BCF_ING_UNICAST_CELLS,   BCF_ING_MCAST_CELLS,
-                                           BCF_ING_MCAST_COPIES_DROPPED, BCF_ING_MCAST_EMPTY_GROUP};
+                                           BCF_ING_MCAST_COPIES_DROPPED, BCF_ING_MCAST_EMPTY_GROUP,
+                                           BCF_ING_GRANTS_DROPPED};
   static constexpr uint32_t kIngCounters = sizeof(kIngIndex) / sizeof(kIngIndex[0]);
   int ing_slot_[kIngCounters] = {};
   static constexpr uint32_t kSprayIndex[] = {BCF_SPRAY_DATA_NO_LINK, BCF_SPRAY_CTL_NO_LINK, BCF_SPRAY_DATA_DROPPED_DOWN,

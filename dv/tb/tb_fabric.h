@@ -104,6 +104,9 @@ class Fabric {
   }
   void on_sent(std::function<void(const bcf::Cell&)> callback) { sent_ = std::move(callback); }
 
+  // A cell made by the harness, taken as if node src had sent it on a link in this cycle
+  void inject(int link, int src, const bcf::Cell& cell, uint64_t cycle) { accept(link, src, cell, cycle); }
+
   // Called for every cell lost to a cut, in either direction, including the DUT's cells sent on a cut link
   void on_cut_loss(std::function<void(const bcf::Cell&, int link, uint64_t cycle)> callback) {
     cut_loss_ = std::move(callback);

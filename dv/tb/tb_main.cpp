@@ -209,7 +209,23 @@ class Run {
   uint64_t mcast_own_delivered_ = 0;
   uint64_t mcast_nodes_reached_ = 0;
   std::map<int, uint64_t> group_masks_;
+
+  // Directed control cases with the DUT's first peer: its vectors at fixed times, and its control cell with
+  // messages of classes 5 and 6 after a change to 4 classes
+  int peer_ = 0;
+  void send_vectors();
+  void inject_late_class();
+  void control_checks();
+  int vectors_sent_ = 0;
+  uint64_t vector_messages_before_ = 0;
+  uint64_t late_injected_at_ = 0;
+  uint64_t late_grants_ = 0;
 };
+
+// Cycles from the end of the class change to the peer's control cell, and the classes of its messages
+constexpr uint64_t kLateClassDelay = 100;
+constexpr int kLateStatusClass = 5;
+constexpr int kLateGrantClass = 6;
 
 Run::Run(const Options& options, int argc, char** argv)
     : options_(options),
@@ -274,6 +290,7 @@ Run::Run(const Options& options, int argc, char** argv)
   to_dut_.resize(duts_.size());
   from_dut_.resize(duts_.size());
   if (options_.reset_at) reset_node_ = 1;
+  peer_ = dut_node_ == 0 ? 1 : 0;
 
   FabricConfig fabric;
   fabric.nodes = options_.nodes;
@@ -511,6 +528,7 @@ void Run::step() {
   fabric_->end_cycle(cycle);
   meter_.tick(cycle);
 
+  if (options_.traffic.kind == TrafficKind::vectors && traffic_.running()) send_vectors();
   if (traffic_.running()) {
     for (int n = 0; n < options_.nodes; ++n) {
       if (!traffic_.due(n, cycle)) continue;
@@ -584,11 +602,55 @@ void Run::mode_changes() {
     if (bus.has(fault.link) && bus.word[fault.link].start && word_kind(bus.word[fault.link]) == bcf::CellKind::data)
       ++held_cells_;
   }
+  if (options_.traffic.kind == TrafficKind::late_class && !late_injected_at_) inject_late_class();
   for (int l = 0; l < bcf::kLinks; ++l) {
     if (!bus.has(l) || !bus.word[l].start || ((sending_mask_ >> l) & 1)) continue;
     bcf::CellKind kind = word_kind(bus.word[l]);
     if (kind == bcf::CellKind::data || kind == bcf::CellKind::control) ++mask_violations_;
   }
+}
+
+// The peer's refresh at every vector_period cycles of traffic, vector_count times
+void Run::send_vectors() {
+  const TrafficSpec& t = options_.traffic;
+  uint64_t since = cycle_ - origin_;
+  if (since == 0 || since % t.vector_period != 0 || vectors_sent_ >= t.vector_count) return;
+  bcf::Adapter& peer = remotes_[static_cast<size_t>(remote_index_[peer_])];
+  if (vectors_sent_ == 0) vector_messages_before_ = peer.counters().get("ING:0205");
+  peer.refresh();
+  ++vectors_sent_;
+}
+
+// Once the change to 4 classes is done, the peer sends a status of class 5 for one of our ports (slow, one
+// cell, nothing received) and a grant of class 6 for our VOQ toward it, in one control cell
+void Run::inject_late_class() {
+  bool done = false;
+  for (const ModeResult& result : dut_->mode_results()) {
+    if (result.change.kind == ModeChange::Kind::classes && result.change.value == 4 && result.finished &&
+        cycle_ >= result.done + kLateClassDelay)
+      done = true;
+  }
+  if (!done) return;
+  const int port = options_.traffic.port;
+  const bcf::Adapter& peer = remotes_[static_cast<size_t>(remote_index_[peer_])];
+  uint32_t words[2] = {bcf::make_status(port, kLateStatusClass, bcf::Status::slow, 0, 1),
+                       bcf::make_grant(port, kLateGrantClass, peer.settings().credit_cells())};
+  bcf::Cell cell;
+  for (int m = 0; m < 2; ++m) {
+    for (int k = 0; k < 4; ++k) cell.bytes[bcf::kWordBytes + 4 * m + k] = static_cast<uint8_t>(words[m] >> (8 * k));
+  }
+  bcf::CellHeader header;
+  header.kind = bcf::CellKind::control;
+  header.src = peer_;
+  header.dst = dut_node_;
+  header.src_inc = peer.settings().incarnation;
+  header.dst_inc = settings_for(dut_node_).incarnation;
+  header.first_seg = 0;
+  header.len = 8;
+  bcf::write_header(cell, header);
+  bcf::seal(cell);
+  fabric_->inject(0, peer_, cell, cycle_);
+  late_injected_at_ = cycle_;
 }
 
 // The flush of each finished change is a fault that its counted packets are tied to
@@ -771,6 +833,15 @@ void Run::watch_sent(const bcf::Cell& cell) {
       if (message.total == 0) ++dut_returns_[2];
     }
   }
+  if (h.kind == bcf::CellKind::control && h.src == dut_node_ && h.dst == peer_ && late_injected_at_) {
+    for (int m = 0; m < h.len / 4; ++m) {
+      uint32_t word = 0;
+      for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
+      bcf::Message message = bcf::parse_message(word);
+      if (message.kind == bcf::MsgKind::grant && message.port == options_.traffic.port && message.tc == kLateStatusClass)
+        ++late_grants_;
+    }
+  }
   if (h.kind == bcf::CellKind::control && h.src == dut_node_ && !options_.mode_changes.empty()) {
     int limit = 0;
     for (const ModeResult& result : dut_->mode_results()) {
@@ -897,6 +968,54 @@ void Run::directed_checks() {
       scoreboard_.error("one lost cell should cost exactly one skipped window entry, the DUT counted " +
                         std::to_string(timeout + beyond));
     break;
+  }
+}
+
+// The DUT's drops in its receive lanes under the peer's vectors, and its handling of the late classes
+void Run::control_checks() {
+  const TrafficSpec& t = options_.traffic;
+  if (t.kind == TrafficKind::vectors) {
+    const bcf::Adapter& peer = remotes_[static_cast<size_t>(remote_index_[peer_])];
+    uint64_t messages = peer.counters().get("ING:0205") - vector_messages_before_;
+    uint64_t aged = 0;
+    uint64_t full = 0;
+    bool read = dut_->counter("CTL:0012", &aged) && dut_->counter("CTL:0011", &full);
+    std::cout << "  vectors: node " << peer_ << " sent " << vectors_sent_ << " refreshes, " << grouped(messages)
+              << " vector messages; received messages dropped, CTL:0012 "
+              << (read ? grouped(aged) : std::string("not read")) << ", CTL:0011 "
+              << (read ? grouped(full) : std::string("not read")) << "\n";
+    if (vectors_sent_ < t.vector_count || messages < static_cast<uint64_t>(t.vector_count) * 64)
+      scoreboard_.error("node " + std::to_string(peer_) + " did not send its " + std::to_string(t.vector_count) +
+                        " vectors, so the case did not happen");
+    if (!read) {
+      scoreboard_.error("CTL:0011 and CTL:0012 could not be read");
+    } else if (aged + full != 0) {
+      scoreboard_.error("the DUT dropped " + grouped(aged) + " received messages by age (CTL:0012) and " +
+                        grouped(full) + " with both lanes full (CTL:0011) at 0.16 messages per cycle");
+    }
+  }
+  if (t.kind == TrafficKind::late_class) {
+    uint64_t malformed = 0;
+    uint64_t dropped = 0;
+    bool read = dut_->counter("CTL:000B", &malformed) && dut_->counter("ING:0201", &dropped);
+    std::cout << "  late classes: control cell injected " << (late_injected_at_ ? "at cycle " + grouped(late_injected_at_) : std::string("never"))
+              << ", CTL:000B " << (read ? grouped(malformed) : std::string("not read")) << ", ING:0201 "
+              << (read ? grouped(dropped) : std::string("not read")) << ", " << grouped(late_grants_)
+              << " grants of class " << kLateStatusClass << " on port " << t.port << " to node " << peer_ << "\n";
+    if (!late_injected_at_) {
+      scoreboard_.error("the change to 4 classes did not finish, so the peer's control cell was not sent");
+      return;
+    }
+    if (!read) {
+      scoreboard_.error("CTL:000B and ING:0201 could not be read");
+    } else {
+      if (malformed != 0)
+        scoreboard_.error("messages of classes 5 and 6 counted as malformed (CTL:000B " + grouped(malformed) + ")");
+      if (dropped != 1)
+        scoreboard_.error("the grant for a disabled VOQ should be counted once in ING:0201, which reads " + grouped(dropped));
+    }
+    if (late_grants_ == 0)
+      scoreboard_.error("the status of class " + std::to_string(kLateStatusClass) + " was not applied: no grant followed it");
   }
 }
 
@@ -1233,6 +1352,7 @@ int Run::execute() {
   log << "command: " << options_.command << "\n" << describe() << "\n" << head.str();
   for (auto& dut : duts_) dut->final_checks(&scoreboard_, std::cout);
   directed_checks();
+  control_checks();
   mcast_checks();
   if (!options_.mode_changes.empty()) mode_checks();
 

@@ -112,9 +112,17 @@ struct Parser {
       t.mcast_load = 0.1;
       t.mcast_rate = 0xFFFF;
       t.groups = GroupKind::one;
+    } else if (kind == "vectors") {
+      t.kind = TrafficKind::vectors;
+      t.load = 0;
+    } else if (kind == "lateclass") {
+      t.kind = TrafficKind::late_class;
+      t.load = 0;
+      t.port = 3;
     } else {
       return fail("unknown traffic kind '" + kind +
-                  "' (uniform, hotspot, mix:MIN-MAX, single, allvoqs, boundary, strictidle or mcast)");
+                  "' (uniform, hotspot, mix:MIN-MAX, single, allvoqs, boundary, strictidle, mcast, vectors or "
+                  "lateclass)");
     }
 
     for (size_t i = 1; i < parts.size(); ++i) {
@@ -138,7 +146,7 @@ struct Parser {
           return fail("len= takes a length or MIN-MAX within 64 to 9216 bytes");
         t.min_len = static_cast<int>(low);
         t.max_len = static_cast<int>(high);
-      } else if (key == "port" && (hot || single)) {
+      } else if (key == "port" && (hot || single || t.kind == TrafficKind::late_class)) {
         if (!to_int(text, 0, 15, &t.port)) return fail("port= takes an egress port from 0 to 15");
       } else if (key == "srcs" && hot) {
         if (!to_int(text, 1, 63, &t.sources)) return fail("srcs= takes 1 to 63 sources");
@@ -187,6 +195,15 @@ struct Parser {
           return fail("mlen= takes a length or MIN-MAX within 64 to 9216 bytes");
         t.mcast_min_len = static_cast<int>(low);
         t.mcast_max_len = static_cast<int>(high);
+      } else if (key == "count" && t.kind == TrafficKind::vectors) {
+        if (!to_int(text, 1, 1000, &t.vector_count)) return fail("count= takes 1 to 1000 vectors");
+      } else if (key == "period" && t.kind == TrafficKind::vectors) {
+        if (!to_unsigned(text, &t.vector_period) || t.vector_period < 100)
+          return fail("period= takes at least 100 cycles between vectors");
+      } else if (key == "remote" && t.kind == TrafficKind::vectors) {
+        if (!to_int(text, 0, 100000, &t.remote_packets)) return fail("remote= takes 0 to 100000 packets");
+      } else if (key == "self" && t.kind == TrafficKind::vectors) {
+        if (!to_int(text, 0, 100000, &t.self_packets)) return fail("self= takes 0 to 100000 packets");
       } else if (key == "group" && t.kind == TrafficKind::mcast) {
         if (text == "one") {
           t.groups = GroupKind::one;
@@ -391,13 +408,18 @@ const char* usage() {
          "  --tcs=4|8                  traffic classes (8)\n"
          "  --credit=1024|2048|4096    credit size in bytes (2048)\n"
          "  --traffic=KIND[,KEY=VALUE]...\n"
-         "      uniform | mix:MIN-MAX | hotspot | single | allvoqs | boundary | strictidle | mcast\n"
+         "      uniform | mix:MIN-MAX | hotspot | single | allvoqs | boundary | strictidle | mcast | vectors |\n"
+         "      lateclass\n"
          "      load=F len=MIN-MAX (every kind), background=0|1 (uniform)\n"
          "      incast=remote|dut at=N (uniform: every remote adapter's 128 VOQs toward the DUT, or every VOQ of\n"
          "      the DUT, turn on at once at traffic cycle N, 5000 unless given)\n"
          "      mcast=F fanout=K mtc=C mrate=R mlen=MIN-MAX (uniform: multicast beside it, groups from the seed)\n"
          "      group=one|all|self load=F mtc=C mrate=R mlen=MIN-MAX (mcast: the DUT sends multicast only)\n"
          "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C into=0|1 (single), repeats=N (boundary, strictidle)\n"
+         "      count=N period=CYCLES remote=N self=N (vectors: a remote adapter's status vectors, 10 every 400\n"
+         "      cycles unless given, beside N packets into the DUT and N from the DUT to itself)\n"
+         "      port=P (lateclass: after a change to 4 classes, a peer sends a class 5 status for port P and a\n"
+         "      class 6 grant for a disabled VOQ)\n"
          "  --fault=KIND:L@X,...       faults on the links of the DUT: linkdown:L@CYCLE, crc:L@RATE, drop:L@RATE,\n"
          "                             cutcell, gap, early, pcs, ctldrop:L@CYCLE, retdrop:L@CYCLE (a control cell\n"
          "                             with a return), xoff:L@CYCLE (XOFF for 30,000 cycles), seqdrop:SOURCE@SEQUENCE,\n"
@@ -471,6 +493,11 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
   for (const FaultSpec& fault : out.faults) {
     if (fault.type == FaultType::isolate && (fault.source == out.dut_node || fault.source >= out.nodes || out.system > 1))
       return parser.fail("isolate: takes a remote node below --nodes, other than the DUT, and no --system");
+  }
+  if (out.traffic.kind == TrafficKind::late_class) {
+    bool change = false;
+    for (const ModeChange& mode : out.mode_changes) change = change || (mode.kind == ModeChange::Kind::classes && mode.value == 4);
+    if (out.classes != 8 || !change) return parser.fail("lateclass traffic needs 8 classes and a --mode-change=tcs:4@N");
   }
   if (out.traffic.kind == TrafficKind::strict_idle && (out.classes != 8 || out.nodes < 10))
     return parser.fail("strictidle traffic needs 8 classes and at least 10 nodes");

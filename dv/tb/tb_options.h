@@ -9,7 +9,7 @@
 namespace tb {
 
 enum class DutKind { model, rtl };
-enum class TrafficKind { uniform, hotspot, single, all_voqs, boundary, strict_idle, mcast };
+enum class TrafficKind { uniform, hotspot, single, all_voqs, boundary, strict_idle, mcast, vectors, late_class };
 
 // Directed multicast groups: one node, all 64 nodes, or the DUT itself among others
 enum class GroupKind { random, one, all, self };
@@ -85,6 +85,14 @@ struct TrafficSpec {
   enum class Incast { none, remote, dut };
   Incast incast = Incast::none;
   uint64_t incast_at = 5000;
+
+  // Vectors: one remote adapter sends a status vector to the DUT every vector_period cycles, vector_count
+  // times, beside remote_packets packets of 200 to 1,500 bytes into the DUT and self_packets packets of 64 to
+  // 600 bytes from the DUT to itself, spread over the same time
+  int vector_count = 10;
+  uint64_t vector_period = 400;
+  int remote_packets = 0;
+  int self_packets = 0;
 };
 
 struct Options {

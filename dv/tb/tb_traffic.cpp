@@ -23,6 +23,7 @@ std::vector<int> count_up(int count) {
 
 Traffic::Traffic(const Options& options, uint64_t seed)
     : streams_(static_cast<size_t>(options.nodes)),
+      plan_load_(static_cast<size_t>(options.nodes), 1.0),
       next_(static_cast<size_t>(options.nodes), ~uint64_t{0}),
       pending_stream_(static_cast<size_t>(options.nodes), -1),
       pending_beats_(static_cast<size_t>(options.nodes), 0),
@@ -146,7 +147,6 @@ Traffic::Traffic(const Options& options, uint64_t seed)
     // Every VOQ of the DUT and every flow into it gets one packet at once, back to back at the ingress
     case TrafficKind::all_voqs: {
       planned_ = true;
-      plan_load_ = 1.0;
       for (int d = 0; d < nodes; ++d) {
         for (int p = 0; p < bcf::kPorts; ++p) {
           for (int c = 0; c < options.classes; ++c) {
@@ -162,7 +162,6 @@ Traffic::Traffic(const Options& options, uint64_t seed)
     // class 7 on the same port, which is strict, so the class 0 packet waits open without credit
     case TrafficKind::strict_idle: {
       planned_ = true;
-      plan_load_ = 1.0;
       int first = dut == 1 ? 0 : 1;
       plan(first, dut, spec.port, 0, bcf::kPacketMax);
       for (int n = 0, sources = 0; n < nodes && sources < 8; ++n) {
@@ -178,7 +177,7 @@ Traffic::Traffic(const Options& options, uint64_t seed)
     // packet that starts a cell spans 39 cells and leaves 140 bytes, which a 136-byte packet fills.
     case TrafficKind::boundary: {
       planned_ = true;
-      plan_load_ = spec.load;
+      plan_load_.assign(plan_load_.size(), spec.load);
       int peer = dut == 1 ? 0 : 1;
       for (int side = 0; side < 2; ++side) {
         int from = side == 0 ? dut : peer;
@@ -189,6 +188,34 @@ Traffic::Traffic(const Options& options, uint64_t seed)
           plan(from, to, spec.port, spec.tc, 136);
         }
       }
+      break;
+    }
+
+    // Packets into the DUT from its first peer and from the DUT to itself, each source's packets spread
+    // evenly over the vectors' span
+    case TrafficKind::vectors: {
+      planned_ = true;
+      int peer = dut == 0 ? 1 : 0;
+      double span = static_cast<double>(spec.vector_period) * spec.vector_count;
+      auto spread = [&](int from, int to, int count, int min_len, int max_len) {
+        uint64_t beats = 0;
+        for (int k = 0; k < count; ++k) {
+          int len = static_cast<int>(rng_.range(static_cast<uint64_t>(min_len), static_cast<uint64_t>(max_len)));
+          int port = static_cast<int>(rng_.next() % bcf::kPorts);
+          int tc = static_cast<int>(rng_.next() % static_cast<uint64_t>(options.classes));
+          plan(from, to, port, tc, len);
+          beats += static_cast<uint64_t>((len + bcf::kBeatBytes - 1) / bcf::kBeatBytes);
+        }
+        if (count) plan_load_[from] = std::min(1.0, static_cast<double>(beats) / span);
+      };
+      spread(peer, dut, spec.remote_packets, 200, 1500);
+      spread(dut, dut, spec.self_packets, 64, 600);
+      break;
+    }
+
+    // No packets: the harness injects the peer's control cell itself
+    case TrafficKind::late_class: {
+      planned_ = true;
       break;
     }
   }
@@ -328,7 +355,7 @@ bcf::Packet Traffic::build(int n, int dst, int port, int tc, int len, uint64_t c
 
 void Traffic::taken(int n, uint64_t ingress_free) {
   if (planned_) {
-    double idle = pending_beats_[n] * (1.0 / plan_load_ - 1.0);
+    double idle = pending_beats_[n] * (1.0 / plan_load_[n] - 1.0);
     plan_next_[n] = ingress_free + static_cast<uint64_t>(idle);
     refresh_next(n);
     return;

@@ -70,7 +70,7 @@ class Traffic {
 
   std::vector<std::vector<Stream>> streams_;
   std::vector<uint64_t> plan_next_;
-  double plan_load_ = 1.0;
+  std::vector<double> plan_load_;
   bool planned_ = false;
   std::vector<uint64_t> next_;
   std::vector<int> pending_stream_;
