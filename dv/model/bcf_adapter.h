@@ -191,7 +191,7 @@ struct GatherBuffer {
 struct QueuedMessage {
   uint64_t since = 0;
   int node = 0;
-  int inc = 0;
+  uint64_t epoch = 0;
   uint32_t word = 0;
 };
 
@@ -211,9 +211,15 @@ struct Link {
   Cell out;
 };
 
+// What we hold for a peer. A core reset sets announcing toward every peer. epoch counts the restarts we took,
+// so that messages of an earlier incarnation are told apart even when the value comes back.
 struct Peer {
   bool known = false;
   int inc = 0;
+  bool announcing = true;
+  bool answering = false;
+  uint64_t hold_until = 0;
+  uint64_t epoch = 0;
 };
 
 // Egress side
@@ -361,7 +367,7 @@ struct Adapter::Impl {
     uint64_t since = 0;
     int link = 0;
     int node = 0;
-    int inc = 0;
+    uint64_t epoch = 0;
     std::vector<uint32_t> words;
   };
   std::deque<ReceivedCell> rx_cells;

@@ -60,6 +60,8 @@ CellHeader read_header(const Cell& cell) {
   h.vcount = static_cast<int>(get_bits(b, 40, 8));
   h.first_seg = static_cast<int>(get_bits(b, 48, 8));
   h.len = static_cast<int>(get_bits(b, 56, 8));
+  h.announce = get_bits(b, 64, 1);
+  h.answer = get_bits(b, 65, 1);
   h.crc = static_cast<uint32_t>(get_bits(b, 96, 32));
   return h;
 }
@@ -79,6 +81,8 @@ void write_header(Cell& cell, const CellHeader& h) {
   set_bits(b, 40, 8, h.vcount);
   set_bits(b, 48, 8, h.first_seg);
   set_bits(b, 56, 8, h.len);
+  set_bits(b, 64, 1, h.announce);
+  set_bits(b, 65, 1, h.answer);
   set_bits(b, 96, 32, h.crc);
 }
 
@@ -97,7 +101,7 @@ void seal(Cell& cell) {
   int len = static_cast<int>(get_bits(cell.bytes.data(), 56, 8));
   cell.words = cell_words(len);
   for (int i = kWordBytes + len; i < static_cast<int>(cell.bytes.size()); ++i) cell.bytes[i] = 0;
-  for (int i = 8; i < 12; ++i) cell.bytes[i] = 0;
+  set_bits(cell.bytes.data(), 66, 30, 0);
   set_bits(cell.bytes.data(), 96, 32, cell_crc(cell));
 }
 

@@ -61,6 +61,8 @@ void Adapter::Impl::gather_scan() {
     header.dst = node;
     header.src_inc = cfg.incarnation;
     header.dst_inc = peers[node].known ? peers[node].inc : 0;
+    header.announce = peers[node].announcing;
+    header.answer = peers[node].answering;
     header.first_seg = 0;
     header.len = 4 * messages;
     write_header(cell, header);
@@ -268,20 +270,29 @@ void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& c
     return;
   }
 
-  // Incarnation of the sender
+  // Incarnation of the sender. Two bits cannot tell a restart by value, so a restarted peer also announces
+  // until it takes our answer, and a hold after each change keeps its delayed old cells from looking new.
   Peer& peer = peers[header.src];
+  bool held = now < peer.hold_until;
   if (!peer.known) {
     peer.known = true;
     peer.inc = header.src_inc;
+    peer.hold_until = now + cfg.control_bound;
     if (node_in_range(header.src)) send_vector(header.src);
-  } else if (header.src_inc == peer.inc) {
-  } else if (header.src_inc == ((peer.inc + 1) & 3)) {
+  } else if (header.src_inc == peer.inc && !header.announce) {
+    if (peer.answering) peer.hold_until = now + cfg.control_bound;
+  } else if (header.src_inc == peer.inc && peer.answering) {
+  } else if (!held) {
     peer.inc = header.src_inc;
+    peer.hold_until = now + cfg.control_bound;
+    ++peer.epoch;
     peer_restart(header.src);
   } else {
     count(CTL_STALE);
     return;
   }
+  peer.answering = header.announce;
+  if (header.answer && header.dst_inc == cfg.incarnation) peer.announcing = false;
   if (header.dst_inc != cfg.incarnation) {
     count(CTL_WRONG_DST_INC);
     return;
@@ -291,7 +302,7 @@ void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& c
   received.since = now;
   received.link = link;
   received.node = header.src;
-  received.inc = peer.inc;
+  received.epoch = peer.epoch;
   for (int m = 0; m < header.len / 4; ++m) {
     uint32_t word = 0;
     for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[kWordBytes + 4 * m + k]) << (8 * k);
@@ -321,19 +332,19 @@ void Adapter::Impl::take_control_cell() {
         break;
       case MsgKind::grant:
         count(CTL_GRANTS);
-        rx_grants.push_back({now, cell.node, cell.inc, word});
+        rx_grants.push_back({now, cell.node, cell.epoch, word});
         break;
       case MsgKind::ret:
         count(CTL_RETURNS);
-        rx_others.push_back({now, cell.node, cell.inc, word});
+        rx_others.push_back({now, cell.node, cell.epoch, word});
         break;
       case MsgKind::status:
         count(CTL_STATUS);
-        rx_others.push_back({now, cell.node, cell.inc, word});
+        rx_others.push_back({now, cell.node, cell.epoch, word});
         break;
       case MsgKind::vector:
         count(CTL_VECTORS);
-        rx_others.push_back({now, cell.node, cell.inc, word});
+        rx_others.push_back({now, cell.node, cell.epoch, word});
         break;
     }
   }
@@ -373,7 +384,7 @@ void Adapter::Impl::control_lanes() {
     while (!queue->empty() && taken < 2) {
       QueuedMessage entry = queue->front();
       queue->pop_front();
-      if (now >= entry.since + kReceiveLaneAge || peers[entry.node].inc != entry.inc) {
+      if (now >= entry.since + kReceiveLaneAge || peers[entry.node].epoch != entry.epoch) {
         count(CTL_RX_AGED);
         continue;
       }

@@ -99,6 +99,8 @@ struct CellHeader {
   int vcount = 0;
   int first_seg = kNoSegment;
   int len = 0;
+  bool announce = false;
+  bool answer = false;
   uint32_t crc = 0;
 };
 

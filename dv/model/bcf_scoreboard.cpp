@@ -4,6 +4,7 @@
 #include <set>
 #include <sstream>
 #include <stdexcept>
+#include <tuple>
 #include <unordered_map>
 
 #include "bcf_model.h"
@@ -110,6 +111,7 @@ struct Scoreboard::Impl {
   struct Partition {
     bool started = false;
     uint64_t first_cycle = 0;
+    uint64_t last_cycle = 0;
     std::vector<std::pair<int, Waiting>> held;
     uint64_t next = 0;
     std::map<uint64_t, Waiting> waiting;
@@ -269,6 +271,7 @@ struct Scoreboard::Impl {
   // the destination's incarnation carry dst_inc 0) starts where the source had got to, so its first cells
   // are held a while and it starts at the oldest of them.
   static constexpr uint64_t kStartHold = 4000;
+  static constexpr uint64_t kSwitchHold = 1000;
 
   void start(Partition& partition) {
     partition.started = true;
@@ -305,7 +308,19 @@ struct Scoreboard::Impl {
     last_cycle = std::max(last_cycle, cycle);
     CellHeader h = read_header(cell);
     if (h.kind != CellKind::data) return;
-    Partition& partition = partitions[{h.src, h.dst, h.src_inc, h.dst_inc}];
+    std::tuple<int, int, int, int> key{h.src, h.dst, h.src_inc, h.dst_inc};
+
+    // A restart moves a pair to a new partition, and a packet can be split across the two. The old partition
+    // is parsed to its end first once it has gone quiet, so that the packet's cells are taken in order.
+    for (auto it = partitions.lower_bound({h.src, h.dst, 0, 0}); it != partitions.end(); ++it) {
+      if (std::get<0>(it->first) != h.src || std::get<1>(it->first) != h.dst) break;
+      Partition& other = it->second;
+      if (it->first != key && (!other.waiting.empty() || !other.held.empty()) && other.last_cycle + kSwitchHold <= cycle)
+        drain(other, cycle, true);
+    }
+
+    Partition& partition = partitions[key];
+    partition.last_cycle = cycle;
     if (!partition.started) {
       if (h.dst_inc == 0 || h.seq == 0) {
         partition.started = true;

@@ -54,6 +54,19 @@ void test_formats() {
               "control cell example bytes: " + hex(cell.bytes.data(), 32));
   expect_true(bcf::cell_crc(cell) == 0x2f895c53u && bcf::crc_ok(cell) && cell.words == 2, "control cell example CRC");
 
+  // announce and answer are bits 64 and 65, under the CRC, and seal keeps them
+  bcf::Cell flagged = cell;
+  header.announce = true;
+  header.answer = true;
+  bcf::write_header(flagged, header);
+  bcf::seal(flagged);
+  bcf::CellHeader flags = bcf::read_header(flagged);
+  expect_true(flagged.bytes[8] == 0x03 && flagged.bytes[9] == 0 && flags.announce && flags.answer &&
+                  bcf::crc_ok(flagged) && bcf::cell_crc(flagged) != bcf::cell_crc(cell),
+              "announce and answer bits: " + hex(flagged.bytes.data(), 16));
+  header.announce = false;
+  header.answer = false;
+
   bcf::Message grant_back = bcf::parse_message(grant);
   expect_true(grant_back.kind == bcf::MsgKind::grant && grant_back.port == 5 && grant_back.tc == 2 &&
                   grant_back.cells == 8,
@@ -1057,7 +1070,9 @@ void test_cell_boundary(std::ofstream& log) {
   std::printf("  packer used %zu cells for the pair\n", sent.size());
 }
 
-// One node restarts mid-traffic. A control cell and a data cell from before the restart arrive late.
+// One node restarts mid-traffic. A control cell from before the restart arrives 3,000 cycles after it, which
+// is after node 0 took the restart and within the CONTROL_BOUND hold that the take started, and a data cell
+// from before it arrives 12,000 cycles after it.
 void test_restart(std::ofstream& log) {
   bcf::Settings base;
   System s(4, 41, base);
@@ -1073,7 +1088,7 @@ void test_restart(std::ofstream& log) {
     if (node != 3 || h.dst != 0 || cycle + 2000 < reset_at || cycle >= reset_at) return 0;
     if (h.kind == bcf::CellKind::control && !held_control) {
       held_control = true;
-      return static_cast<int64_t>(reset_at + 12000);
+      return static_cast<int64_t>(reset_at + 3000);
     }
     if (h.kind == bcf::CellKind::data && !held_data) {
       held_data = true;
@@ -1098,6 +1113,87 @@ void test_restart(std::ofstream& log) {
   std::printf("  stale control cells %llu, wrong-incarnation data cells %llu at node 0\n",
               static_cast<unsigned long long>(node_counter(s, 0, "CTL:0007")),
               static_cast<unsigned long long>(node_counter(s, 0, "EGR:0001")));
+}
+
+// Node 3 restarts several times 300 cycles apart, within the 1,000 cycles its links take to come back, so no
+// cell of the incarnations in between gets out. It comes back that many incarnations ahead, and after four
+// restarts with the value its peers hold. Every peer must take one restart, and the pairs must resume.
+void test_restarts_ahead(std::ofstream& log, int restarts) {
+  System s(4, 60 + static_cast<uint64_t>(restarts), bcf::Settings());
+  for (auto& g : s.generators) {
+    g.active = true;
+    g.load = 0.5;
+  }
+  const std::string name = "restart: node 3 restarted " + std::to_string(restarts) + " times";
+  s.run(40000);
+  std::vector<uint64_t> restarts_before;
+  for (int n = 0; n < 3; ++n) restarts_before.push_back(node_counter(s, n, "CTL:000D"));
+  for (int k = 0; k < restarts; ++k) {
+    s.reset(3);
+    s.run(300);
+  }
+  s.run(40000);
+  expect_true(s.drain(200000), name + ": drained, no VOQ left holding data");
+  int mismatches = s.finish(name, log);
+  expect_true(mismatches == 0, name + ": losses only where the restarts explain them");
+  for (int n = 0; n < 3; ++n) {
+    uint64_t taken = node_counter(s, n, "CTL:000D") - restarts_before[n];
+    expect_true(taken == 1, name + ": node " + std::to_string(n) + " took one restart, counted " + std::to_string(taken));
+  }
+  expect_true(node_counter(s, 3, "EGR:0100") > 0, name + ": node 3 receives packets again");
+  std::printf("  %d restarts: node 3 at incarnation %d received %llu packets after them\n", restarts,
+              s.settings[3].incarnation, static_cast<unsigned long long>(node_counter(s, 3, "EGR:0100")));
+}
+
+// Node 3 restarts, comes back and announces, and restarts again 3,000 cycles later. Every control cell of the
+// incarnation in between is held until 4,200 cycles after the second restart, which is after each peer took
+// that restart and within the hold the take started. They must be dropped as stale and declare no restart.
+void test_restart_delayed_announce(std::ofstream& log) {
+  System s(4, 71, bcf::Settings());
+  for (auto& g : s.generators) {
+    g.active = true;
+    g.load = 0.5;
+  }
+  const uint64_t reset_at = 40000;
+  const uint64_t gap = 3000;
+  const uint64_t release = reset_at + gap + 4200;
+  int middle = -1;
+  uint64_t held = 0;
+  uint64_t announcing = 0;
+  s.fabric.hook = [&](const bcf::Cell& cell, int node, int, uint64_t cycle) -> int64_t {
+    bcf::CellHeader h = bcf::read_header(cell);
+    if (node != 3 || h.dst == 3 || h.kind != bcf::CellKind::control || h.src_inc != middle || cycle < reset_at) return 0;
+    ++held;
+    if (h.announce) ++announcing;
+    return static_cast<int64_t>(release);
+  };
+  s.run(reset_at);
+  std::vector<uint64_t> restarts_before;
+  std::vector<uint64_t> stale_before;
+  for (int n = 0; n < 3; ++n) {
+    restarts_before.push_back(node_counter(s, n, "CTL:000D"));
+    stale_before.push_back(node_counter(s, n, "CTL:0007"));
+  }
+  s.reset(3);
+  middle = s.settings[3].incarnation;
+  s.run(gap);
+  s.reset(3);
+  middle = -1;
+  s.run(40000);
+  expect_true(s.drain(200000), "delayed announce: drained, no VOQ left holding data");
+  int mismatches = s.finish("delayed announce from an incarnation in between", log);
+  expect_true(mismatches == 0, "delayed announce: losses only where the restarts explain them");
+  expect_true(held > 0 && announcing == held, "delayed announce: the control cells in between were held, all announcing");
+  uint64_t stale = 0;
+  for (int n = 0; n < 3; ++n) {
+    uint64_t taken = node_counter(s, n, "CTL:000D") - restarts_before[n];
+    stale += node_counter(s, n, "CTL:0007") - stale_before[n];
+    expect_true(taken == 1, "delayed announce: node " + std::to_string(n) + " took one restart, counted " +
+                                std::to_string(taken));
+  }
+  expect_true(stale >= held, "delayed announce: every held cell dropped as stale");
+  std::printf("  %llu held cells with announce, %llu control cells dropped as stale at the peers\n",
+              static_cast<unsigned long long>(held), static_cast<unsigned long long>(stale));
 }
 
 // A link cut at high load loses only the packets with a cell on that link
@@ -1140,29 +1236,43 @@ void test_link_cut(std::ofstream& log) {
   }
 }
 
+void run_all(std::ofstream& log) {
+  test_formats();
+  test_scoreboard();
+  test_scoreboard_cell_drops();
+  test_grants_in_flight();
+  test_set_aside_returned();
+  test_return_totals();
+  test_covered_slow();
+  test_return_after_backstop();
+  test_return_repeat();
+  test_grant_bucket();
+  test_spray_wait();
+  test_cell_boundary(log);
+  test_lost_cell(log);
+  test_sequence_wrap(log);
+  test_restart(log);
+  for (int restarts = 2; restarts <= 3; ++restarts) test_restarts_ahead(log, restarts);
+  test_restart_delayed_announce(log);
+  test_link_cut(log);
+  test_uniform(log);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   std::string log_name = argc > 1 ? argv[1] : "build/model/model_test.log";
+  std::string only = argc > 2 ? argv[2] : "";
   std::ofstream log(log_name);
   try {
-    test_formats();
-    test_scoreboard();
-    test_scoreboard_cell_drops();
-    test_grants_in_flight();
-    test_set_aside_returned();
-    test_return_totals();
-    test_covered_slow();
-    test_return_after_backstop();
-    test_return_repeat();
-    test_grant_bucket();
-    test_spray_wait();
-    test_cell_boundary(log);
-    test_lost_cell(log);
-    test_sequence_wrap(log);
-    test_restart(log);
-    test_link_cut(log);
-    test_uniform(log);
+    if (only == "restart-same") {
+      test_restarts_ahead(log, 4);
+    } else if (!only.empty()) {
+      std::cout << "FAIL unknown case " << only << "\n";
+      return 1;
+    } else {
+      run_all(log);
+    }
   } catch (const std::exception& error) {
     std::cout << "FAIL exception: " << error.what() << "\n";
     return 1;
@@ -1171,6 +1281,7 @@ int main(int argc, char** argv) {
     std::cout << "FAIL " << failures << " checks failed, verdicts in " << log_name << "\n";
     return 1;
   }
-  std::cout << "PASS model self-test, verdicts in " << log_name << "\n";
+  std::cout << "PASS model self-test" << (only.empty() ? "" : " " + only) << ", verdicts in " << log_name << "\n";
   return 0;
 }
+
