@@ -1196,6 +1196,40 @@ void test_restart_delayed_announce(std::ofstream& log) {
               static_cast<unsigned long long>(held), static_cast<unsigned long long>(stale));
 }
 
+// Node 3 restarts, and every control cell toward it is lost for its first 3,000 cycles back, so it announces
+// on while its peers answer. The repeated announcing cells must not count as further restarts.
+void test_restart_lost_answers(std::ofstream& log) {
+  System s(4, 81, bcf::Settings());
+  for (auto& g : s.generators) {
+    g.active = true;
+    g.load = 0.5;
+  }
+  const uint64_t reset_at = 40000;
+  const uint64_t back = reset_at + 1000;
+  uint64_t lost = 0;
+  s.fabric.hook = [&](const bcf::Cell& cell, int node, int, uint64_t cycle) -> int64_t {
+    bcf::CellHeader h = bcf::read_header(cell);
+    if (node == 3 || h.dst != 3 || h.kind != bcf::CellKind::control || cycle < back || cycle >= back + 3000) return 0;
+    ++lost;
+    return -1;
+  };
+  s.run(reset_at);
+  std::vector<uint64_t> restarts_before;
+  for (int n = 0; n < 3; ++n) restarts_before.push_back(node_counter(s, n, "CTL:000D"));
+  s.reset(3);
+  s.run(40000);
+  expect_true(s.drain(200000), "lost answers: drained, no VOQ left holding data");
+  int mismatches = s.finish("answers to a restarted node lost", log);
+  expect_true(mismatches == 0, "lost answers: losses only where the restart and the lost cells explain them");
+  expect_true(lost > 0, "lost answers: control cells toward node 3 were lost");
+  for (int n = 0; n < 3; ++n) {
+    uint64_t taken = node_counter(s, n, "CTL:000D") - restarts_before[n];
+    expect_true(taken == 1, "lost answers: node " + std::to_string(n) + " took one restart, counted " +
+                                std::to_string(taken));
+  }
+  std::printf("  %llu control cells toward node 3 lost while it announced\n", static_cast<unsigned long long>(lost));
+}
+
 // A link cut at high load loses only the packets with a cell on that link
 void test_link_cut(std::ofstream& log) {
   System s(4, 51, bcf::Settings());
@@ -1254,6 +1288,7 @@ void run_all(std::ofstream& log) {
   test_restart(log);
   for (int restarts = 2; restarts <= 3; ++restarts) test_restarts_ahead(log, restarts);
   test_restart_delayed_announce(log);
+  test_restart_lost_answers(log);
   test_link_cut(log);
   test_uniform(log);
 }

@@ -118,7 +118,7 @@ its own testbench against a model written from the specification.
 | bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.991 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, the resynchronization, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
 | bcf_regs, bcf_top | `make test-top-map`, `test-top-reset`, `test-top-irq`, `test-top-mode-*` | four small SV tops over shared drivers and monitors: reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, each mode change in mid-traffic, credit for a VOQ flushed by a mode change or a restart, the reorder timeout under traffic, multicast groups |
 | wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
-| reference model | `make test-model` | per-packet verdicts through a 12-plane fabric stand-in, a peer restarting two and three times before any of its cells gets out, and a control cell of an incarnation in between delayed past the restart and dropped in the hold |
+| reference model | `make test-model` | per-packet verdicts through a 12-plane fabric stand-in, a peer restarting two and three times before any of its cells gets out, a control cell of an incarnation in between delayed past the restart and dropped in the hold, and a restarted peer announcing on while the answers to it are lost |
 | harness | `make tb-link-break` and the other directed cases | a link cut mid-cell, lost control cells, lost returns, all 8,192 VOQs at once, cell boundaries next to 39-cell packets, sequence wrap with a lost cell, a partial packet behind a strict class, mode changes in mid-traffic, each with every loss tied to a fault |
 | bcf_egr_window | `make formal` | in-order release, each cell released under its own sequence number and at most once, skips only for a cell beyond the window, proved bounded at depth 9 (26 s in the CI run); the same properties run as SVA in every simulation |
 
@@ -212,7 +212,7 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Messages of classes 4 to 7 after a change to 4 classes (`make tb-late-class-rtl`, a known-issue check) | The class 5 status and the class 6 grant are counted as malformed (CTL:000B 2), ING:0201 stays 0 and the status is not applied, so no grant follows it. bcf_ctl_rx sorts received messages with the ingress class count. |
 | Four restarts of a peer (`make test-model-restart-same`, a known-issue check) | The peers take the restart by its announce, but the restarted node still takes the messages and data cells that its peers sent to its earlier incarnation, because their dst_inc matches again. Its egress picks up their old received counts and its reorder windows their old sequence numbers, and in the model the VOQs toward it still hold data without credit 1,200,000 cycles after traffic stops. Dropping a peer's messages and data cells while we still announce to it mends the case in the model, but that rule is not in the specification. |
 | Flush of a queue that a pick holds open | Found by reading the RTL and the specification, not reproduced. bcf_voq_ctl clears the backlog of every flushed VOQ, while bcf_ing_buf keeps a queue whose pick stays open through all three passes. The packets kept beyond the pick then have no backlog and the newest of them are never asked for. The specification needs a rule for this case before either unit changes. |
-| Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The other three adapters keep 1.0018 of their offered load with no loss between them, the restart is seen by all three and no buffer is left after the drain, but 4 packets from node 2 to node 1, admitted just before the peers saw node 1's restart, are not tied to a counted fault. Their cells were probably sent to the old incarnation, since node 1 counted 146 cells with the wrong incarnation. |
+| Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
 | Fabric to mesh mode and back at the SV level (`make test-top-mode-mesh`, a known-issue check) | After the change to mesh mode 490 packets are missing at the egress while the ingress counters account for 489 dropped or flushed, and after the change back 20,285 are missing against 20,286 counted. The run passed before the control-path changes. The harness run of the same changes (`make tb-mode-mesh-rtl`) passes with every packet checked by the model. |
 | Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window. On the model (`make tb-isolation`) the worst window is 6.7% off. |
