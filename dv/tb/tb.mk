@@ -193,6 +193,22 @@ tb-ctl-age: $(TB_BIN)
 			--log=$(TB_BUILD)/$@-$(TB_DUT)-$${phase//[,=]/-}.log || status=1; \
 	done; exit $$status
 
+# Node 1 of a four-adapter system reset three times 300 cycles apart, so that it comes back three
+# incarnations on with no cell of the ones in between out. Every peer must take one restart and the pairs
+# resume. Four resets bring back the value the peers hold, which the restart rule does not yet cover on the
+# restarted node's side, so that run is a known-issue check.
+TB_RESTARTS_RUN := --system=4 --traffic=uniform,load=0.5 --reset-at=20000 --warmup=5000 --cycles=60000 --drain=100000 \
+	--seed=2
+.PHONY: tb-system-restarts tb-system-restart-same
+TESTS += tb-system-restarts
+KNOWN_ISSUE_TESTS += tb-system-restart-same
+
+tb-system-restarts: $(TB_BIN)
+	$(TB_RUN) $(TB_RESTARTS_RUN) --resets=3 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-system-restart-same: $(TB_BIN)
+	$(TB_RUN) $(TB_RESTARTS_RUN) --resets=4 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
 # Status incasts beside uniform 128-byte traffic: every remote adapter turns its 128 VOQs toward the DUT on
 # at once, or the DUT turns on all 8,192 of its VOQs at once. Messages may be dropped by age and throughput
 # may fall, but nothing accepted is lost and every VOQ empties after the drain. They take minutes on the
@@ -259,13 +275,14 @@ $(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 # messages of classes 5 and 6 after a change to 4 classes, which must not count as malformed. Once the change
 # is done, node 1 sends one control cell with a slow status of class 5 for port 3 (backlog 1, nothing
 # received) and a grant of class 6 for the DUT's disabled VOQ toward it. The DUT must then grant that flow
-# and count the grant in ING:0201 exactly once.
-TB_CONTROL_RTL_ISSUES := tb-ctl-age-rtl tb-late-class-rtl
+# and count the grant in ING:0201 exactly once. The repeated resets of node 1 need the announce and answer
+# rule of Incarnations and restart in the RTL.
+TB_CONTROL_RTL_ISSUES := tb-ctl-age-rtl tb-late-class-rtl tb-system-restarts-rtl
 KNOWN_ISSUE_TESTS += $(TB_CONTROL_RTL_ISSUES)
 .PHONY: $(TB_CONTROL_RTL_ISSUES)
 
-tb-ctl-age-rtl: obj/bcf_tb
-	$(MAKE) tb-ctl-age TB_DUT=rtl
+tb-ctl-age-rtl tb-system-restarts-rtl: tb-%-rtl: obj/bcf_tb
+	$(MAKE) tb-$* TB_DUT=rtl
 
 tb-late-class-rtl: obj/bcf_tb
 	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=2 --traffic=lateclass,port=3 \

@@ -29,6 +29,7 @@ constexpr int kExitMismatch = 1;
 constexpr int kExitTargetMissed = 3;
 constexpr uint64_t kShareWindow = 50000;
 constexpr uint64_t kRecoveryMargin = 1000;
+constexpr uint64_t kResetGap = 300;
 constexpr uint32_t kHotspotVoqCap = 512;
 
 // strictidle: one 1 KB grant per 491 cycles on the port, and an idle limit the starved packet would pass
@@ -126,7 +127,7 @@ class Run {
 
   // The node reset by --reset-at, and the packets among the other nodes
   int reset_node_ = -1;
-  uint64_t reset_cycle_ = 0;
+  int resets_done_ = 0;
   bcf::Stats stats_others_;
 
   // Directed cases: data cells seen leaving every node, parsed per VOQ stream
@@ -548,10 +549,12 @@ void Run::step() {
 
   for (auto& dut : duts_) dut->sample(cycle);
 
-  // The reset of one node, restarted by software with the next incarnation
-  if (reset_node_ >= 0 && reset_cycle_ == 0 && traffic_.running() && cycle == origin_ + options_.reset_at) {
-    reset_cycle_ = cycle;
-    int incarnation = (settings_for(reset_node_).incarnation + 1) & 3;
+  // The reset of one node, restarted by software with the next incarnation. Repeated resets come before
+  // the node's links are back, so no cell of the incarnations in between gets out.
+  if (reset_node_ >= 0 && resets_done_ < options_.resets && traffic_.running() &&
+      cycle == origin_ + options_.reset_at + kResetGap * static_cast<uint64_t>(resets_done_)) {
+    ++resets_done_;
+    int incarnation = (settings_for(reset_node_).incarnation + resets_done_) & 3;
     fabric_->node_reset(reset_node_, cycle);
     if (!duts_[static_cast<size_t>(dut_at_[reset_node_])]->reset(cycle, incarnation))
       scoreboard_.error("the DUT at node " + std::to_string(reset_node_) + " cannot be reset in the middle of a run");
@@ -762,6 +765,7 @@ std::string Run::describe() const {
     }
   }
   if (options_.reset_at) out << ", node " << reset_node_ << " reset at traffic cycle " << options_.reset_at;
+  if (options_.resets > 1) out << " and " << options_.resets - 1 << " more times " << kResetGap << " cycles apart";
   static const char* const kinds[] = {"links", "tcs", "credit", "reorder", "mode"};
   for (const ModeChange& change : options_.mode_changes) {
     out << (&change == &options_.mode_changes.front() ? ", mode changes " : " ")

@@ -353,6 +353,8 @@ struct Parser {
     } else if (name == "system") {
       if (value != "1" && value != "4") return fail("--system takes 1 or 4 adapters");
       out->system = value == "4" ? 4 : 1;
+    } else if (name == "resets") {
+      if (!to_int(value, 1, 4, &out->resets)) return fail("--resets takes 1 to 4 resets");
     } else if (name == "reset-at") {
       if (!to_unsigned(value, &out->reset_at) || out->reset_at == 0) return fail("--reset-at takes a cycle above 0");
     } else if (name == "cycles") {
@@ -429,6 +431,7 @@ const char* usage() {
          "  --log=FILE                 packet verdicts (build/tb/SEED.log)\n"
          "  --sync-refresh=0|1         remote adapters refresh in step (0: spread over the period by node)\n"
          "  --system=1|4 --reset-at=N  four adapters of the DUT kind, node 1 reset at traffic cycle N\n"
+         "  --resets=K                 node 1 reset K times 300 cycles apart, each time with the next incarnation (1)\n"
          "  --dut-links=MASK           the DUT's own link mask, when it differs from --links\n"
          "  --mode-change=KIND:VALUE@N,...\n"
          "      a mode change of the DUT through its registers at traffic cycle N (RTL top; the model DUT takes\n"
@@ -478,6 +481,7 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
     out.nodes = out.system;
     out.dut_node = 0;
   }
+  if (out.resets > 1 && !out.reset_at) return parser.fail("--resets needs --reset-at");
   if (out.reset_at && out.system == 1)
     return parser.fail("--reset-at needs --system=4, so that a node resets among adapters of the same kind");
   if (out.dut_node >= out.nodes) return parser.fail("--node must be below --nodes");

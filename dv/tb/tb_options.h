@@ -120,6 +120,7 @@ struct Options {
   int system = 1;
   bool sync_refresh = false;
   uint64_t reset_at = 0;
+  int resets = 1;
   std::string command;
 };
 

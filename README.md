@@ -57,7 +57,7 @@ protocol models are described in `doc/models.rst`.
 
 `obj/bcf_tb` takes the options of the requirements' command lines, including multicast traffic
 (`--traffic=mcast,...` and `mcast=` beside uniform traffic), mesh mode (`--mode=mesh --peers=1|2`, links wired
-end to end) and `--system=4 --reset-at=N`. `--mode-change=KIND:VALUE@CYCLE` (links, tcs, credit, reorder or
+end to end) and `--system=4 --reset-at=N`, with `--resets=K` for K resets of node 1 in a row. `--mode-change=KIND:VALUE@CYCLE` (links, tcs, credit, reorder or
 mode) makes a mode change through the shadow registers and MODE_CTRL in mid-traffic, on the RTL top, and ties
 every flushed packet to ING:0100. `--fault=retdrop:L@C` loses the next control cell carrying a return,
 `--fault=xoff:L@C` holds a link under XOFF, and `--dut-links` gives the DUT its own link mask. Every run
@@ -72,6 +72,7 @@ the fabric model by the C++ harness.
 | `make tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down` | multicast groups of one node, of all 64 nodes, of nodes including the DUT, and toward a node whose links go down, on the model (in `make test`); one and self also run on the RTL top in `make test`, and `make tb-mcast-all-rtl` (about 20 minutes, outside CI) passed on the RTL before the control-path changes and was not run again |
 | `make tb-mesh-short` | a short mesh run with two peers, on the model and on the RTL top (in `make test`) |
 | `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`); on the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
+| `make tb-system-restarts`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, on the model (in `make test`) and on the RTL top (a known-issue check) |
 | `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT and the DUT's traffic to itself, with no received message dropped, on the model (in `make test`) and on the RTL top; and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (both RTL runs are known-issue checks) |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
 | `make tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down tb-incast-remote tb-incast-dut` | 128-byte and 64-byte packets over every VOQ with 12 and 10 links, and status incasts beside 128-byte load, outside CI (`-rtl` for the RTL top where listed in `dv/tb/tb.mk`) |
@@ -210,7 +211,8 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Late control cells after a class-count flush (`make test-top-flushed-credit`, a known-issue check) | Control cells held in the link models across a flush of classes 4 to 7 are counted as malformed messages on release (CTL:000B rises by 419), and ING:0201 stays 0 where the specification counts a grant for a flushed VOQ. |
 | Received messages dropped by age (`make tb-ctl-age-rtl`, a known-issue check) | Node 1's ten vectors, 0.16 messages per cycle on average, lose no message alone. Beside its 300 packets into the DUT the DUT drops 10 received messages in its receive lanes (CTL:0012), beside 200 packets to itself 2, and beside both 12 (seed 3). bcf_egr_credit takes a message only while every bank event queue has room for a full slot margin, so a few queued events stall both lanes and the tail of a 60-message cell ages out. |
 | Messages of classes 4 to 7 after a change to 4 classes (`make tb-late-class-rtl`, a known-issue check) | The class 5 status and the class 6 grant are counted as malformed (CTL:000B 2), ING:0201 stays 0 and the status is not applied, so no grant follows it. bcf_ctl_rx sorts received messages with the ingress class count. |
-| Four restarts of a peer (`make test-model-restart-same`, a known-issue check) | The peers take the restart by its announce, but the restarted node still takes the messages and data cells that its peers sent to its earlier incarnation, because their dst_inc matches again. Its egress picks up their old received counts and its reorder windows their old sequence numbers, and in the model the VOQs toward it still hold data without credit 1,200,000 cycles after traffic stops. Dropping a peer's messages and data cells while we still announce to it mends the case in the model, but that rule is not in the specification. |
+| A peer three incarnations on, on the RTL (`make tb-system-restarts-rtl`, a known-issue check) | Node 1 of four RTL adapters is reset three times 300 cycles apart. None of its peers takes the restart (0 of 3), they drop its control cells as stale, and the run ends with 785 mismatches and the VOQs toward node 1 still holding data. The RTL follows the previous restart rule, which takes only the next incarnation as a restart. |
+| Four restarts of a peer (`make test-model-restart-same` and `make tb-system-restart-same`, known-issue checks) | The peers take the restart by its announce, but the restarted node still takes the messages and data cells that its peers sent to its earlier incarnation, because their dst_inc matches again. Its egress picks up their old received counts and its reorder windows their old sequence numbers. In the model self-test the VOQs toward it still hold data without credit 1,200,000 cycles after traffic stops, and the four-adapter run ends with 296 mismatches. Dropping a peer's messages and data cells while we still announce to it mends the case in the model, but that rule is not in the specification. |
 | Flush of a queue that a pick holds open | Found by reading the RTL and the specification, not reproduced. bcf_voq_ctl clears the backlog of every flushed VOQ, while bcf_ing_buf keeps a queue whose pick stays open through all three passes. The packets kept beyond the pick then have no backlog and the newest of them are never asked for. The specification needs a rule for this case before either unit changes. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
