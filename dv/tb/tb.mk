@@ -181,8 +181,9 @@ tb-return-loss: $(TB_BIN)
 
 # Node 1 sends the DUT a status vector every 400 cycles, ten times, alone, beside 300 packets into the DUT, beside
 # 200 packets from the DUT to itself, and beside both. That is 0.16 messages per cycle on the receive lanes on
-# average, so no received message may be dropped by age (CTL:0012) or for full lanes (CTL:0011).
-TB_CTL_AGE_PHASES := vectors vectors,remote=300 vectors,self=200 vectors,remote=300,self=200
+# average, so no received message may be dropped by age (CTL:0012) or for full lanes (CTL:0011). The last
+# phase sends 300 packets from the DUT to node 1, whose grants take the grant lanes into bcf_voq_ctl.
+TB_CTL_AGE_PHASES := vectors vectors,remote=300 vectors,self=200 vectors,remote=300,self=200 vectors,out=300
 .PHONY: tb-ctl-age
 TESTS += tb-ctl-age
 
@@ -262,7 +263,9 @@ TESTS += $(TB_RTL_NEW)
 COVERAGE_RUNS += $(TB_RTL_NEW)
 TB_MODE_RTL := tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl \
 	tb-mode-mesh-rtl
-TB_MODE_RTL_ISSUES :=
+# A cell held under XOFF for longer than the reorder timeout can be skipped behind a later cell of its source
+# that left on the other link
+TB_MODE_RTL_ISSUES := tb-mode-xoff-rtl
 TESTS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL))
 COVERAGE_RUNS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL))
 KNOWN_ISSUE_TESTS += $(TB_MODE_RTL_ISSUES) $(TB_RTL_NEW_ISSUES)

@@ -204,6 +204,8 @@ struct Parser {
         if (!to_int(text, 0, 100000, &t.remote_packets)) return fail("remote= takes 0 to 100000 packets");
       } else if (key == "self" && t.kind == TrafficKind::vectors) {
         if (!to_int(text, 0, 100000, &t.self_packets)) return fail("self= takes 0 to 100000 packets");
+      } else if (key == "out" && t.kind == TrafficKind::vectors) {
+        if (!to_int(text, 0, 100000, &t.out_packets)) return fail("out= takes 0 to 100000 packets");
       } else if (key == "group" && t.kind == TrafficKind::mcast) {
         if (text == "one") {
           t.groups = GroupKind::one;
@@ -418,8 +420,8 @@ const char* usage() {
          "      mcast=F fanout=K mtc=C mrate=R mlen=MIN-MAX (uniform: multicast beside it, groups from the seed)\n"
          "      group=one|all|self load=F mtc=C mrate=R mlen=MIN-MAX (mcast: the DUT sends multicast only)\n"
          "      port=P srcs=N over=F tc=C (hotspot), node=N port=P tc=C into=0|1 (single), repeats=N (boundary, strictidle)\n"
-         "      count=N period=CYCLES remote=N self=N (vectors: a remote adapter's status vectors, 10 every 400\n"
-         "      cycles unless given, beside N packets into the DUT and N from the DUT to itself)\n"
+         "      count=N period=CYCLES remote=N self=N out=N (vectors: a remote adapter's status vectors, 10 every\n"
+         "      400 cycles unless given, beside N packets into the DUT, from the DUT to itself and to that adapter)\n"
          "      port=P (lateclass: after a change to 4 classes, a peer sends a class 5 status for port P and a\n"
          "      class 6 grant for a disabled VOQ)\n"
          "  --fault=KIND:L@X,...       faults on the links of the DUT: linkdown:L@CYCLE, crc:L@RATE, drop:L@RATE,\n"

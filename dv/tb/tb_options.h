@@ -87,12 +87,14 @@ struct TrafficSpec {
   uint64_t incast_at = 5000;
 
   // Vectors: one remote adapter sends a status vector to the DUT every vector_period cycles, vector_count
-  // times, beside remote_packets packets of 200 to 1,500 bytes into the DUT and self_packets packets of 64 to
-  // 600 bytes from the DUT to itself, spread over the same time
+  // times, beside remote_packets packets of 200 to 1,500 bytes into the DUT, self_packets packets of 64 to
+  // 600 bytes from the DUT to itself and out_packets packets of 200 to 1,500 bytes from the DUT to the remote
+  // adapter, spread over the same time
   int vector_count = 10;
   uint64_t vector_period = 400;
   int remote_packets = 0;
   int self_packets = 0;
+  int out_packets = 0;
 };
 
 struct Options {

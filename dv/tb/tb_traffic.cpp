@@ -191,25 +191,26 @@ Traffic::Traffic(const Options& options, uint64_t seed)
       break;
     }
 
-    // Packets into the DUT from its first peer and from the DUT to itself, each source's packets spread
-    // evenly over the vectors' span
+    // Packets into the DUT from its first peer, and from the DUT to itself and to that peer, each source's
+    // packets spread evenly over the vectors' span
     case TrafficKind::vectors: {
       planned_ = true;
       int peer = dut == 0 ? 1 : 0;
       double span = static_cast<double>(spec.vector_period) * spec.vector_count;
+      std::vector<uint64_t> beats(static_cast<size_t>(nodes), 0);
       auto spread = [&](int from, int to, int count, int min_len, int max_len) {
-        uint64_t beats = 0;
         for (int k = 0; k < count; ++k) {
           int len = static_cast<int>(rng_.range(static_cast<uint64_t>(min_len), static_cast<uint64_t>(max_len)));
           int port = static_cast<int>(rng_.next() % bcf::kPorts);
           int tc = static_cast<int>(rng_.next() % static_cast<uint64_t>(options.classes));
           plan(from, to, port, tc, len);
-          beats += static_cast<uint64_t>((len + bcf::kBeatBytes - 1) / bcf::kBeatBytes);
+          beats[from] += static_cast<uint64_t>((len + bcf::kBeatBytes - 1) / bcf::kBeatBytes);
         }
-        if (count) plan_load_[from] = std::min(1.0, static_cast<double>(beats) / span);
+        if (beats[from]) plan_load_[from] = std::min(1.0, static_cast<double>(beats[from]) / span);
       };
       spread(peer, dut, spec.remote_packets, 200, 1500);
       spread(dut, dut, spec.self_packets, 64, 600);
+      spread(dut, peer, spec.out_packets, 200, 1500);
       break;
     }
 
