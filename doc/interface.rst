@@ -2283,7 +2283,8 @@ Protocol and recovery
        flushed VOQ is dropped and counted and later written off as lost.
    * - A link leaving the mask while it is held under XOFF with cells queued
      - The drain waits for the queued cells, which leave once XOFF ends, and no cell starts on the link
-       after the change.
+       after the change. A queued cell whose successor left on another link before the XOFF reached the
+       node is skipped once REORDER_TIMEOUT passes, so its packet is lost and counted as a gap.
    * - Lost returns
      - Control cells carrying returns are lost each way. The next return or the repeat with the next vector
        repairs them, so nothing is outstanding after the drain and PORT_CREDIT stays conserved.

@@ -290,12 +290,14 @@ class Adapter {
   std::unique_ptr<Impl> impl_;
 };
 
-enum class FaultKind { link_cut, cell_dropped, cell_corrupted, reset, flush };
+enum class FaultKind { link_cut, cell_dropped, cell_corrupted, reset, flush, cell_held };
 
 // A fault the testbench injected. For a link cut, node and link name the adapter end of the link. For a
 // cell fault, cell is the cell as it was sent. For a reset, node restarts with incarnation. For the flush of a
 // mode change, requested at cycle and done at until, node flushed its queues of the classes in the mask, and
-// the packets it counted in ING:0100 (given by node_count) are tied to it.
+// the packets it counted in ING:0100 (given by node_count) are tied to it. A held cell left after a later
+// cell of its stream, because it waited under a fabric XOFF longer than the reorder timeout; only its
+// header word is needed.
 struct Fault {
   FaultKind kind = FaultKind::cell_dropped;
   uint64_t cycle = 0;

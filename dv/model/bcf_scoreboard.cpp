@@ -472,10 +472,13 @@ void Scoreboard::sent(const Cell& cell, int link, uint64_t cycle) { impl_->sent(
 void Scoreboard::fault(const Fault& fault) {
   Impl& m = *impl_;
   m.faults.push_back(fault);
-  if (fault.kind == FaultKind::cell_dropped || fault.kind == FaultKind::cell_corrupted) {
+  if (fault.kind == FaultKind::cell_dropped || fault.kind == FaultKind::cell_corrupted ||
+      fault.kind == FaultKind::cell_held) {
     CellHeader h = read_header(fault.cell);
     if (h.kind == CellKind::data) {
-      std::string what = fault.kind == FaultKind::cell_dropped ? "cell dropped" : "cell corrupted";
+      std::string what = fault.kind == FaultKind::cell_dropped     ? "cell dropped"
+                         : fault.kind == FaultKind::cell_corrupted ? "cell corrupted"
+                                                                   : "cell held under XOFF past the reorder timeout, released";
       m.faulted_cells.insert({cell_key(h), what + " at cycle " + std::to_string(fault.cycle)});
     }
   }

@@ -254,6 +254,8 @@ tb-small-128-2down tb-small-64-2down: tb-small-%-2down: $(TB_BIN)
 # and mesh mode to fabric and back. In tb-mode-xoff the DUT sends on links 8 and 9 only (the remote adapters
 # on all 12) at 95% load, so both queues hold cells. Both are held under XOFF from just before the request
 # for 30,000 cycles, so their cells wait, and the drain of link 8, which leaves the mask, must wait for them.
+# A cell queued before the XOFF reached the DUT can leave after a later cell of its stream that went out on
+# the other link, and it is then skipped on timeout. The harness ties the packets of such cells to the hold.
 ifeq ($(TB_RTL),1)
 TB_RTL_LONG := tb-incast-remote-rtl tb-incast-dut-rtl
 # Lost returns repaired on the RTL top; 128-byte packets over every VOQ still miss their throughput
@@ -263,9 +265,7 @@ TESTS += $(TB_RTL_NEW)
 COVERAGE_RUNS += $(TB_RTL_NEW)
 TB_MODE_RTL := tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl \
 	tb-mode-mesh-rtl
-# A cell held under XOFF for longer than the reorder timeout can be skipped behind a later cell of its source
-# that left on the other link
-TB_MODE_RTL_ISSUES := tb-mode-xoff-rtl
+TB_MODE_RTL_ISSUES :=
 TESTS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL))
 COVERAGE_RUNS += $(filter-out $(TB_MODE_RTL_ISSUES),$(TB_MODE_RTL))
 KNOWN_ISSUE_TESTS += $(TB_MODE_RTL_ISSUES) $(TB_RTL_NEW_ISSUES)

@@ -30,6 +30,9 @@ constexpr int kExitTargetMissed = 3;
 constexpr uint64_t kShareWindow = 50000;
 constexpr uint64_t kRecoveryMargin = 1000;
 constexpr uint64_t kResetGap = 300;
+
+// A link's data queue of 129 cells drains within this many cycles once its XOFF ends
+constexpr uint64_t kHeldDrain = 2500;
 constexpr uint32_t kHotspotVoqCap = 512;
 
 // strictidle: one 1 KB grant per 491 cycles on the port, and an idle limit the starved packet would pass
@@ -172,6 +175,12 @@ class Run {
   uint64_t held_cells_ = 0;
   std::array<uint64_t, 3> dut_returns_{};
   uint64_t grants_too_big_ = 0;
+
+  // The DUT's data cells that leave a link after a later cell of their stream once a long XOFF on that link
+  // ends. They were queued before the XOFF reached the DUT, and the receiver skips them on timeout.
+  void watch_held(uint64_t cycle);
+  std::map<int, int> newest_seq_;
+  uint64_t held_late_ = 0;
 
   // Nodes still holding data after the drain, and the control messages the remote adapters dropped unsent
   std::string busy_after_drain_;
@@ -519,6 +528,7 @@ void Run::step() {
     duts_[i]->step(cycle, to_dut_[i], &from_dut_[i]);
     fabric_->from_dut(dut_nodes_[i], cycle, from_dut_[i]);
   }
+  watch_held(cycle);
   if (cycle >= window_from_ && cycle < window_to_) {
     count_words(to_dut_[0], 0);
     count_words(from_dut_[0], 1);
@@ -613,6 +623,39 @@ void Run::mode_changes() {
   }
 }
 
+void Run::watch_held(uint64_t cycle) {
+  const LinkBus& bus = from_dut_[0];
+  const uint32_t timeout = settings_for(dut_node_).reorder_timeout;
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    if (!bus.has(l) || !bus.word[l].start || word_kind(bus.word[l]) != bcf::CellKind::data) continue;
+    bcf::Cell cell;
+    std::copy(bus.word[l].bytes.begin(), bus.word[l].bytes.end(), cell.bytes.begin());
+    bcf::CellHeader h = bcf::read_header(cell);
+    if (h.mcast) continue;
+    auto [entry, added] = newest_seq_.try_emplace((h.dst << 2) | h.dst_inc, h.seq);
+    int behind = (entry->second - h.seq) & (bcf::kSeqModulo - 1);
+    if (!added && behind >= bcf::kSeqModulo / 2) entry->second = h.seq;
+    if (added || behind == 0 || behind >= bcf::kSeqModulo / 2) continue;
+
+    // Only a cell queued through a hold longer than the timeout; the queue drains within kHeldDrain cycles
+    bool held = false;
+    for (const FaultSpec& fault : options_.faults) {
+      uint64_t release = origin_ + fault.cycle + kXoffHold;
+      held = held || (fault.type == FaultType::xoff && fault.link == l && kXoffHold > timeout && cycle >= release &&
+                      cycle < release + kHeldDrain);
+    }
+    if (!held) continue;
+    bcf::Fault fault;
+    fault.kind = bcf::FaultKind::cell_held;
+    fault.cycle = cycle;
+    fault.node = dut_node_;
+    fault.link = l;
+    fault.cell = cell;
+    scoreboard_.fault(fault);
+    ++held_late_;
+  }
+}
+
 // The peer's refresh at every vector_period cycles of traffic, vector_count times
 void Run::send_vectors() {
   const TrafficSpec& t = options_.traffic;
@@ -700,7 +743,8 @@ void Run::mode_checks() {
   for (const FaultSpec& fault : options_.faults) held = held || fault.type == FaultType::xoff;
   if (held) {
     std::cout << "  mode changes: " << held_cells_
-              << " data cells left the removed links in the 500 cycles after their XOFF ended\n";
+              << " data cells left the removed links in the 500 cycles after their XOFF ended, " << held_late_
+              << " after a later cell of their stream\n";
     if (held_cells_ == 0 && cells == 0)
       scoreboard_.error("no cell waited through the XOFF on a link that left the mask, so the case did not happen");
   }

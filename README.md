@@ -74,7 +74,7 @@ the fabric model by the C++ harness.
 | `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`); on the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
 | `make tb-system-restarts`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, on the model (in `make test`) and on the RTL top (a known-issue check) |
 | `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model (in `make test`) and on the RTL top; and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (both RTL runs are known-issue checks) |
-| `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`, the last as a known-issue check) |
+| `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
 | `make tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down tb-incast-remote tb-incast-dut` | 128-byte and 64-byte packets over every VOQ with 12 and 10 links, and status incasts beside 128-byte load, outside CI (`-rtl` for the RTL top where listed in `dv/tb/tb.mk`) |
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
 | `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, multicast groups (in `make test`, two as known issues) |
@@ -212,7 +212,6 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Received messages dropped by age (`make tb-ctl-age-rtl`, a known-issue check) | Node 1's ten vectors, 0.16 messages per cycle on average, lose no message alone. Beside its 300 packets into the DUT the DUT drops 10 received messages in its receive lanes (CTL:0012), beside 200 packets to itself 2, and beside both 12 (seed 3). Beside 300 packets from the DUT to node 1, whose grants take the grant lanes, it drops none. bcf_egr_credit takes a message only while every bank event queue has room for a full slot margin, so a few queued events stall both lanes and the tail of a 60-message cell ages out. |
 | Messages of classes 4 to 7 after a change to 4 classes (`make tb-late-class-rtl`, a known-issue check) | The class 5 status and the class 6 grant are counted as malformed (CTL:000B 2), ING:0201 stays 0 and the status is not applied, so no grant follows it. bcf_ctl_rx sorts received messages with the ingress class count. |
 | A peer three incarnations on, on the RTL (`make tb-system-restarts-rtl`, a known-issue check) | Node 1 of four RTL adapters is reset three times 300 cycles apart. None of its peers takes the restart (0 of 3), they drop its control cells as stale, and the run ends with 785 mismatches and the VOQs toward node 1 still holding data. The RTL follows the previous restart rule, which takes only the next incarnation as a restart. |
-| A cell held under XOFF past the reorder timeout (`make tb-mode-xoff-rtl`, a known-issue check) | One packet of the DUT is never delivered and is tied to no fault (seed 3, packet 672 to node 7). Node 7 counts one skip on timeout, one stale cell and one gap discard. The cells of the packet started on links 8 and 9 within about 100 cycles after the fabric raised XOFF on both for 30,000 cycles, so a later cell probably left on the link whose XOFF had not yet arrived while an earlier one waited on the other, and the window skipped the earlier one. The previous harness passes seed 3 but fails seed 5 the same way (packet 586 to node 10), so the case is older than the restart rule, which only changed the timing of the run. The harness does not yet take such a hold as a fault. |
 | Four restarts of a peer (`make test-model-restart-same` and `make tb-system-restart-same`, known-issue checks) | The peers take the restart by its announce, but the restarted node still takes the messages and data cells that its peers sent to its earlier incarnation, because their dst_inc matches again. Its egress picks up their old received counts and its reorder windows their old sequence numbers. In the model self-test the VOQs toward it still hold data without credit 1,200,000 cycles after traffic stops, and the four-adapter run ends with 296 mismatches. Dropping a peer's messages and data cells while we still announce to it mends the case in the model, but that rule is not in the specification. |
 | Flush of a queue that a pick holds open | Found by reading the RTL and the specification, not reproduced. bcf_voq_ctl clears the backlog of every flushed VOQ, while bcf_ing_buf keeps a queue whose pick stays open through all three passes. The packets kept beyond the pick then have no backlog and the newest of them are never asked for. The specification needs a rule for this case before either unit changes. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. |
