@@ -179,6 +179,37 @@ TESTS += tb-return-loss
 tb-return-loss: $(TB_BIN)
 	$(TB_RUN) $(TB_SHORT) --fault=retdrop:2@10000,retdrop:8@20000 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
+# Node 1 sends the DUT a status vector every 400 cycles, ten times, alone, beside 300 packets into the DUT, beside
+# 200 packets from the DUT to itself, and beside both. That is 0.16 messages per cycle on the receive lanes on
+# average, so no received message may be dropped by age (CTL:0012) or for full lanes (CTL:0011). The last
+# phase sends 300 packets from the DUT to node 1, whose grants take the grant lanes into bcf_voq_ctl.
+TB_CTL_AGE_PHASES := vectors vectors,remote=300 vectors,self=200 vectors,remote=300,self=200 vectors,out=300
+.PHONY: tb-ctl-age
+TESTS += tb-ctl-age
+
+tb-ctl-age: $(TB_BIN)
+	@status=0; for phase in $(TB_CTL_AGE_PHASES); do \
+		echo "tb-ctl-age: --traffic=$$phase"; \
+		$(TB_RUN) --nodes=2 --traffic=$$phase --warmup=0 --cycles=6000 --seed=3 \
+			--log=$(TB_BUILD)/$@-$(TB_DUT)-$${phase//[,=]/-}.log || status=1; \
+	done; exit $$status
+
+# Node 1 of a four-adapter system reset three times 300 cycles apart, so that it comes back three
+# incarnations on with no cell of the ones in between out. Every peer must take one restart and the pairs
+# resume. Four resets bring back the value the peers hold, which the restart rule does not yet cover on the
+# restarted node's side, so that run is a known-issue check.
+TB_RESTARTS_RUN := --system=4 --traffic=uniform,load=0.5 --reset-at=20000 --warmup=5000 --cycles=60000 --drain=100000 \
+	--seed=2
+.PHONY: tb-system-restarts tb-system-restart-same
+TESTS += tb-system-restarts
+KNOWN_ISSUE_TESTS += tb-system-restart-same
+
+tb-system-restarts: $(TB_BIN)
+	$(TB_RUN) $(TB_RESTARTS_RUN) --resets=3 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-system-restart-same: $(TB_BIN)
+	$(TB_RUN) $(TB_RESTARTS_RUN) --resets=4 --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
 # Status incasts beside uniform 128-byte traffic: every remote adapter turns its 128 VOQs toward the DUT on
 # at once, or the DUT turns on all 8,192 of its VOQs at once. Messages may be dropped by age and throughput
 # may fall, but nothing accepted is lost and every VOQ empties after the drain. They take minutes on the
@@ -223,6 +254,8 @@ tb-small-128-2down tb-small-64-2down: tb-small-%-2down: $(TB_BIN)
 # and mesh mode to fabric and back. In tb-mode-xoff the DUT sends on links 8 and 9 only (the remote adapters
 # on all 12) at 95% load, so both queues hold cells. Both are held under XOFF from just before the request
 # for 30,000 cycles, so their cells wait, and the drain of link 8, which leaves the mask, must wait for them.
+# A cell queued before the XOFF reached the DUT can leave after a later cell of its stream that went out on
+# the other link, and it is then skipped on timeout. The harness ties the packets of such cells to the hold.
 ifeq ($(TB_RTL),1)
 TB_RTL_LONG := tb-incast-remote-rtl tb-incast-dut-rtl
 # Lost returns repaired on the RTL top; 128-byte packets over every VOQ still miss their throughput
@@ -240,6 +273,23 @@ KNOWN_ISSUE_TESTS += $(TB_MODE_RTL_ISSUES) $(TB_RTL_NEW_ISSUES)
 
 $(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 	$(MAKE) tb-$* TB_DUT=rtl
+
+# Received control messages dropped by age in the receive lanes while data cells reach the egress, and
+# messages of classes 5 and 6 after a change to 4 classes, which must not count as malformed. Once the change
+# is done, node 1 sends one control cell with a slow status of class 5 for port 3 (backlog 1, nothing
+# received) and a grant of class 6 for the DUT's disabled VOQ toward it. The DUT must then grant that flow
+# and count the grant in ING:0201 exactly once. The repeated resets of node 1 need the announce and answer
+# rule of Incarnations and restart in the RTL.
+TB_CONTROL_RTL_ISSUES := tb-ctl-age-rtl tb-late-class-rtl tb-system-restarts-rtl
+KNOWN_ISSUE_TESTS += $(TB_CONTROL_RTL_ISSUES)
+.PHONY: $(TB_CONTROL_RTL_ISSUES)
+
+tb-ctl-age-rtl tb-system-restarts-rtl: tb-%-rtl: obj/bcf_tb
+	$(MAKE) tb-$* TB_DUT=rtl
+
+tb-late-class-rtl: obj/bcf_tb
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=2 --traffic=lateclass,port=3 \
+		--mode-change=tcs:4@1000 --warmup=0 --cycles=10000 --seed=3 --log=$(TB_BUILD)/$@.log
 
 TB_MODE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3
 

@@ -29,6 +29,10 @@ constexpr int kExitMismatch = 1;
 constexpr int kExitTargetMissed = 3;
 constexpr uint64_t kShareWindow = 50000;
 constexpr uint64_t kRecoveryMargin = 1000;
+constexpr uint64_t kResetGap = 300;
+
+// A link's data queue of 129 cells drains within this many cycles once its XOFF ends
+constexpr uint64_t kHeldDrain = 2500;
 constexpr uint32_t kHotspotVoqCap = 512;
 
 // strictidle: one 1 KB grant per 491 cycles on the port, and an idle limit the starved packet would pass
@@ -126,7 +130,7 @@ class Run {
 
   // The node reset by --reset-at, and the packets among the other nodes
   int reset_node_ = -1;
-  uint64_t reset_cycle_ = 0;
+  int resets_done_ = 0;
   bcf::Stats stats_others_;
 
   // Directed cases: data cells seen leaving every node, parsed per VOQ stream
@@ -172,6 +176,12 @@ class Run {
   std::array<uint64_t, 3> dut_returns_{};
   uint64_t grants_too_big_ = 0;
 
+  // The DUT's data cells that leave a link after a later cell of their stream once a long XOFF on that link
+  // ends. They were queued before the XOFF reached the DUT, and the receiver skips them on timeout.
+  void watch_held(uint64_t cycle);
+  std::map<int, int> newest_seq_;
+  uint64_t held_late_ = 0;
+
   // Nodes still holding data after the drain, and the control messages the remote adapters dropped unsent
   std::string busy_after_drain_;
   uint64_t remote_aged_ = 0;
@@ -209,7 +219,23 @@ class Run {
   uint64_t mcast_own_delivered_ = 0;
   uint64_t mcast_nodes_reached_ = 0;
   std::map<int, uint64_t> group_masks_;
+
+  // Directed control cases with the DUT's first peer: its vectors at fixed times, and its control cell with
+  // messages of classes 5 and 6 after a change to 4 classes
+  int peer_ = 0;
+  void send_vectors();
+  void inject_late_class();
+  void control_checks();
+  int vectors_sent_ = 0;
+  uint64_t vector_messages_before_ = 0;
+  uint64_t late_injected_at_ = 0;
+  uint64_t late_grants_ = 0;
 };
+
+// Cycles from the end of the class change to the peer's control cell, and the classes of its messages
+constexpr uint64_t kLateClassDelay = 100;
+constexpr int kLateStatusClass = 5;
+constexpr int kLateGrantClass = 6;
 
 Run::Run(const Options& options, int argc, char** argv)
     : options_(options),
@@ -274,6 +300,7 @@ Run::Run(const Options& options, int argc, char** argv)
   to_dut_.resize(duts_.size());
   from_dut_.resize(duts_.size());
   if (options_.reset_at) reset_node_ = 1;
+  peer_ = dut_node_ == 0 ? 1 : 0;
 
   FabricConfig fabric;
   fabric.nodes = options_.nodes;
@@ -501,6 +528,7 @@ void Run::step() {
     duts_[i]->step(cycle, to_dut_[i], &from_dut_[i]);
     fabric_->from_dut(dut_nodes_[i], cycle, from_dut_[i]);
   }
+  watch_held(cycle);
   if (cycle >= window_from_ && cycle < window_to_) {
     count_words(to_dut_[0], 0);
     count_words(from_dut_[0], 1);
@@ -511,6 +539,7 @@ void Run::step() {
   fabric_->end_cycle(cycle);
   meter_.tick(cycle);
 
+  if (options_.traffic.kind == TrafficKind::vectors && traffic_.running()) send_vectors();
   if (traffic_.running()) {
     for (int n = 0; n < options_.nodes; ++n) {
       if (!traffic_.due(n, cycle)) continue;
@@ -530,10 +559,12 @@ void Run::step() {
 
   for (auto& dut : duts_) dut->sample(cycle);
 
-  // The reset of one node, restarted by software with the next incarnation
-  if (reset_node_ >= 0 && reset_cycle_ == 0 && traffic_.running() && cycle == origin_ + options_.reset_at) {
-    reset_cycle_ = cycle;
-    int incarnation = (settings_for(reset_node_).incarnation + 1) & 3;
+  // The reset of one node, restarted by software with the next incarnation. Repeated resets come before
+  // the node's links are back, so no cell of the incarnations in between gets out.
+  if (reset_node_ >= 0 && resets_done_ < options_.resets && traffic_.running() &&
+      cycle == origin_ + options_.reset_at + kResetGap * static_cast<uint64_t>(resets_done_)) {
+    ++resets_done_;
+    int incarnation = (settings_for(reset_node_).incarnation + resets_done_) & 3;
     fabric_->node_reset(reset_node_, cycle);
     if (!duts_[static_cast<size_t>(dut_at_[reset_node_])]->reset(cycle, incarnation))
       scoreboard_.error("the DUT at node " + std::to_string(reset_node_) + " cannot be reset in the middle of a run");
@@ -584,11 +615,88 @@ void Run::mode_changes() {
     if (bus.has(fault.link) && bus.word[fault.link].start && word_kind(bus.word[fault.link]) == bcf::CellKind::data)
       ++held_cells_;
   }
+  if (options_.traffic.kind == TrafficKind::late_class && !late_injected_at_) inject_late_class();
   for (int l = 0; l < bcf::kLinks; ++l) {
     if (!bus.has(l) || !bus.word[l].start || ((sending_mask_ >> l) & 1)) continue;
     bcf::CellKind kind = word_kind(bus.word[l]);
     if (kind == bcf::CellKind::data || kind == bcf::CellKind::control) ++mask_violations_;
   }
+}
+
+void Run::watch_held(uint64_t cycle) {
+  const LinkBus& bus = from_dut_[0];
+  const uint32_t timeout = settings_for(dut_node_).reorder_timeout;
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    if (!bus.has(l) || !bus.word[l].start || word_kind(bus.word[l]) != bcf::CellKind::data) continue;
+    bcf::Cell cell;
+    std::copy(bus.word[l].bytes.begin(), bus.word[l].bytes.end(), cell.bytes.begin());
+    bcf::CellHeader h = bcf::read_header(cell);
+    if (h.mcast) continue;
+    auto [entry, added] = newest_seq_.try_emplace((h.dst << 2) | h.dst_inc, h.seq);
+    int behind = (entry->second - h.seq) & (bcf::kSeqModulo - 1);
+    if (!added && behind >= bcf::kSeqModulo / 2) entry->second = h.seq;
+    if (added || behind == 0 || behind >= bcf::kSeqModulo / 2) continue;
+
+    // Only a cell queued through a hold longer than the timeout; the queue drains within kHeldDrain cycles
+    bool held = false;
+    for (const FaultSpec& fault : options_.faults) {
+      uint64_t release = origin_ + fault.cycle + kXoffHold;
+      held = held || (fault.type == FaultType::xoff && fault.link == l && kXoffHold > timeout && cycle >= release &&
+                      cycle < release + kHeldDrain);
+    }
+    if (!held) continue;
+    bcf::Fault fault;
+    fault.kind = bcf::FaultKind::cell_held;
+    fault.cycle = cycle;
+    fault.node = dut_node_;
+    fault.link = l;
+    fault.cell = cell;
+    scoreboard_.fault(fault);
+    ++held_late_;
+  }
+}
+
+// The peer's refresh at every vector_period cycles of traffic, vector_count times
+void Run::send_vectors() {
+  const TrafficSpec& t = options_.traffic;
+  uint64_t since = cycle_ - origin_;
+  if (since == 0 || since % t.vector_period != 0 || vectors_sent_ >= t.vector_count) return;
+  bcf::Adapter& peer = remotes_[static_cast<size_t>(remote_index_[peer_])];
+  if (vectors_sent_ == 0) vector_messages_before_ = peer.counters().get("ING:0205");
+  peer.refresh();
+  ++vectors_sent_;
+}
+
+// Once the change to 4 classes is done, the peer sends a status of class 5 for one of our ports (slow, one
+// cell, nothing received) and a grant of class 6 for our VOQ toward it, in one control cell
+void Run::inject_late_class() {
+  bool done = false;
+  for (const ModeResult& result : dut_->mode_results()) {
+    if (result.change.kind == ModeChange::Kind::classes && result.change.value == 4 && result.finished &&
+        cycle_ >= result.done + kLateClassDelay)
+      done = true;
+  }
+  if (!done) return;
+  const int port = options_.traffic.port;
+  const bcf::Adapter& peer = remotes_[static_cast<size_t>(remote_index_[peer_])];
+  uint32_t words[2] = {bcf::make_status(port, kLateStatusClass, bcf::Status::slow, 0, 1),
+                       bcf::make_grant(port, kLateGrantClass, peer.settings().credit_cells())};
+  bcf::Cell cell;
+  for (int m = 0; m < 2; ++m) {
+    for (int k = 0; k < 4; ++k) cell.bytes[bcf::kWordBytes + 4 * m + k] = static_cast<uint8_t>(words[m] >> (8 * k));
+  }
+  bcf::CellHeader header;
+  header.kind = bcf::CellKind::control;
+  header.src = peer_;
+  header.dst = dut_node_;
+  header.src_inc = peer.settings().incarnation;
+  header.dst_inc = settings_for(dut_node_).incarnation;
+  header.first_seg = 0;
+  header.len = 8;
+  bcf::write_header(cell, header);
+  bcf::seal(cell);
+  fabric_->inject(0, peer_, cell, cycle_);
+  late_injected_at_ = cycle_;
 }
 
 // The flush of each finished change is a fault that its counted packets are tied to
@@ -635,7 +743,8 @@ void Run::mode_checks() {
   for (const FaultSpec& fault : options_.faults) held = held || fault.type == FaultType::xoff;
   if (held) {
     std::cout << "  mode changes: " << held_cells_
-              << " data cells left the removed links in the 500 cycles after their XOFF ended\n";
+              << " data cells left the removed links in the 500 cycles after their XOFF ended, " << held_late_
+              << " after a later cell of their stream\n";
     if (held_cells_ == 0 && cells == 0)
       scoreboard_.error("no cell waited through the XOFF on a link that left the mask, so the case did not happen");
   }
@@ -700,6 +809,7 @@ std::string Run::describe() const {
     }
   }
   if (options_.reset_at) out << ", node " << reset_node_ << " reset at traffic cycle " << options_.reset_at;
+  if (options_.resets > 1) out << " and " << options_.resets - 1 << " more times " << kResetGap << " cycles apart";
   static const char* const kinds[] = {"links", "tcs", "credit", "reorder", "mode"};
   for (const ModeChange& change : options_.mode_changes) {
     out << (&change == &options_.mode_changes.front() ? ", mode changes " : " ")
@@ -769,6 +879,15 @@ void Run::watch_sent(const bcf::Cell& cell) {
       if (message.kind != bcf::MsgKind::ret) continue;
       ++dut_returns_[message.cells == 0 ? 1 : 0];
       if (message.total == 0) ++dut_returns_[2];
+    }
+  }
+  if (h.kind == bcf::CellKind::control && h.src == dut_node_ && h.dst == peer_ && late_injected_at_) {
+    for (int m = 0; m < h.len / 4; ++m) {
+      uint32_t word = 0;
+      for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
+      bcf::Message message = bcf::parse_message(word);
+      if (message.kind == bcf::MsgKind::grant && message.port == options_.traffic.port && message.tc == kLateStatusClass)
+        ++late_grants_;
     }
   }
   if (h.kind == bcf::CellKind::control && h.src == dut_node_ && !options_.mode_changes.empty()) {
@@ -897,6 +1016,54 @@ void Run::directed_checks() {
       scoreboard_.error("one lost cell should cost exactly one skipped window entry, the DUT counted " +
                         std::to_string(timeout + beyond));
     break;
+  }
+}
+
+// The DUT's drops in its receive lanes under the peer's vectors, and its handling of the late classes
+void Run::control_checks() {
+  const TrafficSpec& t = options_.traffic;
+  if (t.kind == TrafficKind::vectors) {
+    const bcf::Adapter& peer = remotes_[static_cast<size_t>(remote_index_[peer_])];
+    uint64_t messages = peer.counters().get("ING:0205") - vector_messages_before_;
+    uint64_t aged = 0;
+    uint64_t full = 0;
+    bool read = dut_->counter("CTL:0012", &aged) && dut_->counter("CTL:0011", &full);
+    std::cout << "  vectors: node " << peer_ << " sent " << vectors_sent_ << " refreshes, " << grouped(messages)
+              << " vector messages; received messages dropped, CTL:0012 "
+              << (read ? grouped(aged) : std::string("not read")) << ", CTL:0011 "
+              << (read ? grouped(full) : std::string("not read")) << "\n";
+    if (vectors_sent_ < t.vector_count || messages < static_cast<uint64_t>(t.vector_count) * 64)
+      scoreboard_.error("node " + std::to_string(peer_) + " did not send its " + std::to_string(t.vector_count) +
+                        " vectors, so the case did not happen");
+    if (!read) {
+      scoreboard_.error("CTL:0011 and CTL:0012 could not be read");
+    } else if (aged + full != 0) {
+      scoreboard_.error("the DUT dropped " + grouped(aged) + " received messages by age (CTL:0012) and " +
+                        grouped(full) + " with both lanes full (CTL:0011) at 0.16 messages per cycle");
+    }
+  }
+  if (t.kind == TrafficKind::late_class) {
+    uint64_t malformed = 0;
+    uint64_t dropped = 0;
+    bool read = dut_->counter("CTL:000B", &malformed) && dut_->counter("ING:0201", &dropped);
+    std::cout << "  late classes: control cell injected " << (late_injected_at_ ? "at cycle " + grouped(late_injected_at_) : std::string("never"))
+              << ", CTL:000B " << (read ? grouped(malformed) : std::string("not read")) << ", ING:0201 "
+              << (read ? grouped(dropped) : std::string("not read")) << ", " << grouped(late_grants_)
+              << " grants of class " << kLateStatusClass << " on port " << t.port << " to node " << peer_ << "\n";
+    if (!late_injected_at_) {
+      scoreboard_.error("the change to 4 classes did not finish, so the peer's control cell was not sent");
+      return;
+    }
+    if (!read) {
+      scoreboard_.error("CTL:000B and ING:0201 could not be read");
+    } else {
+      if (malformed != 0)
+        scoreboard_.error("messages of classes 5 and 6 counted as malformed (CTL:000B " + grouped(malformed) + ")");
+      if (dropped != 1)
+        scoreboard_.error("the grant for a disabled VOQ should be counted once in ING:0201, which reads " + grouped(dropped));
+    }
+    if (late_grants_ == 0)
+      scoreboard_.error("the status of class " + std::to_string(kLateStatusClass) + " was not applied: no grant followed it");
   }
 }
 
@@ -1233,6 +1400,7 @@ int Run::execute() {
   log << "command: " << options_.command << "\n" << describe() << "\n" << head.str();
   for (auto& dut : duts_) dut->final_checks(&scoreboard_, std::cout);
   directed_checks();
+  control_checks();
   mcast_checks();
   if (!options_.mode_changes.empty()) mode_checks();
 
