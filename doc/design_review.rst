@@ -927,8 +927,7 @@ Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turne
        queue up behind it.
      - Serious
      - Chains are parked in their pointer rows and handed out after ``flush_done``. A queue held open by a
-       pick is tried in at most three passes and is otherwise left unflushed, which the specification
-       states.
+       pick is tried in at most three passes and is otherwise flushed when the pick closes it (IB-10).
      - ``make test-ing_buf`` (a pick stalled through the whole flush, and one released after the first
        pass)
    * - IB-4
@@ -975,6 +974,16 @@ Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turne
        bcf_ing_sched pops the engine's copy queue from the row handshake and the packer's copy inputs
        default to no copy.
      - ``make test-ing_sched`` (copies through a second packer, every cell checked)
+   * - IB-10
+     - With ENABLE at 0, picks hold VOQs of classes 4 to 7 open through a change of classes8 to 0. The
+       flush passes over those queues three times and leaves them, while bcf_voq_ctl has cleared their
+       backlogs and drops their grants. Once ENABLE is set again the picks send their cells, and the
+       packets behind them are never sent or counted, and their buffers stay used for good.
+     - Serious
+     - A queue that a pick holds open is marked as owed. Its close flushes what the pick left, counts it
+       in ING:0100 and frees its buffers, and until then the queue refuses new packets.
+     - ``make test-ing_buf`` (a pick stalled through the whole flush, a packet for its queue refused,
+       the rest counted and freed at its close)
 
 Egress
 ------

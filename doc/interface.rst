@@ -476,8 +476,9 @@ packet, and reason 8 only there. The beats already written are then freed. Only 
 destinations that fail reason 1. A packet longer than
 9,216 bytes is cut at the beat that passes the limit.
 
-A packet is admitted into its queue if the queue is not over VOQ_CAP and either its class holds fewer buffers
-than GUARANTEED[tc] or the shared pool holds fewer than SHARED_THRESHOLD[tc][dp]. The buffer has 32,768
+A packet is admitted into its queue if the queue is not over VOQ_CAP, is not owed by a mode-change flush (see
+Close, drain and flush at the ingress) and either its class holds fewer buffers than GUARANTEED[tc] or the
+shared pool holds fewer than SHARED_THRESHOLD[tc][dp]. The buffer has 32,768
 buffers of 128 bytes, and each beat of a packet takes one. A class's buffers count against its guaranteed
 number first and against the shared pool beyond it. Buffers are charged as beats are written, so the pool
 can overshoot a threshold by the packets in flight, and the thresholds must leave room for that.
@@ -1505,15 +1506,29 @@ those classes is on its way in. It then steps through the VOQs of the classes, n
 through their multicast queues, one queue per cycle in which the queue's pointer bank has nothing else
 to do. A queue that holds packets is emptied at once, and its packets, a partly sent head packet
 included, are added to ING:0100. Its chain of buffers is parked in the queue's pointer row, so the queue
-can take new packets right away. A queue that a pick holds open is passed over, and the walk is repeated
-while a pass has met an open queue, three passes at most. The pick reads what it was granted, and the
-next pass flushes the rest. ``flush_done`` is raised for one cycle after the last pass. A pass over four
-classes of 8,192 VOQs is 4,100 ops, at most one a cycle.
+can take new packets right away. A queue that a pick holds open is passed over and marked as owed, and
+the walk is repeated while a pass has met an open queue, three passes at most. ``flush_done`` is raised
+for one cycle after the last pass. A pass over four classes of 8,192 VOQs is 4,100 ops, at most one a
+cycle.
+
+The pick of an owed queue reads the rows it was granted. When it closes the queue, whatever it left is
+flushed at once, a partly sent packet included: the packets are added to ING:0100 and the chain is freed
+in the background like a parked one. A pick that closes between two passes is handled the same way, and
+the next pass finds its queue empty. Until its close an owed queue refuses every new packet as admission
+refused (reason 7), also after admission has reopened, so that nothing new is queued behind the packets
+that are to be flushed. Its buffers count as used until they are free.
 
 A pick can stay open for as long as its rows cannot leave, for example while ENABLE is 0 or every link
-is under XOFF. Its queue is then left as it is after the third pass, and its packets are sent once the
-rows move again, later than the change. The flush never waits for a pick beyond those passes, so a
-stalled fabric cannot hold up a mode change.
+is under XOFF. The flush never waits for a pick beyond the third pass, so a stalled fabric cannot hold
+up a mode change, and the queue's packets are flushed whenever the pick ends, later than the change.
+This also covers a class that the change disables, whose packets could not be sent later because grants
+for the class are dropped. bcf_voq_ctl has cleared the VOQ's backlog by then, so the pick's job report
+takes the backlog below 0, which is held at 0 and counted in ING:0209.
+
+For example, with ENABLE at 0 a pick of 10 cells holds a VOQ of class 5 with 8 packets open through a
+change of classes8 to 0. Once ENABLE is set again the pick sends its 10 cells, say the first 2 packets
+and part of the third, and at its close the other 6 packets are added to ING:0100. No packet of that
+VOQ is left queued and none of its buffers stays used.
 
 After ``flush_done`` a last pass hands the parked chains to the dequeue engine, which frees each one
 between picks in the way it frees cut packets. The buffers count as used, and against their class, until
@@ -1718,9 +1733,9 @@ Where two events meet on one address or resource, the outcome is as follows.
    * - A GROUPS write while the group is being replicated
      - Each packet uses the mask it read, old or new, for all of its copies.
    * - A mode-change flush of a queue that a pick holds open
-     - The pick reads the rows it was granted, and the next pass of the flush takes what is left once the
-       pick has closed the queue. A pick still open after the third pass keeps its queue unflushed. Every
-       packet is either sent or counted in ING:0100, never both.
+     - The pick reads the rows it was granted, and what it leaves is flushed when it closes the queue,
+       however long after the change that is. Until then the queue refuses new packets. Every packet is
+       either sent or counted in ING:0100, never both, and no buffer stays used once the pick has ended.
    * - A grant and a flush for one VOQ
      - The order is free. Either the grant is applied and returned by the flush, or it is dropped and
        counted. Conservation holds both ways.

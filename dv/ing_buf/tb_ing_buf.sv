@@ -224,6 +224,7 @@ module tb_ing_buf;
   int q_list[QUEUES][$];
   int q_off[QUEUES];
   bit q_busy[QUEUES];
+  bit q_owed[QUEUES];
   int next_id = 1;
   int fate_count[FATES];
   int seen_enq = 0;
@@ -256,6 +257,7 @@ module tb_ing_buf;
     if (p.keep_fault == 0) return FATE_KEEP;
     if (p.beats == 1 && p.len < PKT_MIN) return FATE_LENGTH;
     if (p.user.mcast && mcast_full[p.user.tc]) return FATE_REFUSED;
+    if (q_owed[queue_of(p.user)]) return FATE_REFUSED;
     for (int index = 1; index < p.beats; index++) begin
       if (index == p.keep_fault) return FATE_ABORT_KEEP;
       if (index >= int'(MAX_BEATS)) return FATE_ABORT_LENGTH;
@@ -1604,7 +1606,8 @@ module tb_ing_buf;
 
   // Mode-change flush of some classes. A held pick keeps one flushed queue open with its rows
   // stalled: released after the first pass has met it, the next pass flushes the rest, and
-  // stalled through the whole flush, the queue keeps its packets and the flush still ends.
+  // stalled through the whole flush, the flush still ends. The queue then refuses new packets,
+  // and what the pick leaves is flushed when it closes the queue.
   typedef enum int {
     FLUSH_TRAFFIC,
     FLUSH_RELEASED,
@@ -1613,9 +1616,11 @@ module tb_ing_buf;
 
   int flush_busy_answers = 0;
   int flush_dones = 0;
+  int late_chains = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_buf.u_flush.answer_valid && u_buf.u_flush.answer.busy) flush_busy_answers++;
+    if (rst_n && u_buf.u_flush.late_load) late_chains++;
     if (rst_n && flush_done) flush_dones++;
   end
 
@@ -1640,6 +1645,9 @@ module tb_ing_buf;
     int waited;
     int busy_queue;
     int dones_before;
+    int refused_before;
+    int late_before;
+    bcf_in_user_t busy_user;
     busy = flush_case != FLUSH_TRAFFIC;
     default_knobs();
     sched_on = 1'b0;
@@ -1667,6 +1675,14 @@ module tb_ing_buf;
       end
       if (backlog_cells(busy_queue) <= 12) fail("no queue for a held pick");
       mask[class_of(busy_queue)] = 1'b1;
+      if (busy_queue >= int'(CFG.voqs)) begin
+        busy_user = good_user(0, 0, class_of(busy_queue), 1'b1);
+        busy_user.group = '0;
+      end else begin
+        busy_user = good_user(busy_queue / int'(CFG.ports * CFG.classes),
+                              busy_queue / int'(CFG.classes) % int'(CFG.ports),
+                              class_of(busy_queue), 1'b0);
+      end
       ready_pct = 0;
       repeat (3) @(negedge clk);
       allowance_min = 10;
@@ -1681,6 +1697,7 @@ module tb_ing_buf;
     close_mcast = mask;
     flushed_before = flushed_total;
     busy_before = flush_busy_answers;
+    late_before = late_chains;
     if (!busy) begin
       sched_on = 1'b1;
       send_random(150, 5);
@@ -1709,16 +1726,28 @@ module tb_ing_buf;
     if (flush_dones != dones_before + 1) fail("no flush_done");
     if (flush_case == FLUSH_STALLED) begin
       if (flush_busy_answers - busy_before != 3) fail("the stalled pick was not met in three passes");
+      // Admission reopens while the pick still holds the queue
+      q_owed[busy_queue] = 1'b1;
+      close_voq = '0;
+      close_mcast = '0;
+      refused_before = fate_count[FATE_REFUSED];
+      send(make_packet(random_len(), busy_user));
+      wait_sent();
+      repeat (10) @(negedge clk);
+      close_voq = mask;
+      close_mcast = mask;
       ready_pct = 100;
     end
     wait_sent();
     repeat (10) @(negedge clk);
     while (held_picks_busy()) @(negedge clk);
+    repeat (20) @(negedge clk);
+    q_owed = '{default: 1'b0};
 
     // What the model still holds in the flushed classes is what the flush took
     flushed_model = 0;
     foreach (q_list[queue]) begin
-      if (mask[class_of(queue)] && !(flush_case == FLUSH_STALLED && queue == busy_queue)) begin
+      if (mask[class_of(queue)]) begin
         flushed_model += q_list[queue].size();
         foreach (q_list[queue][index]) pkts.delete(q_list[queue][index]);
         q_list[queue].delete();
@@ -1728,12 +1757,16 @@ module tb_ing_buf;
     flushed_total += flushed_model;
     expect_counter(BUF_FLUSHED, flushed_total, "flushed packets");
     waited = 0;
-    while ((classes_empty & mask) != mask && waited < 100000 && flush_case != FLUSH_STALLED) begin
+    while ((classes_empty & mask) != mask && waited < 100000) begin
       @(negedge clk);
       waited++;
     end
-    if ((classes_empty & mask) != mask && flush_case != FLUSH_STALLED) begin
-      fail("flushed classes never read as empty");
+    if ((classes_empty & mask) != mask) fail("flushed classes never read as empty");
+    if (flush_case == FLUSH_STALLED && fate_count[FATE_REFUSED] != refused_before + 1) begin
+      fail("a packet for the held queue was not refused");
+    end
+    if (flush_case == FLUSH_STALLED && late_chains != late_before + 1) begin
+      fail("the held pick's close left no late chain");
     end
     $display("flush of classes %02h %s: %0d packets, %0d busy rows met", mask, flush_case.name(),
              flushed_model, flush_busy_answers - busy_before);

@@ -401,6 +401,9 @@ module bcf_ing_buf
   logic                                                 flush_op_take;
   logic              [PTR_BANKS-1:0]                    flushed_valid;
   bcf_ing_flushed_t  [PTR_BANKS-1:0]                    flushed;
+  logic              [PTR_BANKS-1:0]                    late_valid;
+  logic              [PTR_BANKS-1:0]                    late_ready;
+  bcf_ing_late_t     [PTR_BANKS-1:0]                    late;
 
   for (genvar bank = 0; bank < PTR_BANKS; bank++) begin : g_ptr
     bcf_ing_ptr #(
@@ -433,6 +436,9 @@ module bcf_ing_buf
         .flush_take   (flush_op_take),
         .flushed_valid(flushed_valid[bank]),
         .flushed      (flushed[bank]),
+        .late_valid   (late_valid[bank]),
+        .late_ready   (late_ready[bank]),
+        .late         (late[bank]),
         .cap_row      (PTR_ADDR_W'(ptr_row(adm_index))),
         .cap_flag     (cap_flag[bank])
     );
@@ -502,6 +508,9 @@ module bcf_ing_buf
       .op_take          (flush_op_take),
       .answer_valid_bank(flushed_valid),
       .answer_bank      (flushed),
+      .late_valid_bank  (late_valid),
+      .late_ready_bank  (late_ready),
+      .late_bank        (late),
       .list_valid       (list_valid),
       .list_ready       (list_ready),
       .list_head        (list_head),

@@ -6,7 +6,9 @@
 // row. A row that a pick holds open is passed over, and the pass is run again, up to MARK_PASSES
 // times, so that a pick stalled for good cannot hold up the mode change. After flush_done a taking
 // pass hands the parked chains to the dequeue engine as it has room, so the frees never hold up the
-// change either. Answers come back two cycles after the op.
+// change either. Answers come back two cycles after the op. A row still open after the last pass
+// hands over what its pick left when the pick closes it, and we pass these late chains on to the
+// dequeue engine after the parked ones, whenever they come.
 module bcf_ing_flush
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
@@ -30,6 +32,10 @@ module bcf_ing_flush
     output logic                             op_take,
     input  logic             [PTR_BANKS-1:0] answer_valid_bank,
     input  bcf_ing_flushed_t [PTR_BANKS-1:0] answer_bank,
+
+    input  logic          [PTR_BANKS-1:0] late_valid_bank,
+    output logic          [PTR_BANKS-1:0] late_ready_bank,
+    input  bcf_ing_late_t [PTR_BANKS-1:0] late_bank,
 
     output logic                list_valid,
     input  logic                list_ready,
@@ -209,6 +215,10 @@ module bcf_ing_flush
     end
   end
 
+  logic                parked_valid;
+  logic                parked_ready;
+  bcf_ing_flush_list_t parked_head;
+
   bcf_fifo #(
       .data_t(bcf_ing_flush_list_t),
       .DEPTH (LIST_DEPTH)
@@ -218,18 +228,89 @@ module bcf_ing_flush
       .in_valid   (answer_valid && answer.listed),
       .in_ready   (list_in_ready),
       .in         ('{tc: flush_pending_tc[1], head: answer.head, tail: answer.tail}),
-      .out_valid  (list_valid),
-      .out_ready  (list_ready),
-      .out        (list_head),
+      .out_valid  (parked_valid),
+      .out_ready  (parked_ready),
+      .out        (parked_head),
       .count      (list_count),
       .almost_full()
   );
 
+  // Late chains, one bank at a time
+  logic                                 late_valid;
+  logic                                 late_load;
+  logic                [PTR_BANK_W-1:0] late_pick;
+  logic                                 late_any;
+  bcf_ing_flush_list_t                  late_head;
+  logic                [   COUNT_W-1:0] late_packets;
+  logic                                 show_late;
+  logic                                 list_held;
+  logic                                 held_late;
+
+  always_comb begin
+    late_any  = 1'b0;
+    late_pick = '0;
+    for (int bank = PTR_BANKS - 1; bank >= 0; bank--) begin
+      if (late_valid_bank[bank]) begin
+        late_any  = 1'b1;
+        late_pick = PTR_BANK_W'(bank);
+      end
+    end
+    late_load = late_any && (!late_valid || list_ready && show_late);
+    late_ready_bank = '0;
+    late_ready_bank[late_pick] = late_load;
+  end
+
+  // The list output keeps its choice until the dequeue engine takes it
+  assign show_late = list_held ? held_late : late_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid <= 1'b0;
+      list_held  <= 1'b0;
+      held_late  <= 1'b0;
+    end else begin
+      if (late_load) begin
+        late_valid <= 1'b1;
+      end else if (list_ready && show_late) begin
+        late_valid <= 1'b0;
+      end
+      list_held <= list_valid && !list_ready;
+      held_late <= show_late;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_packets <= late_bank[late_pick].packets;
+    if (late_load) begin
+      late_head <= '{
+          tc: ptr_class(late_pick, late_bank[late_pick].row),
+          head: late_bank[late_pick].head,
+          tail: late_bank[late_pick].tail
+      };
+    end
+  end
+
+  assign list_valid   = show_late || parked_valid;
+  assign list_head    = show_late ? late_head : parked_head;
+  assign parked_ready = list_ready && !show_late;
+
+  logic late_counted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_counted <= 1'b0;
+    end else begin
+      late_counted <= late_load;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flushed_packets <= '0;
-    end else if (answer_valid && answer.taken) begin
-      flushed_packets <= flushed_packets + 32'(answer.packets);
+    end else begin
+      flushed_packets <= flushed_packets
+          + (answer_valid && answer.taken ? 32'(answer.packets) : '0)
+          + (late_counted ? 32'(late_packets) : '0);
     end
   end
 
@@ -243,6 +324,13 @@ module bcf_ing_flush
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(answer_valid_bank));
   flush_request_waits :
   assert property (@(posedge clk) disable iff (!rst_n) flush_valid && !flush_ready |=> flush_valid);
+  list_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_valid && !list_ready |=> list_valid && $stable(
+      list_head
+  ));
+  late_chain_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(late_ready_bank));
 `endif
 
 endmodule

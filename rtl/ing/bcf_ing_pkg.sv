@@ -105,6 +105,14 @@ package bcf_ing_pkg;
     logic [BUF_W-1:0]   tail;
   } bcf_ing_flushed_t;
 
+  // What a pick left in a queue that a flush passed over, flushed when the pick closes it
+  typedef struct packed {
+    logic [PTR_ROW_W-1:0] row;
+    logic [COUNT_W-1:0]   packets;
+    logic [BUF_W-1:0]     head;
+    logic [BUF_W-1:0]     tail;
+  } bcf_ing_late_t;
+
   // A flushed chain on its way to the dequeue engine, which frees it from head to tail
   typedef struct packed {
     logic [CLASS_W-1:0] tc;
@@ -159,6 +167,18 @@ package bcf_ing_pkg;
 
   function automatic logic [PTR_ROW_W-1:0] ptr_row(input logic [QINDEX_W-1:0] index);
     return PTR_ROW_W'(index >> PTR_BANK_W);
+  endfunction
+
+  // Class of the queue in a pointer row, undoing the fold of ptr_bank. Multicast queues start at a
+  // multiple of 8, so their low bits are the class too.
+  function automatic logic [CLASS_W-1:0] ptr_class(input logic [PTR_BANK_W-1:0] bank,
+                                                   input logic [PTR_ROW_W-1:0] row);
+    logic [PTR_BANK_W-1:0] low;
+    low = bank;
+    for (int unsigned bit_index = 0; bit_index < PTR_ROW_W; bit_index++) begin
+      low[bit_index%PTR_BANK_W] ^= row[bit_index];
+    end
+    return CLASS_W'(low);
   endfunction
 
   // Bytes a row takes in a cell payload, padded to a dword, with a segment header at a packet start

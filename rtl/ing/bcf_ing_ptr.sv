@@ -6,6 +6,8 @@
 // before a later open of the same queue. Every op reads its row and writes it back one cycle later.
 // A flush op of a mode change takes a row only in a cycle that no other op wants. A marking flush
 // empties the queue and parks its chain in the row, and a later taking flush hands the chain out.
+// A row that a pick holds open is marked as owed instead. It refuses new packets, and its close
+// hands what the pick left straight out as a late chain.
 module bcf_ing_ptr
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
@@ -48,6 +50,10 @@ module bcf_ing_ptr
     output logic                             flushed_valid,
     output bcf_ing_flushed_t                 flushed,
 
+    output logic          late_valid,
+    input  logic          late_ready,
+    output bcf_ing_late_t late,
+
     input  logic [ADDR_W-1:0] cap_row,
     output logic              cap_flag
 );
@@ -69,7 +75,10 @@ module bcf_ing_ptr
   logic              take_close;
   logic              take_open;
 
-  assign take_close  = !enq_valid && close_head_valid;
+  // A close waits while a late chain is held, since it may be the close of an owed row
+  logic              late_block;
+
+  assign take_close  = !enq_valid && close_head_valid && !late_block;
   assign take_open   = !enq_valid && !close_head_valid && open_head_valid;
   assign flush_ready = !enq_valid && !close_head_valid && !open_head_valid;
 
@@ -145,6 +154,11 @@ module bcf_ing_ptr
   logic                             filled_next;
   logic             [     ROWS-1:0] nonempty;
   logic             [     ROWS-1:0] over_cap;
+  logic             [     ROWS-1:0] owed;
+  logic                             owed_row;
+  logic                             mark_open;
+  logic                             late_load;
+  bcf_ing_late_t                    late_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,8 +206,9 @@ module bcf_ing_ptr
   );
 
   // The RAM returns the old row when the op ahead wrote it in the read cycle
-  assign current = forward_hit ? forward_row : ram_row;
-  assign filled  = nonempty[ADDR_W'(write_row)];
+  assign current  = forward_hit ? forward_row : ram_row;
+  assign filled   = nonempty[ADDR_W'(write_row)];
+  assign owed_row = owed[ADDR_W'(write_row)];
 
   always_comb begin
     updated     = current;
@@ -256,8 +271,50 @@ module bcf_ing_ptr
         end else begin
           filled_next = 1'b0;
         end
+        if (owed_row) begin
+          filled_next     = 1'b0;
+          updated.count   = '0;
+          updated.packets = '0;
+        end
       end
     endcase
+  end
+
+  // Owed rows
+  assign mark_open = write_valid && write_kind == OP_FLUSH && !write_take && filled && current.open;
+  assign late_load = write_valid && write_kind == OP_CLOSE && owed_row
+      && !(write_at_tail && !current.moved);
+  assign late_block = late_load || late_valid && !late_ready;
+
+  always_comb begin
+    late_next.row     = write_row;
+    late_next.packets = current.packets - write_packets;
+    late_next.head    = write_at_tail ? current.succ.next : write_head.buffer;
+    late_next.tail    = current.tail;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed       <= '0;
+      late_valid <= 1'b0;
+    end else begin
+      if (mark_open) begin
+        owed[ADDR_W'(write_row)] <= 1'b1;
+      end else if (write_valid && write_kind == OP_CLOSE) begin
+        owed[ADDR_W'(write_row)] <= 1'b0;
+      end
+      if (late_load) begin
+        late_valid <= 1'b1;
+      end else if (late_ready) begin
+        late_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_load) begin
+      late <= late_next;
+    end
   end
 
   assign park = write_valid && write_kind == OP_FLUSH && !write_take && filled && !current.open;
@@ -295,7 +352,7 @@ module bcf_ing_ptr
     cap_filled    <= filled_next;
   end
 
-  assign cap_flag = over_cap[cap_row];
+  assign cap_flag = over_cap[cap_row] || owed[cap_row];
 
   // Answers to the dequeue engine
   always_ff @(posedge clk or negedge rst_n) begin
@@ -366,6 +423,18 @@ module bcf_ing_ptr
   assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> flush_ready);
   enq_brings_buffers :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> enq.count != '0);
+  late_chain_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) late_load |-> !late_valid || late_ready);
+  late_chain_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_valid && !late_ready |=> late_valid && $stable(
+      late
+  ));
+  owed_row_takes_no_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_kind == OP_ENQ |-> !owed_row);
+  late_chain_holds_a_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) late_load |-> late_next.packets != '0);
 `endif
 
 endmodule
