@@ -376,7 +376,7 @@ module tb_ing_sched;
     for (int index = 0; index < padded; index++) begin
       put_byte(voq, 8'h00, 1'b0, 1'b0);
     end
-    pick_bytes += int'(taken.bytes);
+    pick_bytes += int'(taken.bytes) + (taken.pkt_first ? SEG_HDR_BYTES : 0);
     if (taken.job_last) begin
       if (open_fill != 0) close_cell(voq);
       if (job_cells > int'(current.job_data.cells)) fail("job used more cells than its budget");

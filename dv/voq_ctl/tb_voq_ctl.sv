@@ -396,8 +396,9 @@ module tb_voq_ctl;
   endfunction
 
   // Event helpers, called from the agent at a clock edge
+  // An enqueue carries the packet length, and the backlog counts its segment header too
   function automatic void model_enq(int v, int bytes);
-    backlog[v] += bytes;
+    backlog[v] += bytes + SEG_HDR_BYTES;
     touch(v);
     enq_events++;
   endfunction
@@ -717,7 +718,7 @@ module tb_voq_ctl;
               && turn_on_cycle[enq_voq] < 0 && allow[enq_voq] == 0;
         end
         if (enq_now) begin
-          enq_bytes = $urandom_range(128, 64) + SEG_HDR_BYTES;
+          enq_bytes = $urandom_range(128, 64);
           turn_on_cycle[enq_voq] = cycle;
           grant_due_cycle.push_back(cycle + longint'(small_grant_delay));
           grant_due_voq.push_back(enq_voq);
@@ -727,8 +728,9 @@ module tb_voq_ctl;
       // Random enqueue
       if (!enq_now && !small_mode && voq_set.size() != 0 && chance(enq_rate)) begin
         enq_voq   = voq_set[$urandom_range(voq_set.size()-1)];
-        enq_bytes = $urandom_range(enq_max, enq_min) + SEG_HDR_BYTES;
-        enq_now   = !enq_blocked(enq_voq) && backlog[enq_voq] + enq_bytes <= backlog_cap;
+        enq_bytes = $urandom_range(enq_max, enq_min);
+        enq_now   = !enq_blocked(enq_voq)
+            && backlog[enq_voq] + enq_bytes + SEG_HDR_BYTES <= backlog_cap;
       end
       enq_valid <= enq_now;
       if (enq_now) begin
@@ -1271,6 +1273,42 @@ module tb_voq_ctl;
     end
   endtask
 
+  // Backlog of one packet per VOQ, 4 bytes of segment header included, with the status each reports
+  task automatic test_header_bytes();
+    int lengths[7] = '{237, 240, 477, 480, 717, 3597, 64};
+    int cells[7] = '{2, 2, 3, 3, 4, 16, 1};
+    int voqs[7];
+    logic error;
+    logic [63:0] data;
+    bcf_csr_t saved;
+    saved = csr;
+    csr.slow_threshold = 9'd16;
+    voq_set.delete();
+    set_rates(0, 0, 0, 100, 100);
+    for (int i = 0; i < 7; i++) begin
+      voqs[i] = 'h1003 + i * 'h111;
+      direct_queue.push_back('{cycle + 2 + longint'(i), DIRECT_ENQ, voqs[i], lengths[i]});
+    end
+    wait_cycles(200);
+    for (int i = 0; i < 7; i++) begin
+      bcf_status_e expected;
+      expected = cells[i] >= 16 ? STATUS_NORMAL : STATUS_SLOW;
+      table_read(TABLE_VOQ_STATE, voqs[i], error, data);
+      if (error || int'(data[23:0]) != lengths[i] + SEG_HDR_BYTES) begin
+        fail($sformatf("VOQ_STATE backlog after a %0d-byte packet reads %0d, expected %0d",
+                       lengths[i], data[23:0], lengths[i] + SEG_HDR_BYTES));
+      end
+      if (view_status[voqs[i]] != expected || view_backlog[voqs[i]] != cells[i]) begin
+        fail($sformatf("a %0d-byte packet reports %s with %0d cells, expected %s with %0d",
+                       lengths[i], view_status[voqs[i]].name(), view_backlog[voqs[i]],
+                       expected.name(), cells[i]));
+      end
+    end
+    $display("header bytes: %0d one-packet VOQs report the packet length plus 4", 7);
+    checkpoint("header bytes", 1'b1, 1'b0);
+    csr = saved;
+  endtask
+
   task automatic test_normal_reports();
     int     v;
     longint mark;
@@ -1278,10 +1316,10 @@ module tb_voq_ctl;
     voq_set.delete();
     set_rates(0, 0, 0, 100, 100);
     // 30 cells, then 30 more with no status, since the VOQ stays normal
-    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX});
+    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX - SEG_HDR_BYTES});
     expect_report(v, cycle, 30, "turn-on");
     mark = cycle;
-    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX});
+    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX - SEG_HDR_BYTES});
     expect_no_report(v, mark, "normal VOQ growing");
     // Grants of 16 and 14 cells cover the 30 reported
     direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 16});
@@ -2003,6 +2041,7 @@ module tb_voq_ctl;
     rst_n = 1'b1;
     wait_init();
 
+    test_header_bytes();
     test_same_row();
     test_normal_reports();
     run_random("random", 512, 30000, 50, 60, 60, 70, 70);

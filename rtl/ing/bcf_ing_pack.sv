@@ -194,7 +194,8 @@ module bcf_ing_pack
   end
 
   assign pick_cells_next = (pick_start ? '0 : pick_cells) + CELLS_W'(row_cells);
-  assign pick_bytes_next = (pick_start ? '0 : pick_bytes) + BYTES_W'(row.bytes);
+  assign pick_bytes_next = (pick_start ? '0 : pick_bytes) + BYTES_W'(row.bytes)
+      + (row.pkt_first ? BYTES_W'(SEG_HDR_BYTES) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -228,7 +228,8 @@ module bcf_voq_ctl
     for (int s = 0; s < ITEM_SLOTS; s++) begin
       slot_item[s].row = slot_voq[s][VOQ_W-1:BANK_W];
     end
-    slot_item[SLOT_ENQ].enq_bytes = BYTES_W'(enq.bytes);
+    // The backlog counts each packet's segment header as well as its bytes
+    slot_item[SLOT_ENQ].enq_bytes = BYTES_W'(enq.bytes) + BYTES_W'(SEG_HDR_BYTES);
     slot_item[SLOT_REPORT].report = 1'b1;
     slot_item[SLOT_REPORT].used = job_report.cells;
     slot_item[SLOT_REPORT].removed = BYTES_W'(job_report.bytes);
