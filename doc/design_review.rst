@@ -762,6 +762,16 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - ``make test-ctl`` (receive age and full drops counted exactly), ``make test-ctl-rate`` (2.2
        messages per cycle both ways), ``make test-link`` (control cells dropped at 64 cycles),
        ``make test-spray`` (control cells dropped at 96 cycles), the 128-byte run above
+   * - VR-12
+     - A bank took grants only while its event queue held 4 of its 12 entries or fewer, because 8 are
+       kept for the items that can still arrive. Retries are served ahead of events while the queue
+       holds fewer than 4, so under enqueues and job reports a bank often sat at the limit and stopped
+       both grant lanes. Grants in bursts of two a cycle, 0.30 per cycle on average, then waited 54
+       lane-cycles in 20,000 cycles, which bcf_ctl's 32-cycle age limit turns into lost grants.
+     - Moderate
+     - The event queue has 16 entries with the same 8 kept back, so a bank takes grants while it holds
+       up to 8.
+     - ``make test-voq_ctl`` (grant bursts beside enqueues and job reports, no lane waits)
 
 Registers and resets
 --------------------

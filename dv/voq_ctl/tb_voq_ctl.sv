@@ -293,6 +293,7 @@ module tb_voq_ctl;
   int      bad_grant_rate;
   int      same_lane_percent;
   longint  grants_taken;
+  longint  grant_waits;
   direct_t direct_queue      [      $];
 
   // Small-packet mode: one-packet jobs on idle VOQs, each granted one cell a fixed time later
@@ -859,6 +860,15 @@ module tb_voq_ctl;
 
       elig_ready    <= chance(elig_ready_rate);
       for (int l = 0; l < MSG_LANES; l++) msg_out_ready[l] <= chance(msg_ready_rate);
+    end
+  end
+
+  // Cycles in which a grant lane waits for reasons other than init and a peer restart
+  always @(posedge clk) begin
+    if (rst_n && u_dut.init_done && !restart_valid && !u_dut.grant_block) begin
+      for (int l = 0; l < MSG_LANES; l++) begin
+        if (grant_valid[l] && !grant_ready[l]) grant_waits++;
+      end
     end
   end
 
@@ -1810,6 +1820,37 @@ module tb_voq_ctl;
     voq_set.delete();
   endtask
 
+  // Bursts of two grants a cycle, as a control cell of grants brings them, beside enqueues and job
+  // reports. The eight banks serve several times this demand, so the grant lanes must never wait.
+  task automatic test_grant_intake();
+    longint waits0;
+    longint taken0;
+    longint start;
+    voq_set.delete();
+    for (int v = 0; v < VOQS; v += 2) voq_set.push_back(v);
+    same_lane_percent = 0;
+    set_rates(70, 0, 70, 100, 100);
+    wait_cycles(3000);
+    waits0 = grant_waits;
+    taken0 = grants_taken;
+    start  = cycle;
+    for (int burst = 0; burst < 100; burst++) begin
+      grant_rate = 100;
+      wait_cycles(30);
+      grant_rate = 0;
+      wait_cycles(170);
+    end
+    $display("grant intake: %0d grants in bursts over %0d cycles, lanes waited %0d lane-cycles",
+             grants_taken - taken0, cycle - start, grant_waits - waits0);
+    if (grant_waits != waits0) begin
+      fail($sformatf("grant lanes waited %0d lane-cycles at %0.2f grants per cycle",
+                     grant_waits - waits0, real'(grants_taken - taken0) / real'(cycle - start)));
+    end
+    settle(2000);
+    checkpoint("grant intake", 1'b1, 1'b0);
+    voq_set.delete();
+  endtask
+
   // Statuses of one-packet jobs beside a vector pass that never ends offer two messages per cycle
   task automatic test_message_lanes();
     longint start;
@@ -1997,6 +2038,7 @@ module tb_voq_ctl;
     bad_grant_rate  = 0;
     same_lane_percent = 30;
     grants_taken    = 0;
+    grant_waits     = 0;
     lose_return_voq = -1;
     lose_return_percent = 0;
     returns_lost    = 0;
@@ -2060,6 +2102,7 @@ module tb_voq_ctl;
     test_first_contact();
     test_all_on();
     test_grant_lanes();
+    test_grant_intake();
     test_reset();
     test_four_classes();
     test_table();

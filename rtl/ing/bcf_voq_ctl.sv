@@ -8,7 +8,7 @@ module bcf_voq_ctl
   import bcf_voq_pkg::*;
 #(
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
-    parameter int unsigned QUEUE_DEPTH = 12,
+    parameter int unsigned QUEUE_DEPTH = 16,
     parameter type enq_t = bcf_enq_t,
     parameter type job_report_t = bcf_job_report_t,
     parameter type elig_t = bcf_elig_t,
