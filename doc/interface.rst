@@ -2079,6 +2079,10 @@ Bits       Content
 [62:48]    Buffers held
 =========  ==================================================================
 
+Buffers held is bcf_ing_buf's count for the queue, one per beat of each packet queued, which admission
+compares with VOQ_CAP. Bit 46 is set while that count is above VOQ_CAP, and the field saturates at
+32,767. The buffers that a pick reads count until the pick has ended.
+
 GROUPS (0x03)
 ~~~~~~~~~~~~~
 

@@ -89,6 +89,10 @@ module tb_ing_buf;
   bcf_tbl_req_t tbl_req;
   bcf_tbl_rsp_t seg_rsp, buf_rsp;
   logic [IRQ_COUNT-1:0] seg_irq, buf_irq;
+  logic held_query_valid = 1'b0;
+  logic [VOQ_W-1:0] held_query = '0;
+  logic held_answer_valid;
+  logic [BUF_W:0] held_answer;
 
   bcf_ing_seg #(
       .CFG(CFG)
@@ -156,7 +160,11 @@ module tb_ing_buf;
       .tbl_req       (tbl_req),
       .tbl_rsp_valid (buf_rsp_valid),
       .tbl_rsp       (buf_rsp),
-      .irq_event     (buf_irq)
+      .irq_event     (buf_irq),
+      .held_query_valid(held_query_valid),
+      .held_query    (held_query),
+      .held_answer_valid(held_answer_valid),
+      .held_answer   (held_answer)
   );
 
   int unsigned cycle = 0;
@@ -1635,6 +1643,36 @@ module tb_ing_buf;
     return 1'b0;
   endfunction
 
+  // Buffers held by VOQs, as bcf_voq_ctl asks for them, against the packets the model has queued
+  task automatic check_held();
+    int checked;
+    int empty;
+    checked = 0;
+    empty = 0;
+    foreach (q_list[queue]) begin
+      int expected;
+      if (queue >= int'(CFG.voqs) || checked == 40) continue;
+      if (q_list[queue].size() == 0) begin
+        if (empty == 5) continue;
+        empty++;
+      end
+      expected = 0;
+      foreach (q_list[queue][index]) expected += pkts[q_list[queue][index]].beats;
+      @(negedge clk);
+      held_query_valid = 1'b1;
+      held_query = VOQ_W'(queue);
+      @(negedge clk);
+      held_query_valid = 1'b0;
+      repeat (2) @(negedge clk);
+      if (!held_answer_valid || int'(held_answer) != expected) begin
+        fail($sformatf("VOQ %0d holds %0d buffers by the model, answer %0d (valid %0d)", queue,
+                       expected, held_answer, held_answer_valid));
+      end
+      checked++;
+    end
+    $display("buffers held: %0d VOQs answered, %0d of them empty", checked, empty);
+  endtask
+
   task automatic phase_flush(input flush_case_e flush_case);
     bit busy;
     logic [CLASSES-1:0] mask;
@@ -1655,6 +1693,7 @@ module tb_ing_buf;
     wait_sent();
     while (expect_enq.size() != 0) @(negedge clk);
     repeat (10) @(negedge clk);
+    check_held();
 
     // Classes that hold data read as not empty
     holding = '0;

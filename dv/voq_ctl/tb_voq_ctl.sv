@@ -56,6 +56,10 @@ module tb_voq_ctl;
   logic                            tbl_rsp_valid;
   bcf_tbl_rsp_t                    tbl_rsp;
   logic            [IRQ_COUNT-1:0] irq_event;
+  logic                            held_query_valid;
+  logic            [    VOQ_W-1:0] held_query;
+  logic                            held_answer_valid;
+  logic            [      BUF_W:0] held_answer;
   logic                            enq_valid;
   bcf_enq_t                        enq;
   logic                            job_report_valid;
@@ -92,6 +96,10 @@ module tb_voq_ctl;
       .tbl_rsp_valid     (tbl_rsp_valid),
       .tbl_rsp           (tbl_rsp),
       .irq_event         (irq_event),
+      .held_query_valid  (held_query_valid),
+      .held_query        (held_query),
+      .held_answer_valid (held_answer_valid),
+      .held_answer       (held_answer),
       .enq_valid         (enq_valid),
       .enq               (enq),
       .job_report_valid  (job_report_valid),
@@ -117,6 +125,32 @@ module tb_voq_ctl;
       .msg_out_ready     (msg_out_ready),
       .msg_out           (msg_out)
   );
+
+  // Buffers held per VOQ, answered three cycles after each query as bcf_ing_buf does
+  int held_model[VOQS];
+  int held_due  [$];
+  int held_value[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_answer_valid <= 1'b0;
+      held_due.delete();
+      held_value.delete();
+    end else begin
+      held_answer_valid <= 1'b0;
+      foreach (held_due[i]) held_due[i]--;
+      if (held_due.size() != 0 && held_due[0] == 0) begin
+        held_answer_valid <= 1'b1;
+        held_answer      <= (BUF_W + 1)'(held_value[0]);
+        void'(held_due.pop_front());
+        void'(held_value.pop_front());
+      end
+      if (held_query_valid) begin
+        held_due.push_back(2);
+        held_value.push_back(held_model[int'(held_query)]);
+      end
+    end
+  end
 
   // Verdict
   longint cycle;
@@ -1025,6 +1059,10 @@ module tb_voq_ctl;
     if (row_reported != int'(s)) begin
       fail($sformatf("VOQ %0d status %0d, model %0d", v, row_reported, s));
     end
+    if (int'(data[62:48]) != held_model[v] || data[46] != (held_model[v] > int'(csr.voq_cap))) begin
+      fail($sformatf("VOQ %0d reads %0d buffers held and over-cap %0d, model %0d held, VOQ_CAP %0d",
+                     v, data[62:48], data[46], held_model[v], csr.voq_cap));
+    end
   endtask
 
   task automatic wait_cycles(int n);
@@ -1316,6 +1354,23 @@ module tb_voq_ctl;
     end
     $display("header bytes: %0d one-packet VOQs report the packet length plus 4", 7);
     checkpoint("header bytes", 1'b1, 1'b0);
+    csr = saved;
+  endtask
+
+  // VOQ_STATE carries the buffers that bcf_ing_buf counts for the VOQ, and whether they pass VOQ_CAP
+  task automatic test_buffers_held();
+    int held[5] = '{6, 10, 16, 17, 300};
+    bcf_csr_t saved;
+    saved = csr;
+    csr.voq_cap = BUF_W'(16);
+    for (int i = 0; i < 5; i++) begin
+      int v;
+      v = 'h0c41 + i * 'h209;
+      held_model[v] = held[i];
+      check_row(v);
+      held_model[v] = 0;
+    end
+    $display("buffers held: VOQ_STATE [62:48] and [46] against VOQ_CAP 16 for %0d VOQs", 5);
     csr = saved;
   endtask
 
@@ -2106,6 +2161,7 @@ module tb_voq_ctl;
     test_reset();
     test_four_classes();
     test_table();
+    test_buffers_held();
 
     $display(
         "events: %0d enqueues, %0d reports, %0d grants, %0d eligs (%0d settles, %0d ignored), %0d messages (%0d status, %0d vectors, %0d cells returned)",

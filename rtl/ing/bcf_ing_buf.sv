@@ -68,7 +68,12 @@ module bcf_ing_buf
     input  tbl_req_t                 tbl_req,
     output logic                     tbl_rsp_valid,
     output tbl_rsp_t                 tbl_rsp,
-    output logic     [IRQ_COUNT-1:0] irq_event
+    output logic     [IRQ_COUNT-1:0] irq_event,
+
+    input  logic             held_query_valid,
+    input  logic [VOQ_W-1:0] held_query,
+    output logic             held_answer_valid,
+    output logic [  BUF_W:0] held_answer
 );
 
   localparam int unsigned BUFFERS = CFG.buffers;
@@ -382,28 +387,32 @@ module bcf_ing_buf
   );
 
   // Pointer pipeline
-  logic              [PTR_BANKS-1:0]                    open_valid;
-  bcf_ing_open_op_t                                     open_op;
-  logic              [PTR_BANKS-1:0][ OPEN_COUNT_W-1:0] open_count;
-  logic              [PTR_BANKS-1:0]                    open_room;
-  logic              [PTR_BANKS-1:0]                    close_valid;
-  bcf_ing_close_op_t                                    close_op;
-  logic              [PTR_BANKS-1:0][CLOSE_COUNT_W-1:0] close_count;
-  logic              [PTR_BANKS-1:0]                    opened_valid;
-  bcf_ing_opened_t   [PTR_BANKS-1:0]                    opened;
-  logic              [PTR_BANKS-1:0]                    closed_valid;
-  logic              [PTR_BANKS-1:0][        TAG_W-1:0] closed_tag;
-  logic              [PTR_BANKS-1:0]                    cap_flag;
-  logic              [ QINDEX_W-1:0]                    adm_index;
-  logic              [PTR_BANKS-1:0]                    flush_op_valid;
-  logic              [PTR_BANKS-1:0]                    flush_op_ready;
-  logic              [PTR_ROW_W-1:0]                    flush_op_row;
-  logic                                                 flush_op_take;
-  logic              [PTR_BANKS-1:0]                    flushed_valid;
-  bcf_ing_flushed_t  [PTR_BANKS-1:0]                    flushed;
-  logic              [PTR_BANKS-1:0]                    late_valid;
-  logic              [PTR_BANKS-1:0]                    late_ready;
-  bcf_ing_late_t     [PTR_BANKS-1:0]                    late;
+  logic              [ PTR_BANKS-1:0]                    open_valid;
+  bcf_ing_open_op_t                                      open_op;
+  logic              [ PTR_BANKS-1:0][ OPEN_COUNT_W-1:0] open_count;
+  logic              [ PTR_BANKS-1:0]                    open_room;
+  logic              [ PTR_BANKS-1:0]                    close_valid;
+  bcf_ing_close_op_t                                     close_op;
+  logic              [ PTR_BANKS-1:0][CLOSE_COUNT_W-1:0] close_count;
+  logic              [ PTR_BANKS-1:0]                    opened_valid;
+  bcf_ing_opened_t   [ PTR_BANKS-1:0]                    opened;
+  logic              [ PTR_BANKS-1:0]                    closed_valid;
+  logic              [ PTR_BANKS-1:0][        TAG_W-1:0] closed_tag;
+  logic              [ PTR_BANKS-1:0]                    cap_flag;
+  logic              [  QINDEX_W-1:0]                    adm_index;
+  logic              [ PTR_BANKS-1:0]                    flush_op_valid;
+  logic              [ PTR_BANKS-1:0]                    flush_op_ready;
+  logic              [ PTR_ROW_W-1:0]                    flush_op_row;
+  logic                                                  flush_op_take;
+  logic              [ PTR_BANKS-1:0]                    flushed_valid;
+  bcf_ing_flushed_t  [ PTR_BANKS-1:0]                    flushed;
+  logic              [ PTR_BANKS-1:0]                    late_valid;
+  logic              [ PTR_BANKS-1:0]                    late_ready;
+  bcf_ing_late_t     [ PTR_BANKS-1:0]                    late;
+  logic                                                  held_issue;
+  logic              [  QINDEX_W-1:0]                    held_index;
+  logic              [PTR_BANK_W-1:0]                    held_bank;
+  logic              [ PTR_BANKS-1:0][      COUNT_W-1:0] held_count;
 
   for (genvar bank = 0; bank < PTR_BANKS; bank++) begin : g_ptr
     bcf_ing_ptr #(
@@ -440,7 +449,10 @@ module bcf_ing_buf
         .late_ready   (late_ready[bank]),
         .late         (late[bank]),
         .cap_row      (PTR_ADDR_W'(ptr_row(adm_index))),
-        .cap_flag     (cap_flag[bank])
+        .cap_flag     (cap_flag[bank]),
+        .held_valid   (held_issue && ptr_bank(held_index) == bank),
+        .held_row     (PTR_ADDR_W'(ptr_row(held_index))),
+        .held_count   (held_count[bank])
     );
 
     assign open_room[bank] = 32'(open_count[bank]) < OPEN_DEPTH;
@@ -682,6 +694,27 @@ module bcf_ing_buf
       irq_event           <= '0;
       irq_event[IRQ_DROP] <= refused || increment[COUNT_CUT] != '0;
     end
+  end
+
+  // Buffers held by a VOQ, for bcf_voq_ctl's VOQ_STATE entry, three cycles after the query
+  logic held_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_issue        <= 1'b0;
+      held_read         <= 1'b0;
+      held_answer_valid <= 1'b0;
+    end else begin
+      held_issue        <= held_query_valid;
+      held_read         <= held_issue;
+      held_answer_valid <= held_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_index  <= QINDEX_W'(held_query);
+    held_bank   <= ptr_bank(held_index);
+    held_answer <= held_count[held_bank];
   end
 
   // Assertions

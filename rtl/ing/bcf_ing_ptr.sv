@@ -7,7 +7,8 @@
 // A flush op of a mode change takes a row only in a cycle that no other op wants. A marking flush
 // empties the queue and parks its chain in the row, and a later taking flush hands the chain out.
 // A row that a pick holds open is marked as owed instead. It refuses new packets, and its close
-// hands what the pick left straight out as a late chain.
+// hands what the pick left straight out as a late chain. A copy of each row's buffer count in a RAM
+// of its own answers table reads without taking a cycle from the ops.
 module bcf_ing_ptr
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
@@ -55,7 +56,11 @@ module bcf_ing_ptr
     output bcf_ing_late_t late,
 
     input  logic [ADDR_W-1:0] cap_row,
-    output logic              cap_flag
+    output logic              cap_flag,
+
+    input  logic               held_valid,
+    input  logic [ ADDR_W-1:0] held_row,
+    output logic [COUNT_W-1:0] held_count
 );
 
   typedef enum logic [1:0] {
@@ -353,6 +358,33 @@ module bcf_ing_ptr
   end
 
   assign cap_flag = over_cap[cap_row] || owed[cap_row];
+
+  // Buffer counts for table reads, one cycle after the query
+  logic               held_filled;
+  logic [COUNT_W-1:0] held_rdata;
+
+  bcf_ram_1r1w #(
+      .WIDTH(COUNT_W),
+      .DEPTH(ROWS)
+  ) u_counts (
+      .clk  (clk),
+      .we   (write_valid),
+      .waddr(ADDR_W'(write_row)),
+      .wdata(filled_next ? updated.count : '0),
+      .re   (held_valid),
+      .raddr(held_row),
+      .rdata(held_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_filled <= 1'b0;
+    end else if (held_valid) begin
+      held_filled <= nonempty[held_row];
+    end
+  end
+
+  assign held_count = held_filled ? held_rdata : '0;
 
   // Answers to the dequeue engine
   always_ff @(posedge clk or negedge rst_n) begin

@@ -29,6 +29,11 @@ module bcf_voq_ctl
 
     output logic [IRQ_COUNT-1:0] irq_event,
 
+    output logic             held_query_valid,
+    output logic [VOQ_W-1:0] held_query,
+    input  logic             held_answer_valid,
+    input  logic [  BUF_W:0] held_answer,
+
     input logic enq_valid,
     input enq_t enq,
 
@@ -558,7 +563,8 @@ module bcf_voq_ctl
     irq_event[IRQ_DROP] = |grant_unknown || enq_dropped || report_dropped || |bank_overflow;
   end
 
-  // Table port: our counters in the ING table, and the VOQ_STATE rows read through a bank
+  // Table port: our counters in the ING table, and the VOQ_STATE rows read through a bank with
+  // the buffers held added from bcf_ing_buf
   logic                     counter_hit;
   logic                     state_hit;
   logic                     state_unicast;
@@ -596,14 +602,36 @@ module bcf_voq_ctl
     peek_word[47] = flushed[peek_row][class_of(peek_bank, peek_row)];
   end
 
+  // The buffers held come from bcf_ing_buf, whose answer can arrive before or after the bank's
+  logic           peek_captured;
+  logic [   63:0] peek_saved;
+  logic           peek_now;
+  logic           held_waiting;
+  logic [BUF_W:0] held_buffers;
+  logic [   63:0] state_word;
+
+  assign peek_now = peek_pending && peek_issued && |bank_peek_done;
+
+  always_comb begin
+    state_word        = peek_now ? peek_word : peek_saved;
+    state_word[46]    = held_buffers > (BUF_W + 1)'(csr.voq_cap);
+    state_word[62:48] = held_buffers[BUF_W] ? '1 : held_buffers[BUF_W-1:0];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_rsp_valid <= 1'b0;
-      tbl_rsp       <= '0;
-      peek_pending  <= 1'b0;
-      peek_issued   <= 1'b0;
-      peek_bank     <= '0;
-      peek_row      <= '0;
+      tbl_rsp_valid    <= 1'b0;
+      tbl_rsp          <= '0;
+      held_query_valid <= 1'b0;
+      held_query       <= '0;
+      held_waiting     <= 1'b0;
+      held_buffers     <= '0;
+      peek_pending     <= 1'b0;
+      peek_issued      <= 1'b0;
+      peek_captured    <= 1'b0;
+      peek_saved       <= '0;
+      peek_bank        <= '0;
+      peek_row         <= '0;
     end else begin
       tbl_rsp_valid <= 1'b0;
       if (counter_hit) begin
@@ -611,12 +639,17 @@ module bcf_voq_ctl
         tbl_rsp.error <= tbl_req.write || 32'(counter_index) >= COUNTERS;
         tbl_rsp.rdata <= 32'(counter_index) < COUNTERS ? 64'(counter[counter_index]) : '0;
       end
+      held_query_valid <= 1'b0;
       if (state_hit) begin
         if (!tbl_req.write && state_unicast) begin
-          peek_pending <= 1'b1;
-          peek_issued  <= 1'b0;
-          peek_bank    <= bank_of(table_voq);
-          peek_row     <= table_voq[VOQ_W-1:BANK_W];
+          held_query_valid <= 1'b1;
+          held_query       <= table_voq;
+          held_waiting     <= 1'b1;
+          peek_pending     <= 1'b1;
+          peek_issued      <= 1'b0;
+          peek_captured    <= 1'b0;
+          peek_bank        <= bank_of(table_voq);
+          peek_row         <= table_voq[VOQ_W-1:BANK_W];
         end else begin
           // Multicast queues hold no state here and read as zero
           tbl_rsp_valid <= 1'b1;
@@ -627,11 +660,19 @@ module bcf_voq_ctl
       if (peek_pending && |bank_peek_taken) begin
         peek_issued <= 1'b1;
       end
-      if (peek_pending && peek_issued && |bank_peek_done) begin
+      if (peek_now) begin
+        peek_captured <= 1'b1;
+        peek_saved    <= peek_word;
+      end
+      if (held_answer_valid) begin
+        held_waiting <= 1'b0;
+        held_buffers <= held_answer;
+      end
+      if ((peek_now || peek_pending && peek_captured) && !held_waiting) begin
         peek_pending  <= 1'b0;
         tbl_rsp_valid <= 1'b1;
         tbl_rsp.error <= 1'b0;
-        tbl_rsp.rdata <= peek_word;
+        tbl_rsp.rdata <= state_word;
       end
     end
   end
@@ -669,6 +710,8 @@ module bcf_voq_ctl
     bank_vector_valid == '0 || bank_vector_valid == '1);
   no_event_lost :
   assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
+  held_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) held_answer_valid |-> held_waiting);
   one_peek_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_peek_done));
   peek_answered :

@@ -359,6 +359,12 @@ module bcf_top
       .irq_event    (unit_irq[UNIT_SEG])
   );
 
+  // VOQ_STATE reads take the buffers held from bcf_ing_buf
+  logic             held_query_valid;
+  logic [VOQ_W-1:0] held_query;
+  logic             held_answer_valid;
+  logic [  BUF_W:0] held_answer;
+
   bcf_ing_buf #(
       .CFG(CFG)
   ) u_ing_buf (
@@ -396,7 +402,11 @@ module bcf_top
       .tbl_req        (tbl_req),
       .tbl_rsp_valid  (unit_rsp_valid[UNIT_BUF]),
       .tbl_rsp        (unit_rsp[UNIT_BUF]),
-      .irq_event      (unit_irq[UNIT_BUF])
+      .irq_event      (unit_irq[UNIT_BUF]),
+      .held_query_valid(held_query_valid),
+      .held_query     (held_query),
+      .held_answer_valid(held_answer_valid),
+      .held_answer    (held_answer)
   );
 
   bcf_voq_ctl #(
@@ -410,6 +420,10 @@ module bcf_top
       .tbl_rsp_valid     (unit_rsp_valid[UNIT_VOQ]),
       .tbl_rsp           (unit_rsp[UNIT_VOQ]),
       .irq_event         (unit_irq[UNIT_VOQ]),
+      .held_query_valid  (held_query_valid),
+      .held_query        (held_query),
+      .held_answer_valid (held_answer_valid),
+      .held_answer       (held_answer),
       .enq_valid         (enq_valid),
       .enq               (enq),
       .job_report_valid  (job_report_valid),
