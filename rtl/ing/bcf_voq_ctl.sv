@@ -133,48 +133,48 @@ module bcf_voq_ctl
   end
 
   // Flushed VOQs drop their grants until their next enqueue
-  logic           [ ROWS-1:0][     CLASSES-1:0] flushed;
+  logic           [     ROWS-1:0][     CLASSES-1:0] flushed;
 
   // Bank outputs
-  logic           [BANKS-1:0][ELIG_COUNT_W-1:0] bank_elig_count;
-  logic           [BANKS-1:0]                   bank_elig_valid;
-  logic           [BANKS-1:0]                   bank_elig_ready;
-  elig_t                                        bank_elig             [BANKS];
-  logic           [BANKS-1:0]                   bank_status_valid;
-  logic           [BANKS-1:0]                   bank_status_ready;
-  msg_t                                         bank_status           [BANKS];
-  logic           [BANKS-1:0]                   bank_return_valid;
-  logic           [BANKS-1:0]                   bank_return_ready;
-  msg_t                                         bank_return           [BANKS];
-  logic           [BANKS-1:0]                   bank_vector_valid;
-  bcf_vec_entry_t                               bank_vector           [BANKS];
-  logic           [BANKS-1:0]                   bank_status_deferred;
-  logic           [BANKS-1:0]                   bank_elig_deferred;
-  logic           [BANKS-1:0]                   bank_underflow;
-  logic           [BANKS-1:0]                   bank_overdraw;
-  logic           [BANKS-1:0][   BALANCE_W-1:0] bank_cleared;
-  logic                                         grant_block;
+  logic           [    BANKS-1:0][ELIG_COUNT_W-1:0] bank_elig_count;
+  logic           [    BANKS-1:0]                   bank_elig_valid;
+  logic           [    BANKS-1:0]                   bank_elig_ready;
+  elig_t                                            bank_elig             [BANKS];
+  logic           [    BANKS-1:0]                   bank_status_valid;
+  logic           [    BANKS-1:0]                   bank_status_ready;
+  msg_t                                             bank_status           [BANKS];
+  logic           [    BANKS-1:0]                   bank_return_valid;
+  logic           [    BANKS-1:0]                   bank_return_ready;
+  msg_t                                             bank_return           [BANKS];
+  logic           [    BANKS-1:0]                   bank_vector_valid;
+  bcf_vec_entry_t                                   bank_vector           [BANKS];
+  logic           [    BANKS-1:0]                   bank_status_deferred;
+  logic           [    BANKS-1:0]                   bank_elig_deferred;
+  logic           [    BANKS-1:0]                   bank_underflow;
+  logic           [    BANKS-1:0]                   bank_overdraw;
+  logic           [    BANKS-1:0][   BALANCE_W-1:0] bank_cleared;
+  logic                                             grant_block;
 
   // Intake decode
-  logic                                         enq_unicast;
-  logic           [VOQ_W-1:0]                   enq_voq;
-  logic                                         enq_take;
-  logic                                         enq_dropped;
-  logic                                         report_take;
-  logic                                         report_dropped;
-  logic                                         grant_accept;
+  logic                                             enq_unicast;
+  logic           [    VOQ_W-1:0]                   enq_voq;
+  logic                                             enq_take;
+  logic                                             enq_dropped;
+  logic                                             report_take;
+  logic                                             report_dropped;
+  logic                                             grant_accept;
   // Reserved bits of the grant are not checked
   /* verilator lint_off UNUSEDSIGNAL */
-  bcf_msg_grant_t [MSG_LANES-1:0]               grant_body;
+  bcf_msg_grant_t [MSG_LANES-1:0]                   grant_body;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [MSG_LANES-1:0][   VOQ_W-1:0] grant_voq;
-  logic           [MSG_LANES-1:0]               grant_take;
-  logic           [MSG_LANES-1:0]               grant_known;
-  logic           [MSG_LANES-1:0]               grant_flushed;
-  logic           [MSG_LANES-1:0]               grant_apply;
-  logic           [MSG_LANES-1:0]               grant_unknown;
-  logic           [MSG_LANES-1:0]               grant_dropped_flushed;
-  logic           [          31:0]              grant_cells_sum;
+  logic           [MSG_LANES-1:0][       VOQ_W-1:0] grant_voq;
+  logic           [MSG_LANES-1:0]                   grant_take;
+  logic           [MSG_LANES-1:0]                   grant_known;
+  logic           [MSG_LANES-1:0]                   grant_flushed;
+  logic           [MSG_LANES-1:0]                   grant_apply;
+  logic           [MSG_LANES-1:0]                   grant_unknown;
+  logic           [MSG_LANES-1:0]                   grant_dropped_flushed;
+  logic           [         31:0]                   grant_cells_sum;
 
   assign enq_unicast = !enq.queue[QUEUE_W-1];
   assign enq_voq = enq.queue[VOQ_W-1:0];
@@ -194,8 +194,8 @@ module bcf_voq_ctl
       grant_take[l] = grant_valid[l] && grant_accept;
       grant_body[l] = bcf_msg_grant_t'(grant[l].msg);
       grant_voq[l] = {grant[l].node, grant_body[l].port, grant_body[l].tc};
-      grant_known[l] = !grant_body[l].vector && grant_body[l].kind == MSG_GRANT
-          && in_table(grant_voq[l]);
+      grant_known[l] = !grant_body[l].vector && grant_body[l].kind == MSG_GRANT &&
+          in_table(grant_voq[l]);
       grant_flushed[l] = flushed[grant_voq[l][VOQ_W-1:BANK_W]][grant_body[l].tc]
           || !csr.classes8 && grant_body[l].tc >= CLASS_W'(CLASSES / 2);
       grant_apply[l] = grant_take[l] && grant_known[l] && !grant_flushed[l];
@@ -278,19 +278,19 @@ module bcf_voq_ctl
   end
 
   // Scan slots and the peer sequencer
-  logic                        scan_valid;
-  bcf_voq_scan_t               scan;
-  logic                        step_request;
-  bcf_voq_op_e                 step_kind;
-  logic          [  ROW_W-1:0] step_row;
-  logic                        step_taken;
-  logic                        flush_mark;
-  logic          [CLASSES-1:0] flush_classes;
-  logic          [ ADDR_W-1:0] walk_row;
-  logic          [  ROW_W-1:0] vector_row;
-  logic                        vector_out;
-  logic          [ QUEUED_W-1:0] vector_queued;
-  logic          [        1:0] elig_out_count;
+  logic                         scan_valid;
+  bcf_voq_scan_t                scan;
+  logic                         step_request;
+  bcf_voq_op_e                  step_kind;
+  logic          [   ROW_W-1:0] step_row;
+  logic                         step_taken;
+  logic                         flush_mark;
+  logic          [ CLASSES-1:0] flush_classes;
+  logic          [  ADDR_W-1:0] walk_row;
+  logic          [   ROW_W-1:0] vector_row;
+  logic                         vector_out;
+  logic          [QUEUED_W-1:0] vector_queued;
+  logic          [         1:0] elig_out_count;
 
   bcf_voq_walk #(
       .CFG          (CFG),
@@ -473,17 +473,17 @@ module bcf_voq_ctl
   );
 
   // Counters
-  logic            [COUNTERS-1:0][31:0] counter;
-  logic            [COUNTERS-1:0][31:0] counter_add;
+  logic            [ COUNTERS-1:0][31:0] counter;
+  logic            [ COUNTERS-1:0][31:0] counter_add;
   // Only the kind and cells of an outgoing message are counted
   /* verilator lint_off UNUSEDSIGNAL */
   bcf_msg_return_t [MSG_LANES-1:0]       sent_return;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [MSG_LANES-1:0]       sent;
-  logic            [        31:0]        cleared_sum;
-  logic            [        31:0]        sent_return_cells;
-  logic            [        31:0]        sent_status;
-  logic            [        31:0]        sent_vector;
+  logic            [         31:0]       cleared_sum;
+  logic            [         31:0]       sent_return_cells;
+  logic            [         31:0]       sent_status;
+  logic            [         31:0]       sent_vector;
 
   always_comb begin
     sent_return_cells = '0;
@@ -620,18 +620,28 @@ module bcf_voq_ctl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_rsp_valid    <= 1'b0;
-      tbl_rsp          <= '0;
       held_query_valid <= 1'b0;
       held_query       <= '0;
-      held_waiting     <= 1'b0;
-      held_buffers     <= '0;
-      peek_pending     <= 1'b0;
-      peek_issued      <= 1'b0;
-      peek_captured    <= 1'b0;
-      peek_saved       <= '0;
-      peek_bank        <= '0;
-      peek_row         <= '0;
+    end else begin
+      held_query_valid <= state_hit && !tbl_req.write && state_unicast;
+      if (state_hit) begin
+        held_query <= table_voq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp_valid <= 1'b0;
+      tbl_rsp       <= '0;
+      peek_pending  <= 1'b0;
+      peek_issued   <= 1'b0;
+      peek_captured <= 1'b0;
+      peek_saved    <= '0;
+      held_waiting  <= 1'b0;
+      held_buffers  <= '0;
+      peek_bank     <= '0;
+      peek_row      <= '0;
     end else begin
       tbl_rsp_valid <= 1'b0;
       if (counter_hit) begin
@@ -639,17 +649,14 @@ module bcf_voq_ctl
         tbl_rsp.error <= tbl_req.write || 32'(counter_index) >= COUNTERS;
         tbl_rsp.rdata <= 32'(counter_index) < COUNTERS ? 64'(counter[counter_index]) : '0;
       end
-      held_query_valid <= 1'b0;
       if (state_hit) begin
         if (!tbl_req.write && state_unicast) begin
-          held_query_valid <= 1'b1;
-          held_query       <= table_voq;
-          held_waiting     <= 1'b1;
-          peek_pending     <= 1'b1;
-          peek_issued      <= 1'b0;
-          peek_captured    <= 1'b0;
-          peek_bank        <= bank_of(table_voq);
-          peek_row         <= table_voq[VOQ_W-1:BANK_W];
+          held_waiting  <= 1'b1;
+          peek_pending  <= 1'b1;
+          peek_issued   <= 1'b0;
+          peek_captured <= 1'b0;
+          peek_bank     <= bank_of(table_voq);
+          peek_row      <= table_voq[VOQ_W-1:BANK_W];
         end else begin
           // Multicast queues hold no state here and read as zero
           tbl_rsp_valid <= 1'b1;
