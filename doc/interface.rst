@@ -1512,8 +1512,8 @@ for one cycle after the last pass. A pass over four classes of 8,192 VOQs is 4,1
 cycle.
 
 The pick of an owed queue reads the rows it was granted. When it closes the queue, whatever it left is
-flushed at once, a partly sent packet included: the packets are added to ING:0100 and the chain is freed
-in the background like a parked one. A pick that closes between two passes is handled the same way, and
+flushed at once, a partly sent packet included. Those packets are added to ING:0100, and their chain is
+freed in the background like a parked one. A pick that closes between two passes is handled the same way, and
 the next pass finds its queue empty. Until its close an owed queue refuses every new packet as admission
 refused (reason 7), also after admission has reopened, so that nothing new is queued behind the packets
 that are to be flushed. Its buffers count as used until they are free.
