@@ -56,6 +56,10 @@ module tb_voq_ctl;
   logic                            tbl_rsp_valid;
   bcf_tbl_rsp_t                    tbl_rsp;
   logic            [IRQ_COUNT-1:0] irq_event;
+  logic                            held_query_valid;
+  logic            [    VOQ_W-1:0] held_query;
+  logic                            held_answer_valid;
+  logic            [      BUF_W:0] held_answer;
   logic                            enq_valid;
   bcf_enq_t                        enq;
   logic                            job_report_valid;
@@ -92,6 +96,10 @@ module tb_voq_ctl;
       .tbl_rsp_valid     (tbl_rsp_valid),
       .tbl_rsp           (tbl_rsp),
       .irq_event         (irq_event),
+      .held_query_valid  (held_query_valid),
+      .held_query        (held_query),
+      .held_answer_valid (held_answer_valid),
+      .held_answer       (held_answer),
       .enq_valid         (enq_valid),
       .enq               (enq),
       .job_report_valid  (job_report_valid),
@@ -117,6 +125,32 @@ module tb_voq_ctl;
       .msg_out_ready     (msg_out_ready),
       .msg_out           (msg_out)
   );
+
+  // Buffers held per VOQ, answered three cycles after each query as bcf_ing_buf does
+  int held_model[VOQS];
+  int held_due  [$];
+  int held_value[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_answer_valid <= 1'b0;
+      held_due.delete();
+      held_value.delete();
+    end else begin
+      held_answer_valid <= 1'b0;
+      foreach (held_due[i]) held_due[i]--;
+      if (held_due.size() != 0 && held_due[0] == 0) begin
+        held_answer_valid <= 1'b1;
+        held_answer      <= (BUF_W + 1)'(held_value[0]);
+        void'(held_due.pop_front());
+        void'(held_value.pop_front());
+      end
+      if (held_query_valid) begin
+        held_due.push_back(2);
+        held_value.push_back(held_model[int'(held_query)]);
+      end
+    end
+  end
 
   // Verdict
   longint cycle;
@@ -293,6 +327,7 @@ module tb_voq_ctl;
   int      bad_grant_rate;
   int      same_lane_percent;
   longint  grants_taken;
+  longint  grant_waits;
   direct_t direct_queue      [      $];
 
   // Small-packet mode: one-packet jobs on idle VOQs, each granted one cell a fixed time later
@@ -396,8 +431,9 @@ module tb_voq_ctl;
   endfunction
 
   // Event helpers, called from the agent at a clock edge
+  // An enqueue carries the packet length, and the backlog counts its segment header too
   function automatic void model_enq(int v, int bytes);
-    backlog[v] += bytes;
+    backlog[v] += bytes + SEG_HDR_BYTES;
     touch(v);
     enq_events++;
   endfunction
@@ -717,7 +753,7 @@ module tb_voq_ctl;
               && turn_on_cycle[enq_voq] < 0 && allow[enq_voq] == 0;
         end
         if (enq_now) begin
-          enq_bytes = $urandom_range(128, 64) + SEG_HDR_BYTES;
+          enq_bytes = $urandom_range(128, 64);
           turn_on_cycle[enq_voq] = cycle;
           grant_due_cycle.push_back(cycle + longint'(small_grant_delay));
           grant_due_voq.push_back(enq_voq);
@@ -727,8 +763,9 @@ module tb_voq_ctl;
       // Random enqueue
       if (!enq_now && !small_mode && voq_set.size() != 0 && chance(enq_rate)) begin
         enq_voq   = voq_set[$urandom_range(voq_set.size()-1)];
-        enq_bytes = $urandom_range(enq_max, enq_min) + SEG_HDR_BYTES;
-        enq_now   = !enq_blocked(enq_voq) && backlog[enq_voq] + enq_bytes <= backlog_cap;
+        enq_bytes = $urandom_range(enq_max, enq_min);
+        enq_now   = !enq_blocked(enq_voq)
+            && backlog[enq_voq] + enq_bytes + SEG_HDR_BYTES <= backlog_cap;
       end
       enq_valid <= enq_now;
       if (enq_now) begin
@@ -857,6 +894,15 @@ module tb_voq_ctl;
 
       elig_ready    <= chance(elig_ready_rate);
       for (int l = 0; l < MSG_LANES; l++) msg_out_ready[l] <= chance(msg_ready_rate);
+    end
+  end
+
+  // Cycles in which a grant lane waits for reasons other than init and a peer restart
+  always @(posedge clk) begin
+    if (rst_n && u_dut.init_done && !restart_valid && !u_dut.grant_block) begin
+      for (int l = 0; l < MSG_LANES; l++) begin
+        if (grant_valid[l] && !grant_ready[l]) grant_waits++;
+      end
     end
   end
 
@@ -1012,6 +1058,10 @@ module tb_voq_ctl;
     end
     if (row_reported != int'(s)) begin
       fail($sformatf("VOQ %0d status %0d, model %0d", v, row_reported, s));
+    end
+    if (int'(data[62:48]) != held_model[v] || data[46] != (held_model[v] > int'(csr.voq_cap))) begin
+      fail($sformatf("VOQ %0d reads %0d buffers held and over-cap %0d, model %0d held, VOQ_CAP %0d",
+                     v, data[62:48], data[46], held_model[v], csr.voq_cap));
     end
   endtask
 
@@ -1271,6 +1321,59 @@ module tb_voq_ctl;
     end
   endtask
 
+  // Backlog of one packet per VOQ, 4 bytes of segment header included, with the status each reports
+  task automatic test_header_bytes();
+    int lengths[7] = '{237, 240, 477, 480, 717, 3597, 64};
+    int cells[7] = '{2, 2, 3, 3, 4, 16, 1};
+    int voqs[7];
+    logic error;
+    logic [63:0] data;
+    bcf_csr_t saved;
+    saved = csr;
+    csr.slow_threshold = 9'd16;
+    voq_set.delete();
+    set_rates(0, 0, 0, 100, 100);
+    for (int i = 0; i < 7; i++) begin
+      voqs[i] = 'h1003 + i * 'h111;
+      direct_queue.push_back('{cycle + 2 + longint'(i), DIRECT_ENQ, voqs[i], lengths[i]});
+    end
+    wait_cycles(200);
+    for (int i = 0; i < 7; i++) begin
+      bcf_status_e expected;
+      expected = cells[i] >= 16 ? STATUS_NORMAL : STATUS_SLOW;
+      table_read(TABLE_VOQ_STATE, voqs[i], error, data);
+      if (error || int'(data[23:0]) != lengths[i] + SEG_HDR_BYTES) begin
+        fail($sformatf("VOQ_STATE backlog after a %0d-byte packet reads %0d, expected %0d",
+                       lengths[i], data[23:0], lengths[i] + SEG_HDR_BYTES));
+      end
+      if (view_status[voqs[i]] != expected || view_backlog[voqs[i]] != cells[i]) begin
+        fail($sformatf("a %0d-byte packet reports %s with %0d cells, expected %s with %0d",
+                       lengths[i], view_status[voqs[i]].name(), view_backlog[voqs[i]],
+                       expected.name(), cells[i]));
+      end
+    end
+    $display("header bytes: %0d one-packet VOQs report the packet length plus 4", 7);
+    checkpoint("header bytes", 1'b1, 1'b0);
+    csr = saved;
+  endtask
+
+  // VOQ_STATE carries the buffers that bcf_ing_buf counts for the VOQ, and whether they pass VOQ_CAP
+  task automatic test_buffers_held();
+    int held[5] = '{6, 10, 16, 17, 300};
+    bcf_csr_t saved;
+    saved = csr;
+    csr.voq_cap = BUF_W'(16);
+    for (int i = 0; i < 5; i++) begin
+      int v;
+      v = 'h0c41 + i * 'h209;
+      held_model[v] = held[i];
+      check_row(v);
+      held_model[v] = 0;
+    end
+    $display("buffers held: VOQ_STATE [62:48] and [46] against VOQ_CAP 16 for %0d VOQs", 5);
+    csr = saved;
+  endtask
+
   task automatic test_normal_reports();
     int     v;
     longint mark;
@@ -1278,10 +1381,10 @@ module tb_voq_ctl;
     voq_set.delete();
     set_rates(0, 0, 0, 100, 100);
     // 30 cells, then 30 more with no status, since the VOQ stays normal
-    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX});
+    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX - SEG_HDR_BYTES});
     expect_report(v, cycle, 30, "turn-on");
     mark = cycle;
-    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX});
+    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 30 * PAYLOAD_MAX - SEG_HDR_BYTES});
     expect_no_report(v, mark, "normal VOQ growing");
     // Grants of 16 and 14 cells cover the 30 reported
     direct_queue.push_back('{cycle + 2, DIRECT_GRANT, v, 16});
@@ -1772,6 +1875,37 @@ module tb_voq_ctl;
     voq_set.delete();
   endtask
 
+  // Bursts of two grants a cycle, as a control cell of grants brings them, beside enqueues and job
+  // reports. The eight banks serve several times this demand, so the grant lanes must never wait.
+  task automatic test_grant_intake();
+    longint waits0;
+    longint taken0;
+    longint start;
+    voq_set.delete();
+    for (int v = 0; v < VOQS; v += 2) voq_set.push_back(v);
+    same_lane_percent = 0;
+    set_rates(70, 0, 70, 100, 100);
+    wait_cycles(3000);
+    waits0 = grant_waits;
+    taken0 = grants_taken;
+    start  = cycle;
+    for (int burst = 0; burst < 100; burst++) begin
+      grant_rate = 100;
+      wait_cycles(30);
+      grant_rate = 0;
+      wait_cycles(170);
+    end
+    $display("grant intake: %0d grants in bursts over %0d cycles, lanes waited %0d lane-cycles",
+             grants_taken - taken0, cycle - start, grant_waits - waits0);
+    if (grant_waits != waits0) begin
+      fail($sformatf("grant lanes waited %0d lane-cycles at %0.2f grants per cycle",
+                     grant_waits - waits0, real'(grants_taken - taken0) / real'(cycle - start)));
+    end
+    settle(2000);
+    checkpoint("grant intake", 1'b1, 1'b0);
+    voq_set.delete();
+  endtask
+
   // Statuses of one-packet jobs beside a vector pass that never ends offer two messages per cycle
   task automatic test_message_lanes();
     longint start;
@@ -1959,6 +2093,7 @@ module tb_voq_ctl;
     bad_grant_rate  = 0;
     same_lane_percent = 30;
     grants_taken    = 0;
+    grant_waits     = 0;
     lose_return_voq = -1;
     lose_return_percent = 0;
     returns_lost    = 0;
@@ -2003,6 +2138,7 @@ module tb_voq_ctl;
     rst_n = 1'b1;
     wait_init();
 
+    test_header_bytes();
     test_same_row();
     test_normal_reports();
     run_random("random", 512, 30000, 50, 60, 60, 70, 70);
@@ -2021,9 +2157,11 @@ module tb_voq_ctl;
     test_first_contact();
     test_all_on();
     test_grant_lanes();
+    test_grant_intake();
     test_reset();
     test_four_classes();
     test_table();
+    test_buffers_held();
 
     $display(
         "events: %0d enqueues, %0d reports, %0d grants, %0d eligs (%0d settles, %0d ignored), %0d messages (%0d status, %0d vectors, %0d cells returned)",

@@ -8,7 +8,7 @@ module bcf_voq_ctl
   import bcf_voq_pkg::*;
 #(
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
-    parameter int unsigned QUEUE_DEPTH = 12,
+    parameter int unsigned QUEUE_DEPTH = 16,
     parameter type enq_t = bcf_enq_t,
     parameter type job_report_t = bcf_job_report_t,
     parameter type elig_t = bcf_elig_t,
@@ -28,6 +28,11 @@ module bcf_voq_ctl
     output tbl_rsp_t tbl_rsp,
 
     output logic [IRQ_COUNT-1:0] irq_event,
+
+    output logic             held_query_valid,
+    output logic [VOQ_W-1:0] held_query,
+    input  logic             held_answer_valid,
+    input  logic [  BUF_W:0] held_answer,
 
     input logic enq_valid,
     input enq_t enq,
@@ -128,48 +133,48 @@ module bcf_voq_ctl
   end
 
   // Flushed VOQs drop their grants until their next enqueue
-  logic           [ ROWS-1:0][     CLASSES-1:0] flushed;
+  logic           [     ROWS-1:0][     CLASSES-1:0] flushed;
 
   // Bank outputs
-  logic           [BANKS-1:0][ELIG_COUNT_W-1:0] bank_elig_count;
-  logic           [BANKS-1:0]                   bank_elig_valid;
-  logic           [BANKS-1:0]                   bank_elig_ready;
-  elig_t                                        bank_elig             [BANKS];
-  logic           [BANKS-1:0]                   bank_status_valid;
-  logic           [BANKS-1:0]                   bank_status_ready;
-  msg_t                                         bank_status           [BANKS];
-  logic           [BANKS-1:0]                   bank_return_valid;
-  logic           [BANKS-1:0]                   bank_return_ready;
-  msg_t                                         bank_return           [BANKS];
-  logic           [BANKS-1:0]                   bank_vector_valid;
-  bcf_vec_entry_t                               bank_vector           [BANKS];
-  logic           [BANKS-1:0]                   bank_status_deferred;
-  logic           [BANKS-1:0]                   bank_elig_deferred;
-  logic           [BANKS-1:0]                   bank_underflow;
-  logic           [BANKS-1:0]                   bank_overdraw;
-  logic           [BANKS-1:0][   BALANCE_W-1:0] bank_cleared;
-  logic                                         grant_block;
+  logic           [    BANKS-1:0][ELIG_COUNT_W-1:0] bank_elig_count;
+  logic           [    BANKS-1:0]                   bank_elig_valid;
+  logic           [    BANKS-1:0]                   bank_elig_ready;
+  elig_t                                            bank_elig             [BANKS];
+  logic           [    BANKS-1:0]                   bank_status_valid;
+  logic           [    BANKS-1:0]                   bank_status_ready;
+  msg_t                                             bank_status           [BANKS];
+  logic           [    BANKS-1:0]                   bank_return_valid;
+  logic           [    BANKS-1:0]                   bank_return_ready;
+  msg_t                                             bank_return           [BANKS];
+  logic           [    BANKS-1:0]                   bank_vector_valid;
+  bcf_vec_entry_t                                   bank_vector           [BANKS];
+  logic           [    BANKS-1:0]                   bank_status_deferred;
+  logic           [    BANKS-1:0]                   bank_elig_deferred;
+  logic           [    BANKS-1:0]                   bank_underflow;
+  logic           [    BANKS-1:0]                   bank_overdraw;
+  logic           [    BANKS-1:0][   BALANCE_W-1:0] bank_cleared;
+  logic                                             grant_block;
 
   // Intake decode
-  logic                                         enq_unicast;
-  logic           [VOQ_W-1:0]                   enq_voq;
-  logic                                         enq_take;
-  logic                                         enq_dropped;
-  logic                                         report_take;
-  logic                                         report_dropped;
-  logic                                         grant_accept;
+  logic                                             enq_unicast;
+  logic           [    VOQ_W-1:0]                   enq_voq;
+  logic                                             enq_take;
+  logic                                             enq_dropped;
+  logic                                             report_take;
+  logic                                             report_dropped;
+  logic                                             grant_accept;
   // Reserved bits of the grant are not checked
   /* verilator lint_off UNUSEDSIGNAL */
-  bcf_msg_grant_t [MSG_LANES-1:0]               grant_body;
+  bcf_msg_grant_t [MSG_LANES-1:0]                   grant_body;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [MSG_LANES-1:0][   VOQ_W-1:0] grant_voq;
-  logic           [MSG_LANES-1:0]               grant_take;
-  logic           [MSG_LANES-1:0]               grant_known;
-  logic           [MSG_LANES-1:0]               grant_flushed;
-  logic           [MSG_LANES-1:0]               grant_apply;
-  logic           [MSG_LANES-1:0]               grant_unknown;
-  logic           [MSG_LANES-1:0]               grant_dropped_flushed;
-  logic           [          31:0]              grant_cells_sum;
+  logic           [MSG_LANES-1:0][       VOQ_W-1:0] grant_voq;
+  logic           [MSG_LANES-1:0]                   grant_take;
+  logic           [MSG_LANES-1:0]                   grant_known;
+  logic           [MSG_LANES-1:0]                   grant_flushed;
+  logic           [MSG_LANES-1:0]                   grant_apply;
+  logic           [MSG_LANES-1:0]                   grant_unknown;
+  logic           [MSG_LANES-1:0]                   grant_dropped_flushed;
+  logic           [         31:0]                   grant_cells_sum;
 
   assign enq_unicast = !enq.queue[QUEUE_W-1];
   assign enq_voq = enq.queue[VOQ_W-1:0];
@@ -189,8 +194,8 @@ module bcf_voq_ctl
       grant_take[l] = grant_valid[l] && grant_accept;
       grant_body[l] = bcf_msg_grant_t'(grant[l].msg);
       grant_voq[l] = {grant[l].node, grant_body[l].port, grant_body[l].tc};
-      grant_known[l] = !grant_body[l].vector && grant_body[l].kind == MSG_GRANT
-          && in_table(grant_voq[l]);
+      grant_known[l] = !grant_body[l].vector && grant_body[l].kind == MSG_GRANT &&
+          in_table(grant_voq[l]);
       grant_flushed[l] = flushed[grant_voq[l][VOQ_W-1:BANK_W]][grant_body[l].tc]
           || !csr.classes8 && grant_body[l].tc >= CLASS_W'(CLASSES / 2);
       grant_apply[l] = grant_take[l] && grant_known[l] && !grant_flushed[l];
@@ -228,7 +233,8 @@ module bcf_voq_ctl
     for (int s = 0; s < ITEM_SLOTS; s++) begin
       slot_item[s].row = slot_voq[s][VOQ_W-1:BANK_W];
     end
-    slot_item[SLOT_ENQ].enq_bytes = BYTES_W'(enq.bytes);
+    // The backlog counts each packet's segment header as well as its bytes
+    slot_item[SLOT_ENQ].enq_bytes = BYTES_W'(enq.bytes) + BYTES_W'(SEG_HDR_BYTES);
     slot_item[SLOT_REPORT].report = 1'b1;
     slot_item[SLOT_REPORT].used = job_report.cells;
     slot_item[SLOT_REPORT].removed = BYTES_W'(job_report.bytes);
@@ -272,19 +278,19 @@ module bcf_voq_ctl
   end
 
   // Scan slots and the peer sequencer
-  logic                        scan_valid;
-  bcf_voq_scan_t               scan;
-  logic                        step_request;
-  bcf_voq_op_e                 step_kind;
-  logic          [  ROW_W-1:0] step_row;
-  logic                        step_taken;
-  logic                        flush_mark;
-  logic          [CLASSES-1:0] flush_classes;
-  logic          [ ADDR_W-1:0] walk_row;
-  logic          [  ROW_W-1:0] vector_row;
-  logic                        vector_out;
-  logic          [ QUEUED_W-1:0] vector_queued;
-  logic          [        1:0] elig_out_count;
+  logic                         scan_valid;
+  bcf_voq_scan_t                scan;
+  logic                         step_request;
+  bcf_voq_op_e                  step_kind;
+  logic          [   ROW_W-1:0] step_row;
+  logic                         step_taken;
+  logic                         flush_mark;
+  logic          [ CLASSES-1:0] flush_classes;
+  logic          [  ADDR_W-1:0] walk_row;
+  logic          [   ROW_W-1:0] vector_row;
+  logic                         vector_out;
+  logic          [QUEUED_W-1:0] vector_queued;
+  logic          [         1:0] elig_out_count;
 
   bcf_voq_walk #(
       .CFG          (CFG),
@@ -467,17 +473,17 @@ module bcf_voq_ctl
   );
 
   // Counters
-  logic            [COUNTERS-1:0][31:0] counter;
-  logic            [COUNTERS-1:0][31:0] counter_add;
+  logic            [ COUNTERS-1:0][31:0] counter;
+  logic            [ COUNTERS-1:0][31:0] counter_add;
   // Only the kind and cells of an outgoing message are counted
   /* verilator lint_off UNUSEDSIGNAL */
   bcf_msg_return_t [MSG_LANES-1:0]       sent_return;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [MSG_LANES-1:0]       sent;
-  logic            [        31:0]        cleared_sum;
-  logic            [        31:0]        sent_return_cells;
-  logic            [        31:0]        sent_status;
-  logic            [        31:0]        sent_vector;
+  logic            [         31:0]       cleared_sum;
+  logic            [         31:0]       sent_return_cells;
+  logic            [         31:0]       sent_status;
+  logic            [         31:0]       sent_vector;
 
   always_comb begin
     sent_return_cells = '0;
@@ -557,7 +563,8 @@ module bcf_voq_ctl
     irq_event[IRQ_DROP] = |grant_unknown || enq_dropped || report_dropped || |bank_overflow;
   end
 
-  // Table port: our counters in the ING table, and the VOQ_STATE rows read through a bank
+  // Table port: our counters in the ING table, and the VOQ_STATE rows read through a bank with
+  // the buffers held added from bcf_ing_buf
   logic                     counter_hit;
   logic                     state_hit;
   logic                     state_unicast;
@@ -595,12 +602,44 @@ module bcf_voq_ctl
     peek_word[47] = flushed[peek_row][class_of(peek_bank, peek_row)];
   end
 
+  // The buffers held come from bcf_ing_buf, whose answer can arrive before or after the bank's
+  logic           peek_captured;
+  logic [   63:0] peek_saved;
+  logic           peek_now;
+  logic           held_waiting;
+  logic [BUF_W:0] held_buffers;
+  logic [   63:0] state_word;
+
+  assign peek_now = peek_pending && peek_issued && |bank_peek_done;
+
+  always_comb begin
+    state_word        = peek_now ? peek_word : peek_saved;
+    state_word[46]    = held_buffers > (BUF_W + 1)'(csr.voq_cap);
+    state_word[62:48] = held_buffers[BUF_W] ? '1 : held_buffers[BUF_W-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_query_valid <= 1'b0;
+      held_query       <= '0;
+    end else begin
+      held_query_valid <= state_hit && !tbl_req.write && state_unicast;
+      if (state_hit) begin
+        held_query <= table_voq;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_rsp_valid <= 1'b0;
       tbl_rsp       <= '0;
       peek_pending  <= 1'b0;
       peek_issued   <= 1'b0;
+      peek_captured <= 1'b0;
+      peek_saved    <= '0;
+      held_waiting  <= 1'b0;
+      held_buffers  <= '0;
       peek_bank     <= '0;
       peek_row      <= '0;
     end else begin
@@ -612,10 +651,12 @@ module bcf_voq_ctl
       end
       if (state_hit) begin
         if (!tbl_req.write && state_unicast) begin
-          peek_pending <= 1'b1;
-          peek_issued  <= 1'b0;
-          peek_bank    <= bank_of(table_voq);
-          peek_row     <= table_voq[VOQ_W-1:BANK_W];
+          held_waiting  <= 1'b1;
+          peek_pending  <= 1'b1;
+          peek_issued   <= 1'b0;
+          peek_captured <= 1'b0;
+          peek_bank     <= bank_of(table_voq);
+          peek_row      <= table_voq[VOQ_W-1:BANK_W];
         end else begin
           // Multicast queues hold no state here and read as zero
           tbl_rsp_valid <= 1'b1;
@@ -626,11 +667,19 @@ module bcf_voq_ctl
       if (peek_pending && |bank_peek_taken) begin
         peek_issued <= 1'b1;
       end
-      if (peek_pending && peek_issued && |bank_peek_done) begin
+      if (peek_now) begin
+        peek_captured <= 1'b1;
+        peek_saved    <= peek_word;
+      end
+      if (held_answer_valid) begin
+        held_waiting <= 1'b0;
+        held_buffers <= held_answer;
+      end
+      if ((peek_now || peek_pending && peek_captured) && !held_waiting) begin
         peek_pending  <= 1'b0;
         tbl_rsp_valid <= 1'b1;
         tbl_rsp.error <= 1'b0;
-        tbl_rsp.rdata <= peek_word;
+        tbl_rsp.rdata <= state_word;
       end
     end
   end
@@ -668,6 +717,8 @@ module bcf_voq_ctl
     bank_vector_valid == '0 || bank_vector_valid == '1);
   no_event_lost :
   assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
+  held_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) held_answer_valid |-> held_waiting);
   one_peek_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_peek_done));
   peek_answered :
