@@ -109,8 +109,8 @@ its own testbench against a model written from the specification.
 
 | Unit | Test | Shown there |
 | --- | --- | --- |
-| bcf_ing_seg, bcf_ing_buf | `make test-ing_buf` | one beat per cycle accepted at 16 sizes from 64 to 9,216 bytes, one buffer read per cycle through queue changes, every bank pattern with no conflict, every unicast row read once, the mode-change flush with every flushed packet counted in ING:0100 and every buffer freed once (a pick released after the first pass and one stalled through the whole flush), admission closed per class, class occupancy, multicast descriptors with `mcast_full` admission, multicast copy and release jobs beside unicast picks, with stops |
-| bcf_voq_ctl | `make test-voq_ctl` | two message lanes out (2.000 messages per cycle when offered two) and two grant lanes in (1.981 grants applied per cycle), returned totals with a lost return repaired by its repeat, discarded returns repaired, totals cleared at a peer restart, events on one VOQ in every order and spacing with per-VOQ credit conservation, 2.99 events per cycle without loss, one offer per one-packet job, status delay within the specification's bound, nothing sent to unready nodes, all 8,192 VOQs at once, a normal VOQ reporting again once its grants cover its last report or SLOW_THRESHOLD cells after a vector, a vector to a peer at first contact |
+| bcf_ing_seg, bcf_ing_buf | `make test-ing_buf` | one beat per cycle accepted at 16 sizes from 64 to 9,216 bytes, one buffer read per cycle through queue changes, every bank pattern with no conflict, every unicast row read once, the mode-change flush with every flushed packet counted in ING:0100 and every buffer freed once (a pick released after the first pass, and one stalled through the whole flush whose remaining packets are flushed when the pick closes), admission closed per class, class occupancy, multicast descriptors with `mcast_full` admission, multicast copy and release jobs beside unicast picks, with stops |
+| bcf_voq_ctl | `make test-voq_ctl` | two message lanes out (2.000 messages per cycle when offered two) and two grant lanes in (2.000 grants applied per cycle), grant bursts at 0.3 per cycle never held back, the 4 bytes of each packet in the backlog, the buffers held and over-cap flag in VOQ_STATE, returned totals with a lost return repaired by its repeat, discarded returns repaired, totals cleared at a peer restart, events on one VOQ in every order and spacing with per-VOQ credit conservation, 2.99 events per cycle without loss, one offer per one-packet job, status delay within the specification's bound, nothing sent to unready nodes, all 8,192 VOQs at once, a normal VOQ reporting again once its grants cover its last report or SLOW_THRESHOLD cells after a vector, a vector to a peer at first contact |
 | bcf_ing_sched | `make test-ing_sched` | cell packing checked cell by cell, 446.6 Gb/s from a single VOQ of 9,216-byte packets, jobs ended when the destination falls unready, counters at ING 0x0300, the group table written and read back, 400 multicast copies through the packer with every cell checked (node, sequence numbers, vcounts, copies cut by ready falls); the engine inside bcf_ing_sched is instantiated but not driven by this test |
 | bcf_ing_mcast | `make test-ing_mcast` | the multicast replication engine alone: class token buckets, one group read per packet, one copy or counted drop per cycle in node order, exactly one freeing job per packet, the burst of one class within a full bucket, the rate and one packet's copies, multicast stream vcounts, copies only to ready nodes whose incarnation is known |
 | bcf_spray | `make test-spray` | control cells dropped and counted at the 96-cycle age limit, the link queues' empty flag held low under XOFF, bytes level within two cells, the input never waits, XOFF for 20,000 cycles on one node's only link leaves the other nodes' rate unchanged, rejoin at the smallest deficit, mesh groups kept level by themselves, each mesh peer's control cells in turn over its own group (also after a link moves to the other peer), control cells alone from reset with uneven reach, 129-cell data queues in the RAM wrapper with room for the late cells of every destination that falls at once, the queue flush of a mode change, a mesh peer kept ready through one job's burst |
@@ -134,7 +134,7 @@ its own testbench against a model written from the specification.
 | Single VOQ throughput, 9,216-byte packets (unit) | 400 Gb/s | 446.6 Gb/s | `make test-ing_sched` |
 | Offers to the picker per cycle, one-packet jobs (unit) | 0.98 | 1.000 | `make test-voq_ctl` |
 | Messages out of bcf_voq_ctl per cycle, offered two (unit) | 1.9 | 2.000 | `make test-voq_ctl` |
-| Grants applied by bcf_voq_ctl per cycle, offered two (unit) | 2 | 1.981 | `make test-voq_ctl` |
+| Grants applied by bcf_voq_ctl per cycle, offered two (unit) | 2 | 2.000 | `make test-voq_ctl` |
 | Messages through bcf_ctl per cycle, each way (unit) | 2.2 | 2.200 | `make test-ctl-rate` |
 | Messages taken by bcf_egr_credit per cycle on two lanes (unit) | 2 | 2.000 | `make test-egr_credit` |
 | One-cell grants to one-packet VOQs over every source, port and class (unit) | 0.98 per cycle | 0.991 | `make test-egr_credit` |
@@ -218,7 +218,6 @@ bound with path delays of two cycles of the receiving clock.
 | Messages of classes 4 to 7 after a change to 4 classes (`make tb-late-class-rtl`, a known-issue check) | The class 5 status and the class 6 grant are counted as malformed (CTL:000B 2), ING:0201 stays 0 and the status is not applied, so no grant follows it. bcf_ctl_rx sorts received messages with the ingress class count. |
 | A peer three incarnations on, on the RTL (`make tb-system-restarts-rtl`, a known-issue check) | Node 1 of four RTL adapters is reset three times 300 cycles apart. None of its peers takes the restart (0 of 3), they drop its control cells as stale, and the run ends with 785 mismatches and the VOQs toward node 1 still holding data. The RTL follows the previous restart rule, which takes only the next incarnation as a restart. |
 | Four restarts of a peer (`make test-model-restart-same` and `make tb-system-restart-same`, known-issue checks) | The peers take the restart by its announce, but the restarted node still takes the messages and data cells that its peers sent to its earlier incarnation, because their dst_inc matches again. Its egress picks up their old received counts and its reorder windows their old sequence numbers. In the model self-test the VOQs toward it still hold data without credit 1,200,000 cycles after traffic stops, and the four-adapter run ends with 296 mismatches. Dropping a peer's messages and data cells while we still announce to it mends the case in the model, but that rule is not in the specification. |
-| Flush of a queue that a pick holds open | Found by reading the RTL and the specification, not reproduced. bcf_voq_ctl clears the backlog of every flushed VOQ, while bcf_ing_buf keeps a queue whose pick stays open through all three passes. The packets kept beyond the pick then have no backlog and the newest of them are never asked for. The specification needs a rule for this case before either unit changes. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
 | Fabric to mesh mode and back at the SV level (`make test-top-mode-mesh`, a known-issue check) | After the change to mesh mode 490 packets are missing at the egress while the ingress counters account for 489 dropped or flushed, and after the change back 20,285 are missing against 20,286 counted. The run passed before the control-path changes. The harness run of the same changes (`make tb-mode-mesh-rtl`) passes with every packet checked by the model. |
@@ -238,6 +237,8 @@ bound with path delays of two cycles of the receiving clock.
 | Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,151 of 1,166 (98.7%) and its branch points (both arms of every `if` and `?:`) 1,781 of 1,810 (98.4%), against 90%. The check fails on the test plan's cover points: the sequence wrap with a missing cell has no data, and 61 of the error counters read at the end of the RTL top-level runs stay at 0, because no top-level run injects their faults. `make test-egr_reord` is built without the coverage options, because with them it fails its skip bound (a skip 66 cycles late against 64), so the sequence-wrap cover point has no data. |
 | Formal | `make formal-egr_credit_sched` (a requesting flow granted within 12 cycles, depth 18) did not finish, and `make formal-egr_credit_sched_busy` (the same with busy rows) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value (normally within about one round trip), with none of the incarnations in between reaching us, is taken as no restart, as the specification states. The restart model leaves this case out (design review IR-1, protocol models RM-2). |
+| Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
+| bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
 | The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. The restart model (`bcf_restart`) finishes with its liveness pass in about 2 minutes (8.3 million states), and the C++ reference model follows the same restart rule. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
