@@ -699,10 +699,13 @@ module bcf_voq_ctl
       msg_out_valid[l] && !msg_out_ready[l] |=> msg_out_valid[l] && $stable(
         msg_out[l]
     ));
+    // bcf_ctl_rx withdraws a held grant of a peer's older incarnation at the peer's restart notice
     grant_held :
     assume property (@(posedge clk) disable iff (!rst_n)
       grant_valid[l] && !grant_ready[l] |=> grant_valid[l] && $stable(
         grant[l]
+    ) || restart_valid && restart.node == $past(
+        grant[l].node
     ));
   end
   flush_held :
