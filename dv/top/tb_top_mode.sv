@@ -489,6 +489,7 @@ module tb_top_mode;
     bit first_busy;
     longint unsigned unready_before;
     longint unsigned unready_after;
+    longint unsigned backlog;
     logic [63:0] data;
     int unsigned delivered;
     bit flushed;
@@ -501,10 +502,30 @@ module tb_top_mode;
     core_wait(2000);
     open_account(account);
     regs.read_counter(TABLE_ING_COUNTERS, 16'h0004, unready_before);
+
+    // One-beat packets back to back put a first beat on every cycle around the apply step. Those
+    // that start after it are for a node that mesh mode does not reach, so none may be queued.
+    stream.length_max = BEAT_BYTES;
+    stream.long_packets = 1'b0;
+    stream.gap_percent = 0;
+    stream.load_percent = 100;
     mode_change("fabric to mesh", {regs.shadow[REG_MODE_SHADOW][31:1], 1'b1}, regs.shadow[REG_LINK_MASK_SHADOW],
                 120000, busy_cycles, flushed, first_busy);
     check(!flushed, $sformatf("fabric to mesh with traffic flowing: FLUSHED after %0d cycles",
                               busy_cycles));
+    backlog = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int tc = 0; tc < CLASSES; tc++) begin
+        regs.table_read(TABLE_VOQ_STATE, 16'(OWN_NODE * 128 + port * 8 + tc), data);
+        backlog += data[23:0];
+      end
+    end
+    check(backlog == 0, $sformatf(
+          "%0d bytes queued for the own node after the change to mesh mode", backlog));
+    stream.length_max = 700;
+    stream.long_packets = 1'b1;
+    stream.gap_percent = 10;
+    stream.load_percent = 50;
     regs.wait_register(REG_READY_LO, 32'hFFFF_FFFF, 32'h0, 2000, reached);
     check(reached, "READY_LO not 0 in mesh mode with only fabric words on the links");
     regs.read_expect(REG_LINK_UP, 32'hFFF, "in mesh mode: ");
@@ -527,6 +548,8 @@ module tb_top_mode;
     peer_mode = 1'b0;
     mode_change("mesh to fabric", {regs.shadow[REG_MODE_SHADOW][31:1], 1'b0}, regs.shadow[REG_LINK_MASK_SHADOW],
                 120000, busy_cycles, flushed, first_busy);
+    check(!flushed, $sformatf("mesh to fabric with nothing queued: FLUSHED after %0d cycles",
+                              busy_cycles));
     regs.wait_register(REG_READY_LO, 32'hFFFF_FFFF, 32'(OWN_READY_BIT), 4000, reached);
     check(reached, "READY_LO not back to the own node after the return to fabric mode");
     delivered = stream.delivered;

@@ -33,6 +33,7 @@ module tb_top_stream
   int unsigned gap_percent = 10;
   bit loss_allowed = 1'b0;
   int unsigned next_length = 0;
+  bit long_packets = 1'b1;
   int unsigned class_limit = CLASSES;
   bit mcast = 1'b0;
   logic [GROUP_W-1:0] mcast_group = '0;
@@ -126,7 +127,7 @@ module tb_top_stream
   function automatic void new_packet();
     int unsigned len;
     len = $urandom_range(length_max, length_min);
-    if ($urandom_range(15) == 0) len = $urandom_range(1500, length_min);
+    if (long_packets && $urandom_range(15) == 0) len = $urandom_range(1500, length_min);
     if (next_length != 0) len = next_length;
     next_length = 0;
     packet_id = next_id++;
