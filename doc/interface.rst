@@ -1494,7 +1494,9 @@ sequencer in bcf_regs then runs these steps, with MODE_CTRL.BUSY set throughout:
    descriptors of the affected classes. Once both have finished, bcf_ing_buf frees every packet still
    queued in those classes (ING:0100). A multicast packet admitted before the close that reaches its
    queue after the engine's flush is not handed to the engine, and this flush frees it.
-4. Apply. All new values take effect together in one cycle.
+4. Apply. All new values take effect together in one cycle. After a change of mode, ``ready_vec`` and
+   ``reach_vec`` read 0 from the next cycle until the links learn their reachability again, so a packet
+   that starts after this step is admitted only for a node that the new mode reaches.
 5. Reopen. Admission reopens in the next cycle, BUSY clears and IRQ_MODE_DONE is raised once.
 
 ==========================  ======================================================================================

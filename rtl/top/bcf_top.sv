@@ -487,6 +487,9 @@ module bcf_top
   assign spray_cell_valid = data_cell_valid && unit_csr.enable;
   assign data_cell_ready  = spray_cell_ready && unit_csr.enable;
 
+  logic [NODES-1:0] spray_ready_vec;
+  logic [NODES-1:0] spray_reach_vec;
+
   bcf_spray #(
       .CFG(CFG)
   ) u_spray (
@@ -499,8 +502,8 @@ module bcf_top
       .ctl_cell_valid (ctl_cell_valid),
       .ctl_cell_ready (ctl_cell_ready),
       .ctl_cell       (ctl_cell),
-      .ready_vec      (ready_vec),
-      .reach_vec      (reach_vec),
+      .ready_vec      (spray_ready_vec),
+      .reach_vec      (spray_reach_vec),
       .link_state     (link_state),
       .flush_links    (link_flush),
       .tx_data_valid  (link_tx_data_valid),
@@ -516,6 +519,34 @@ module bcf_top
       .tbl_rsp        (unit_rsp[UNIT_SPRAY]),
       .irq_event      (unit_irq[UNIT_SPRAY])
   );
+
+  // Vectors after a change of mode
+  // The links clear their reachability at the end of the first cycle of a new mode and spray
+  // registers the vectors a cycle later, so for two cycles the vectors still show the old mode. We
+  // hold them at 0 meanwhile, because admission reopens in the first of those cycles and a packet
+  // admitted for a node that the new mode does not reach would stay queued.
+  localparam int unsigned VECTOR_DELAY = 2;
+
+  bcf_mode_e [VECTOR_DELAY-1:0] mode_delayed;
+  logic                         mode_settling;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      mode_delayed <= {VECTOR_DELAY{MODE_FABRIC}};
+    end else begin
+      mode_delayed <= {mode_delayed[VECTOR_DELAY-2:0], csr.mode};
+    end
+  end
+
+  always_comb begin
+    mode_settling = 1'b0;
+    for (int stage = 0; stage < VECTOR_DELAY; stage++) begin
+      mode_settling |= mode_delayed[stage] != csr.mode;
+    end
+  end
+
+  assign ready_vec = mode_settling ? '0 : spray_ready_vec;
+  assign reach_vec = mode_settling ? '0 : spray_reach_vec;
 
   for (genvar link = 0; link < LINKS; link++) begin : g_link
     bcf_word_t tx_word;
@@ -735,6 +766,9 @@ module bcf_top
   assert property (@(posedge clk) !core_rst_n |-> !m_axis_tvalid && m_axis_tdata == '0);
   no_cell_to_spray_paused :
   assert property (@(posedge clk) disable iff (!core_rst_n) !unit_csr.enable |-> !spray_cell_valid);
+  vectors_clear_after_mode_change :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    mode_delayed[0] != csr.mode |-> ##VECTOR_DELAY spray_ready_vec == '0 && spray_reach_vec == '0);
 `endif
 
 endmodule

@@ -75,7 +75,7 @@ the fabric model by the C++ harness.
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
 | `make tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down tb-incast-remote tb-incast-dut` | 128-byte and 64-byte packets over every VOQ with 12 and 10 links, and status incasts beside 128-byte load, outside CI (`-rtl` for the RTL top where listed in `dv/tb/tb.mk`) |
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
-| `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, multicast groups (in `make test`, fabric to mesh and back as a known issue) |
+| `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, fabric to mesh and back, multicast groups (in `make test`) |
 | `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
 | `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build |
 
@@ -209,7 +209,6 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Flush of a queue that a pick holds open | Found by reading the RTL and the specification, not reproduced. bcf_voq_ctl clears the backlog of every flushed VOQ, while bcf_ing_buf keeps a queue whose pick stays open through all three passes. The packets kept beyond the pick then have no backlog and the newest of them are never asked for. The specification needs a rule for this case before either unit changes. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The other three adapters keep 1.0018 of their offered load with no loss between them, the restart is seen by all three and no buffer is left after the drain, but 4 packets from node 2 to node 1, admitted just before the peers saw node 1's restart, are not tied to a counted fault. Their cells were probably sent to the old incarnation, since node 1 counted 146 cells with the wrong incarnation. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
-| Fabric to mesh mode and back at the SV level (`make test-top-mode-mesh`, a known-issue check) | After the change to mesh mode 490 packets are missing at the egress while the ingress counters account for 489 dropped or flushed, and after the change back 20,285 are missing against 20,286 counted. The run passed before the control-path changes. The harness run of the same changes (`make tb-mode-mesh-rtl`) passes with every packet checked by the model. |
 | Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window. On the model (`make tb-isolation`) the worst window is 6.7% off. |
 | Recovery on the RTL (`make tb-hotspot TB_DUT=rtl`) | Every VOQ resumes only after 5,286 cycles against REORDER_TIMEOUT plus 1,000 (3,048), the slowest pair from node 21 to node 0 with a reorder stall of 2,140 cycles. Most of it is the time the remote adapters keep sending on the cut link before the cut is seen, plus the fabric delay, before the timeout starts. |
 | Reorder wait (`make tb-uniform TB_DUT=rtl`) | The 99.9th percentile is 1,189 cycles against 1,064, queueing at 95% load on top of the fabric's spread. With multicast beside unicast it was 1,883 on the RTL of the previous release, because copies that reach a destination before it knows the source's incarnation are dropped there and their sequence numbers are waited for. |
@@ -230,7 +229,7 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | Top-level SV builds | Each of the four SV tops takes 6.2 to 6.7 minutes of CPU to build against the aim of about 5, almost all of it the C++ of the RTL. |
 | No layout | `make pnr` does not exist yet. |
-| CI time | The `.ci/run` made in a clean clone with an empty HOME took 2,725 s and 11,806 s of CPU (3.3 core-hours) on 8 cores, against half an hour and three core-hours, while two long harness runs shared the machine. The harness build with coverage took 815 s, elab 911 s and the mutants 618 s (3,309 s of CPU). That run had two more failures, which are mended since: `make test-top-map` expected errors at table entries that the new counters now use, and passes, and `make test-top-mode-mesh` is now a known-issue check. |
+| CI time | The `.ci/run` made in a clean clone with an empty HOME took 2,725 s and 11,806 s of CPU (3.3 core-hours) on 8 cores, against half an hour and three core-hours, while two long harness runs shared the machine. The harness build with coverage took 815 s, elab 911 s and the mutants 618 s (3,309 s of CPU). That run had two more failures, which are mended since: `make test-top-map` expected errors at table entries that the new counters now use, and `make test-top-mode-mesh` lost a packet admitted in the first cycle after the change to mesh mode. Both pass now. |
 
 ## Tools
 
