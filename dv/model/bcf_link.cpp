@@ -293,7 +293,10 @@ void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& c
   }
   peer.answering = header.announce;
   if (header.answer && header.dst_inc == cfg.incarnation) peer.announcing = false;
-  if (header.dst_inc != cfg.incarnation) {
+
+  // After four restarts the dst_inc of a cell built for our earlier incarnation matches again. Only a cell
+  // with answer was built after the peer took our restart, so while we announce we drop the others' messages.
+  if (header.dst_inc != cfg.incarnation || (peer.announcing && !header.answer)) {
     count(CTL_WRONG_DST_INC);
     return;
   }

@@ -57,6 +57,7 @@ struct Scoreboard::Impl {
     int link;
     uint64_t cycle;
     int dst_inc;
+    bool old_generation;
   };
 
   struct Record {
@@ -106,6 +107,7 @@ struct Scoreboard::Impl {
     Cell cell;
     int link;
     uint64_t cycle;
+    bool old_generation;
   };
 
   struct Partition {
@@ -123,7 +125,17 @@ struct Scoreboard::Impl {
   std::map<std::string, std::array<uint64_t, kNodes>> node_counts;
   std::unordered_map<uint64_t, FlowState> flows;
   std::unordered_map<uint64_t, Parser> parsers;
-  std::map<std::tuple<int, int, int, int>, Partition> partitions;
+  // A reset of either end starts the pair's sequence again at 0, and after four resets the incarnations
+  // carry their earlier values. So the first low sequence number after a reset opens a new generation of
+  // the pair's partitions, and the cells of the earlier one keep theirs.
+  static constexpr int kRestartSeq = 64;
+  struct Generation {
+    int number = 0;
+    uint64_t resets = 0;
+  };
+  std::array<uint64_t, kNodes> node_resets{};
+  std::map<std::pair<int, int>, Generation> generations;
+  std::map<std::tuple<int, int, int, int, int>, Partition> partitions;
   std::multimap<uint64_t, std::string> faulted_cells;
   std::vector<Fault> faults;
   std::array<uint64_t, kNodes> counted_drops{};
@@ -187,11 +199,13 @@ struct Scoreboard::Impl {
     flow.parse_cursor = static_cast<size_t>(position) + 1;
   }
 
-  void parse_cell(const Cell& cell, int link, uint64_t cycle) {
+  void parse_cell(const Waiting& waiting) {
+    const Cell& cell = waiting.cell;
+    uint64_t cycle = waiting.cycle;
     CellHeader h = read_header(cell);
     uint64_t key = h.mcast ? stream_key(h.src, h.dst, h.tc) : flow_key(h.src, h.dst, h.port, h.tc);
     Parser& parser = parsers[key];
-    SentCell sent{cell_key(h), link, cycle, h.dst_inc};
+    SentCell sent{cell_key(h), waiting.link, cycle, h.dst_inc, waiting.old_generation};
     const uint8_t* payload = cell.bytes.data() + kWordBytes;
 
     if (parser.synced && h.vcount != parser.expect_vcount) {
@@ -298,7 +312,7 @@ struct Scoreboard::Impl {
         if (!all && cycle < first->second.cycle + gap_wait) return;
         partition.next = first->first;
       }
-      parse_cell(first->second.cell, first->second.link, first->second.cycle);
+      parse_cell(first->second);
       partition.waiting.erase(first);
       partition.next++;
     }
@@ -308,11 +322,18 @@ struct Scoreboard::Impl {
     last_cycle = std::max(last_cycle, cycle);
     CellHeader h = read_header(cell);
     if (h.kind != CellKind::data) return;
-    std::tuple<int, int, int, int> key{h.src, h.dst, h.src_inc, h.dst_inc};
+    Generation& generation = generations[{h.src, h.dst}];
+    uint64_t resets = node_resets[h.src] + node_resets[h.dst];
+    if (resets != generation.resets && h.seq < kRestartSeq) {
+      generation.resets = resets;
+      ++generation.number;
+    }
+    std::tuple<int, int, int, int, int> key{h.src, h.dst, generation.number, h.src_inc, h.dst_inc};
+    bool old_generation = resets != generation.resets;
 
     // A restart moves a pair to a new partition, and a packet can be split across the two. The old partition
     // is parsed to its end first once it has gone quiet, so that the packet's cells are taken in order.
-    for (auto it = partitions.lower_bound({h.src, h.dst, 0, 0}); it != partitions.end(); ++it) {
+    for (auto it = partitions.lower_bound({h.src, h.dst, 0, 0, 0}); it != partitions.end(); ++it) {
       if (std::get<0>(it->first) != h.src || std::get<1>(it->first) != h.dst) break;
       Partition& other = it->second;
       if (it->first != key && (!other.waiting.empty() || !other.held.empty()) && other.last_cycle + kSwitchHold <= cycle)
@@ -326,7 +347,7 @@ struct Scoreboard::Impl {
         partition.started = true;
       } else {
         if (partition.held.empty()) partition.first_cycle = cycle;
-        partition.held.push_back({h.seq, Waiting{cell, link, cycle}});
+        partition.held.push_back({h.seq, Waiting{cell, link, cycle, old_generation}});
         drain(partition, cycle, false);
         return;
       }
@@ -340,7 +361,7 @@ struct Scoreboard::Impl {
       ++late_cells;
       return;
     }
-    partition.waiting[unwrapped] = Waiting{cell, link, cycle};
+    partition.waiting[unwrapped] = Waiting{cell, link, cycle, old_generation};
     drain(partition, cycle, false);
   }
 
@@ -356,15 +377,16 @@ struct Scoreboard::Impl {
                std::to_string(sent.cycle) + ")";
       }
     }
-    // A reset loses what the node held, and at a destination only the cells addressed to its old
-    // incarnation. Data still queued at a source for the restarted node asks again and must arrive.
+    // A reset loses what the node held, and at a destination only the cells sent before it or sent to its
+    // old incarnation before the source took the restart. Data still queued at a source for the restarted
+    // node asks again and must arrive.
     for (const Fault& f : faults) {
       if (f.kind != FaultKind::reset) continue;
       if (f.node == p.src && p.offered_cycle <= f.cycle)
         return "lost: source reset at cycle " + std::to_string(f.cycle);
       if (f.node != p.dst) continue;
       for (const SentCell& sent : record.cells) {
-        if (sent.dst_inc != f.incarnation)
+        if (sent.cycle <= f.cycle || sent.old_generation)
           return "lost: destination reset at cycle " + std::to_string(f.cycle) + ", a cell sent at cycle " +
                  std::to_string(sent.cycle) + " to its old incarnation";
       }
@@ -472,6 +494,7 @@ void Scoreboard::sent(const Cell& cell, int link, uint64_t cycle) { impl_->sent(
 void Scoreboard::fault(const Fault& fault) {
   Impl& m = *impl_;
   m.faults.push_back(fault);
+  if (fault.kind == FaultKind::reset && fault.node >= 0 && fault.node < kNodes) ++m.node_resets[fault.node];
   if (fault.kind == FaultKind::cell_dropped || fault.kind == FaultKind::cell_corrupted ||
       fault.kind == FaultKind::cell_held) {
     CellHeader h = read_header(fault.cell);

@@ -27,8 +27,9 @@ void Adapter::Impl::rx_data(const CellHeader& header, const Cell& cell) {
     count(EGR_OUT_OF_RANGE);
     return;
   }
+  // The peer's data cells are dropped until we take its answer, as its control messages are
   const Peer& peer = peers[header.src];
-  if (!peer.known || header.src_inc != peer.inc || header.dst_inc != cfg.incarnation) {
+  if (!peer.known || peer.announcing || header.src_inc != peer.inc || header.dst_inc != cfg.incarnation) {
     count(EGR_WRONG_INC);
     return;
   }

@@ -238,7 +238,8 @@ void test_scoreboard_cell_drops() {
 }
 
 // One adapter driven cycle by cycle, fed with hand-made control cells. It records the messages and data
-// cells it sends.
+// cells it sends. The hand-made cells carry answer unless told otherwise, as from a peer that has taken our
+// announce.
 struct Bench {
   struct Sent {
     int node;
@@ -257,7 +258,7 @@ struct Bench {
     step();
   }
 
-  void receive(int src, int src_inc, const std::vector<uint32_t>& words) {
+  void receive(int src, int src_inc, const std::vector<uint32_t>& words, bool answer = true) {
     bcf::Cell cell;
     bcf::CellHeader header;
     header.kind = bcf::CellKind::control;
@@ -265,6 +266,7 @@ struct Bench {
     header.dst = settings.node;
     header.src_inc = src_inc;
     header.dst_inc = settings.incarnation;
+    header.answer = answer;
     header.len = 4 * static_cast<int>(words.size());
     bcf::write_header(cell, header);
     for (size_t m = 0; m < words.size(); ++m) {
@@ -273,6 +275,30 @@ struct Bench {
     bcf::seal(cell);
     adapter.rx_cell(0, cell);
   }
+
+  // One 64-byte unicast cell with the whole of a packet
+  void receive_data(int src, int src_inc, int port, int tc, int seq) {
+    bcf::Cell cell;
+    bcf::CellHeader header;
+    header.kind = bcf::CellKind::data;
+    header.src = src;
+    header.dst = settings.node;
+    header.src_inc = src_inc;
+    header.dst_inc = settings.incarnation;
+    header.port = port;
+    header.tc = tc;
+    header.seq = seq;
+    header.vcount = seq;
+    header.first_seg = 0;
+    header.len = 64;
+    bcf::write_header(cell, header);
+    uint32_t segment = bcf::make_segment_header(60, 0);
+    for (int k = 0; k < 4; ++k) cell.bytes[16 + k] = static_cast<uint8_t>(segment >> (8 * k));
+    bcf::seal(cell);
+    adapter.rx_cell(0, cell);
+  }
+
+  uint64_t counter(const std::string& name) const { return adapter.counters().get(name); }
 
   void step() {
     adapter.tick(cycle);
@@ -325,6 +351,39 @@ void test_grants_in_flight() {
   expect_true(second == 24, "grants in flight: a vector with all 24 received opens 24 more, got " +
                                 std::to_string(second));
   expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 48, "grants in flight: 48 cells outstanding");
+}
+
+// While we announce toward a peer, the messages of its control cells without answer and its data cells are
+// dropped as wrong incarnation. A cell with answer and our dst_inc ends the announcing, and its messages and
+// every later cell of the peer are taken.
+void test_announce_drops() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  Bench bench(s, ~uint64_t{0});
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 0, 20)}, false);
+  bench.run(100);
+  bench.receive_data(5, 1, 2, 3, 0);
+  bench.run(3000);
+  expect_true(bench.counter("CTL:0008") == 1 && bench.counter("CTL:0005") == 0,
+              "announce: a status without answer is dropped as wrong incarnation");
+  expect_true(bench.counter("EGR:0001") == 1, "announce: a data cell is dropped as wrong incarnation");
+  expect_true(bench.granted(5, 2, 3) == 0, "announce: nothing granted against the dropped status, got " +
+                                               std::to_string(bench.granted(5, 2, 3)));
+
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 0, 20)});
+  bench.run(3000);
+  expect_true(bench.counter("CTL:0008") == 1 && bench.counter("CTL:0005") == 1,
+              "announce: the status with answer is taken");
+  int first = bench.granted(5, 2, 3);
+  expect_true(first == 24, "announce: a report of 20 cells gets 24 once answered, got " + std::to_string(first));
+
+  bench.receive(5, 1, {bcf::make_vector(9, {bcf::Status::off, 0}, {bcf::Status::normal, 0})}, false);
+  bench.receive_data(5, 1, 2, 3, 0);
+  bench.run(3000);
+  expect_true(bench.counter("CTL:0008") == 1 && bench.counter("CTL:0006") == 1,
+              "announce: after the answer a vector without answer is taken");
+  expect_true(bench.counter("EGR:0001") == 1, "announce: after the answer a data cell is taken");
 }
 
 // Grants whose credit comes back unused must not leave their room set aside, or the port stops granting
@@ -971,9 +1030,11 @@ void test_cell_boundary(std::ofstream& log) {
   header.port = 6;
   header.tc = 5;
 
-  // A status message first, so the receiver knows the sender's incarnation
+  // A status message first, so the receiver knows the sender's incarnation. It carries answer, as from a
+  // sender that has taken the receiver's announce, or the receiver would drop the data cells.
   bcf::Cell control;
   header.kind = bcf::CellKind::control;
+  header.answer = true;
   header.first_seg = 0;
   header.len = 4;
   bcf::write_header(control, header);
@@ -1275,6 +1336,7 @@ void run_all(std::ofstream& log) {
   test_scoreboard();
   test_scoreboard_cell_drops();
   test_grants_in_flight();
+  test_announce_drops();
   test_set_aside_returned();
   test_return_totals();
   test_covered_slow();

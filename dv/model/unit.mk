@@ -25,10 +25,10 @@ $(MODEL_BUILD)/model_test: dv/model/model_test.cpp $(MODEL_LIB) $(MODEL_HDRS)
 test-model: $(MODEL_BUILD)/model_test
 	$(MODEL_BUILD)/model_test $(MODEL_BUILD)/model_test.log
 
-# Four restarts of a peer bring back the incarnation we hold. The restarted node still takes the messages and
-# data cells that its peers sent to the earlier incarnation, so the pairs are left out of step.
+# Four restarts of a peer bring back the incarnation its peers hold, so the restarted node must tell the
+# cells sent to its earlier incarnation by the answer bit alone
 .PHONY: test-model-restart-same
-KNOWN_ISSUE_TESTS += test-model-restart-same
+TESTS += test-model-restart-same
 
 test-model-restart-same: $(MODEL_BUILD)/model_test
 	$(MODEL_BUILD)/model_test $(MODEL_BUILD)/model_test-restart-same.log restart-same
