@@ -196,8 +196,9 @@ tb-ctl-age: $(TB_BIN)
 
 # Node 1 of a four-adapter system reset three times 300 cycles apart, so that it comes back three
 # incarnations on with no cell of the ones in between out. Every peer must take one restart and the pairs
-# resume. Four resets bring back the value the peers hold, which the restart rule does not yet cover on the
-# restarted node's side, so that run is a known-issue check.
+# resume. Four resets bring back the value the peers hold. There the restarted node still takes data cells
+# that its peers sent to its earlier incarnation once it has taken their answers, so that run is a
+# known-issue check.
 TB_RESTARTS_RUN := --system=4 --traffic=uniform,load=0.5 --reset-at=20000 --warmup=5000 --cycles=60000 --drain=100000 \
 	--seed=2
 .PHONY: tb-system-restarts tb-system-restart-same
@@ -278,11 +279,14 @@ $(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 # messages of classes 5 and 6 after a change to 4 classes, which must not count as malformed. Once the change
 # is done, node 1 sends one control cell with a slow status of class 5 for port 3 (backlog 1, nothing
 # received) and a grant of class 6 for the DUT's disabled VOQ toward it. The DUT must then grant that flow
-# and count the grant in ING:0201 exactly once. The repeated resets of node 1 need the announce and answer
-# rule of Incarnations and restart in the RTL.
-TB_CONTROL_RTL_ISSUES := tb-ctl-age-rtl tb-late-class-rtl tb-system-restarts-rtl
+# and count the grant in ING:0201 exactly once. The age drops and the repeated resets of node 1 still fail
+# on the RTL top.
+TB_CONTROL_RTL := tb-late-class-rtl
+TB_CONTROL_RTL_ISSUES := tb-ctl-age-rtl tb-system-restarts-rtl
+TESTS += $(TB_CONTROL_RTL)
+COVERAGE_RUNS += $(TB_CONTROL_RTL)
 KNOWN_ISSUE_TESTS += $(TB_CONTROL_RTL_ISSUES)
-.PHONY: $(TB_CONTROL_RTL_ISSUES)
+.PHONY: $(TB_CONTROL_RTL) $(TB_CONTROL_RTL_ISSUES)
 
 tb-ctl-age-rtl tb-system-restarts-rtl: tb-%-rtl: obj/bcf_tb
 	$(MAKE) tb-$* TB_DUT=rtl
