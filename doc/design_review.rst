@@ -1048,9 +1048,9 @@ these cases.
        other sources' cells. Five skips left 65 to 74 cycles after the oldest waiting cell had waited
        the timeout, against the 64 allowed.
      - Moderate
-     - The window engine also stops while 12 entries wait in the release queue, so a skip has at most
-       that many entries and the two rows in flight ahead of it. The specification now says that the
-       bound holds while the release is busy.
+     - The window engine also stops while entries wait in the release queue (the limit is given in EG-6),
+       so few entries wait ahead of a skip. The specification now says that the bound holds while the
+       release is busy.
      - ``make test-egr_reord`` (link cut, also checks that the last source resumes within 80 cycles of
        the rule replayed on the same arrivals)
    * - EG-2
@@ -1093,6 +1093,19 @@ these cases.
        keeps its deficit for its next turn.
      - The proof with busy rows (not run on this design yet); ``make test-egr_credit`` (classes and
        isolation shares)
+   * - EG-6
+     - The EG-1 fix held only for the random stream of the unit test. With the coverage options, or with
+       other seeds, the same link cut left skips 66 to 86 cycles after the oldest waiting cell had waited
+       the timeout. The 12-entry limit was checked before the two rows in flight arrived, so up to 27
+       entries could wait ahead of a skip. A due source was also picked at skip priority for every row
+       of its backlog, and each of those runs put up to 8 cells ahead of the skips of other sources.
+       The threshold was one time unit longer than rounding needs.
+     - Moderate
+     - The release counts every cycle in which it gave room as a full row for the next two cycles, and
+       stops at 20 entries, so at most 19 entries wait ahead of a skip. A run that skips ends at its last
+       skip, and the cells behind it go in a later run. The threshold is the timeout in whole time units
+       rounded up, plus one unit.
+     - ``make test-egr_reord`` (link cut, built with the coverage options)
 
 Control-path rules
 ------------------

@@ -36,9 +36,11 @@ module bcf_egr_release
   // Runs in flight in the engine when it checks for room
   localparam int unsigned RUNS_IN_FLIGHT = 2;
 
-  // The engine also stops while this many entries wait here. Otherwise several full rows of other
-  // sources would sit ahead of a skip at a busy release and push it past the timeout plus 64 cycles.
-  localparam int unsigned ENTRY_LIMIT = 12;
+  // The engine also stops while this many entries wait here or may still come from the two rows in
+  // flight. Each cycle with room counts as a full row for the next two cycles, because the engine
+  // tells us the size of a run only when it arrives. This keeps at most 19 entries ahead of a skip at
+  // a busy release, well inside the timeout plus 64 cycles.
+  localparam int unsigned ENTRY_LIMIT = 20;
   localparam int unsigned ENTRY_W = $clog2(RUN_DEPTH * ROW_ENTRIES + 1);
 
   logic     run_in_ready;
@@ -84,7 +86,21 @@ module bcf_egr_release
     end
   end
 
-  assign run_room = !run_almost_full && 32'(queued) < ENTRY_LIMIT;
+  logic room_last;
+  logic room_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_last   <= 1'b0;
+      room_before <= 1'b0;
+    end else begin
+      room_last   <= run_room;
+      room_before <= room_last;
+    end
+  end
+
+  assign run_room = !run_almost_full &&
+      32'(queued) + ROW_ENTRIES * (32'(room_last) + 32'(room_before)) < ENTRY_LIMIT;
 
   // Unroll the head run
   logic [ROW_ENTRIES-1:0] taken;

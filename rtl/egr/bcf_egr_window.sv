@@ -60,6 +60,7 @@ module bcf_egr_window
   localparam int unsigned ROW_ADDR_W = SRC_W + WROW_W;
   localparam int unsigned WINDOW = 1 << WIN_W;
   localparam int unsigned BOUND_W = POS_W + 1;
+  localparam int unsigned TIME_UNIT = 1 << TIME_SHIFT;
 
   typedef logic [SRC_W-1:0] src_t;
   typedef logic [SEQ_W-1:0] seq_t;
@@ -88,8 +89,10 @@ module bcf_egr_window
 
   assign now = cycle[15:TIME_SHIFT];
 
-  // Two more units than the timeout, so rounding never skips early
-  assign threshold = (TIME_W + 1)'(csr.reorder_timeout >> TIME_SHIFT) + (TIME_W + 1)'(2);
+  // The timeout rounded up to whole units, plus one unit because a stamp drops up to a unit of the
+  // arrival cycle. A skip never comes early, and at most two units late before the engine sees it.
+  assign threshold = (TIME_W + 1)'((17'(csr.reorder_timeout) + 17'(TIME_UNIT - 1)) >> TIME_SHIFT) +
+      (TIME_W + 1)'(1);
 
   // Clearing after reset
   row_addr_t init_row;
@@ -453,8 +456,11 @@ module bcf_egr_window
   logic [ROW_ENTRIES-1:0] r2_in_row;
   logic [ROW_ENTRIES-1:0] r2_pass;
   logic [ROW_ENTRIES-1:0] r2_reach;
+  logic [ROW_ENTRIES-1:0] r2_full_run;
+  logic [ROW_ENTRIES-1:0] r2_through_skip;
   logic [ROW_ENTRIES-1:0] r2_run;
   logic [ROW_ENTRIES-1:0] r2_skip;
+  logic                   r2_cut;
   logic [ROW_ENTRIES-1:0] r2_drop;
   logic                   r2_no_skip;
   logic                   r2_row_end;
@@ -476,8 +482,17 @@ module bcf_egr_window
     for (int pos = 0; pos < ROW_ENTRIES; pos++) begin
       r2_reach[pos] = &(r2_pass | ~ROW_ENTRIES'((2 << pos) - 1));
     end
-    r2_run   = r2_reach & r2_in_row;
-    r2_skip  = r2_run & ~r2_present;
+    r2_full_run = r2_reach & r2_in_row;
+    r2_skip     = r2_full_run & ~r2_present;
+
+    // A run with skips ends at its last skip. The cells behind it go in a later run, so a skip never
+    // queues a row of cells ahead of the skips of other sources.
+    for (int pos = 0; pos < ROW_ENTRIES; pos++) begin
+      r2_through_skip[pos] = |(r2_skip >> pos);
+    end
+    r2_run   = r2_skip == '0 ? r2_full_run : r2_full_run & r2_through_skip;
+    r2_cut   = r2_run != r2_full_run;
+
     r2_count = '0;
     for (int pos = 0; pos < ROW_ENTRIES; pos++) begin
       r2_count = r2_count + (POS_W + 1)'(r2_run[pos]);
@@ -687,7 +702,7 @@ module bcf_egr_window
         if (inserted && (f_seq == head[source] || busy_check[source])) begin
           check[source] <= 1'b1;
         end else if (checked) begin
-          check[source] <= r2_row_end || pending[source];
+          check[source] <= r2_row_end || r2_cut || pending[source];
         end else if (picked) begin
           check[source] <= 1'b0;
         end
@@ -744,12 +759,12 @@ module bcf_egr_window
   // Release order, kept apart from the head: the expected head, the cells waiting and the
   // latest cycle at which a source had none waiting. The same properties are proved in
   // bcf_egr_window_proof.
-  logic   [       19:0] check_cycle;
-  seq_t                 check_head                                           [SOURCES];
-  logic   [    WIN_W:0] check_waiting                                        [SOURCES];
-  logic   [       19:0] check_since                                          [SOURCES];
-  logic                 check_release;
-  logic   [    POS_W:0] check_cells;
+  logic [           19:0] check_cycle;
+  seq_t                   check_head    [SOURCES];
+  logic [        WIN_W:0] check_waiting [SOURCES];
+  logic [           19:0] check_since   [SOURCES];
+  logic                   check_release;
+  logic [        POS_W:0] check_cells;
   logic [ROW_ENTRIES-1:0] check_mask;
 
   assign check_release = run_valid && run.kind == RUN_RELEASE;
