@@ -1173,13 +1173,17 @@ module tb_egr_reord;
         replay_worst = replay_resume[src] - start - CutAt;
     end
     if (worst_resume > replay_worst + 80) begin
-      fail($sformatf("link cut: every source resumed after %0d cycles, %0d under the rule", worst_resume,
-                     replay_worst));
+      fail($sformatf(
+           "link cut: every source resumed after %0d cycles, %0d under the rule",
+           worst_resume,
+           replay_worst
+           ));
     end
     report_phase("link cut");
-    $display("  %-28s %0d sources resumed within %0d cycles of the cut (%0d under the rule)", "", pairs,
-             worst_resume, replay_worst);
-    $display("  %-28s one source resumed %0d cycles behind the rule at most", "", worst_late);
+    $display("  %-28s %0d sources resumed within %0d cycles of the cut (%0d under the rule)", "",
+             pairs, worst_resume, replay_worst);
+    $display("  %-28s one source resumed %0d cycles behind the rule at most, skip lateness max %0d",
+             "", worst_late, skip_late_max);
     upper_slack = 400;
   endtask
 
@@ -1465,7 +1469,7 @@ module tb_egr_reord;
     $display("bcf_egr_reord unit test");
     if ($value$plusargs("test=%s", only)) begin
       case (only)
-        "cut": test_cut();
+        "cut":   test_cut();
         default: fail($sformatf("no test named %s", only));
       endcase
       finish_run();

@@ -135,7 +135,7 @@ its own testbench against a model written from the specification.
 | Messages taken by bcf_egr_credit per cycle on two lanes (unit) | 2 | 2.000 | `make test-egr_credit` |
 | One-cell grants to one-packet VOQs over every source, port and class (unit) | 0.98 per cycle | 0.991 | `make test-egr_credit` |
 | Reorder release per cycle (unit) | 1 cell | 1.000 | `make test-egr_reord` |
-| Reorder wait added by the reorder path, 99.9th percentile (unit) | at most 64 cycles | 39 cycles | `make test-egr_reord` |
+| Reorder wait added by the reorder path, 99.9th percentile (unit) | at most 64 cycles | 44 cycles | `make test-egr_reord` |
 | Spray byte spread over 12 links (unit) | within two cells (512 bytes) | 240 bytes | `make test-spray` |
 | Control bytes on the links at 2.2 messages per cycle, GATHER_WAIT 64 (unit) | under 5% | 12.2%, missed | `make test-ctl-rate` |
 | Per-source share of a 100 Gb/s port, 8 sources, every 50,000-cycle window (unit) | within 3% of one eighth | 0.987 to 1.011 | `make test-egr_credit` |
@@ -217,7 +217,7 @@ bound with path delays of two cycles of the receiving clock.
 | Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window. On the model (`make tb-isolation`) the worst window is 6.7% off. |
 | Recovery on the RTL (`make tb-hotspot TB_DUT=rtl`) | Every VOQ resumes only after 5,286 cycles against REORDER_TIMEOUT plus 1,000 (3,048), the slowest pair from node 21 to node 0 with a reorder stall of 2,140 cycles. Most of it is the time the remote adapters keep sending on the cut link before the cut is seen, plus the fabric delay, before the timeout starts. |
 | Reorder wait (`make tb-uniform TB_DUT=rtl`) | The 99.9th percentile is 1,189 cycles against 1,064, queueing at 95% load on top of the fabric's spread. With multicast beside unicast it was 1,883 on the RTL of the previous release, because copies that reach a destination before it knows the source's incarnation are dropped there and their sequence numbers are waited for. |
-| Reorder wait and recovery are replayed | The harness computes both by replaying the skip rule on the cells it delivers to the DUT, so the RTL's own reorder unit does not enter these two figures. At unit level the reorder path adds at most 39 cycles at the 99.9th percentile (`make test-egr_reord`). |
+| Reorder wait and recovery are replayed | The harness computes both by replaying the skip rule on the cells it delivers to the DUT, so the RTL's own reorder unit does not enter these two figures. At unit level the reorder path adds at most 44 cycles at the 99.9th percentile (`make test-egr_reord`). |
 | Mesh mode at full load | On the model, `make tb-mesh` delivers 0.9957 of offered into the DUT and 0.9813 out of it, because a destination's ready bit falls during bursts and about 1% of packets are refused as unready. It was not run on the RTL to its end. |
 | Multicast budget beside unicast | Every copy is read from the buffer again, so beside 95% unicast only a few percent of the buffer reads are left for copies. `make tb-mcast-uniform` uses MCAST_RATE 1,024 (2 bytes per cycle) for that reason. |
 | Copies before first contact | Copies to a node whose incarnation the source does not know yet are dropped and counted (ING:0302), and copies that reach a destination before it knows the source's incarnation are dropped there. |
@@ -227,7 +227,7 @@ bound with path delays of two cycles of the receiving clock.
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | bcf_egr_credit's repeat-after-backstop case alone | Run alone (`+test=repeat_backstop`) it fails its check that the next return is applied, and it passes inside the full `make test-egr_credit`. |
-| Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,151 of 1,166 (98.7%) and its branch points (both arms of every `if` and `?:`) 1,781 of 1,810 (98.4%), against 90%. The check fails on the test plan's cover points: the sequence wrap with a missing cell has no data, and 61 of the error counters read at the end of the RTL top-level runs stay at 0, because no top-level run injects their faults. `make test-egr_reord` is built without the coverage options, because with them it fails its skip bound (a skip 66 cycles late against 64), so the sequence-wrap cover point has no data. |
+| Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,151 of 1,166 (98.7%) and its branch points (both arms of every `if` and `?:`) 1,781 of 1,810 (98.4%), against 90%. The check fails on the test plan's cover points: 61 of the error counters read at the end of the RTL top-level runs stay at 0, because no top-level run injects their faults. The line and branch figures were measured before `make test-egr_reord` wrote its own coverage data, and have not been measured again since. |
 | Formal | `make formal-egr_credit_sched` (a requesting flow granted within 12 cycles, depth 18) did not finish, and `make formal-egr_credit_sched_busy` (the same with busy rows) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. The reorder release proof (`make formal-egr_window`) is bounded at depth 9, which does not reach a timeout skip. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
