@@ -21,4 +21,4 @@ MUTANT_UNITS += egr_reord
 .PHONY: test-egr_reord-cut
 KNOWN_ISSUE_TESTS += test-egr_reord-cut
 test-egr_reord-cut: $(EGR_REORD_BUILD)/Vtb_egr_reord
-	$(EGR_REORD_BUILD)/Vtb_egr_reord $(RUN_FLAGS) +verilator+seed+1 +seed=1 +test=cut
+	$(EGR_REORD_BUILD)/Vtb_egr_reord $(RUN_FLAGS) +verilator+seed+1 +seed=1 +test=cut $(call cover_file,egr_reord-cut)
