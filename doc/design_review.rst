@@ -1161,3 +1161,18 @@ model of the Protocol models.
        stays open and is a known issue.
      - ``make model`` (bcf_restart), ``make test-ctl`` (restart cases: two ahead, three ahead, four
        restarts, an overtaken announcing cell and cells of earlier incarnations in the hold)
+   * - IR-2
+     - A peer is reset four times and comes back at the value we hold. We take its restart by its announce,
+       but it still takes the control messages and data cells that we sent to its earlier incarnation,
+       because their dst_inc matches again. Its egress adopts our old received counts and its reorder
+       window our old sequence numbers, and our VOQs toward it keep data without credit.
+     - Serious
+     - While a node announces toward a peer, it drops the messages of the peer's control cells that lack
+       answer and counts them as wrong incarnation. It keeps announcing for CONTROL_BOUND cycles after the
+       first answer, which an older cell without answer can overtake. The peer's data cells are dropped
+       until that first answer, because grants can follow it at once. At first contact the status vectors
+       sent before the handshake are dropped too, and the vector that each end sends on learning the
+       other's incarnation carries answer and repairs them. A data cell of the earlier incarnation that
+       arrives after the first answer stays open and is a known issue.
+     - ``make model`` (bcf_restart), ``make test-ctl`` (unanswered case: cells without answer before and
+       after the first answer, and past its hold)

@@ -1155,16 +1155,16 @@ hold per peer:
    * - State
      - Meaning
    * - announcing
-     - Set toward every peer by a core reset. It is cleared when we take a control cell from the peer with
-       answer set and dst_inc equal to our own incarnation. While it is set, our control cells toward the
-       peer have announce set.
+     - Set toward every peer by a core reset. The first control cell we take from the peer with answer set
+       and dst_inc equal to our own incarnation starts the hold, and announcing is cleared when that hold
+       ends. While it is set, our control cells toward the peer have announce set.
    * - answering
      - The announce bit of the last control cell we accepted from the peer. While it is set, our control
        cells toward the peer have answer set.
    * - hold
      - Covers the CONTROL_BOUND cycles after a take that records the peer's incarnation (first contact or
-       restart) or clears answering. We take no restart of the peer in those cycles. CONTROL_BOUND 0
-       gives no hold.
+       restart), clears answering or is the first answer that ends our announcing. We take no restart of
+       the peer in those cycles. CONTROL_BOUND 0 gives no hold.
 
 A control cell that passes the destination and length checks is handled by this table. "Recorded" is the
 incarnation we hold for the sender.
@@ -1188,15 +1188,18 @@ incarnation we hold for the sender.
    * - Any other control cell, that is one with another src_inc, or with announce set while we do not
        answer, during the hold
      - Dropped and counted. Nothing changes. A cell delayed across the peer's restart lands here.
-   * - Control cell accepted, dst_inc not our own incarnation
-     - The rules above still apply, but the messages are dropped and the cell is counted.
-   * - Data cell, src_inc equal to the recorded value and dst_inc equal to our own incarnation
+   * - Control cell accepted, dst_inc not our own incarnation, or answer clear while we announce toward
+       the sender
+     - The rules above still apply, but the messages are dropped and the cell is counted as wrong
+       incarnation.
+   * - Data cell, src_inc equal to the recorded value and dst_inc equal to our own incarnation, unless we
+       announce toward the sender and have not yet taken an answer from it
      - Accepted.
    * - Any other data cell, or a data cell from a peer not yet known
      - Dropped and counted, without consuming credit.
 
 A restart records the new src_inc, starts the hold and sets off the actions below, IRQ_PEER_RESTART and a
-count. Any accepted cell can also clear our announcing toward the peer.
+count. Any accepted cell can also start the end of our announcing toward the peer.
 
 We rely on two facts. First, a control cell reaches the peer's bcf_ctl within 202 + F cycles of the cycle
 its header is built (the stages from bcf_ctl emission to bcf_ctl receive under Control delivery bound),
@@ -1215,6 +1218,30 @@ times instead, the cell would carry src_inc 1, and since N no longer answers P, 
 a restart. A cell that P sent with announce before its last reset and that reaches N 2,000 cycles after N
 took the restart falls in the hold and is dropped.
 
+While we announce toward a peer, dst_inc alone cannot tell its cells for our new incarnation from those it
+sent to an earlier one, because after four restarts the two values are equal. The peer sets answer in
+every control cell it builds from its first take of our announce until it takes one of our cells without
+announce. A control cell that lacks answer while we announce was therefore built before the peer took our
+restart, and its messages are dropped. Such a cell can be overtaken by the peer's first answer, and it
+then arrives within CONTROL_BOUND of our take of that answer. This is why announcing lasts through the
+hold that the answer starts. The peer's data cells are dropped only until we take its first answer.
+Our egress grants the peer credit only after it has taken a status from a cell with answer set, and it
+can do so right away, so the cells sent under that credit must not wait for the hold. Multicast copies
+that the peer sends before its answer reaches us are dropped and counted, and the reorder window skips
+their sequence numbers.
+
+At first contact after power-up both ends announce, and the cells that each end builds before it has
+taken a cell from the other lack answer. Their messages are dropped. The status vector that each node
+sends as soon as it learns the peer's incarnation repairs them, because it is built after our take of
+the peer's announce and therefore carries answer. It leaves within one walk lap of that take. If it is
+lost, the next periodic vector repairs the status within REFRESH_PERIOD plus one walk lap. No grant is
+lost this way, because the egress grants only against a status it has taken. Announcing ends CONTROL_BOUND
+cycles after the first answer arrives, which is about one control round trip plus CONTROL_BOUND after
+the first cell. A lost answer only makes the peer announce longer, and since every cell we build while we
+answer carries answer, none of our messages is dropped meanwhile. The rule drops messages and data and
+changes no incarnation state, so the restart rules above still decide every restart. The node's own
+cells returned by the fabric follow the same rule.
+
 A node that learned a peer's incarnation at first contact from a cell sent before the peer's own restart
 records a stale value. The peer's next cells then carry another src_inc, and the first of them after the
 hold is taken as a restart, with or without announce.
@@ -1224,8 +1251,13 @@ value, or while one of our answers to it or one of P's own cells with it is stil
 incarnation's announcing cells then look like those of the earlier one and are taken as repeats, or an
 answer meant for the earlier one ends its announcing. No restart is taken, and the pair keeps the sequence
 numbers, windows and credit of the earlier incarnation. We normally answer an incarnation for about one
-round trip after its first cell reaches us (longer when its cells are lost), so the case needs four
-restarts of P in that time, none of the incarnations in between reaching us.
+round trip plus CONTROL_BOUND after its first cell reaches us (longer when its cells are lost), so the
+case needs four restarts of P in that time, none of the incarnations in between reaching us.
+
+A second case stays open. A data cell that N sent to P's earlier incarnation before it took P's restart is
+taken by P if it arrives after N's first answer, because data cells wait only for that answer. The case
+needs four restarts of P with none of the incarnations in between reaching N, and a data cell slower than
+N's answer.
 
 When node N sees a restart of peer P:
 
