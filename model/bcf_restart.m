@@ -4,8 +4,9 @@
 -- modulo 4, so four restarts bring a node back to the value its peer holds.
 -- Lives, and the life that each record and answer refers to, are ghost state
 -- that the hardware does not have. Time moves in ticks, and a cell is
--- delivered or lost within DELAY ticks of being sent. Left out: messages,
--- the restart actions, other peers and any data path.
+-- delivered or lost within DELAY ticks of being sent. A cell stands for its
+-- messages. Left out: the restart actions, other peers and data cells, which
+-- wait only for the first answer and are not checked here.
 
 const
   LIVES: 5;
@@ -26,7 +27,8 @@ type
     life: life_t;
     announce: boolean;
     answer: boolean;
-    -- The life the sender holds for us, kept only on answers
+    -- The life the sender holds for us, if it knows one
+    dst_known: boolean;
     dst_life: life_t;
     age: age_t;
   end;
@@ -39,6 +41,8 @@ type
   node_state_t: record
     life: life_t;
     announcing: boolean;
+    -- An answer was taken, and announcing ends with the hold
+    answered: boolean;
     known: boolean;
     recorded: life_t;
     answering: boolean;
@@ -109,6 +113,7 @@ begin
   for n: node_t do
     node[n].life := 0;
     node[n].announcing := true;
+    node[n].answered := false;
     node[n].known := false;
     undefine node[n].recorded;
     node[n].answering := false;
@@ -133,7 +138,8 @@ ruleset n: node_t do
     c.life := node[n].life;
     c.announce := node[n].announcing;
     c.answer := node[n].answering;
-    if c.answer then
+    c.dst_known := node[n].known;
+    if c.dst_known then
       c.dst_life := node[n].recorded;
     end;
     c.age := 0;
@@ -162,10 +168,18 @@ ruleset n: node_t; s: slot_t do
     equal: boolean;
     renew: boolean;
     keep: boolean;
+    ours: boolean;
+    wrong: boolean;
   begin
     c := path[n].slot[s];
     remove_cell(n, s);
     m := peer(n);
+
+    -- Messages pass only with our incarnation, and while
+    -- we announce only with answer
+    ours := c.dst_known & incarnation(c.dst_life) = incarnation(node[m].life);
+    wrong := !(ours | (!c.dst_known & incarnation(node[m].life) = 0))
+             | (node[m].announcing & !c.answer);
 
     first := !node[m].known;
     equal := node[m].known & incarnation(node[m].recorded) = incarnation(c.life);
@@ -195,10 +209,20 @@ ruleset n: node_t; s: slot_t do
       end;
       node[m].answering := c.announce;
 
-      -- Our restart answered
-      if c.answer & incarnation(c.dst_life) = incarnation(node[m].life) & node[m].announcing then
+      -- Messages
+      if !wrong then
+        assert blind | !c.dst_known | c.dst_life = node[m].life "message of an earlier life taken";
+      elsif ours then
+        cover "message of an earlier life dropped" c.dst_life < node[m].life;
+      end;
+
+      -- Our restart answered. Announcing goes on through a hold, so that
+      -- our cells without answer that the answer overtook are still dropped.
+      if c.answer & incarnation(c.dst_life) = incarnation(node[m].life) & node[m].announcing
+         & !node[m].answered then
         assert blind | c.dst_life = node[m].life "an answer to an earlier life ends announcing";
-        node[m].announcing := false;
+        node[m].answered := true;
+        node[m].hold := HOLD;
       end;
     else
       cover "old cell dropped during the hold" c.life < node[m].recorded;
@@ -224,6 +248,10 @@ begin
     if node[n].hold > 0 then
       node[n].hold := node[n].hold - 1;
     end;
+    if node[n].answered & node[n].hold = 0 then
+      node[n].announcing := false;
+      node[n].answered := false;
+    end;
   end;
 end;
 
@@ -240,6 +268,7 @@ ruleset n: node_t do
     restarts := restarts - 1;
     node[n].life := node[n].life + 1;
     node[n].announcing := true;
+    node[n].answered := false;
     node[n].known := false;
     undefine node[n].recorded;
     node[n].answering := false;
