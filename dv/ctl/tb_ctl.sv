@@ -153,6 +153,11 @@ module tb_ctl;
       return;
     end
     if (header.answer) answer_cells++;
+    // A cell built in the last cycles of our announcing still carries announce
+    if (header.announce && !model_announcing[header.dst]
+        && cycle - model_announce_end[header.dst] <= 4) begin
+      header.announce = 1'b0;
+    end
     if (header.announce != model_announcing[header.dst] || header.answer != model_answering[header.dst]) begin
       fail($sformatf("node %0d cell announce %0d answer %0d, expected %0d %0d", header.dst,
                      header.announce, header.answer, model_announcing[header.dst],
@@ -227,6 +232,9 @@ module tb_ctl;
   bit model_answering[NODES];
   bit model_announcing[NODES] = '{default: 1'b1};
   int unsigned model_hold_start[NODES];
+  // An answer was taken and our announcing ends with the hold it started
+  bit model_answered[NODES];
+  int unsigned model_announce_end[NODES];
   int unsigned restarts_expected = 0;
   int unsigned restarts_seen = 0;
   int unsigned stale_expected = 0;
@@ -239,7 +247,7 @@ module tb_ctl;
   task automatic send_rx_cell(input int link, input logic [NODE_W-1:0] source,
                               input logic [INC_W-1:0] inc, input int unsigned messages,
                               input int unsigned flaw, input bit announce = 1'b0,
-                              input bit answer = 1'b0);
+                              input bit answer = 1'b1);
     bcf_cell_hdr_t header;
     bcf_cell_t built;
     logic [MSG_W-1:0] message;
@@ -251,6 +259,7 @@ module tb_ctl;
     bit keep;
     bit accept;
     bit learn;
+    bit unanswered;
     bit grant_kind;
     int unsigned take_cycle;
     header = '0;
@@ -293,15 +302,20 @@ module tb_ctl;
     renew = model_known[source] && !holding && (!current || announce && !model_answering[source]);
     keep = current && (!announce || model_answering[source]);
     learn = flaw != 1 && (!model_known[source] || renew || keep);
-    accept = learn && flaw != 2;
+    // While we announce, a cell without answer may be meant for an earlier incarnation of ours
+    unanswered = model_announcing[source] && !answer;
+    accept = learn && flaw != 2 && !unanswered;
     if (flaw != 1 && !learn) stale_expected++;
     if (learn && renew) restarts_expected++;
     if (learn) begin
       if (!keep || model_answering[source] && !announce) model_hold_start[source] = take_cycle;
+      if (answer && flaw != 2 && model_announcing[source] && !model_answered[source]) begin
+        model_answered[source] = 1'b1;
+        model_hold_start[source] = take_cycle;
+      end
       model_known[source] = 1'b1;
       model_inc[source] = inc;
       model_answering[source] = announce;
-      if (answer && flaw != 2) model_announcing[source] = 1'b0;
     end
     foreach (content[index]) begin
       if (accept && content[index] != '0) begin
@@ -335,6 +349,16 @@ module tb_ctl;
     offer_cell(link, built);
     finish_cell(link);
   endtask
+
+  always @(posedge clk) begin
+    foreach (model_answered[node]) begin
+      if (model_answered[node] && cycle - model_hold_start[node] > int'(csr.control_bound)) begin
+        model_answered[node] = 1'b0;
+        model_announcing[node] = 1'b0;
+        model_announce_end[node] = cycle;
+      end
+    end
+  end
 
   // Consumers take two thirds of the cycles, or nothing while held
   logic consumers_held = 1'b0;
@@ -433,7 +457,8 @@ module tb_ctl;
       else if (choice == 1) inc = inc - 1'b1;
       else if (choice == 2) inc = inc + 2'd2;
       send_rx_cell($urandom_range(LINKS - 1), NODE_W'(source), inc, $urandom_range(1, MSGS_PER_CELL
-                   ), choice == 3 ? 1 : choice == 4 ? 2 : choice == 5 ? 3 : 0);
+                   ), choice == 3 ? 1 : choice == 4 ? 2 : choice == 5 ? 3 : 0, 1'b0,
+                   choice != 6);
       repeat ($urandom_range(3)) @(negedge clk);
     end
     rx_finished = 1'b1;
@@ -530,6 +555,10 @@ module tb_ctl;
     handed_before = rx_handed;
     inc = model_known[3] ? model_inc[3] : '0;
     if (!model_known[3]) model_hold_start[3] = cycle;
+    if (model_announcing[3] && !model_answered[3]) begin
+      model_answered[3] = 1'b1;
+      model_hold_start[3] = cycle;
+    end
     model_known[3] = 1'b1;
     model_inc[3] = inc;
     high_grant = '0;
@@ -552,6 +581,7 @@ module tb_ctl;
     header.dst = OWN_NODE;
     header.src_inc = inc;
     header.dst_inc = OWN_INC;
+    header.answer = 1'b1;
     header.len = PAYLOAD_W'(8);
     built = '0;
     built.words = WORDS_W'(2);
@@ -662,13 +692,57 @@ module tb_ctl;
     end
   endtask
 
-  task automatic check_handshake_gauge();
-    read_counter('h100 + int'(RESTART_PEER), counter_value);
-    if (counter_value[4:0] != {1'(model_answering[RESTART_PEER]), 1'(model_announcing[RESTART_PEER]),
-                               1'(model_known[RESTART_PEER]), model_inc[RESTART_PEER]}) begin
+  task automatic check_handshake_gauge(input logic [NODE_W-1:0] peer = RESTART_PEER);
+    read_counter('h100 + int'(peer), counter_value);
+    if (counter_value[4:0] != {1'(model_answering[peer]), 1'(model_announcing[peer]),
+                               1'(model_known[peer]), model_inc[peer]}) begin
       fail($sformatf("peer %0d gauge %h, model answering %0d announcing %0d incarnation %0d",
-                     RESTART_PEER, counter_value[4:0], model_answering[RESTART_PEER],
-                     model_announcing[RESTART_PEER], model_inc[RESTART_PEER]));
+                     peer, counter_value[4:0], model_answering[peer],
+                     model_announcing[peer], model_inc[peer]));
+    end
+  endtask
+
+  // Messages of a peer that has not answered our announce yet
+  localparam logic [NODE_W-1:0] UNANSWERED_PEER = 6'd9;
+
+  task automatic unanswered_cases();
+    logic [63:0] wrong_before;
+    logic [63:0] wrong_after;
+    csr.control_bound = 16'(RESTART_BOUND);
+    read_counter('h8, wrong_before);
+
+    // First contact and a repeat, both without answer
+    repeat (10) @(negedge clk);
+    send_rx_cell(1, UNANSWERED_PEER, 2'd2, 6, 0, 1'b1, 1'b0);
+    repeat (10) @(negedge clk);
+    send_rx_cell(2, UNANSWERED_PEER, 2'd2, 6, 0, 1'b1, 1'b0);
+    if (!awaiting_answer[UNANSWERED_PEER]) fail("unanswered: its data cells are taken before its answer");
+
+    // Its answer is taken, and a cell without answer that it overtook is still dropped in the hold
+    repeat (10) @(negedge clk);
+    send_rx_cell(3, UNANSWERED_PEER, 2'd2, 6, 0, 1'b1, 1'b1);
+    repeat (50) @(negedge clk);
+    send_rx_cell(4, UNANSWERED_PEER, 2'd2, 6, 0, 1'b1, 1'b0);
+    check_handshake_gauge(UNANSWERED_PEER);
+    if (!model_announcing[UNANSWERED_PEER]) fail("unanswered: the model ended announcing in the hold");
+    if (awaiting_answer[UNANSWERED_PEER]) fail("unanswered: its data cells still wait after its answer");
+
+    // Past the hold our announcing has ended, and answer is not needed
+    repeat (RESTART_BOUND) @(negedge clk);
+    send_rx_cell(5, UNANSWERED_PEER, 2'd2, 6, 0, 1'b0, 1'b0);
+    check_handshake_gauge(UNANSWERED_PEER);
+    if (model_announcing[UNANSWERED_PEER]) fail("unanswered: the model still announces");
+
+    repeat (100) @(negedge clk);
+    read_counter('h8, wrong_after);
+    $display("unanswered: %0d cells counted as wrong incarnation", wrong_after - wrong_before);
+    if (wrong_after - wrong_before != 64'd3) begin
+      fail($sformatf("unanswered: %0d cells counted as wrong incarnation, expected 3",
+                     wrong_after - wrong_before));
+    end
+    if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
+      fail($sformatf("unanswered: %0d grants and %0d credit messages not handed on",
+                     expect_grants.size(), expect_credit.size()));
     end
   endtask
 
@@ -757,6 +831,7 @@ module tb_ctl;
       case (only_case)
         "four_classes": high_classes_in_four_class_mode();
         "restart_lanes": restart_behind_held_lanes();
+        "unanswered": unanswered_cases();
         default: fail($sformatf("no case %s", only_case));
       endcase
       finish_run();
@@ -802,6 +877,7 @@ module tb_ctl;
     high_classes_in_four_class_mode();
     restart_behind_held_lanes();
     restart_cases();
+    unanswered_cases();
 
     // Messages dropped after the last delivery to their node are still queued in the model
     foreach (first_wait[node]) begin

@@ -27,6 +27,7 @@
   bcf_restart_t restart;
   logic [NODES-1:0][INC_W-1:0] peer_inc;
   logic [NODES-1:0] peer_known;
+  logic [NODES-1:0] awaiting_answer;
   logic tbl_req_valid, tbl_rsp_valid;
   bcf_tbl_req_t tbl_req;
   bcf_tbl_rsp_t tbl_rsp;
@@ -59,6 +60,7 @@
       .restart         (restart),
       .peer_inc        (peer_inc),
       .peer_known      (peer_known),
+      .awaiting_answer (awaiting_answer),
       .tbl_req_valid   (tbl_req_valid),
       .tbl_req         (tbl_req),
       .tbl_rsp_valid   (tbl_rsp_valid),

@@ -193,6 +193,7 @@ module tb_ctl_rate;
     header.src = random_destination();
     header.dst = OWN_NODE;
     header.dst_inc = OWN_INC;
+    header.answer = 1'b1;
     header.len = PAYLOAD_W'(4 * messages);
     built = '0;
     built.words = WORDS_W'(1 + (4 * messages + 15) / 16);

@@ -47,6 +47,7 @@ module bcf_ctl
 
     output logic [NODES-1:0][INC_W-1:0] peer_inc,
     output logic [NODES-1:0]            peer_known,
+    output logic [NODES-1:0]            awaiting_answer,
 
     input  logic                     tbl_req_valid,
     input  tbl_req_t                 tbl_req,
@@ -156,6 +157,7 @@ module bcf_ctl
       .peer_known      (peer_known),
       .announcing      (announcing),
       .answering       (answering),
+      .awaiting_answer (awaiting_answer),
       .cell_received   (cell_received),
       .cell_disabled   (cell_disabled),
       .cell_stale      (cell_stale),

@@ -3,12 +3,13 @@
 // Good control cells from the 12 links are taken one at a time by round robin, the next one in the
 // cycle the last word of the previous one is done. The header is checked against our node and
 // incarnation and against the incarnation recorded for the sender, and its announce bit with our
-// hold and answering flag decides a restart. The cell is then walked one word of four messages
-// at a time, and each cycle the first two grants and the first two other messages still waiting in the
-// word go to the queues of the two lanes of each kind. A message that finds its queue full, or that
-// reaches the front of it AGE_LIMIT cycles after its cell was taken, is dropped and counted. So is a
-// message whose source has restarted since its cell was taken, because the units behind us clear that
-// source's state at the restart notice.
+// hold and answering flag decides a restart. While we announce toward the sender, a cell without
+// answer may be meant for an earlier incarnation of ours, so its messages are dropped. The cell
+// is then walked one word of four messages at a time, and each cycle the first two grants and the
+// first two other messages still waiting in the word go to the queues of the two lanes of each
+// kind. A message that finds its queue full, or that reaches the front of it AGE_LIMIT cycles after
+// its cell was taken, is dropped and counted. So is a message whose source has restarted since its
+// cell was taken, because the units behind us clear that source's state at the restart notice.
 module bcf_ctl_rx
   import bcf_pkg::*;
 #(
@@ -44,6 +45,8 @@ module bcf_ctl_rx
     // Restart handshake flags per peer, sent in our control cells
     output logic [NODES-1:0] announcing,
     output logic [NODES-1:0] answering,
+    // Peers whose data cells we drop until their first answer
+    output logic [NODES-1:0] awaiting_answer,
 
     // Count events
     output logic cell_received,
@@ -116,6 +119,8 @@ module bcf_ctl_rx
   logic                       settle;
   logic                       bad_shape;
   logic                       wrong_inc;
+  logic                       answer_taken;
+  logic          [ NODES-1:0] answered;
   logic                       learn;
   logic                       accept;
 
@@ -131,11 +136,13 @@ module bcf_ctl_rx
   assign bad_shape = header.kind != KIND_CONTROL || header.dst != csr.node || header.len[1:0] != 2'b00
       || header.len == 0 || header.len > PAYLOAD_W'(PAYLOAD_MAX)
       || taken.words != WORDS_W'((header.len + 8'd15) >> 4) + 1'b1;
-  assign wrong_inc = header.dst_inc != csr.incarnation;
+  assign wrong_inc = header.dst_inc != csr.incarnation || (announcing[sender] && !header.answer);
   // A cell with a wrong dst_inc still teaches us the sender's incarnation and only its messages are
   // dropped, because a peer that has not heard from us yet sends 0 there.
   assign learn = take && csr.enable && !bad_shape && (!known || renew || keep);
   assign accept = learn && !wrong_inc;
+  assign answer_taken = learn && header.answer && !wrong_inc && announcing[sender]
+      && !answered[sender];
 
   // Peer incarnations, set only by control cells
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,17 +165,13 @@ module bcf_ctl_rx
   // Restart handshake
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      announcing <= '1;
-      answering  <= '0;
+      answering <= '0;
     end else if (learn) begin
       answering[sender] <= header.announce;
-      if (header.answer && !wrong_inc) begin
-        announcing[sender] <= 1'b0;
-      end
     end
   end
 
-  // Hold after a first contact, a restart or the end of our answer
+  // Hold after a first contact, a restart, the end of our answer or the first answer to us
   localparam int unsigned BOUND_W = $bits(csr.control_bound);
 
   logic [NODES-1:0][BOUND_W-1:0] hold;
@@ -182,7 +185,7 @@ module bcf_ctl_rx
       held <= '0;
     end else begin
       for (int node = 0; node < NODES; node++) begin
-        if (learn && (!keep || settle) && sender == NODE_W'(node)) begin
+        if ((learn && (!keep || settle) || answer_taken) && sender == NODE_W'(node)) begin
           hold[node] <= csr.control_bound;
           held[node] <= csr.control_bound != '0;
         end else if (held[node]) begin
@@ -192,6 +195,27 @@ module bcf_ctl_rx
       end
     end
   end
+
+  // We keep announcing through the hold that the first answer starts. An answer can overtake the
+  // peer's cells without answer that are still meant for our earlier incarnation, and these must
+  // still be dropped when they arrive.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      announcing <= '1;
+      answered   <= '0;
+    end else begin
+      for (int node = 0; node < NODES; node++) begin
+        if (answer_taken && sender == NODE_W'(node)) begin
+          answered[node] <= 1'b1;
+        end else if (answered[node] && !held[node]) begin
+          answered[node]   <= 1'b0;
+          announcing[node] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign awaiting_answer = announcing & ~answered;
 
   assign cell_received = take && csr.enable;
   assign cell_disabled = take && !csr.enable;
@@ -507,6 +531,9 @@ module bcf_ctl_rx
     restart_valid |-> peer_known[restart.node] && peer_inc[restart.node] == restart.incarnation);
   restart_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) learn && renew |-> !held[sender]);
+  answered_while_announcing :
+  assert property (@(posedge clk) disable iff (!rst_n) (answered & ~announcing) == '0);
+
   answer_needs_peer :
   assert property (@(posedge clk) disable iff (!rst_n) (answering & ~peer_known) == '0);
   for (genvar node = 0; node < NODES; node++) begin : g_hold_check

@@ -208,6 +208,8 @@ module bcf_top
   bcf_restart_t                                     restart;
   logic            [         NODES-1:0][ INC_W-1:0] peer_inc;
   logic            [         NODES-1:0]             peer_known;
+  logic            [         NODES-1:0]             awaiting_answer;
+  logic            [         NODES-1:0]             data_peer_known;
 
   // Link wiring
   logic            [         LINKS-1:0]             link_tx_data_valid;
@@ -602,12 +604,17 @@ module bcf_top
       .restart         (restart),
       .peer_inc        (peer_inc),
       .peer_known      (peer_known),
+      .awaiting_answer (awaiting_answer),
       .tbl_req_valid   (tbl_req_valid),
       .tbl_req         (tbl_req),
       .tbl_rsp_valid   (unit_rsp_valid[UNIT_CTL]),
       .tbl_rsp         (unit_rsp[UNIT_CTL]),
       .irq_event       (unit_irq[UNIT_CTL])
   );
+
+  // Data cells of a peer are taken only once it has answered our announce. Until then they may be
+  // meant for an earlier incarnation of ours that had the same value.
+  assign data_peer_known = peer_known & ~awaiting_answer;
 
   // Egress
   // The beat fields are zero while TVALID is low, so the stream is quiet in reset as well
@@ -636,7 +643,7 @@ module bcf_top
       .rx_data_ready (link_rx_data_ready),
       .rx_data       (link_rx_data),
       .peer_inc      (peer_inc),
-      .peer_known    (peer_known),
+      .peer_known    (data_peer_known),
       .restart_valid (restart_valid),
       .restart       (restart),
       .consume_valid (consume_valid),
