@@ -1238,9 +1238,10 @@ lost, the next periodic vector repairs the status within REFRESH_PERIOD plus one
 lost this way, because the egress grants only against a status it has taken. Announcing ends CONTROL_BOUND
 cycles after the first answer arrives, which is about one control round trip plus CONTROL_BOUND after
 the first cell. A lost answer only makes the peer announce longer, and since every cell we build while we
-answer carries answer, none of our messages is dropped meanwhile. The rule drops messages and data and
-changes no incarnation state, so the restart rules above still decide every restart. The node's own
-cells returned by the fabric follow the same rule.
+answer carries answer, none of our messages is dropped meanwhile. Apart from the hold that the first
+answer starts, the rule changes no incarnation state, and the restart rules above still decide every
+restart. A restart of the peer whose cells fall in that hold is taken with a later cell, as in any other
+hold. The node's own cells returned by the fabric follow the same rule.
 
 A node that learned a peer's incarnation at first contact from a cell sent before the peer's own restart
 records a stale value. The peer's next cells then carry another src_inc, and the first of them after the
