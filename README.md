@@ -216,7 +216,7 @@ bound with path delays of two cycles of the receiving clock.
 | A return overtaken by 512 or more returned cells | The 10-bit returned total cannot tell such a return from a new one, so it takes live credit off the outstanding, and a lost return followed by 512 cells of returns before the next vector is left to the backstop. It needs a flow granted and returning over 512 unused cells within one return's delivery time. Found by the credit model (design review, Control-path rules). |
 | Received messages dropped by age (`make tb-ctl-age-rtl`, a known-issue check) | Node 1's ten vectors, 0.16 messages per cycle on average, lose no message alone. Beside its 300 packets into the DUT the DUT drops 10 received messages in its receive lanes (CTL:0012), beside 200 packets to itself 2, and beside both 12 (seed 3). Beside 300 packets from the DUT to node 1, whose grants take the grant lanes, it drops none. bcf_egr_credit takes a message only while every bank event queue has room for a full slot margin, so a few queued events stall both lanes and the tail of a 60-message cell ages out. |
 | A peer three incarnations on, on the RTL (`make tb-system-restarts-rtl`, a known-issue check) | Node 1 of four RTL adapters is to be reset three times 300 cycles apart. It is reset at cycles 28,399 and 28,699, and at cycle 28,744 the assertion `wait_has_request` of bcf_regs_apb fails and the simulation stops. The end-of-run register reads are then not made, no peer is seen to take the restart (0 of 3) and the run ends with 137 mismatches (132 packets and 5 errors). The RTL was not read to find the cause. |
-| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce, and node 1 drops their messages without answer and their data cells while it announces. Data cells with the sequence numbers of the earlier incarnation, sent before the peer took the restart or in a job that was running when it did, can still arrive after the peer's answer has ended node 1's announcing. They carry the same dst_inc and are taken, so node 1's reorder window for that peer jumps to the old sequence numbers. For node 3, the restart was taken at cycle 29,806, node 1's announcing toward it ended at 30,163, and at 30,204 node 1 took a cell with sequence 1,142 while its window head was at 0. The peers' new cells then arrive behind the window and are dropped as stale (EGR:0004 2,613 at node 1, with 2,028 and 572 skips), and the run ends with 140 mismatches, all packets toward node 1. `make test-model-restart-same` passes. |
+| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce, and node 1 drops their messages without answer while it announces and their data cells until it takes their first answer. Data cells with the sequence numbers of the earlier incarnation, sent before the peer took the restart or in a job that was running when it did, can still arrive after that answer (the second open case of Incarnations and restart). The figures below were measured with the reference model on the draft of that rule, in which the data cells were dropped for the whole announcing time. They carry the same dst_inc and are taken, so node 1's reorder window for that peer jumps to the old sequence numbers. For node 3, the restart was taken at cycle 29,806, node 1's announcing toward it ended at 30,163, and at 30,204 node 1 took a cell with sequence 1,142 while its window head was at 0. The peers' new cells then arrive behind the window and are dropped as stale (EGR:0004 2,613 at node 1, with 2,028 and 572 skips), and the run ends with 140 mismatches, all packets toward node 1. `make test-model-restart-same` passes. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
 | Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window. On the model (`make tb-isolation`) the worst window is 6.7% off. |
