@@ -1043,6 +1043,18 @@ these cases.
        keeps its deficit for its next turn.
      - The proof with busy rows (not run on this design yet); ``make test-egr_credit`` (classes and
        isolation shares)
+   * - EG-6
+     - A remote adapter sends a status vector (control cells of 60 and 4 messages) every 400 cycles while
+       data cells reach our egress. bcf_egr_credit took messages only while every bank's event queue held
+       at most 2 of its 16 events, since 14 more could arrive before the stop took effect. Consumed cells
+       and packet events put some bank past that often, and a cell of 60 messages needs 30 of its 32 cycles
+       of lane age at two messages a cycle, so bcf_ctl dropped the tail of the cell (CTL:0012).
+     - Serious
+     - The bank event queues hold 32 events, so both lanes stop only above 18. More returns of a flow
+       now meet in a queue and are combined, and the specification states that a stale return combined
+       with a newer one is not counted.
+     - ``make test-egr_credit`` (lane age: control cells beside about one consumed cell a cycle, no
+       message taken 32 cycles after its cell)
 
 Control-path rules
 ------------------

@@ -689,7 +689,10 @@ bcf_ctl receive to bcf_egr_credit (other messages)          1.25         2 (two 
 ==========================================================  ===========  ================
 
 bcf_voq_ctl applies two grants per cycle and bcf_egr_credit takes two other messages per cycle, so neither
-end of a lane waits on the unit behind it while the demand stays below capacity. The gather rings of
+end of a lane waits on the unit behind it while the demand stays below capacity. In bcf_egr_credit a message
+becomes events on its flows' rows, which wait in an event queue of 32 entries in each of the eight banks.
+``credit_msg_ready`` falls on both lanes only while a bank holds more than 18 events, because up to 14 more
+can still arrive before the stop takes effect. The gather rings of
 bcf_ctl take the grant and both bcf_voq_ctl lanes in the same cycle. The 60-message limit and the send
 rules above apply to the rings of a node together, and when a node has fewer free places than messages
 arrive for it, the grant is placed first, then lane 0, and the rest wait for the next cycle. A node's cell
@@ -1035,6 +1038,12 @@ d = (T - its count) modulo 1,024:
 * d = 0 is a repeat of a return already applied, and it is ignored.
 * d of 512 or more is an older return overtaken by a newer one. It is ignored and counted as stale in
   EGR:0207.
+
+Returns of one flow that meet in bcf_egr_credit's event queue, or arrive on both lanes in one cycle, are
+combined first, and the total further ahead stands for both. The credit taken off is the same as if each
+had been compared in turn, but a stale return combined with a later, newer one is not counted in EGR:0207.
+For example, with a count of 5, a delayed return with total 1 followed by the repeat with total 5 counts
+nothing.
 
 A return can therefore be lost without harm as long as a later one arrives. To make sure one does, the
 source repeats the latest return of every VOQ that has returned credit since its last status vector

@@ -25,6 +25,14 @@ module tb_egr_credit;
   localparam int EGR_COUNTERS = 8;
   localparam int SNAPSHOT = 'h8000;
   localparam int CELL_CHARGE_UNITS = (PAYLOAD_MAX << 16) / BEAT_BYTES;
+  // bcf_ctl receive: control cells of up to 60 messages, lane queues of 8 plus an output register,
+  // and the age at which a message is dropped
+  localparam int CELL_MESSAGES = 60;
+  localparam int GATHER_WAIT = 64;
+  localparam int LANE_SLOTS = MSG_LANES * (8 + 1);
+  localparam int LANE_AGE = 32;
+  // The DUT applies a message within this many cycles of taking it
+  localparam int APPLY_LIMIT = 64;
 
   typedef enum int {
     UP_STATUS,
@@ -113,6 +121,9 @@ module tb_egr_credit;
     bit ret_unknown;
     longint excess;
     longint stale;
+    int stale_recent;
+    longint stale_at;
+    longint stale_doubt;
     int grant_delays[$];
 
     longint issued;
@@ -129,6 +140,7 @@ module tb_egr_credit;
     int dut_backlog;
     bit dut_known;
     bit covered;
+    bit cover_unsure;
     bit maybe_unknown;
     bit omit_off;
     seen_t seen[$];
@@ -281,6 +293,16 @@ module tb_egr_credit;
   int            up_delays        [    $];
   int            restart_request;
   bit            traffic_on;
+
+  // Messages in control cells, walked two a cycle into the lanes, when lane_cells is set
+  bit            lane_cells;
+  up_t           gather           [    $];
+  up_t           cell_fifo        [    $];
+  int            cell_sizes       [    $];
+  int            walk_left;
+  longint        walk_taken;
+  longint        up_taken         [    $];
+  longint        lane_age_max;
 
   // Statistics of one test
   longint        last_grant_any;
@@ -465,12 +487,13 @@ module tb_egr_credit;
   function automatic void seen_status(flow_c fl, int status, int backlog, bit vector);
     // A covered flow whose lost grants the DUT may already have written off may be off there, and
     // then a vector that reports it slow leaves its backlog unknown
-    if (vector && fl.covered && out_lower(fl) <= 0) begin
+    if (vector && (fl.covered || fl.cover_unsure) && out_lower(fl) <= 0) begin
       fl.maybe_unknown = 1'b1;
     end else if (!vector) begin
       fl.maybe_unknown = 1'b0;
     end
     fl.covered = 1'b0;
+    fl.cover_unsure = 1'b0;
     if (vector) begin
       if (status != fl.dut_status) begin
         fl.dut_known = 1'b0;
@@ -515,6 +538,16 @@ module tb_egr_credit;
     m = up_fifo[at];
     up_fifo.delete(at);
     msg_taken++;
+    if (lane_cells) begin
+      longint age;
+      age = cycle - up_taken[at];
+      up_taken.delete(at);
+      if (age > lane_age_max) lane_age_max = age;
+      if (age >= LANE_AGE) begin
+        fail($sformatf("a message waited %0d cycles after its cell was taken, past the lane age (%0d of %0d cycles stalled)",
+                       age, msg_stalls, msg_offered));
+      end
+    end
     // Lost-grant detection relies on reports being no later than this
     if (cycle - m.sent + ctl_max + 64 > longint'(csr.control_bound)) begin
       fail($sformatf(
@@ -535,6 +568,12 @@ module tb_egr_credit;
       // New credit when the total is ahead by 1 to 511, a repeat when equal, stale otherwise.
       // Cells the backstop already wrote off come back as excess.
       d = (int'(r.total) - fl.dut_ret + 1024) % 1024;
+      // A stale return that a later return of its flow meets in the DUT's event queue is combined
+      // with it, and then it is not counted
+      if (fl.stale_recent > 0 && cycle - fl.stale_at <= APPLY_LIMIT) begin
+        fl.stale_doubt += fl.stale_recent;
+      end
+      fl.stale_recent = 0;
       // After a backstop write-off the next return takes only its own cells and sets the count
       if (fl.ret_unknown) begin
         fl.ret_unknown = 1'b0;
@@ -552,6 +591,8 @@ module tb_egr_credit;
         note_request(fl);
       end else if (d >= 512) begin
         fl.stale++;
+        fl.stale_recent++;
+        fl.stale_at = cycle;
       end else if (d > 0) begin
         fl.dut_ret = int'(r.total);
         over = d < fl.ret_written ? d : fl.ret_written;
@@ -657,11 +698,16 @@ module tb_egr_credit;
     fl.last_active = cycle;
     if (fl.first_grant < 0) fl.first_grant = cycle;
     // A status taken in the last few cycles may reach the row of a flow that was already slow
-    // after this grant, and then it clears the cover
-    if (fl.dut_status == 1 && n == (fl.dut_known && fl.dut_backlog > 0 ? fl.dut_backlog : 1)
-        && !(fl.seen.size() > 1 && fl.seen[fl.seen.size()-1].t > cycle - 40
-             && fl.seen[fl.seen.size()-2].status == 1)) begin
-      fl.covered = 1'b1;
+    // after this grant, and then it clears the cover. Either order can happen, so then the cover
+    // is only possible.
+    fl.cover_unsure = 1'b0;
+    if (fl.dut_status == 1 && n == (fl.dut_known && fl.dut_backlog > 0 ? fl.dut_backlog : 1)) begin
+      if (fl.seen.size() > 1 && fl.seen[fl.seen.size()-1].t > cycle - 40
+          && fl.seen[fl.seen.size()-2].status == 1) begin
+        fl.cover_unsure = 1'b1;
+      end else begin
+        fl.covered = 1'b1;
+      end
     end
 
     if (fl.req_since >= 0) begin
@@ -761,7 +807,11 @@ module tb_egr_credit;
 
     foreach (up_ring[slot][i]) begin
       if (up_ring[slot][i].gen == node_gen[up_ring[slot][i].node]) begin
-        up_fifo.push_back(up_ring[slot][i]);
+        if (lane_cells) begin
+          gather.push_back(up_ring[slot][i]);
+        end else begin
+          up_fifo.push_back(up_ring[slot][i]);
+        end
       end else if (up_ring[slot][i].kind == UP_RETURN) begin
         returning[flows[up_ring[slot][i].flow].port] -= up_ring[slot][i].cells;
       end
@@ -846,6 +896,27 @@ module tb_egr_credit;
           sent[node] = 1'b1;
           vectors_for(node);
         end
+      end
+    end
+
+    // Control cells: 60 messages, or what has gathered every GATHER_WAIT cycles. A cell is taken
+    // once the walk of the previous one is done, and its messages enter the lanes two a cycle.
+    if (lane_cells) begin
+      while (gather.size() >= CELL_MESSAGES || gather.size() > 0 && cycle % GATHER_WAIT == 0) begin
+        int n;
+        n = gather.size() < CELL_MESSAGES ? gather.size() : CELL_MESSAGES;
+        for (int i = 0; i < n; i++) cell_fifo.push_back(gather.pop_front());
+        cell_sizes.push_back(n);
+      end
+      if (walk_left == 0 && cell_sizes.size() > 0) begin
+        walk_left  = cell_sizes.pop_front();
+        walk_taken = cycle;
+      end
+      for (int k = 0; k < MSG_LANES && walk_left > 0; k++) begin
+        if (up_fifo.size() >= LANE_SLOTS) fail("a message found both lanes full");
+        up_fifo.push_back(cell_fifo.pop_front());
+        up_taken.push_back(walk_taken);
+        walk_left--;
       end
     end
 
@@ -1076,6 +1147,7 @@ module tb_egr_credit;
     ready_pm = 1000;
     refresh = 4096;
     max_open_allowed = 60000;
+    lane_cells = 1'b0;
   endfunction
 
   function automatic void clear_model();
@@ -1088,6 +1160,12 @@ module tb_egr_credit;
       data_ring[i].delete();
     end
     up_fifo.delete();
+    gather.delete();
+    cell_fifo.delete();
+    cell_sizes.delete();
+    up_taken.delete();
+    walk_left = 0;
+    lane_age_max = 0;
     applied_at.delete();
     applied_port.delete();
     applied_cells.delete();
@@ -1175,7 +1253,8 @@ module tb_egr_credit;
         return 1'b0;
       end
     end
-    if (up_fifo.size() > 0 || arrive_fifo.size() > 0 || packet_fifo.size() > 0
+    if (up_fifo.size() > 0 || gather.size() > 0 || cell_sizes.size() > 0 || walk_left > 0
+        || arrive_fifo.size() > 0 || packet_fifo.size() > 0
         || free_fifo.size() > 0 || grant_msg_valid) begin
       return 1'b0;
     end
@@ -1234,6 +1313,7 @@ module tb_egr_credit;
     longint        egr            [EGR_COUNTERS];
     longint        expect_excess;
     longint        expect_stale;
+    longint        stale_doubt;
 
     table_access(TABLE_PORT_CREDIT, 'hffff, 1'b1, error, data);
     if (error) fail("snapshot write refused");
@@ -1255,6 +1335,7 @@ module tb_egr_credit;
     end
     expect_excess = 0;
     expect_stale = 0;
+    stale_doubt = 0;
 
     foreach (active[i]) begin
       flow_c  fl;
@@ -1268,6 +1349,7 @@ module tb_egr_credit;
           + fl.ret_dead;
       expect_excess += fl.excess;
       expect_stale += fl.stale;
+      stale_doubt += fl.stale_doubt;
       expect_late[fl.port] += fl.late_cells;
       port_restarted[fl.port] |= fl.restarted;
       table_read(TABLE_FLOW_STATE, fl.id, data);
@@ -1346,8 +1428,10 @@ module tb_egr_credit;
     if (egr[0] != grants_seen) fail($sformatf("EGR grants %0d, seen %0d", egr[0], grants_seen));
     if (egr[4] != expect_excess) fail($sformatf("EGR excess returns %0d, expected %0d", egr[4],
                                                 expect_excess));
-    if (egr[7] != expect_stale) fail($sformatf("EGR stale returns %0d, expected %0d", egr[7],
-                                               expect_stale));
+    if (egr[7] > expect_stale || egr[7] + stale_doubt < expect_stale) begin
+      fail($sformatf("EGR stale returns %0d, expected %0d with %0d perhaps combined", egr[7],
+                     expect_stale, stale_doubt));
+    end
     if (egr[6] != expect_resyncs) fail($sformatf("EGR resynchronizations %0d, expected %0d", egr[6],
                                                  expect_resyncs));
     if (lost_cells > 0 && losses_written && egr[1] + egr[2] == 0) fail("lost grants not counted");
@@ -2019,6 +2103,53 @@ module tb_egr_credit;
     check_end(1'b1);
   endtask
 
+  // Control cells at a modest rate while data cells keep the banks busy: 128 flows with packets of
+  // 8 to 39 cells near one consumed cell a cycle, their statuses gathered into cells, and a status
+  // vector of one source (a cell of 60 and one of 4) every 400 cycles. No message may reach the
+  // lane age of bcf_ctl's receive lanes.
+  task automatic test_lane_age();
+    localparam int SPAN = 60000;
+    localparam int VECTOR_GAP = 400;
+    longint start;
+    longint taken_then;
+    longint consumed_then;
+    longint consumed;
+    default_settings();
+    csr.control_bound = 16'd4096;
+    refresh = 0;
+    lane_cells = 1'b1;
+    begin_test("lane age");
+    for (int i = 0; i < 128; i++) begin
+      flow_c fl;
+      fl = add_flow(i % 16, i / 16, i % CLASSES, 1000, 4);
+      fl.size_lo = 8;
+      fl.size_hi = 39;
+    end
+    wait_cycles(5000);
+    start = cycle;
+    taken_then = msg_taken;
+    consumed_then = 0;
+    foreach (active[i]) consumed_then += flows[active[i]].consumed;
+    for (int round = 0; round < SPAN / VECTOR_GAP; round++) begin
+      // Every message of the vector reaches bcf_ctl in the next cycle
+      for (int k = 0; k < 2 * CELL_MESSAGES; k++) up_delays.push_back(1);
+      vectors_for(round % 16);
+      up_delays.delete();
+      wait_cycles(VECTOR_GAP);
+    end
+    consumed = -consumed_then;
+    foreach (active[i]) consumed += flows[active[i]].consumed;
+    $display("  lane age: %0.3f messages and %0.3f consumed cells a cycle, oldest message %0d cycles after its cell, %0d of %0d cycles stalled",
+             real'(msg_taken - taken_then) / real'(cycle - start),
+             real'(consumed) / real'(cycle - start), lane_age_max, msg_stalls, msg_offered);
+    // Refresh vectors from here on put a flow that a vector left with an unknown backlog back in
+    // service
+    foreach (active[i]) flows[active[i]].to_make = 0;
+    refresh = 16 * VECTOR_GAP;
+    settle(400000, 1000);
+    check_end(1'b1);
+  endtask
+
   // One-cell grants to one-packet VOQs spread over every source, port and class, with one
   // status message per packet and refresh vectors beside them
   task automatic test_rate();
@@ -2144,6 +2275,11 @@ module tb_egr_credit;
     default_settings();
     refresh = 0;
     csr.writeoff_limit = 20'd6000;
+    // Control messages keep their order here. Otherwise a slow status can overtake the off message,
+    // the aged slow flow draws an extra grant, and the return of that grant repairs the lost one
+    // before the backstop.
+    ctl_min = 200;
+    ctl_max = 200;
     begin_test("repeat backstop");
     start = cycle;
     fl = add_flow(9, 2, 6, 1, 1);
@@ -2188,6 +2324,10 @@ module tb_egr_credit;
     default_settings();
     csr.control_bound = 16'd16000;
     refresh = 0;
+    // Only the held return is overtaken. Other messages keep their order, since no vector would
+    // repair a slow status that overtook the off message.
+    ctl_min = 200;
+    ctl_max = 200;
     begin_test("stale return");
     fl = add_flow(11, 14, 0, 2, 1);
     fl.sizes = '{20};
@@ -2389,6 +2529,7 @@ module tb_egr_credit;
     if (only == "" || only == "repeat_backstop") test_repeat_backstop();
     if (only == "" || only == "stale_return") test_stale_return();
     if (only == "" || only == "random") test_random(0);
+    if (only == "" || only == "lane_age") test_lane_age();
     $display("PASS tb_egr_credit, %0d cycles", cycle);
     $finish;
   end

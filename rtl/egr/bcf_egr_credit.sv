@@ -8,7 +8,7 @@ module bcf_egr_credit
   import bcf_egr_credit_pkg::*;
 #(
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
-    parameter int unsigned QUEUE_DEPTH = 16,
+    parameter int unsigned QUEUE_DEPTH = 32,
     parameter int unsigned WAKE_DEPTH = 1024,
     parameter int unsigned OUT_DEPTH = 16,
     parameter type msg_t = bcf_msg_t,

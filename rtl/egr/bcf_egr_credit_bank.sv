@@ -10,7 +10,7 @@ module bcf_egr_credit_bank
 #(
     parameter bcf_cfg_t CFG = BCF_CFG_FULL,
     parameter int unsigned BANK = 0,
-    parameter int unsigned QUEUE_DEPTH = 16,
+    parameter int unsigned QUEUE_DEPTH = 32,
     parameter int unsigned QUEUE_MARGIN = 2 * SLOTS,
     parameter int unsigned SCAN_GAP = 64,
     localparam int unsigned ROWS = CFG.flows / BANKS,

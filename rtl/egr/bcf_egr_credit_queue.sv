@@ -5,7 +5,7 @@ module bcf_egr_credit_queue
   import bcf_pkg::*;
   import bcf_egr_credit_pkg::*;
 #(
-    parameter int unsigned DEPTH  = 16,
+    parameter int unsigned DEPTH  = 32,
     parameter int unsigned MARGIN = 2 * SLOTS
 ) (
     input logic clk,

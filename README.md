@@ -114,7 +114,7 @@ its own testbench against a model written from the specification.
 | bcf_ctl | `make test-ctl`, `make test-ctl-rate` | a grant and two bcf_voq_ctl messages taken per cycle and two grants and two other messages per cycle handed on at receive (2.200 of 2.2 per cycle both ways, none lost), the age limits of the receive lanes and the 64-cycle wait for a full node dropping and counting exactly what is past them, gathering per node, parsing, incarnation rules, zero in unused header fields, messages unsent after 512 cycles dropped and counted, a grant and a bcf_voq_ctl message taken in the same cycle (1.901 messages per cycle taken of 1.9 offered to 63 nodes for 100,000 cycles, none lost or reordered), two non-grant messages per cycle on receive |
 | bcf_egr_reord | `make test-egr_reord` | in-order release at one cell per cycle, two losses skipped within one timeout, sequence wrap with a missing cell, segment maps of padded packets, a link cut at full load with every skip within the timeout plus 64 cycles while the release is busy |
 | bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit at lengths 65, 66, 67, 1,499 and 9,215, a packet ending on a cell boundary next to a 39-cell packet, discards, one egress beat per cycle, multicast contexts beside unicast flows (whole, stopped, idle and emptied copies, the port of each copy, no packet events, frees marked multicast) |
-| bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.991 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, the resynchronization, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
+| bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), status vectors in control cells of 60 and 4 messages every 400 cycles beside about one consumed cell per cycle with no message reaching the 32-cycle lane age, one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.992 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, the resynchronization, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
 | bcf_regs, bcf_top | `make test-top-map`, `test-top-reset`, `test-top-irq`, `test-top-mode-*` | four small SV tops over shared drivers and monitors: reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, each mode change in mid-traffic, credit for a VOQ flushed by a mode change or a restart, the reorder timeout under traffic, multicast groups |
 | wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
 | reference model | `make test-model` | per-packet verdicts through a 12-plane fabric stand-in |
@@ -133,12 +133,13 @@ its own testbench against a model written from the specification.
 | Grants applied by bcf_voq_ctl per cycle, offered two (unit) | 2 | 1.981 | `make test-voq_ctl` |
 | Messages through bcf_ctl per cycle, each way (unit) | 2.2 | 2.200 | `make test-ctl-rate` |
 | Messages taken by bcf_egr_credit per cycle on two lanes (unit) | 2 | 2.000 | `make test-egr_credit` |
-| One-cell grants to one-packet VOQs over every source, port and class (unit) | 0.98 per cycle | 0.991 | `make test-egr_credit` |
+| One-cell grants to one-packet VOQs over every source, port and class (unit) | 0.98 per cycle | 0.992 | `make test-egr_credit` |
+| Oldest message in bcf_ctl's receive lanes, control cells beside about one consumed cell per cycle (unit) | under 32 cycles after its cell | 29 cycles | `make test-egr_credit` |
 | Reorder release per cycle (unit) | 1 cell | 1.000 | `make test-egr_reord` |
 | Reorder wait added by the reorder path, 99.9th percentile (unit) | at most 64 cycles | 39 cycles | `make test-egr_reord` |
 | Spray byte spread over 12 links (unit) | within two cells (512 bytes) | 240 bytes | `make test-spray` |
 | Control bytes on the links at 2.2 messages per cycle, GATHER_WAIT 64 (unit) | under 5% | 12.2%, missed | `make test-ctl-rate` |
-| Per-source share of a 100 Gb/s port, 8 sources, every 50,000-cycle window (unit) | within 3% of one eighth | 0.987 to 1.011 | `make test-egr_credit` |
+| Per-source share of a 100 Gb/s port, 8 sources, every 50,000-cycle window (unit) | within 3% of one eighth | 0.988 to 1.011 | `make test-egr_credit` |
 | Multicast class rate against MCAST_RATE (unit) | within 2% | within 0.04% | `make test-ing_mcast` |
 | Mutants killed, of 30 one-line test bugs | 30, at most two waived | 29 killed, m32 waived as equivalent (an elaboration check of a parameter) | `make mutants` |
 | Reorder release in order and at most once, skips only beyond the window (bounded proof) | proved | passes at depth 9 | `make formal` |
@@ -222,7 +223,6 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
-| bcf_egr_credit's repeat-after-backstop case alone | Run alone (`+test=repeat_backstop`) it fails its check that the next return is applied, and it passes inside the full `make test-egr_credit`. |
 | Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,151 of 1,166 (98.7%) and its branch points (both arms of every `if` and `?:`) 1,781 of 1,810 (98.4%), against 90%. The check fails on the test plan's cover points: the sequence wrap with a missing cell has no data, a link leaving the mask is not hit, and 61 of the error counters read at the end of the RTL top-level runs stay at 0, because no top-level run injects their faults. `make test-egr_reord` is built without the coverage options, because with them it fails its skip bound (a skip 66 cycles late against 64), so the sequence-wrap cover point has no data. |
 | Formal | `make formal-egr_credit_sched` (a requesting flow granted within 12 cycles, depth 18) did not finish, and `make formal-egr_credit_sched_busy` (the same with busy rows) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. The reorder release proof (`make formal-egr_window`) is bounded at depth 9, which does not reach a timeout skip. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. |
