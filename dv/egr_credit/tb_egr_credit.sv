@@ -143,6 +143,7 @@ module tb_egr_credit;
     bit cover_unsure;
     bit maybe_unknown;
     bit omit_off;
+    bit pair_return;
     seen_t seen[$];
     longint last_grant;
     longint grant_flight;
@@ -303,6 +304,7 @@ module tb_egr_credit;
   longint        walk_taken;
   longint        up_taken         [    $];
   longint        lane_age_max;
+  longint        report_pairs;
 
   // Statistics of one test
   longint        last_grant_any;
@@ -353,6 +355,21 @@ module tb_egr_credit;
     return m;
   endfunction
 
+  // A repeat of the flow's latest return goes just ahead of its status, so that the two reach the
+  // DUT together and are taken on the two lanes in one cycle
+  function automatic void send_pair(flow_c fl, up_t m);
+    bcf_msg_return_t r;
+    int              slot;
+    r       = '0;
+    r.kind  = MSG_RETURN;
+    r.port  = PORT_W'(fl.port);
+    r.tc    = CLASS_W'(fl.tc);
+    r.total = RETURN_TOTAL_W'(fl.ret_total);
+    slot    = int'((cycle + $urandom_range(ctl_max, ctl_min)) % RING);
+    up_ring[slot].push_back('{fl.src, r, UP_RETURN, fl.id, 0, node_gen[fl.src], cycle});
+    up_ring[slot].push_back(m);
+  endfunction
+
   // Source rules: status on a change, on every change of u while slow, and once a normal VOQ has
   // accepted grants that cover the backlog it last reported. An empty VOQ gives its balance back.
   function automatic void source_update(flow_c fl);
@@ -400,7 +417,11 @@ module tb_egr_credit;
       fl.reported_u = u;
       fl.accepted = 0;
       m = '{fl.src, status_word(fl, status, u), UP_STATUS, fl.id, 0, node_gen[fl.src], cycle};
-      if (!omit) send_up(m, 1'b1);
+      if (!omit && fl.pair_return) begin
+        send_pair(fl, m);
+      end else if (!omit) begin
+        send_up(m, 1'b1);
+      end
     end
   endfunction
 
@@ -1055,6 +1076,11 @@ module tb_egr_credit;
       // Lane 0 carries the older message, and the DUT takes lane 1 as the newer
       if (credit_msg_valid[1] && credit_msg_ready[1] && credit_msg_valid[0] && credit_msg_ready[0])
         two_taken++;
+      if (credit_msg_valid[0] && credit_msg_ready[0] && credit_msg_valid[1] && credit_msg_ready[1]
+          && up_fifo[0].kind == UP_RETURN && up_fifo[1].kind == UP_STATUS
+          && up_fifo[0].flow == up_fifo[1].flow) begin
+        report_pairs++;
+      end
       if (credit_msg_valid[0] && credit_msg_ready[0]) begin
         on_accept(0);
         if (credit_msg_valid[1] && credit_msg_ready[1]) on_accept(0);
@@ -1166,6 +1192,7 @@ module tb_egr_credit;
     up_taken.delete();
     walk_left = 0;
     lane_age_max = 0;
+    report_pairs = 0;
     applied_at.delete();
     applied_port.delete();
     applied_cells.delete();
@@ -2150,6 +2177,42 @@ module tb_egr_credit;
     check_end(1'b1);
   endtask
 
+  // A repeat return beside every status of a normal flow, taken in the same cycle and combined in
+  // the DUT. The status must still count as the flow's report, or the DUT takes the cells granted
+  // before it as still in flight and stops granting. Messages keep their order, and no vector
+  // repairs a lost report.
+  task automatic test_report_pair();
+    flow_c fl;
+    default_settings();
+    refresh = 0;
+    ctl_min = 200;
+    ctl_max = 200;
+    begin_test("report pair");
+    fl = add_flow(4, 9, 2, 6, 2);
+    fl.sizes = '{40};
+    fl.pair_return = 1'b1;
+    settle(100000, 1000);
+    check_end(1'b1);
+    $display("  report pair: %0d statuses taken beside a return of their flow, %0d grants", report_pairs,
+             fl.grants);
+    if (report_pairs < 3) fail("too few statuses taken beside a return");
+  endtask
+
+  // A port whose share is exactly the reserve: its headroom stays at 0, so every cell of the
+  // packets must come from the reserve through the waiting flow
+  task automatic test_share_reserve();
+    flow_c fl;
+    default_settings();
+    csr.port_share[5] = 13'(RESERVE);
+    begin_test("share reserve");
+    fl = add_flow(3, 5, 1, 3, 1);
+    fl.sizes = '{20};
+    settle(100000, 1000);
+    check_end(1'b1);
+    $display("  share reserve: %0d packets of 20 cells delivered on a share of %0d cells, %0d grants",
+             fl.delivered, RESERVE, fl.grants);
+  endtask
+
   // One-cell grants to one-packet VOQs spread over every source, port and class, with one
   // status message per packet and refresh vectors beside them
   task automatic test_rate();
@@ -2530,6 +2593,8 @@ module tb_egr_credit;
     if (only == "" || only == "stale_return") test_stale_return();
     if (only == "" || only == "random") test_random(0);
     if (only == "" || only == "lane_age") test_lane_age();
+    if (only == "" || only == "report_pair") test_report_pair();
+    if (only == "share_reserve") test_share_reserve();
     $display("PASS tb_egr_credit, %0d cycles", cycle);
     $finish;
   end

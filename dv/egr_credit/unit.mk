@@ -37,4 +37,12 @@ test-egr_credit-held: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 KNOWN_ISSUE_TESTS += test-egr_credit-fullrate
 test-egr_credit-fullrate: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +test=full_rate_loss
+
+# A port share equal to the reserve (73 cells), a known issue: no class of the port is offered to the
+# scheduler, so no flow is refused, none becomes the waiting flow and the reserve is never used
+.PHONY: test-egr_credit-share
+KNOWN_ISSUE_TESTS += test-egr_credit-share
+test-egr_credit-share: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
+	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +test=share_reserve
+
 MUTANT_UNITS += egr_credit

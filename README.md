@@ -114,7 +114,7 @@ its own testbench against a model written from the specification.
 | bcf_ctl | `make test-ctl`, `make test-ctl-rate` | a grant and two bcf_voq_ctl messages taken per cycle and two grants and two other messages per cycle handed on at receive (2.200 of 2.2 per cycle both ways, none lost), the age limits of the receive lanes and the 64-cycle wait for a full node dropping and counting exactly what is past them, gathering per node, parsing, incarnation rules, zero in unused header fields, messages unsent after 512 cycles dropped and counted, a grant and a bcf_voq_ctl message taken in the same cycle (1.901 messages per cycle taken of 1.9 offered to 63 nodes for 100,000 cycles, none lost or reordered), two non-grant messages per cycle on receive |
 | bcf_egr_reord | `make test-egr_reord` | in-order release at one cell per cycle, two losses skipped within one timeout, sequence wrap with a missing cell, segment maps of padded packets, a link cut at full load with every skip within the timeout plus 64 cycles while the release is busy |
 | bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit at lengths 65, 66, 67, 1,499 and 9,215, a packet ending on a cell boundary next to a 39-cell packet, discards, one egress beat per cycle, multicast contexts beside unicast flows (whole, stopped, idle and emptied copies, the port of each copy, no packet events, frees marked multicast) |
-| bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), status vectors in control cells of 60 and 4 messages every 400 cycles beside about one consumed cell per cycle with no message reaching the 32-cycle lane age, one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.992 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, the resynchronization, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
+| bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), status vectors in control cells of 60 and 4 messages every 400 cycles beside about one consumed cell per cycle with no message reaching the 32-cycle lane age, one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.992 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, a status taken in one cycle beside a return of its flow still counting as the flow's report, the resynchronization, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
 | bcf_regs, bcf_top | `make test-top-map`, `test-top-reset`, `test-top-irq`, `test-top-mode-*` | four small SV tops over shared drivers and monitors: reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, each mode change in mid-traffic, credit for a VOQ flushed by a mode change or a restart, the reorder timeout under traffic, multicast groups |
 | wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
 | reference model | `make test-model` | per-packet verdicts through a 12-plane fabric stand-in |
@@ -222,6 +222,7 @@ crossings are the two synchronizers and the request and acknowledge buses they q
 | Multicast inside bcf_ing_sched's unit test | `make test-ing_sched` sends copies through the packer but does not drive the engine inside bcf_ing_sched. |
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
+| A port share equal to the reserve (`make test-egr_credit-share`, a known-issue check) | With PORT_SHARE at 73 cells the headroom is 0, so bcf_egr_credit offers no class of the port to its scheduler. No flow is refused, none becomes the waiting flow, and the reserve that the specification lets the waiting flow take is never used, so the port never grants. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,151 of 1,166 (98.7%) and its branch points (both arms of every `if` and `?:`) 1,781 of 1,810 (98.4%), against 90%. The check fails on the test plan's cover points: the sequence wrap with a missing cell has no data, a link leaving the mask is not hit, and 61 of the error counters read at the end of the RTL top-level runs stay at 0, because no top-level run injects their faults. `make test-egr_reord` is built without the coverage options, because with them it fails its skip bound (a skip 66 cycles late against 64), so the sequence-wrap cover point has no data. |
 | Formal | `make formal-egr_credit_sched` (a requesting flow granted within 12 cycles, depth 18) did not finish, and `make formal-egr_credit_sched_busy` (the same with busy rows) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. The reorder release proof (`make formal-egr_window`) is bounded at depth 9, which does not reach a timeout skip. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
