@@ -633,10 +633,13 @@ module bcf_egr_credit
   // Assertions
 `ifndef SYNTHESIS
   for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_held
+    // bcf_ctl_rx withdraws a held message of a peer's older incarnation at the peer's restart notice
     credit_msg_held :
     assume property (@(posedge clk) disable iff (!rst_n)
       credit_msg_valid[l] && !credit_msg_ready[l] |=> credit_msg_valid[l] && $stable(
         credit_msg[l]
+    ) || restart_valid && restart.node == $past(
+        credit_msg[l].node
     ));
   end
   grant_msg_stable :
