@@ -211,12 +211,15 @@ struct Link {
   Cell out;
 };
 
-// What we hold for a peer. A core reset sets announcing toward every peer. epoch counts the restarts we took,
-// so that messages of an earlier incarnation are told apart even when the value comes back.
+// What we hold for a peer. A core reset sets announcing toward every peer. It ends CONTROL_BOUND cycles after
+// we take the peer's first answer, at announce_until. epoch counts the restarts we took, so that messages of
+// an earlier incarnation are told apart even when the value comes back.
 struct Peer {
   bool known = false;
   int inc = 0;
   bool announcing = true;
+  bool answered = false;
+  uint64_t announce_until = 0;
   bool answering = false;
   uint64_t hold_until = 0;
   uint64_t epoch = 0;
@@ -422,6 +425,11 @@ struct Adapter::Impl {
   void count(Counter counter, uint64_t amount = 1) { ctr[counter] += amount; }
   bool class_active(int tc) const { return cfg.classes8 || tc < 4; }
   bool node_in_range(int node) const { return node * kLocalVoqs < cfg.voqs; }
+  bool announcing_to(int node) {
+    Peer& peer = peers[node];
+    if (peer.announcing && peer.answered && now >= peer.announce_until) peer.announcing = false;
+    return peer.announcing;
+  }
   void tick(uint64_t cycle);
   void export_counters() const;
   bool check(std::string* why) const;

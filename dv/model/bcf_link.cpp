@@ -61,7 +61,7 @@ void Adapter::Impl::gather_scan() {
     header.dst = node;
     header.src_inc = cfg.incarnation;
     header.dst_inc = peers[node].known ? peers[node].inc : 0;
-    header.announce = peers[node].announcing;
+    header.announce = announcing_to(node);
     header.answer = peers[node].answering;
     header.first_seg = 0;
     header.len = 4 * messages;
@@ -271,7 +271,8 @@ void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& c
   }
 
   // Incarnation of the sender. Two bits cannot tell a restart by value, so a restarted peer also announces
-  // until it takes our answer, and a hold after each change keeps its delayed old cells from looking new.
+  // until the hold after its take of our first answer ends, and a hold after each change keeps its delayed
+  // old cells from looking new.
   Peer& peer = peers[header.src];
   bool held = now < peer.hold_until;
   if (!peer.known) {
@@ -292,11 +293,20 @@ void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& c
     return;
   }
   peer.answering = header.announce;
-  if (header.answer && header.dst_inc == cfg.incarnation) peer.announcing = false;
+
+  // First answer. A cell without answer that was built before it can still overtake it, so we announce on
+  // through the hold it starts.
+  bool announcing = announcing_to(header.src);
+  if (announcing && !peer.answered && header.answer && header.dst_inc == cfg.incarnation) {
+    peer.answered = true;
+    peer.announce_until = now + cfg.control_bound;
+    peer.hold_until = now + cfg.control_bound;
+    announcing = announcing_to(header.src);
+  }
 
   // After four restarts the dst_inc of a cell built for our earlier incarnation matches again. Only a cell
   // with answer was built after the peer took our restart, so while we announce we drop the others' messages.
-  if (header.dst_inc != cfg.incarnation || (peer.announcing && !header.answer)) {
+  if (header.dst_inc != cfg.incarnation || (announcing && !header.answer)) {
     count(CTL_WRONG_DST_INC);
     return;
   }

@@ -27,9 +27,10 @@ void Adapter::Impl::rx_data(const CellHeader& header, const Cell& cell) {
     count(EGR_OUT_OF_RANGE);
     return;
   }
-  // The peer's data cells are dropped until we take its answer, as its control messages are
+  // The peer's data cells are dropped only until we take its first answer, because grants can follow it at once
   const Peer& peer = peers[header.src];
-  if (!peer.known || peer.announcing || header.src_inc != peer.inc || header.dst_inc != cfg.incarnation) {
+  bool unanswered = peer.announcing && !peer.answered;
+  if (!peer.known || unanswered || header.src_inc != peer.inc || header.dst_inc != cfg.incarnation) {
     count(EGR_WRONG_INC);
     return;
   }

@@ -354,36 +354,72 @@ void test_grants_in_flight() {
 }
 
 // While we announce toward a peer, the messages of its control cells without answer and its data cells are
-// dropped as wrong incarnation. A cell with answer and our dst_inc ends the announcing, and its messages and
-// every later cell of the peer are taken.
+// dropped as wrong incarnation. The peer's first answer ends the data drops at once, but announcing lasts
+// through the hold that the answer starts, and that hold also keeps off a restart of the peer.
 void test_announce_drops() {
   bcf::Settings s;
   s.node = 1;
   s.incarnation = 2;
+  s.control_bound = 5120;
   Bench bench(s, ~uint64_t{0});
   bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 0, 20)}, false);
   bench.run(100);
   bench.receive_data(5, 1, 2, 3, 0);
-  bench.run(3000);
+  bench.run(s.control_bound);
   expect_true(bench.counter("CTL:0008") == 1 && bench.counter("CTL:0005") == 0,
               "announce: a status without answer is dropped as wrong incarnation");
   expect_true(bench.counter("EGR:0001") == 1, "announce: a data cell is dropped as wrong incarnation");
   expect_true(bench.granted(5, 2, 3) == 0, "announce: nothing granted against the dropped status, got " +
                                                std::to_string(bench.granted(5, 2, 3)));
 
+  // First answer, after the first-contact hold is over
+  uint64_t answer_cycle = bench.cycle;
   bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 0, 20)});
-  bench.run(3000);
+  bench.run(1000);
   expect_true(bench.counter("CTL:0008") == 1 && bench.counter("CTL:0005") == 1,
               "announce: the status with answer is taken");
   int first = bench.granted(5, 2, 3);
   expect_true(first == 24, "announce: a report of 20 cells gets 24 once answered, got " + std::to_string(first));
 
-  bench.receive(5, 1, {bcf::make_vector(9, {bcf::Status::off, 0}, {bcf::Status::normal, 0})}, false);
   bench.receive_data(5, 1, 2, 3, 0);
-  bench.run(3000);
-  expect_true(bench.counter("CTL:0008") == 1 && bench.counter("CTL:0006") == 1,
-              "announce: after the answer a vector without answer is taken");
-  expect_true(bench.counter("EGR:0001") == 1, "announce: after the answer a data cell is taken");
+  bench.run(100);
+  expect_true(bench.counter("EGR:0001") == 1, "announce: a data cell in the hold of the first answer is taken");
+
+  bench.receive(5, 1, {bcf::make_vector(9, {bcf::Status::off, 0}, {bcf::Status::normal, 0})}, false);
+  bench.run(100);
+  expect_true(bench.counter("CTL:0008") == 2 && bench.counter("CTL:0006") == 0,
+              "announce: a vector without answer in the hold of the first answer is dropped");
+
+  bench.receive(5, 2, {bcf::make_vector(9, {bcf::Status::off, 0}, {bcf::Status::normal, 0})});
+  bench.run(100);
+  expect_true(bench.counter("CTL:0007") == 1 && bench.counter("CTL:000D") == 0,
+              "announce: a restart in the hold of the first answer is dropped as stale");
+
+  // Announcing ends with that hold
+  expect_true(bench.cycle < answer_cycle + s.control_bound, "announce: the checks above fell in the hold");
+  bench.run(answer_cycle + s.control_bound + 100 - bench.cycle);
+  bench.receive(5, 1, {bcf::make_vector(9, {bcf::Status::off, 0}, {bcf::Status::normal, 0})}, false);
+  bench.receive_data(5, 1, 2, 3, 1);
+  bench.run(1000);
+  expect_true(bench.counter("CTL:0008") == 2 && bench.counter("CTL:0006") == 1,
+              "announce: after the hold of the first answer a vector without answer is taken");
+  expect_true(bench.counter("EGR:0001") == 1, "announce: after the hold of the first answer a data cell is taken");
+  expect_true(bench.counter("CTL:000D") == 0, "announce: no restart taken");
+}
+
+// CONTROL_BOUND 0 gives no hold, so the first answer ends announcing at once
+void test_announce_no_hold() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  s.control_bound = 0;
+  Bench bench(s, ~uint64_t{0});
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 0, 20)});
+  bench.run(100);
+  bench.receive(5, 1, {bcf::make_vector(9, {bcf::Status::off, 0}, {bcf::Status::normal, 0})}, false);
+  bench.run(100);
+  expect_true(bench.counter("CTL:0005") == 1 && bench.counter("CTL:0006") == 1 && bench.counter("CTL:0008") == 0,
+              "announce without hold: a vector without answer right after the answer is taken");
 }
 
 // Grants whose credit comes back unused must not leave their room set aside, or the port stops granting
@@ -1337,6 +1373,7 @@ void run_all(std::ofstream& log) {
   test_scoreboard_cell_drops();
   test_grants_in_flight();
   test_announce_drops();
+  test_announce_no_hold();
   test_set_aside_returned();
   test_return_totals();
   test_covered_slow();

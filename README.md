@@ -121,7 +121,7 @@ its own testbench against a model written from the specification.
 | bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.991 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, the resynchronization, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
 | bcf_regs, bcf_top | `make test-top-map`, `test-top-reset`, `test-top-irq`, `test-top-mode-*` | four small SV tops over shared drivers and monitors: reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, each mode change in mid-traffic, credit for a VOQ flushed by a mode change or a restart, the reorder timeout under traffic, multicast groups |
 | wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
-| reference model | `make test-model`, `make test-model-restart-same` | per-packet verdicts through a 12-plane fabric stand-in, a peer's messages without answer and its data cells dropped while we announce to it, a peer restarting two and three times before any of its cells gets out, or four times and back at the incarnation we hold, a control cell of an incarnation in between delayed past the restart and dropped in the hold, and a restarted peer announcing on while the answers to it are lost |
+| reference model | `make test-model`, `make test-model-restart-same` | per-packet verdicts through a 12-plane fabric stand-in, a peer's messages without answer dropped while we announce to it (until CONTROL_BOUND after its first answer, at once with CONTROL_BOUND 0) and its data cells dropped until that answer, a restart held off by the answer's hold, a peer restarting two and three times before any of its cells gets out, or four times and back at the incarnation we hold, a control cell of an incarnation in between delayed past the restart and dropped in the hold, and a restarted peer announcing on while the answers to it are lost |
 | harness | `make tb-link-break` and the other directed cases | a link cut mid-cell, lost control cells, lost returns, all 8,192 VOQs at once, cell boundaries next to 39-cell packets, sequence wrap with a lost cell, a partial packet behind a strict class, mode changes in mid-traffic, each with every loss tied to a fault |
 | bcf_egr_window | `make formal` | in-order release, each cell released under its own sequence number and at most once, and skips only for a cell beyond the window or after REORDER_TIMEOUT (7 in the proofs), bounded at depth 9 with cells beyond the window (`make formal-egr_window`, 23 s) and at depth 19 with cells arriving in the first 8 cycles and within the window (`make formal-egr_window_timeout`, 323 s), where a cover reaches a timeout skip at step 18 (`make formal-egr_window_cover`); the same properties run as SVA in every simulation |
 
@@ -216,7 +216,7 @@ bound with path delays of two cycles of the receiving clock.
 | A return overtaken by 512 or more returned cells | The 10-bit returned total cannot tell such a return from a new one, so it takes live credit off the outstanding, and a lost return followed by 512 cells of returns before the next vector is left to the backstop. It needs a flow granted and returning over 512 unused cells within one return's delivery time. Found by the credit model (design review, Control-path rules). |
 | Received messages dropped by age (`make tb-ctl-age-rtl`, a known-issue check) | Node 1's ten vectors, 0.16 messages per cycle on average, lose no message alone. Beside its 300 packets into the DUT the DUT drops 10 received messages in its receive lanes (CTL:0012), beside 200 packets to itself 2, and beside both 12 (seed 3). Beside 300 packets from the DUT to node 1, whose grants take the grant lanes, it drops none. bcf_egr_credit takes a message only while every bank event queue has room for a full slot margin, so a few queued events stall both lanes and the tail of a 60-message cell ages out. |
 | A peer three incarnations on, on the RTL (`make tb-system-restarts-rtl`, a known-issue check) | Node 1 of four RTL adapters is to be reset three times 300 cycles apart. It is reset at cycles 28,399 and 28,699, and at cycle 28,744 the assertion `wait_has_request` of bcf_regs_apb fails and the simulation stops. The end-of-run register reads are then not made, no peer is seen to take the restart (0 of 3) and the run ends with 137 mismatches (132 packets and 5 errors). The RTL was not read to find the cause. |
-| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce, and node 1 drops their messages without answer and their data cells while it announces. Data cells with the sequence numbers of the earlier incarnation, sent before the peer took the restart or in a job that was running when it did, can still arrive after the peer's answer has ended node 1's announcing. They carry the same dst_inc and are taken, so node 1's reorder window for that peer jumps to the old sequence numbers. For node 3, the restart was taken at cycle 29,806, node 1's announcing toward it ended at 30,163, and at 30,204 node 1 took a cell with sequence 1,142 while its window head was at 0. The peers' new cells then arrive behind the window and are dropped as stale (EGR:0004 2,613 at node 1, with 2,028 and 572 skips), and the run ends with 140 mismatches, all packets toward node 1. `make test-model-restart-same` passes. |
+| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce. Node 1 drops a peer's data cells only until it takes the peer's first answer, so a data cell that the peer sent to the earlier incarnation and that arrives after the answer carries the same dst_inc and is taken. This is the second open case of Incarnations and restart in the specification. For node 2, the restart was taken at cycle 29,868 and node 1 took its first answer at 30,481. At 30,494 node 1 took a cell with sequence 1,350 while its window head was at 0, and the head moved on to 359. Node 2 had sent sequence 1,349 at 29,311, before it took the restart. Node 2's new cells then arrive behind the window and are dropped as stale (EGR:0004 1,383 at node 1, with 1,018 timeout and 359 beyond-window skips), and the run on the model ends with 74 mismatches, all packets from node 2 to node 1. `make test-model-restart-same` and `make tb-system-restarts` pass. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
 | Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window. On the model (`make tb-isolation`) the worst window is 6.7% off. |
