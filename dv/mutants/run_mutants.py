@@ -18,6 +18,7 @@ KILLED = re.compile(r"^FAIL|Assertion failed|\$fatal|watchdog", re.MULTILINE | r
 BUILD_ERROR = re.compile(r"^%Error(-[A-Z]+)?: [^\[]*:\d+:\d+:", re.MULTILINE)
 # Wall-clock limit of one mutant's build and run, longer on a loaded machine (MUTANT_TIMEOUT)
 TIMEOUT_SECONDS = int(os.environ.get("MUTANT_TIMEOUT", 900))
+MAX_WAIVERS = 2
 
 
 def copy_tree(target):
@@ -111,7 +112,8 @@ def main():
     units = set(sys.argv[1:])
     with TABLE.open() as handle:
         table = csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t")
-        rows = [row for row in table if not units or row["unit"] in units or row["id"] in units]
+        table_rows = list(table)
+    rows = [row for row in table_rows if not units or row["unit"] in units or row["id"] in units]
     if not rows:
         print("no mutants for", " ".join(sorted(units)))
         return 1
@@ -169,6 +171,11 @@ def main():
         (ROOT / "build/mutants" / f"{row['id']}.log").write_text(outcomes[row["id"]][1])
         print(f"{row['id']} {row['unit']} {row['file']}:{row['at']} {row['target']} {outcome}{note}")
     print(f"{len(rows) - bad} of {len(rows)} mutants killed or waived")
+    # The table may waive at most two rows in all
+    waivers = [row["id"] for row in table_rows if row["waiver"]]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"FAIL {len(waivers)} rows waived ({' '.join(waivers)}), at most {MAX_WAIVERS} allowed")
+        bad += 1
     return 1 if bad else 0
 
 
