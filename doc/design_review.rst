@@ -894,6 +894,18 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
        while an access waits and while an answer is taken, and must not change the launch, the
        synchronized acknowledge or CORE_READY, or an answer being taken, before the next edge). A
        zero-delay simulation cannot show the metastable outcome itself.
+   * - RR-10
+     - With the fix of RR-9 the bridge reset reaches the request flop four ``pclk`` edges after
+       ``rst_n`` rises, while the core raises CORE_READY three ``clk`` edges after it and the APB side
+       sees it two ``pclk`` edges later. With ``pclk`` at 100 MHz and a core access in its setup
+       phase in that gap, the slave launched a request that the flop, still in reset, did not take.
+       It then waited for an acknowledge that never came, and so did every later core access until the
+       next core reset.
+     - Serious
+     - The APB side reads CORE_READY as 0 until the bridge reset has been released, so an access in
+       the gap answers PSLVERR. CORE_READY still rises within 4 ``pclk`` plus 4 ``clk`` cycles.
+     - ``make test-top-reset`` (five short core resets released at each ``clk`` phase of a 100 MHz
+       ``pclk`` while STATUS is polled back to back) and ``make tb-system-restarts-rtl``
 
 Multicast
 ---------

@@ -289,6 +289,64 @@ module tb_top_reset;
     check(stream.delivered > value, "traffic did not resume after the core reset and NODE_CFG");
   endtask
 
+  // Short core resets while software keeps polling a core register, as a node does after a restart.
+  // pclk runs at 100 MHz here, so that CORE_READY is seen up to two pclk edges before the request
+  // flop leaves its reset. Each release is moved one clk period later against pclk.
+  task automatic test_core_reset_polled(input logic [INC_W-1:0] next_inc);
+    apb_result_t result;
+    realtime saved_half;
+    longint unsigned released_cycle;
+    int unsigned polls;
+    logic [31:0] value;
+    $display("[%0t] core resets while STATUS is polled", $realtime);
+    stream.loss_allowed = 1'b1;
+    cut_allowed = 1'b1;
+    saved_half = pclk_half;
+    pclk_half = 5ns;
+    for (int attempt = 0; attempt < 5; attempt++) begin
+      @(posedge clk);
+      #0.3ns;
+      rst_n = 1'b0;
+      stream.run = 1'b0;
+      stream.loss_allowed = 1'b0;
+      keepalive_limit = 0;
+
+      // Release
+      repeat (24) @(posedge clk);
+      @(posedge pclk);
+      repeat (attempt) @(posedge clk);
+      #0.3ns;
+      rst_n = 1'b1;
+      released_cycle = core.cycle;
+
+      // Poll until the core answers
+      polls = 0;
+      do begin
+        regs.transfer(1'b0, REG_STATUS, '0, '0, result);
+        polls++;
+        check(result.done, $sformatf(
+              "STATUS poll %0d after core reset release %0d did not complete", polls, attempt));
+        // A stuck crossing holds every later core access, so the run ends here
+        if (!result.done) finish_checks();
+      end while (result.done && result.error && polls < 64);
+      check(result.done && !result.error, $sformatf(
+            "STATUS still answered PSLVERR %0d polls after core reset release %0d", polls, attempt
+            ));
+    end
+    pclk_half = saved_half;
+
+    regs.wait_init_done(released_cycle);
+    regs.reset_shadow();
+    regs.check_reset_values("after the polled core resets");
+    cut_allowed = 1'b0;
+
+    configure_node(next_inc);
+    stream.run = 1'b1;
+    value = stream.delivered;
+    core_wait(5000);
+    check(stream.delivered > value, "traffic did not resume after the polled core resets");
+  endtask
+
   initial begin
     power_up();
     configure_node(2'd1);
@@ -300,6 +358,7 @@ module tb_top_reset;
     test_core_reset(1'b0, 2'd2, 1'b0);
     test_core_reset(1'b1, 2'd3, 1'b0);
     test_core_reset(1'b0, 2'd0, 1'b1);
+    test_core_reset_polled(2'd1);
     finish_run(1'b0);
     finish_checks();
   end

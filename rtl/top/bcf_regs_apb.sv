@@ -68,6 +68,7 @@ module bcf_regs_apb #(
   // flops, which clear at once and stay low for at least five clk cycles, more than two periods of
   // the fastest pclk.
   logic ack;
+  logic core_ready_sync;
   logic core_ready;
 
   bcf_sync2 #(
@@ -76,8 +77,14 @@ module bcf_regs_apb #(
       .clk  (pclk),
       .rst_n(pair_rst_n),
       .d    ({ack_async, core_ready_async}),
-      .q    ({ack, core_ready})
+      .q    ({ack, core_ready_sync})
   );
+
+  // After a short core reset the core can report ready before the bridge reset has left the
+  // request flop, because that reset takes four pclk edges to come back and the core three clk
+  // edges. We keep CORE_READY low until the request can be raised, or a launch in that gap would be
+  // lost and the slave would wait for an acknowledge forever.
+  assign core_ready = core_ready_sync && bridge_rst_sync_n;
 
   // Slave state
   typedef enum logic {
@@ -210,6 +217,8 @@ module bcf_regs_apb #(
   ));
   launch_when_idle :
   assert property (@(posedge pclk) disable iff (!bridge_rst_sync_n) launch |-> !req && !ack);
+  launch_out_of_reset :
+  assert property (@(posedge pclk) disable iff (!apb_rst_sync_n) launch |-> bridge_rst_sync_n);
   launch_takes_bus :
   assert property (@(posedge pclk) disable iff (!bridge_rst_sync_n)
     launch |=> req && {req_addr, req_write, req_wdata, req_strb} == $past(
