@@ -255,4 +255,11 @@ int Adapter::reorder_head(int src) const {
   return window ? window->head : 0;
 }
 
+bool Adapter::announcing(int node) const {
+  const Peer& peer = impl_->peers.at(static_cast<size_t>(node));
+  return peer.announcing && !(peer.answered && impl_->now >= peer.announce_until);
+}
+
+bool Adapter::answering(int node) const { return impl_->peers.at(static_cast<size_t>(node)).answering; }
+
 }  // namespace bcf

@@ -280,10 +280,13 @@ class Adapter {
   // Credit state of one egress flow, for directed tests
   int flow_outstanding(int src, int port, int tc) const;
 
-  // Cheap reads for sampling during a run: the credit values of one port, and the next sequence number the
-  // reorder window of a source waits for
+  // Cheap reads for sampling during a run: the credit values of one port, the next sequence number the
+  // reorder window of a source waits for, and whether our control cells toward a node carry announce and
+  // answer
   const PortCredit& port_credit(int port) const;
   int reorder_head(int src) const;
+  bool announcing(int node) const;
+  bool answering(int node) const;
 
  private:
   struct Impl;

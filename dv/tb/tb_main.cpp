@@ -691,6 +691,9 @@ void Run::inject_late_class() {
   header.dst = dut_node_;
   header.src_inc = peer.settings().incarnation;
   header.dst_inc = settings_for(dut_node_).incarnation;
+  // Announce and answer as on the peer's own cells toward us
+  header.announce = peer.announcing(dut_node_);
+  header.answer = peer.answering(dut_node_);
   header.first_seg = 0;
   header.len = 8;
   bcf::write_header(cell, header);
