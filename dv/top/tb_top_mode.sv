@@ -258,6 +258,33 @@ module tb_top_mode;
     return {mode[31:2], classes8, mode[0]};
   endfunction
 
+  // Data cells that the scheduler sent and no link has sent or dropped yet. The links that are free
+  // to send are given time to empty first, so with the stream stopped the rest sit in XOFF queues.
+  task automatic count_held_data_cells(output longint unsigned held);
+    longint unsigned scheduled;
+    longint unsigned dropped;
+    longint unsigned value;
+    longint unsigned sent;
+    longint unsigned last_sent;
+    sent = 0;
+    for (int step = 0; step < 40; step++) begin
+      last_sent = sent;
+      core_wait(100);
+      sent = 0;
+      foreach (data_cells_seen[link]) sent += data_cells_seen[link];
+      if (step > 1 && sent == last_sent) break;
+    end
+
+    // Scheduled less sent and dropped
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0030, scheduled);
+    regs.read_counter(TABLE_LINK_COUNTERS, 16'h0C00, dropped);
+    regs.read_counter(TABLE_LINK_COUNTERS, 16'h0C0C, value);
+    dropped += value;
+    regs.read_counter(TABLE_LINK_COUNTERS, 16'h0C0E, value);
+    dropped += value;
+    held = scheduled > sent + dropped ? scheduled - sent - dropped : 0;
+  endtask
+
   // Links 10 and 11 leave the mask while traffic runs and their queues drain. Then link 9 leaves with
   // cells in its TX queue and XOFF held, so the drain times out and the queue is flushed.
   task automatic test_mode_link_mask();
@@ -270,6 +297,7 @@ module tb_top_mode;
     longint unsigned flushed_after;
     int unsigned seen[LINKS];
     int unsigned skipped;
+    longint unsigned held;
     bit flushed;
     $display("[%0t] link mask change under traffic", $realtime);
     stream.loss_allowed = 1'b1;
@@ -296,16 +324,23 @@ module tb_top_mode;
     // Link 9 keeps its cells. XOFF on every link for 100 cycles lets the TX queues fill, since spray
     // uses an XOFF link only when every link is under XOFF. Held much longer, the node reads unready
     // and the ingress drops its packets instead. Then XOFF stays on link 9 alone, and the stream stops
-    // so that fewer than 256 later cells pass the held ones before they are flushed.
+    // so that fewer than 256 later cells pass the held ones before they are flushed. The few late
+    // cells can all land on lower links, so the pulse is repeated until link 9 is seen to hold some.
     open_account(account);
-    stream.load_percent = 100;
-    stream.run = 1'b1;
     regs.set_register(REG_DRAIN_TIMEOUT, 32'd3000);
-    core_wait(1000);
-    hold_xoff_data = '1;
-    core_wait(100);
-    stream.run = 1'b0;
-    hold_xoff_data = 12'h200;
+    held = 0;
+    for (int attempt = 0; attempt < 8 && held == 0; attempt++) begin
+      stream.load_percent = 100;
+      stream.run = 1'b1;
+      core_wait(1000);
+      hold_xoff_data = '1;
+      core_wait(100);
+      stream.run = 1'b0;
+      hold_xoff_data = 12'h200;
+      count_held_data_cells(held);
+      $display("[%0t] XOFF pulse %0d: %0d data cells held on link 9", $realtime, attempt + 1, held);
+    end
+    check(held != 0, "no data cell held on link 9 after 8 XOFF pulses on every link");
     mode_change("link mask 0x3FF to 0x1FF with link 9 in XOFF", regs.shadow[REG_MODE_SHADOW], 32'h1FF,
                 30000, busy_cycles, flushed, first_busy);
     regs.read_counter(TABLE_LINK_COUNTERS, 16'h0C0E, link_flushed_after);
@@ -314,6 +349,9 @@ module tb_top_mode;
           "link 9 left the mask under XOFF and LINK:0C0E stayed at %0d", link_flushed_after));
     check(busy_cycles >= 3000, $sformatf(
           "a flushed link mask change took %0d cycles, DRAIN_TIMEOUT is 3,000", busy_cycles));
+    check(link_flushed_after - account.link_flushed >= held, $sformatf(
+          "%0d data cells held on link 9 at the request, LINK:0C0E rose by %0d", held,
+          link_flushed_after - account.link_flushed));
     skipped = skip_flushed_seqs();
     check(skipped <= link_flushed_after - account.link_flushed, $sformatf(
           "%0d sequence numbers never left the links, %0d cells flushed", skipped,
