@@ -279,14 +279,11 @@ $(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 # messages of classes 5 and 6 after a change to 4 classes, which must not count as malformed. Once the change
 # is done, node 1 sends one control cell with a slow status of class 5 for port 3 (backlog 1, nothing
 # received) and a grant of class 6 for the DUT's disabled VOQ toward it. The DUT must then grant that flow
-# and count the grant in ING:0201 exactly once. The age drops and the repeated resets of node 1 still fail
-# on the RTL top.
-TB_CONTROL_RTL := tb-late-class-rtl
-TB_CONTROL_RTL_ISSUES := tb-ctl-age-rtl tb-system-restarts-rtl
+# and count the grant in ING:0201 exactly once. The repeated resets run node 1 through three restarts.
+TB_CONTROL_RTL := tb-late-class-rtl tb-ctl-age-rtl tb-system-restarts-rtl
 TESTS += $(TB_CONTROL_RTL)
-COVERAGE_RUNS += $(TB_CONTROL_RTL)
-KNOWN_ISSUE_TESTS += $(TB_CONTROL_RTL_ISSUES)
-.PHONY: $(TB_CONTROL_RTL) $(TB_CONTROL_RTL_ISSUES)
+COVERAGE_RUNS += tb-late-class-rtl
+.PHONY: $(TB_CONTROL_RTL)
 
 tb-ctl-age-rtl tb-system-restarts-rtl: tb-%-rtl: obj/bcf_tb
 	$(MAKE) tb-$* TB_DUT=rtl
