@@ -2,11 +2,10 @@
 SBY ?= sby
 FORMAL_BUILD := build/formal
 
-# Proofs that pass, run by make formal, and proofs kept as known issues: egr_credit_sched did not
-# finish within 30 minutes on a loaded machine, and egr_credit_sched_busy fails (a class whose
-# flows are busy keeps the port's turn)
-FORMAL_PROOFS := egr_window egr_window_cover egr_window_timeout
-FORMAL_KNOWN_ISSUES := egr_credit_sched egr_credit_sched_busy
+# Proofs that pass, run by make formal, and a proof kept as a known issue: egr_credit_sched_busy fails
+# (a class whose flows are busy keeps the port's turn)
+FORMAL_PROOFS := egr_window egr_window_cover egr_window_timeout egr_credit_sched
+FORMAL_KNOWN_ISSUES := egr_credit_sched_busy
 
 .PHONY: formal $(FORMAL_PROOFS:%=formal-%) $(FORMAL_KNOWN_ISSUES:%=formal-%)
 
