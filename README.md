@@ -247,7 +247,6 @@ bound with path delays of two cycles of the receiving clock.
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
-| Top-level SV builds | Each of the four SV tops takes 6.2 to 6.7 minutes of CPU to build against the aim of about 5, almost all of it the C++ of the RTL. |
 | No layout | `make pnr` does not exist yet. |
 
 ## Tools
