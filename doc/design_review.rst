@@ -610,7 +610,8 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        resynchronization and the egress counts from 21 while the peer counts from 0. Grants of the older
        incarnation reach bcf_voq_ctl the same way.
      - Serious
-     - Every lane message carries the incarnation of its cell. One of an older incarnation is dropped as
+     - Every lane message carries the count of its peer's restarts taken when its cell arrived (not the
+       incarnation, which can come back at the same value). One of an older incarnation is dropped as
        it leaves its queue, or taken back from the output register in the cycle of the restart notice,
        and counted in CTL:000E. The lane handshake allows valid to fall in that cycle.
      - ``make test-ctl`` (the restart_lanes case, and the restarts of the random phase)

@@ -732,9 +732,10 @@ until then every message of that kind goes to lane 0. A message
 that finds both lanes of its kind full is dropped and counted in CTL:0011, and a message that reaches the
 head of its queue 32 cycles after its cell was taken is dropped and counted in CTL:0012.
 
-Every message in a receive lane keeps the incarnation of the cell that carried it, so that a message of a
-peer's older incarnation is dropped rather than handed on after the peer's restart (see Incarnations and
-restart). Such a message is dropped as it leaves its queue. One that already waits in the lane's output
+Every message in a receive lane keeps the count of restarts of its peer that had been taken when its cell
+arrived, so that a message of a peer's older incarnation is dropped rather than handed on after the peer's
+restart (see Incarnations and restart). The count is kept rather than the incarnation, because a peer can
+come back at the value it had. Such a message is dropped as it leaves its queue. One that already waits in the lane's output
 register is withdrawn in the cycle of the restart notice, in which bcf_voq_ctl and bcf_egr_credit take no
 message. This is the only case in which a lane's valid falls without the message being taken, and the
 handshake checks of the unit behind a lane must allow for it.

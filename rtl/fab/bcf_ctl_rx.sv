@@ -66,6 +66,7 @@ module bcf_ctl_rx
 );
 
   localparam int unsigned LANES = 4;
+  localparam int unsigned EPOCH_W = 2;
 
   // Link choice
   logic  [LINKS-1:0] link_grant;
@@ -108,21 +109,22 @@ module bcf_ctl_rx
   end
 
   // Header checks
-  bcf_cell_hdr_t              header;
-  logic          [NODE_W-1:0] sender;
-  logic                       known;
-  logic          [ INC_W-1:0] recorded;
-  logic                       current;
-  logic                       holding;
-  logic                       renew;
-  logic                       keep;
-  logic                       settle;
-  logic                       bad_shape;
-  logic                       wrong_inc;
-  logic                       answer_taken;
-  logic          [ NODES-1:0] answered;
-  logic                       learn;
-  logic                       accept;
+  bcf_cell_hdr_t               header;
+  logic          [ NODE_W-1:0] sender;
+  logic                        known;
+  logic          [  INC_W-1:0] recorded;
+  logic          [EPOCH_W-1:0] cell_epoch;
+  logic                        current;
+  logic                        holding;
+  logic                        renew;
+  logic                        keep;
+  logic                        settle;
+  logic                        bad_shape;
+  logic                        wrong_inc;
+  logic                        answer_taken;
+  logic          [  NODES-1:0] answered;
+  logic                        learn;
+  logic                        accept;
 
   assign header = taken.data[WORD_W-1:0];
   assign sender = header.src;
@@ -161,6 +163,21 @@ module bcf_ctl_rx
       end
     end
   end
+
+  // Restarts taken per peer. Lane messages carry this count rather than the incarnation, because a
+  // peer can come back at the value it had.
+  logic [NODES-1:0][EPOCH_W-1:0] epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= '0;
+    end else if (learn && renew) begin
+      epoch[sender] <= epoch[sender] + 1'b1;
+    end
+  end
+
+  // The messages of the restart cell itself belong to the new count
+  assign cell_epoch = renew ? epoch[sender] + 1'b1 : epoch[sender];
 
   // Restart handshake
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,14 +250,14 @@ module bcf_ctl_rx
   end
 
   typedef struct packed {
-    logic [AGE_W-1:0] stamp;
-    logic [INC_W-1:0] inc;
-    msg_t             msg;
+    logic [AGE_W-1:0]   stamp;
+    logic [EPOCH_W-1:0] epoch;
+    msg_t               msg;
   } entry_t;
 
   logic [CELL_W-WORD_W-1:0]            payload;
   logic [       NODE_W-1:0]            source;
-  logic [        INC_W-1:0]            source_inc;
+  logic [      EPOCH_W-1:0]            source_epoch;
   logic [        AGE_W-1:0]            taken_at;
   logic [        AGE_W-1:0]            now;
   logic [        LANES-1:0]            waiting;
@@ -313,10 +330,10 @@ module bcf_ctl_rx
 
   always_ff @(posedge clk) begin
     if ((!busy || finishing) && accept) begin
-      payload    <= taken.data[CELL_W-1:WORD_W];
-      source     <= sender;
-      source_inc <= header.src_inc;
-      taken_at   <= now;
+      payload      <= taken.data[CELL_W-1:WORD_W];
+      source       <= sender;
+      source_epoch <= cell_epoch;
+      taken_at     <= now;
     end else if (busy && word_done) begin
       payload <= payload >> WORD_W;
     end
@@ -352,7 +369,7 @@ module bcf_ctl_rx
   logic   [QUEUES-1:0]                                       lane_restarted;
   logic   [QUEUES-1:0]                                       lane_offer;
   msg_t   [QUEUES-1:0]                                       lane_msg;
-  logic   [QUEUES-1:0][                INC_W-1:0]            lane_inc;
+  logic   [QUEUES-1:0][              EPOCH_W-1:0]            lane_epoch;
   logic   [ KINDS-1:0][                PICKS-1:0][LANES-1:0] pick_slot;
   logic   [ KINDS-1:0][                PICKS-1:0]            picked;
   logic   [ KINDS-1:0][                PICKS-1:0][MSG_W-1:0] picked_word;
@@ -397,7 +414,7 @@ module bcf_ctl_rx
       queue_push[first_queue] = picked[kind][0];
       queue_in[first_queue] = '{
           stamp: taken_at,
-          inc: source_inc,
+          epoch: source_epoch,
           msg: '{node: source, msg: picked_word[kind][0]}
       };
       placed[kind][0] = picked[kind][0];
@@ -405,7 +422,7 @@ module bcf_ctl_rx
       queue_push[second_queue] = spread && picked[kind][1] && queue_room[second_queue];
       queue_in[second_queue] = '{
           stamp: taken_at,
-          inc: source_inc,
+          epoch: source_epoch,
           msg: '{node: source, msg: picked_word[kind][1]}
       };
       placed[kind][1] = spread && picked[kind][1]
@@ -458,7 +475,7 @@ module bcf_ctl_rx
     // which then holds it until taken
     assign head_aged[queue] = head_valid[queue] && now - head[queue].stamp >= AGE_W'(AGE_LIMIT);
     assign head_restarted[queue] = head_valid[queue] && !head_aged[queue]
-        && head[queue].inc != peer_inc[head[queue].msg.node];
+        && head[queue].epoch != epoch[head[queue].msg.node];
     assign head_pop[queue] = head_valid[queue] && (head_aged[queue] || head_restarted[queue]
         || !lane_valid[queue] || lane_ready[queue] || lane_restarted[queue]);
     assign head_load[queue] = head_pop[queue] && !head_aged[queue] && !head_restarted[queue];
@@ -466,7 +483,7 @@ module bcf_ctl_rx
     // A restart notice takes back a message of the older incarnation still waiting at the output.
     // Valid falls without ready here, and both consumers hold ready low in the notice cycle.
     assign lane_restarted[queue] = lane_valid[queue] && restart_valid
-        && restart.node == lane_msg[queue].node && restart.incarnation != lane_inc[queue];
+        && restart.node == lane_msg[queue].node && epoch[restart.node] != lane_epoch[queue];
     assign lane_offer[queue] = lane_valid[queue] && !lane_restarted[queue];
     assign fill[queue] = FILL_W'(queue_count[queue]) + FILL_W'(lane_valid[queue]);
 
@@ -482,8 +499,8 @@ module bcf_ctl_rx
 
     always_ff @(posedge clk) begin
       if (head_load[queue]) begin
-        lane_msg[queue] <= head[queue].msg;
-        lane_inc[queue] <= head[queue].inc;
+        lane_msg[queue]   <= head[queue].msg;
+        lane_epoch[queue] <= head[queue].epoch;
       end
     end
   end
@@ -570,7 +587,7 @@ module bcf_ctl_rx
     // Nothing of an older incarnation of its source is ever offered
     offer_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-      lane_offer[queue] |-> lane_inc[queue] == peer_inc[lane_msg[queue].node]);
+      lane_offer[queue] |-> lane_epoch[queue] == epoch[lane_msg[queue].node]);
   end
 `endif
 
