@@ -963,6 +963,20 @@ and the packer without an outcome.
        read ahead are then of different classes.
      - ``make test-ing_mcast`` (burst bound at MCAST_RATE 2,333 with 6,009-byte packets and at 7,072 with
        958-byte packets, three nodes each)
+   * - MCAST-1
+     - One class alone at MCAST_RATE 6,174 to 8,214 (12.1 to 16.0 bytes per cycle), always holding
+       64-byte packets for a group of one ready node. With the fix of MC-5 the class was taken again only
+       after the last copy of its previous packet was charged, five cycles after the packet was chosen,
+       so it got one copy of 68 bytes in six cycles (11.3 bytes per cycle) whatever its rate.
+     - Moderate
+     - Every class reads up to four of its own packets and masks ahead without looking at its bucket,
+       and the bucket is checked when a packet is taken in hand. At that point every earlier copy of the
+       class is charged or is one of the two still on their way (the copy in the charge stage and the
+       last copy of the packet in hand), and those two are counted against the bucket. The bound of
+       MC-5 still holds and a class alone can take a packet every cycle.
+     - ``make test-ing_mcast`` (one class alone at MCAST_RATE 6,174, 7,168 and 8,214 over 30,000 cycles,
+       within a full bucket and two copies of its rate and within the bound of MC-5 at every copy, and
+       at least 0.99 copies per cycle for one class at full rate, besides the cases of MC-5)
 
 Ingress buffer
 --------------

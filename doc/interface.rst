@@ -508,14 +508,14 @@ Copies take no credit. Each class is paced by a token bucket that gains MCAST_RA
 rate unit given under Registers), holds at most 4,096 bytes and is charged with the payload bytes of every
 copy cell. A class is served while its bucket is not negative.
 
-The replication engine (bcf_ing_mcast, inside bcf_ing_sched) serves one packet at a time. It takes the classes
-in turn among those that hold a packet and whose bucket is not negative, and it reads up to four packets and
-their masks ahead of the one being copied. A class is taken again only once every copy of its previous packet
-has been charged, so the packets read ahead are all of different classes and each one sees a bucket that
-holds the charges of the packets before it. A class alone therefore loses five cycles between the node
-steps of one packet and those of the next. For packets to one node that is one copy in six cycles, while
-several classes together keep the engine at one copy per cycle. The packet in hand takes one node of its mask per cycle. The ready
-and known bits of that node are sampled in that cycle. A node that is ready and known gets a copy, and any
+The replication engine (bcf_ing_mcast, inside bcf_ing_sched) serves one packet at a time. Each class reads up
+to four of its packets and their masks ahead, in queue order and whatever its bucket holds, so the group reads
+of different classes can come in any order. The engine takes the next packet in hand from the classes in turn,
+among those that have a packet read ahead and whose bucket is not negative. The bucket seen there holds the
+charge of every copy issued before, those of the packet just finished included, so a class alone can take a
+new packet every cycle and the engine carries up to one copy per cycle for one class as for several. The
+packet in hand takes one node of its mask per cycle. The ready and known bits of that node are sampled in
+that cycle. A node that is ready and known gets a copy, and any
 other node is dropped (ING:0302). The known bit matters for a node that only receives multicast from us. It
 first hears from us at a refresh vector, and until then it would drop every copy as coming from an unknown
 source (EGR:0001), while the sequence numbers spent meanwhile would later cost it up to half of the sequence
@@ -530,9 +530,9 @@ and the class then waits until the bucket has refilled. From any moment on, the 
 carry at most 4,096 bytes plus MCAST_RATE over the time since, plus one packet's copies. For example, at
 MCAST_RATE 2,333 a class that copies 6,009-byte packets to three nodes sends at most 4,096 + 4.56 x t +
 18,036 bytes in the t cycles from a full bucket. Over a long run every class that always holds
-packets gets its configured rate, as long as that rate leaves room for those five cycles per packet.
-For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that
-copies 1,500-byte packets to three nodes starts a new packet about every 564 cycles.
+packets gets its configured rate. For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that
+copies 1,500-byte packets to three nodes starts a new packet about every 564 cycles, and at MCAST_RATE 8,214
+a class alone that copies 64-byte packets to one node issues a copy of 68 bytes about every 4.2 cycles.
 
 A copy carries exactly one packet, as given under Data cell payload. Its cells carry the mcast flag, the
 packet's own port and class from TUSER, and the destination's sequence numbers. Their vcount counts the
@@ -556,9 +556,10 @@ bit of ``mcast_full`` is set and bcf_ing_buf refuses new multicast packets of th
 (ING:0008). The 16 places left cover the packets already admitted whose enqueue is still on its way.
 
 A mode change that flushes the multicast queues of some classes reaches the engine first. It drops the
-descriptors of those classes at once, stops choosing packets, and reports done when every packet it had
-already chosen has left as jobs. Those packets are copied normally, and bcf_ing_buf frees what is left
-in the queues only after that report.
+descriptors of those classes at once, drops their packets read ahead as their masks come back, and takes no
+packet in hand until it reports done. It reports done when the packet in hand has left as jobs. That packet
+is copied normally, whatever its class, and bcf_ing_buf frees what is left in the queues only after that
+report. A dropped packet had no job, so it is still in its queue there.
 
 Multicast jobs
 ^^^^^^^^^^^^^^

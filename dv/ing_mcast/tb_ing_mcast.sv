@@ -114,8 +114,7 @@ module tb_ing_mcast;
   int                     sends_waiting           [      $];
   int                     to_settle               [      $];
   bcf_mcast_copy_t        copies_waiting          [      $];
-  logic            [63:0] masks_read              [      $];
-  int                     groups_read             [      $];
+  int                     masks_ahead             [CLASSES];
   logic            [63:0] groups                  [   4096];
   logic            [ 7:0] stream                  [  NODES] [CLASSES];
   logic            [63:0] ready_history           [HISTORY];
@@ -187,8 +186,7 @@ module tb_ing_mcast;
         if (rsp_due.size() != 0 && due <= rsp_due[$]) due = rsp_due[$] + 1;
         rsp_due.push_back(due);
         rsp_mask.push_back(groups[group_req.group]);
-        masks_read.push_back(groups[group_req.group]);
-        groups_read.push_back(int'(group_req.group));
+        mask_read(int'(group_req.group), groups[group_req.group]);
       end
       group_req_ready <= $urandom_range(1, 100) <= group_percent;
       if (rsp_due.size() != 0 && rsp_due[0] <= cycle + 1) begin
@@ -200,6 +198,27 @@ module tb_ing_mcast;
       end
     end
   end
+
+  // The engine reads the packets of each class in queue order, but may read one class ahead of
+  // another. Random enqueues give every class its own groups (the group number modulo the class
+  // count), so a read names exactly one class.
+  function automatic void mask_read(input int group, input logic [63:0] mask);
+    int owner;
+    owner = -1;
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      if (masks_ahead[tc] < pending[tc].size()) begin
+        int id;
+        id = pending[tc][masks_ahead[tc]];
+        if (packets[id].group == group && (owner < 0 || id < owner)) owner = id;
+      end
+    end
+    if (owner < 0) begin
+      fail($sformatf("group %0d read for no queued packet", group));
+      return;
+    end
+    packets[owner].mask = mask;
+    masks_ahead[packets[owner].tc]++;
+  endfunction
 
   // Multicast enqueues
   int next_id = 0;
@@ -218,11 +237,14 @@ module tb_ing_mcast;
         tc = enq_class >= 0 ? enq_class : $urandom_range(0, CLASSES - 1);
         if (pending[tc].size() < enq_fill && !mcast_full[tc] && group_pool.size() != 0) begin
           packet_t packet;
+          int group;
+          group = group_pool[$urandom_range(0, group_pool.size()-1)];
+          group = group / CLASSES * CLASSES + tc;
           packet = '{
               id: next_id,
               tc: tc,
               port: $urandom_range(0, PORTS - 1),
-              group: group_pool[$urandom_range(0, group_pool.size()-1)],
+              group: group,
               len: len_fixed != 0 ? len_fixed : draw_len(),
               mask: '0,
               sent: '0,
@@ -322,14 +344,11 @@ module tb_ing_mcast;
         return;
       end
       id = pending[seen.tc].pop_front();
-      if (masks_read.size() == 0) begin
+      if (masks_ahead[seen.tc] == 0) begin
         fail($sformatf("packet %0d served without a group read", id));
         return;
       end
-      packets[id].mask = masks_read.pop_front();
-      if (groups_read.pop_front() != packets[id].group) begin
-        fail($sformatf("packet %0d read a group other than its own", id));
-      end
+      masks_ahead[seen.tc]--;
       packets[id].first_cycle = cycle;
       packets[id].expect_static = ready_static && cycle - static_since > longint'(LAG);
       open_packet = id;
@@ -518,8 +537,7 @@ module tb_ing_mcast;
     sends_waiting.delete();
     to_settle.delete();
     copies_waiting.delete();
-    masks_read.delete();
-    groups_read.delete();
+    for (int tc = 0; tc < CLASSES; tc++) masks_ahead[tc] = 0;
     for (int node = 0; node < NODES; node++)
       for (int tc = 0; tc < CLASSES; tc++) stream[node][tc] = '0;
     settled = 0;
@@ -536,6 +554,7 @@ module tb_ing_mcast;
   } bound_case_t;
 
   bound_case_t bound_cases[2] = '{'{rate: 2333, len: 6009}, '{rate: 7072, len: 958}};
+  int alone_rates[3] = '{6174, 7168, 8214};
   string pass_names[3] = '{"one-node groups", "64-node groups", "one-node groups of one class"};
 
   initial begin
@@ -570,8 +589,8 @@ module tb_ing_mcast;
 
     // Descriptor queue fill line, with the engine paused
     csr.enable = 1'b0;
-    groups[100] = 64'h3;
-    group_pool = '{100};
+    for (int tc = 0; tc < CLASSES; tc++) groups[96+tc] = 64'h3;
+    group_pool = '{96};
     enq_fill = DESC_DEPTH;
     enq_percent = 100;
     repeat (DESC_DEPTH * 12) @(posedge clk);
@@ -621,6 +640,7 @@ module tb_ing_mcast;
       for (int tc = 4; tc < CLASSES; tc++) begin
         flushed_packets += pending[tc].size();
         pending[tc].delete();
+        masks_ahead[tc] = 0;
       end
     end
     wait_idle("flush");
@@ -749,8 +769,8 @@ module tb_ing_mcast;
     foreach (bound_cases[index]) begin
       clear_model();
       reset_dut();
-      groups[10] = 64'h0000_0400_0002_0010;
-      group_pool = '{10};
+      groups[16] = 64'h0000_0400_0002_0010;
+      group_pool = '{16};
       len_fixed = bound_cases[index].len;
       enq_class = 0;
       csr.mcast_rate[0] = 16'(bound_cases[index].rate);
@@ -784,6 +804,58 @@ module tb_ing_mcast;
              "class copies went %0d bytes past the bucket, rate and one packet", -bound_margin));
       end
     end
+
+    // Rate of one class alone with 64-byte packets to one node. The bucket starts full, so over
+    // the window the copies may run a bucket and one copy ahead of the rate, or a bucket and two
+    // copies behind it.
+    foreach (alone_rates[index]) begin
+      longint start_bytes;
+      longint expected;
+      longint measured;
+      clear_model();
+      reset_dut();
+      groups[24] = 64'h1 << 37;
+      group_pool = '{24};
+      len_fixed = 64;
+      enq_class = 0;
+      csr.mcast_rate[0] = 16'(alone_rates[index]);
+      job_percent = 100;
+      copy_percent = 100;
+      group_percent = 100;
+      group_delay_max = 0;
+      ready_static = 1'b1;
+      static_since = cycle;
+      ready_vec = '1;
+      repeat (1000) @(posedge clk);
+      bound_on = 1'b1;
+      bound_tc = 0;
+      bound_copies = 1;
+      bound_start = -1;
+      bound_bytes = 0;
+      bound_margin = 1 << 30;
+      enq_fill = 48;
+      enq_percent = 100;
+      start_bytes = class_bytes[0];
+      repeat (30000) @(posedge clk);
+      measured = class_bytes[0] - start_bytes;
+      expected = longint'(alone_rates[index]) * 30000 / 512;
+      enq_percent = 0;
+      bound_on = 1'b0;
+      set_rates(65535);
+      wait_idle("alone");
+      check_counters("alone");
+      $display(
+          "[%0d] alone, rate %0d, 64-byte packets to 1 node: %0d bytes, %0d expected, margin %0d",
+          cycle, alone_rates[index], measured, expected, bound_margin);
+      if (measured < expected - 4096 - 2 * stream_bytes(64)) begin
+        fail($sformatf(
+             "class alone sent %0d bytes, %0d short of its rate", measured, expected - measured));
+      end
+      if (bound_margin < 0) begin
+        fail($sformatf(
+             "class copies went %0d bytes past the bucket, rate and one packet", -bound_margin));
+      end
+    end
     len_fixed = 0;
     enq_class = -1;
 
@@ -796,7 +868,7 @@ module tb_ing_mcast;
       groups[group] = 64'h1 << group;
       group_pool.push_back(group);
     end
-    groups[64] = '1;
+    for (int tc = 0; tc < CLASSES; tc++) groups[64+tc] = '1;
     len_max = 64;
     enq_fill = 48;
     job_percent = 100;
@@ -819,6 +891,9 @@ module tb_ing_mcast;
       repeat (20000) @(posedge clk);
       $display("[%0d] copy rate, %s: %0.3f copies per cycle", cycle, pass_names[pass],
                real'(copies_seen - start_copies) / real'(cycle - start_cycle));
+      if (pass == 2 && copies_seen - start_copies < (cycle - start_cycle) * 99 / 100) begin
+        fail("one class alone below 0.99 copies per cycle");
+      end
       enq_percent = 0;
       wait_idle("copy rate");
     end

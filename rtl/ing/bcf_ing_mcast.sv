@@ -1,12 +1,11 @@
 // Multicast replication engine
 //
 // Each multicast packet leaves a descriptor (port, group, length) in the queue of its class here
-// when bcf_ing_buf enqueues it. A round robin over the classes whose token bucket is not negative
-// pops descriptors a few packets ahead and reads their group masks, taking a class again only once
-// every copy of its previous packet has been charged. The packet in hand then takes
-// one node of its mask per cycle in ascending order: a ready node gets a copy job, an unready one
-// is dropped and counted. The last copy job frees the buffers, and when no copy is left to do that
-// a release job does, so every packet is freed by exactly one job.
+// when bcf_ing_buf enqueues it. Every class reads up to four of its packets and their group masks
+// ahead, and a round robin takes the next packet in hand from the classes whose token bucket
+// covers the copies still owed to it. The packet in hand then takes one node of its mask per
+// cycle in ascending order: a ready node gets a copy job, an unready one is dropped and counted.
+// The last copy job frees the buffers, and when no copy is left to do that a release job does.
 module bcf_ing_mcast
   import bcf_pkg::*;
 #(
@@ -19,7 +18,8 @@ module bcf_ing_mcast
     parameter type flush_t = bcf_voq_flush_t,
     parameter int unsigned DESC_DEPTH = 512,
     parameter int unsigned ADMIT_SLACK = 16,
-    parameter int unsigned PREP_DEPTH = 4,
+    parameter int unsigned AHEAD_DEPTH = 4,
+    parameter int unsigned LOOKUP_DEPTH = 4,
     parameter int unsigned JOB_DEPTH = 2,
     parameter int unsigned COPY_DEPTH = 16
 ) (
@@ -58,7 +58,8 @@ module bcf_ing_mcast
 
   localparam int unsigned PTR_W = $clog2(DESC_DEPTH);
   localparam int unsigned COUNT_W = $clog2(DESC_DEPTH + 1);
-  localparam int unsigned PREP_COUNT_W = $clog2(PREP_DEPTH + 1);
+  localparam int unsigned AHEAD_COUNT_W = $clog2(AHEAD_DEPTH + 1);
+  localparam int unsigned LOOKUP_COUNT_W = $clog2(LOOKUP_DEPTH + 1);
   localparam int unsigned CELL_COUNT_W = COPY_CELLS_W;
   localparam int unsigned COPY_COUNT_W = $clog2(COPY_DEPTH + 1);
   localparam int unsigned STREAM_BYTES_W = LEN_W + 1;
@@ -83,9 +84,17 @@ module bcf_ing_mcast
   } desc_t;
 
   typedef struct packed {
-    logic [CLASS_W-1:0] tc;
-    logic [PORT_W-1:0]  port;
-    logic [LEN_W-1:0]   len;
+    logic [CLASS_W-1:0]        tc;
+    logic [PORT_W-1:0]         port;
+    logic [STREAM_BYTES_W-1:0] bytes;
+    logic [CELL_COUNT_W-1:0]   cells;
+  } lookup_t;
+
+  typedef struct packed {
+    logic [PORT_W-1:0]         port;
+    logic [STREAM_BYTES_W-1:0] bytes;
+    logic [CELL_COUNT_W-1:0]   cells;
+    logic [NODES-1:0]          mask;
   } packet_t;
 
   // Copy size: the segment header and the packet padded to a dword, in 240-byte cells
@@ -120,9 +129,9 @@ module bcf_ing_mcast
   logic  [CLASSES-1:0][  PTR_W-1:0] desc_head;
   logic  [CLASSES-1:0][  PTR_W-1:0] desc_tail;
   logic  [CLASSES-1:0][COUNT_W-1:0] desc_count;
-  logic                             select;
-  logic  [CLASSES-1:0]              select_grant;
-  logic  [CLASS_W-1:0]              select_tc;
+  logic                             fetch;
+  logic  [CLASSES-1:0]              fetch_grant;
+  logic  [CLASS_W-1:0]              fetch_tc;
   desc_t                            desc_in;
   desc_t                            desc_out;
 
@@ -138,7 +147,7 @@ module bcf_ing_mcast
         logic pushed;
         logic popped;
         pushed = enq_valid && enq.tc == CLASS_W'(tc);
-        popped = select && select_grant[tc];
+        popped = fetch && fetch_grant[tc];
         if (pushed) begin
           desc_tail[tc] <= desc_tail[tc] + 1'b1;
         end
@@ -169,57 +178,57 @@ module bcf_ing_mcast
       .we   (enq_valid),
       .waddr({enq.tc, desc_tail[enq.tc]}),
       .wdata(desc_in),
-      .re   (select),
-      .raddr({select_tc, desc_head[select_tc]}),
+      .re   (fetch),
+      .raddr({fetch_tc, desc_head[fetch_tc]}),
       .rdata(desc_out)
   );
 
-  // Class choice
-  // A packet is chosen only while its class bucket is not negative and a place is free for it
-  // among the packets read ahead, so the mask answers never need a ready. A class stays open from
-  // its choice until the last copy of that packet is in its bucket. Packets chosen back to back
-  // would all see the same level, and the bucket could then fall below zero by several packets.
-  logic [     CLASSES-1:0] bucket_ok;
-  logic [     CLASSES-1:0] class_open;
-  logic                    closing;
-  logic [     CLASS_W-1:0] closing_tc;
-  logic [     CLASSES-1:0] class_req;
-  logic [PREP_COUNT_W-1:0] ahead;
-  logic                    load;
-  logic                    lookup_valid;
-  logic [     CLASS_W-1:0] lookup_tc;
-  logic                    lookup_free;
-  logic                    flushing;
+  // Read ahead
+  // Fetching ignores the buckets. A class whose bucket is short simply keeps its own read-ahead
+  // places full, and the other classes go on fetching past it.
+  logic [       CLASSES-1:0][AHEAD_COUNT_W-1:0] ahead;
+  logic [       CLASSES-1:0]                    ahead_pop;
+  logic [       CLASSES-1:0]                    fetch_req;
+  logic [LOOKUP_COUNT_W-1:0]                    lookups_owed;
+  logic                                         lookup_valid;
+  logic [       CLASS_W-1:0]                    lookup_tc;
+  logic                                         lookup_free;
+  logic                                         flushing;
 
   assign lookup_free = !lookup_valid || group_req_ready;
 
   always_comb begin
     for (int tc = 0; tc < CLASSES; tc++) begin
-      class_req[tc] = desc_count[tc] != '0 && bucket_ok[tc] && !class_open[tc];
+      fetch_req[tc] = desc_count[tc] != '0 && 32'(ahead[tc]) < AHEAD_DEPTH;
     end
   end
 
-  assign select = csr.enable && !flushing && !flush_valid && lookup_free
-                && 32'(ahead) < PREP_DEPTH && |class_req;
-  assign select_tc = class_index(select_grant);
+  assign fetch = csr.enable && !flushing && !flush_valid && lookup_free
+               && 32'(lookups_owed) < LOOKUP_DEPTH && |fetch_req;
+  assign fetch_tc = class_index(fetch_grant);
 
   bcf_rr_arb #(
       .N(CLASSES)
-  ) u_class_arb (
+  ) u_fetch_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (class_req),
-      .advance(select),
-      .grant  (select_grant)
+      .req    (fetch_req),
+      .advance(fetch),
+      .grant  (fetch_grant)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead        <= '0;
+      lookups_owed <= '0;
       lookup_valid <= 1'b0;
     end else begin
-      ahead <= ahead + PREP_COUNT_W'(select) - PREP_COUNT_W'(load);
-      if (select) begin
+      for (int tc = 0; tc < CLASSES; tc++) begin
+        ahead[tc] <= ahead[tc] + AHEAD_COUNT_W'(fetch && fetch_grant[tc])
+                   - AHEAD_COUNT_W'(ahead_pop[tc]);
+      end
+      lookups_owed <= lookups_owed + LOOKUP_COUNT_W'(fetch) - LOOKUP_COUNT_W'(group_rsp_valid);
+      if (fetch) begin
         lookup_valid <= 1'b1;
       end else if (group_req_ready) begin
         lookup_valid <= 1'b0;
@@ -228,92 +237,159 @@ module bcf_ing_mcast
   end
 
   always_ff @(posedge clk) begin
-    if (select) begin
-      lookup_tc <= select_tc;
+    if (fetch) begin
+      lookup_tc <= fetch_tc;
     end
   end
 
   // Group mask lookup
   // The descriptor stays in the RAM's read register until the request is taken, because no other
-  // read starts while the lookup waits.
-  packet_t packet_in;
-  logic    packet_valid;
-  packet_t packet;
-  logic    mask_valid;
-  logic    packet_room;
-  logic    mask_room;
+  // read starts while the lookup waits. The copy size is worked out here, off the load path.
+  lookup_t                lookup_in;
+  logic                   lookup_room;
+  logic                   lookup_head_valid;
+  lookup_t                lookup_head;
+  logic    [DWORDS_W-1:0] lookup_dwords;
 
   assign group_req_valid = lookup_valid;
   assign group_req.group = desc_out.group;
-  assign packet_in = '{tc: lookup_tc, port: desc_out.port, len: desc_out.len};
+  assign lookup_dwords = stream_dwords(desc_out.len);
+  assign lookup_in = '{
+          tc: lookup_tc,
+          port: desc_out.port,
+          bytes: STREAM_BYTES_W'({lookup_dwords, 2'b00}),
+          cells: stream_cells(lookup_dwords)
+      };
 
   bcf_fifo #(
-      .data_t(packet_t),
-      .DEPTH (PREP_DEPTH)
-  ) u_packets (
+      .data_t(lookup_t),
+      .DEPTH (LOOKUP_DEPTH)
+  ) u_lookups (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (lookup_valid && group_req_ready),
-      .in_ready   (packet_room),
-      .in         (packet_in),
-      .out_valid  (packet_valid),
-      .out_ready  (load),
-      .out        (packet),
+      .in_ready   (lookup_room),
+      .in         (lookup_in),
+      .out_valid  (lookup_head_valid),
+      .out_ready  (group_rsp_valid),
+      .out        (lookup_head),
       .count      (),
       .almost_full()
   );
 
-  group_rsp_t mask_out;
+  // Packets read ahead, one queue per class
+  packet_t               packet_in;
+  logic    [CLASSES-1:0] packet_room;
+  logic    [CLASSES-1:0] packet_valid;
+  packet_t [CLASSES-1:0] packet_out;
+  logic    [CLASSES-1:0] take;
+  logic    [CLASSES-1:0] discard;
+  logic    [CLASSES-1:0] flush_classes;
 
-  bcf_fifo #(
-      .data_t(group_rsp_t),
-      .DEPTH (PREP_DEPTH)
-  ) u_masks (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (group_rsp_valid),
-      .in_ready   (mask_room),
-      .in         (group_rsp),
-      .out_valid  (mask_valid),
-      .out_ready  (load),
-      .out        (mask_out),
-      .count      (),
-      .almost_full()
+  assign packet_in = '{
+          port: lookup_head.port,
+          bytes: lookup_head.bytes,
+          cells: lookup_head.cells,
+          mask: group_rsp.mask
+      };
+  assign discard = {CLASSES{flushing}} & flush_classes;
+
+  for (genvar tc = 0; tc < CLASSES; tc++) begin : g_ahead
+    bcf_fifo #(
+        .data_t(packet_t),
+        .DEPTH (AHEAD_DEPTH)
+    ) u_packets (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (group_rsp_valid && lookup_head.tc == CLASS_W'(tc)),
+        .in_ready   (packet_room[tc]),
+        .in         (packet_in),
+        .out_valid  (packet_valid[tc]),
+        .out_ready  (take[tc] || discard[tc]),
+        .out        (packet_out[tc]),
+        .count      (),
+        .almost_full()
+    );
+
+    assign ahead_pop[tc] = packet_valid[tc] && (take[tc] || discard[tc]);
+  end
+
+  // Class choice
+  // A class may take its next packet in hand only while its bucket covers the copies that are
+  // issued and not yet charged (the copy in the stage and the last one of the packet in hand).
+  // Every earlier copy is then in the bucket, so no class falls below zero by more than the
+  // copies of one packet, and a class alone can still take a packet every cycle.
+  logic    [       CLASSES-1:0]                   bucket_ok;
+  logic    [       CLASSES-1:0][STREAM_BYTES_W:0] held_bytes;
+  logic    [       CLASSES-1:0]                   class_req;
+  logic    [       CLASSES-1:0]                   class_grant;
+  logic                                           load;
+  logic                                           finish;
+  logic                                           current_valid;
+  logic    [       CLASS_W-1:0]                   current_tc;
+  logic    [STREAM_BYTES_W-1:0]                   current_bytes;
+  logic                                           stage_valid;
+  logic    [       CLASS_W-1:0]                   stage_tc;
+  logic    [STREAM_BYTES_W-1:0]                   stage_bytes;
+  packet_t                                        packet;
+
+  always_comb begin
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      logic [STREAM_BYTES_W-1:0] staged;
+      logic [STREAM_BYTES_W-1:0] in_hand;
+      staged = stage_valid && stage_tc == CLASS_W'(tc) ? stage_bytes : '0;
+      in_hand = current_valid && current_tc == CLASS_W'(tc) ? current_bytes : '0;
+      held_bytes[tc] = (STREAM_BYTES_W + 1)'(staged) + (STREAM_BYTES_W + 1)'(in_hand);
+      class_req[tc] = packet_valid[tc] && bucket_ok[tc];
+    end
+  end
+
+  assign load = !flushing && |class_req && (!current_valid || finish);
+  assign take = {CLASSES{load}} & class_grant;
+
+  bcf_rr_arb #(
+      .N(CLASSES)
+  ) u_class_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (class_req),
+      .advance(load),
+      .grant  (class_grant)
   );
+
+  always_comb begin
+    packet = '0;
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      packet |= class_grant[tc] ? packet_out[tc] : '0;
+    end
+  end
 
   // Packet in hand
-  logic                      current_valid;
-  logic [       CLASS_W-1:0] current_tc;
-  logic [        PORT_W-1:0] current_port;
-  logic [STREAM_BYTES_W-1:0] current_bytes;
-  logic [  CELL_COUNT_W-1:0] current_cells;
-  logic [         NODES-1:0] current_left;
-  logic                      current_freed;
-  logic                      current_started;
-  logic [      DWORDS_W-1:0] packet_dwords;
-
-  assign packet_dwords = stream_dwords(packet.len);
+  logic [      PORT_W-1:0] current_port;
+  logic [CELL_COUNT_W-1:0] current_cells;
+  logic [       NODES-1:0] current_left;
+  logic                    current_freed;
+  logic                    current_started;
 
   // One node of the mask per cycle
-  logic [ NODES-1:0] node_bit;
-  logic [ NODES-1:0] rest;
-  logic [NODE_W-1:0] node;
-  logic              node_ready;
-  logic              others_ready;
-  logic              group_empty;
-  logic              want_send;
-  logic              want_release;
-  logic              job_room;
-  logic              copy_room;
-  logic              step;
-  logic              send;
-  logic              release_job;
-  logic              free_now;
-  logic              drop;
-  logic              finish;
+  logic [       NODES-1:0] node_bit;
+  logic [       NODES-1:0] rest;
+  logic [      NODE_W-1:0] node;
+  logic                    node_ready;
+  logic                    others_ready;
+  logic                    group_empty;
+  logic                    want_send;
+  logic                    want_release;
+  logic                    job_room;
+  logic                    copy_room;
+  logic                    step;
+  logic                    send;
+  logic                    release_job;
+  logic                    free_now;
+  logic                    drop;
 
   // Lowest set bit by a prefix OR of log depth, because this is the loop that closes every cycle
-  logic [ NODES-1:0] lower_any;
+  logic [       NODES-1:0] lower_any;
 
   always_comb begin
     logic [NODES-1:0] prefix;
@@ -343,7 +419,6 @@ module bcf_ing_mcast
   assign free_now = release_job || send && !others_ready;
   assign drop = step && !group_empty && (current_freed || !node_ready);
   assign finish = step && (group_empty || rest == '0);
-  assign load = packet_valid && mask_valid && (!current_valid || finish);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,7 +428,7 @@ module bcf_ing_mcast
       current_started <= 1'b0;
     end else if (load) begin
       current_valid   <= 1'b1;
-      current_left    <= mask_out.mask;
+      current_left    <= packet.mask;
       current_freed   <= 1'b0;
       current_started <= 1'b0;
     end else if (step) begin
@@ -364,33 +439,12 @@ module bcf_ing_mcast
     end
   end
 
-  // The last copy is charged in the cycle after finish, so the class closes one cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      closing    <= 1'b0;
-      closing_tc <= '0;
-      class_open <= '0;
-    end else begin
-      closing <= finish;
-      if (finish) begin
-        closing_tc <= current_tc;
-      end
-      for (int tc = 0; tc < CLASSES; tc++) begin
-        if (closing && closing_tc == CLASS_W'(tc)) begin
-          class_open[tc] <= 1'b0;
-        end else if (select && select_grant[tc]) begin
-          class_open[tc] <= 1'b1;
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (load) begin
-      current_tc    <= packet.tc;
+      current_tc    <= class_index(class_grant);
       current_port  <= packet.port;
-      current_bytes <= STREAM_BYTES_W'({packet_dwords, 2'b00});
-      current_cells <= stream_cells(packet_dwords);
+      current_bytes <= packet.bytes;
+      current_cells <= packet.cells;
     end
   end
 
@@ -398,13 +452,10 @@ module bcf_ing_mcast
   // A copy is stamped and charged a cycle after its node is chosen, which keeps the stream count
   // read and the bucket update off the node search. Back-to-back copies of one stream still chain,
   // because the count is read and written back in the same stage.
-  logic                      stage_valid;
-  logic [        NODE_W-1:0] stage_node;
-  logic [        PORT_W-1:0] stage_port;
-  logic [       CLASS_W-1:0] stage_tc;
-  logic [  CELL_COUNT_W-1:0] stage_cells;
-  logic [STREAM_BYTES_W-1:0] stage_bytes;
-  logic [  COPY_COUNT_W-1:0] copies_queued;
+  logic [      NODE_W-1:0] stage_node;
+  logic [      PORT_W-1:0] stage_port;
+  logic [CELL_COUNT_W-1:0] stage_cells;
+  logic [COPY_COUNT_W-1:0] copies_queued;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,6 +499,7 @@ module bcf_ing_mcast
         .rate        (csr.mcast_rate[tc]),
         .charge_valid(stage_valid && stage_tc == CLASS_W'(tc)),
         .charge_bytes(stage_bytes),
+        .held_bytes  (held_bytes[tc]),
         .ok          (bucket_ok[tc])
     );
   end
@@ -499,18 +551,30 @@ module bcf_ing_mcast
   );
 
   // Flush by a mode change
-  // The descriptors of the flushed classes go at once. We then stop choosing packets and report
-  // done when the packets already chosen have all left as jobs, so that bcf_ing_buf can take those
-  // jobs before it frees what is left in the queues.
+  // The descriptors of the flushed classes go at once, and so do their packets read ahead, as
+  // their masks come back. No packet is taken in hand meanwhile. Done is reported once the packet
+  // in hand has left as jobs, so that bcf_ing_buf takes those jobs before it frees what is left
+  // in the queues.
+  logic flushed_ahead;
+
+  always_comb begin
+    flushed_ahead = 1'b0;
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      flushed_ahead |= flush_classes[tc] && ahead[tc] != '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flushing   <= 1'b0;
-      flush_done <= 1'b0;
+      flushing      <= 1'b0;
+      flush_classes <= '0;
+      flush_done    <= 1'b0;
     end else begin
       flush_done <= 1'b0;
       if (flush_valid) begin
-        flushing <= 1'b1;
-      end else if (flushing && ahead == '0 && !current_valid && !job_valid) begin
+        flushing      <= 1'b1;
+        flush_classes <= flush.classes | (flushing ? flush_classes : '0);
+      end else if (flushing && !flushed_ahead && !current_valid && !job_valid) begin
         flushing   <= 1'b0;
         flush_done <= 1'b1;
       end
@@ -532,34 +596,22 @@ module bcf_ing_mcast
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [PREP_COUNT_W:0] masks_owed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      masks_owed <= '0;
-    end else begin
-      masks_owed <= masks_owed + (PREP_COUNT_W + 1)'(group_req_valid && group_req_ready)
-                  - (PREP_COUNT_W + 1)'(group_rsp_valid);
-    end
-  end
-
-  int unsigned packets_open;
-
-  assign packets_open = 32'(ahead) + 32'(current_valid) + 32'(closing);
-
   no_enqueue_into_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
     flush_valid && enq_valid |-> !flush.classes[enq.tc]);
   descriptor_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     enq_valid |-> 32'(desc_count[enq.tc]) < DESC_DEPTH);
+  lookup_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_valid && group_req_ready |-> lookup_room);
+  mask_was_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) group_rsp_valid |-> lookup_head_valid);
   packet_room_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lookup_valid && group_req_ready |-> packet_room);
-  mask_room_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) group_rsp_valid |-> mask_room);
-  mask_was_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) group_rsp_valid |-> masks_owed != '0);
+    group_rsp_valid |-> packet_room[lookup_head.tc]);
+  lookups_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(lookups_owed) <= LOOKUP_DEPTH);
   request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     group_req_valid && !group_req_ready |=> group_req_valid && $stable(
@@ -578,14 +630,20 @@ module bcf_ing_mcast
   copy_size :
   assert property (@(posedge clk) disable iff (!rst_n)
     current_valid |-> current_cells >= 1 && 32'(current_cells) <= PKT_FULL_CELLS);
-  load_has_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> packet_valid && mask_valid);
-  one_packet_per_class :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(class_open) == packets_open);
-  closing_open_class :
-  assert property (@(posedge clk) disable iff (!rst_n) closing |-> class_open[closing_tc]);
-  in_hand_class_open :
-  assert property (@(posedge clk) disable iff (!rst_n) current_valid |-> class_open[current_tc]);
+  load_in_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(
+      class_grant
+  ) && (class_grant & packet_valid & bucket_ok) != '0);
+  flush_leaves_nothing_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_done |-> (packet_valid & flush_classes) == '0);
+
+  for (genvar tc = 0; tc < CLASSES; tc++) begin : g_ahead_checks
+    ahead_within_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(ahead[tc]) <= AHEAD_DEPTH);
+    ahead_counts_packets :
+    assert property (@(posedge clk) disable iff (!rst_n) packet_valid[tc] |-> ahead[tc] != '0);
+  end
 `endif
 
 endmodule

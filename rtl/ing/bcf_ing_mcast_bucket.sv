@@ -2,6 +2,7 @@
 //
 // The level is kept in rate units (1/512 byte), gains the rate every cycle up to the cap and loses
 // the charged bytes at once, so it can go well below zero while a packet's copies are issued.
+// ok says that the level covers held_bytes, the copies issued and not charged yet.
 module bcf_ing_mcast_bucket #(
     parameter int unsigned CAP_BYTES = 4096,
     parameter int unsigned CHARGE_W  = 15,
@@ -14,6 +15,7 @@ module bcf_ing_mcast_bucket #(
 
     input logic                charge_valid,
     input logic [CHARGE_W-1:0] charge_bytes,
+    input logic [  CHARGE_W:0] held_bytes,
 
     output logic ok
 );
@@ -25,6 +27,7 @@ module bcf_ing_mcast_bucket #(
   logic signed [LEVEL_W-1:0] gained;
   logic signed [LEVEL_W-1:0] capped;
   logic signed [LEVEL_W-1:0] charge;
+  logic signed [LEVEL_W-1:0] held;
 
   assign gained = level + LEVEL_W'(rate);
   assign capped = gained > CAP ? CAP : gained;
@@ -38,7 +41,8 @@ module bcf_ing_mcast_bucket #(
     end
   end
 
-  assign ok = !level[LEVEL_W-1];
+  assign held = LEVEL_W'(held_bytes) <<< FRACTION_W;
+  assign ok   = level >= held;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -112,7 +112,7 @@ its own testbench against a model written from the specification.
 | bcf_ing_seg, bcf_ing_buf | `make test-ing_buf` | one beat per cycle accepted at 16 sizes from 64 to 9,216 bytes, one buffer read per cycle through queue changes, every bank pattern with no conflict, every unicast row read once, the mode-change flush with every flushed packet counted in ING:0100 and every buffer freed once (a pick released after the first pass, and one stalled through the whole flush whose remaining packets are flushed when the pick closes), admission closed per class, class occupancy, multicast descriptors with `mcast_full` admission, multicast copy and release jobs beside unicast picks, with stops |
 | bcf_voq_ctl | `make test-voq_ctl` | two message lanes out (2.000 messages per cycle when offered two) and two grant lanes in (2.000 grants applied per cycle), grant bursts at 0.3 per cycle never held back, the 4 bytes of each packet in the backlog, the buffers held and over-cap flag in VOQ_STATE, returned totals with a lost return repaired by its repeat, discarded returns repaired, totals cleared at a peer restart, events on one VOQ in every order and spacing with per-VOQ credit conservation, 2.99 events per cycle without loss, one offer per one-packet job, status delay within the specification's bound, nothing sent to unready nodes, all 8,192 VOQs at once, a normal VOQ reporting again once its grants cover its last report or SLOW_THRESHOLD cells after a vector, a vector to a peer at first contact |
 | bcf_ing_sched | `make test-ing_sched` | cell packing checked cell by cell, 446.6 Gb/s from a single VOQ of 9,216-byte packets, jobs ended when the destination falls unready, counters at ING 0x0300, the group table written and read back, 400 multicast copies through the packer with every cell checked (node, sequence numbers, vcounts, copies cut by ready falls); the engine inside bcf_ing_sched is instantiated but not driven by this test |
-| bcf_ing_mcast | `make test-ing_mcast` | the multicast replication engine alone: class token buckets, one group read per packet, one copy or counted drop per cycle in node order, exactly one freeing job per packet, the burst of one class within a full bucket, the rate and one packet's copies, multicast stream vcounts, copies only to ready nodes whose incarnation is known |
+| bcf_ing_mcast | `make test-ing_mcast` | the multicast replication engine alone: class token buckets, one group read per packet, one copy or counted drop per cycle in node order, exactly one freeing job per packet, the burst of one class within a full bucket, the rate and one packet's copies, one class alone at its rate up to one copy per cycle, multicast stream vcounts, copies only to ready nodes whose incarnation is known |
 | bcf_spray | `make test-spray` | control cells dropped and counted at the 96-cycle age limit, the link queues' empty flag held low under XOFF, bytes level within two cells, the input never waits, XOFF for 20,000 cycles on one node's only link leaves the other nodes' rate unchanged, rejoin at the smallest deficit, mesh groups kept level by themselves, each mesh peer's control cells in turn over its own group (also after a link moves to the other peer), control cells alone from reset with uneven reach, 129-cell data queues in the RAM wrapper with room for the late cells of every destination that falls at once, the queue flush of a mode change, a mesh peer kept ready through one job's burst |
 | bcf_link | `make test-link` | no control XOFF from the receiver, aged control cells dropped within 64 to 68 cycles and counted, back-to-back cells of every length at one word per cycle, CRC against zlib, XOFF both ways, cut cells, one framing error and one IRQ_CRC_ERROR per run of words without start, keepalive loss and return, nothing sent or taken before NODE_CFG, no cell started while ENABLE is 0 |
 | bcf_ctl | `make test-ctl`, `make test-ctl-rate` | a grant and two bcf_voq_ctl messages taken per cycle and two grants and two other messages per cycle handed on at receive (2.200 of 2.2 per cycle both ways, none lost), the age limits of the receive lanes and the 64-cycle wait for a full node dropping and counting exactly what is past them, gathering per node, parsing, incarnation rules, zero in unused header fields, messages unsent after 512 cycles dropped and counted, a grant and a bcf_voq_ctl message taken in the same cycle (1.901 messages per cycle taken of 1.9 offered to 63 nodes for 100,000 cycles, none lost or reordered), two non-grant messages per cycle on receive, messages of every class handed on with 4 classes, no message of a peer's older incarnation handed on after its restart notice (each counted in CTL:000E), restarts two, three and four incarnations ahead taken, repeated announcing cells while an answer is lost and cells delayed across a restart dropped in the hold |
@@ -144,9 +144,10 @@ its own testbench against a model written from the specification.
 | Spray byte spread over 12 links (unit) | within two cells (512 bytes) | 240 bytes | `make test-spray` |
 | Control bytes on the links at 2.2 messages per cycle, GATHER_WAIT 64 (unit) | under 5% | 12.2%, missed | `make test-ctl-rate` |
 | Per-source share of a 100 Gb/s port, 8 sources, every 50,000-cycle window (unit) | within 3% of one eighth | 0.988 to 1.011 | `make test-egr_credit` |
-| Multicast class rate against MCAST_RATE (unit) | within 2% | within 0.02% | `make test-ing_mcast` |
-| Multicast copies per cycle, 64-byte packets to one node, every class / one class (unit) | none set | 0.998 / 0.167 | `make test-ing_mcast` |
-| Multicast copy bytes of one class beyond a full bucket plus the rate (unit) | at most one packet's copies | within it by 41 bytes (6,009-byte packets) and 124 bytes (958-byte packets) | `make test-ing_mcast` |
+| Multicast class rate against MCAST_RATE (unit) | within 2% | within 0.13% | `make test-ing_mcast` |
+| Multicast copies per cycle, 64-byte packets to one node, every class / one class (unit) | none set / at least 0.99 | 1.000 / 1.000 | `make test-ing_mcast` |
+| Multicast copy bytes of one class alone over 30,000 cycles from a full bucket, 64-byte packets to one node, at MCAST_RATE 6,174 / 7,168 / 8,214 (unit) | at least the rate less a bucket and two copies | 365,772 / 423,980 / 485,248 against a rate of 361,757 / 420,000 / 481,289 | `make test-ing_mcast` |
+| Multicast copy bytes of one class beyond a full bucket plus the rate (unit) | at most one packet's copies | within it by 27 bytes (6,009-byte packets to three nodes), 82 bytes (958-byte packets to three nodes) and 48 to 64 bytes (64-byte packets to one node) | `make test-ing_mcast` |
 | Mutants killed, of 30 one-line test bugs | 30, at most two waived | 28 killed, m32 waived as equivalent (an elaboration check of a parameter), m17 survives and is waived as unreachable by a passing test (see the known issues) | `make mutants` |
 | Reorder release in order and at most once, skips only beyond the window or after the timeout (bounded proofs) | proved | passes at depth 9, and at depth 19 with arrivals limited as above | `make formal` |
 | A requesting flow of bcf_egr_credit's scheduler granted within 12 cycles (bounded proof) | proved | passes at depth 18 (594 s in a loaded CI run) | `make formal-egr_credit_sched`, in `make formal` |
@@ -226,7 +227,6 @@ bound with path delays of two cycles of the receiving clock.
 | Mesh mode at full load | On the model, `make tb-mesh` delivers 0.9957 of offered into the DUT and 0.9813 out of it, because a destination's ready bit falls during bursts and about 1% of packets are refused as unready. It was not run on the RTL to its end. |
 | Multicast budget beside unicast | Every copy is read from the buffer again, so beside 95% unicast only a few percent of the buffer reads are left for copies. `make tb-mcast-uniform` uses MCAST_RATE 1,024 (2 bytes per cycle) for that reason. |
 | Copies before first contact | Copies to a node whose incarnation the source does not know yet are dropped and counted (ING:0302), and copies that reach a destination before it knows the source's incarnation are dropped there. |
-| One multicast class alone (`make test-ing_mcast`) | A class is chosen again only after every copy of its previous packet is charged to its bucket, which keeps its burst within one packet's copies. So 64-byte packets from one class to one node run at 0.167 copies per cycle, and MCAST_RATE above about 5,800 is not reached for them. Several classes together reach 0.998. |
 | Multicast inside bcf_ing_sched's unit test | `make test-ing_sched` sends copies through the packer but does not drive the engine inside bcf_ing_sched. |
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
