@@ -125,7 +125,8 @@ module tb_top_link
           )
           ));
     check(header.src == own_node && header.src_inc == own_inc &&
-              (header.dst == own_node || peer_mode && header.dst == peer_node), $sformatf(
+              (header.dst == own_node || peer_mode && header.dst == peer_node ||
+               !peer_mode && remote_nodes[header.dst]), $sformatf(
           "%s cell src %0d dst %0d src_inc %0d, expected node %0d incarnation %0d",
           where_text(),
           header.src,
@@ -159,6 +160,17 @@ module tb_top_link
       data_cells_seen++;
       last_data_cycle = cycle;
       sent_data_cells.push_back(tx_cell);
+      if (header.mcast) begin
+        mcast_cells_seen++;
+        mcast_payload_seen += longint'(len);
+      end
+    end
+    ledger_take(tx_cell, own_node);
+
+    // The test takes the cells of the remote adapters it plays
+    if (!peer_mode && remote_nodes[header.dst]) begin
+      remote_cells.push_back(tx_cell);
+      return;
     end
 
     // A peer adapter takes its own cells and sends none back
@@ -236,6 +248,17 @@ module tb_top_link
     end
   endfunction
 
+  // Cells of the remote adapters join the cells on their way back
+  function automatic void take_injected();
+    bcf_cell_hdr_t header;
+    while (injected_cells[LINK].size() != 0) begin
+      header = injected_cells[LINK][0][WORD_W-1:0];
+      queue_cell.push_back(injected_cells[LINK].pop_front());
+      queue_words.push_back(cell_words(header.len));
+      queue_due.push_back(cycle + DELAY);
+    end
+  endfunction
+
   // Fabric side
   task automatic drive_rx();
     logic want_lcw;
@@ -268,8 +291,8 @@ module tb_top_link
         if (peer_mode) begin
           word = make_lcw(SENDER_ADAPTER, peer_node, xoff_data, xoff_ctl, 1'b0, '0, out_keepalive);
         end else begin
-          word = make_lcw(SENDER_FABRIC, '0, xoff_data, xoff_ctl, 1'b1, NODES'(1) << own_node,
-                          out_keepalive);
+          word = make_lcw(SENDER_FABRIC, '0, xoff_data, xoff_ctl, 1'b1,
+                          (NODES'(1) << own_node) | remote_nodes, out_keepalive);
         end
         if (corrupt_lcw) begin
           word[WORD_W-1] = !word[WORD_W-1];
@@ -323,10 +346,12 @@ module tb_top_link
         end
         held_cells = 0;
       end
+      take_injected();
       if (powered_up) take_tx_word(cb.tx_valid, cb.tx_start, cb.tx_data);
 
       // The link counts restart with the core
       if (rst_n !== 1'b1) begin
+        if (LINK == 0) ledger_clear();
         in_cell = 1'b0;
         keepalive_known = 1'b0;
         last_lcw_cycle = cycle;

@@ -1,8 +1,17 @@
-// Top-level tests of mode changes under traffic, late credit and multicast groups, one per run
+// Top-level tests of mode changes under traffic, late credit, restarts and multicast, one per run
 module tb_top_mode;
   `include "tb_top_bench.svh"
 
+  localparam logic [NODE_W-1:0] REMOTE_NODE = 6'd1;
+
   bit mode_busy_seen = 1'b0;
+
+  tb_top_remote #(
+      .NODE(REMOTE_NODE)
+  ) remote (
+      .clk     (clk),
+      .own_node(OWN_NODE)
+  );
 
   // Mode change with nothing to drain, and W1S with its strobe off
   task automatic test_mode_done_irq();
@@ -867,6 +876,332 @@ module tb_top_mode;
     core_wait(500);
   endtask
 
+  // A remote adapter restarts while a vector pass of ours reads our VOQs toward it. Every report we
+  // send under its new incarnation must count only the grants of that incarnation, none of them
+  // before it grants again.
+  task automatic wait_remote_settled(input string when_text);
+    logic [63:0] data;
+    longint unsigned start;
+    bit settled;
+    start = core.cycle;
+    do begin
+      core_wait(100);
+      regs.table_read(TABLE_CTL_COUNTERS, CTL_PEER_INC + 16'(REMOTE_NODE), data);
+      settled = data[2] && !data[3] && !data[4] && data[1:0] == remote.incarnation &&
+          !remote.announcing && remote.quiet_since != 0;
+    end while (!settled && core.cycle - start < 30000);
+    check(settled, $sformatf(
+          "%s: node %0d not settled after %0d cycles (gauge 0x%02h, its incarnation %0d, announcing %0d)",
+          when_text, REMOTE_NODE, core.cycle - start, data[4:0], remote.incarnation,
+          remote.announcing));
+
+    // Our hold from the cell that ended our answering
+    while (core.cycle < remote.quiet_since + remote.control_bound + 200) core_wait(10);
+  endtask
+
+  task automatic test_restart_counts();
+    int unsigned targets[5] = '{16, 32, 40, 48, 56};
+    longint unsigned restarts_before;
+    longint unsigned restarts_after;
+    longint unsigned start;
+    logic [63:0] data;
+    $display("[%0t] restarts of a remote adapter in the middle of a vector pass", $realtime);
+    stream.run = 1'b0;
+    finish_drain();
+    regs.set_register(REG_REFRESH_PERIOD, 32'd3000);
+    regs.set_register(REG_CONTROL_BOUND, 32'd2048);
+    remote.control_bound = 2048;
+    remote_nodes = NODES'(1) << REMOTE_NODE;
+    remote.active = 1'b1;
+    wait_remote_settled("first contact");
+    remote.grant_all(2);
+    core_wait(500);
+    regs.table_read(TABLE_VOQ_STATE, 16'(REMOTE_NODE * 128 + 8 * CLASSES + 1), data);
+    check(data[45:36] == 10'd2, $sformatf(
+          "VOQ {%0d, port 8, class 1} received count %0d after a grant of 2 cells", REMOTE_NODE,
+          data[45:36]));
+
+    foreach (targets[attempt]) begin
+      regs.read_counter(TABLE_CTL_COUNTERS, 16'h000D, restarts_before);
+      remote.arm_restart(targets[attempt]);
+      start = core.cycle;
+      while (remote.restart_armed && core.cycle - start < 20000) core_wait(10);
+      check(!remote.restart_armed, $sformatf(
+            "no vector message with index %0d to %0d toward node %0d in 20,000 cycles",
+            targets[attempt], targets[attempt] + 7, REMOTE_NODE));
+      if (remote.restart_armed) break;
+      start = core.cycle;
+      do begin
+        core_wait(50);
+        regs.read_counter(TABLE_CTL_COUNTERS, 16'h000D, restarts_after);
+      end while (restarts_after == restarts_before && core.cycle - start < 2000);
+      check(restarts_after == restarts_before + 1, $sformatf(
+            "restart %0d of node %0d: CTL:000D went from %0d to %0d", attempt + 1, REMOTE_NODE,
+            restarts_before, restarts_after));
+
+      // The vector that the restart calls for, then the new incarnation's own grants
+      start = core.cycle;
+      while (remote.vector_messages < VECTOR_MSGS && core.cycle - start < 6000) core_wait(10);
+      check(remote.vector_messages >= VECTOR_MSGS, $sformatf(
+            "restart %0d of node %0d: %0d vector messages under its new incarnation in 6,000 cycles",
+            attempt + 1, REMOTE_NODE, remote.vector_messages));
+      wait_remote_settled($sformatf("restart %0d", attempt + 1));
+      $display("[%0t] restart %0d: %0d reports ahead of the grants so far", $realtime, attempt + 1,
+               remote.reports_ahead);
+      remote.grant_all(2);
+      core_wait(500);
+    end
+    $display("[%0t] %0d restarts of node %0d, %0d reports counted grants from before the restart",
+             $realtime, remote.restarts, REMOTE_NODE, remote.reports_ahead);
+  endtask
+
+  // Picks held open by ENABLE while a flush takes their VOQs. No VOQ may send and return more
+  // cells than it was granted, and the egress must see no excess return and no late cell.
+  task automatic credit_faults(output longint unsigned excess, output longint unsigned late);
+    longint unsigned value;
+    regs.read_counter(TABLE_EGR_COUNTERS, 16'h0204, excess);
+    late = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      regs.read_counter(TABLE_PORT_CREDIT, 16'(port * 8 + 5), value);
+      late += value;
+    end
+  endtask
+
+  function automatic int unsigned data_cells_total();
+    int unsigned total;
+    total = 0;
+    foreach (data_cells_seen[link]) total += data_cells_seen[link];
+    return total;
+  endfunction
+
+  function automatic longint unsigned granted_in_classes(input int unsigned ports,
+                                                         input int unsigned first_class);
+    longint unsigned total;
+    int unsigned voq;
+    total = 0;
+    for (int port = 0; port < ports; port++) begin
+      for (int tc = first_class; tc < CLASSES; tc++) begin
+        voq = int'(OWN_NODE) * 128 + port * CLASSES + tc;
+        if (ledger.exists(voq)) total += ledger[voq].granted;
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic jobs_in_flight(output longint unsigned jobs);
+    longint unsigned started;
+    longint unsigned reported;
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0032, started);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0035, reported);
+    jobs = started > reported ? started - reported : 0;
+  endtask
+
+  // One round: 60 packets for classes 4 to 7 while our egress takes no status and so grants
+  // nothing, then ENABLE falls the given cycles after the first grant for them leaves
+  task automatic flush_open_picks(input int unsigned round, input int unsigned delay);
+    longint unsigned busy_cycles;
+    longint unsigned start;
+    longint unsigned granted;
+    longint unsigned jobs;
+    int unsigned sent;
+    int unsigned cells_before;
+    bit first_busy;
+    bit flushed;
+    hold_control = '1;
+    stream.length_min = 1000;
+    stream.length_max = 4000;
+    stream.long_packets = 1'b0;
+    stream.class_first = 4;
+    stream.port_limit = 2;
+    stream.gap_percent = 0;
+    stream.load_percent = 100;
+    sent = stream.sent;
+    stream.run = 1'b1;
+    while (stream.sent - sent < 60) @(core_cb);
+    stream.run = 1'b0;
+    core_wait(500);
+
+    hold_control = '0;
+    cells_before = data_cells_total();
+    granted = granted_in_classes(2, 4);
+    start = core.cycle;
+    while (granted_in_classes(2, 4) == granted && core.cycle - start < 12000) @(core_cb);
+    check(granted_in_classes(2, 4) != granted, $sformatf(
+          "round %0d: no grant for classes 4 to 7 in 12,000 cycles after the hold ended", round));
+    core_wait(delay);
+    expect_tready = 1'b0;
+    start = core.cycle;
+    regs.set_register(REG_CTRL, 32'h0);
+    core_wait(ENABLE_LATENCY);
+    jobs_in_flight(jobs);
+    $display("[%0t] round %0d: ENABLE cleared %0d cycles after the first grant, the write took %0d, %0d data cells sent, %0d jobs in flight",
+             $realtime, round, delay, core.cycle - start - ENABLE_LATENCY,
+             data_cells_total() - cells_before, jobs);
+    core_wait(1000);
+    mode_change($sformatf("round %0d, classes 8 to 4 with picks held open", round),
+                with_classes8(regs.shadow[REG_MODE_SHADOW], 1'b0), regs.shadow[REG_LINK_MASK_SHADOW],
+                30000, busy_cycles, flushed, first_busy);
+    check(flushed, $sformatf("round %0d, classes 8 to 4 with ENABLE clear: FLUSHED not set", round));
+    jobs_in_flight(jobs);
+    $display("[%0t] round %0d: %0d jobs in flight after the flush", $realtime, round, jobs);
+
+    core_wait(2000);
+    regs.set_register(REG_CTRL, 32'h1);
+    core_wait(ENABLE_LATENCY);
+    expect_tready = 1'b1;
+
+    // A refresh period and a lap bring the repeat of every return
+    core_wait(6000);
+    mode_change($sformatf("round %0d, classes 4 to 8", round),
+                with_classes8(regs.shadow[REG_MODE_SHADOW], 1'b1), regs.shadow[REG_LINK_MASK_SHADOW],
+                30000, busy_cycles, flushed, first_busy);
+  endtask
+
+  task automatic test_flush_job_credit();
+    int unsigned delays[4] = '{48, 64, 80, 112};
+    account_t account;
+    longint unsigned excess_before;
+    longint unsigned excess_after;
+    longint unsigned late_before;
+    longint unsigned late_after;
+    longint unsigned accepted;
+    longint unsigned sent_cells;
+    longint unsigned returned;
+    longint unsigned cleared;
+    int unsigned voq;
+    $display("[%0t] picks held open through the flush of their classes", $realtime);
+    stream.run = 1'b0;
+    finish_drain();
+    core_wait(2000);
+    stream.loss_allowed = 1'b1;
+    open_account(account);
+    regs.set_register(REG_DRAIN_TIMEOUT, 32'd3000);
+    regs.set_register(REG_REFRESH_PERIOD, 32'd3000);
+    credit_faults(excess_before, late_before);
+    ledger_faults = 0;
+    ledger_checked = 1'b1;
+    foreach (delays[round]) flush_open_picks(round + 1, delays[round]);
+
+    credit_faults(excess_after, late_after);
+    check(excess_after == excess_before, $sformatf(
+          "EGR:0204 excess returned cells went from %0d to %0d", excess_before, excess_after));
+    check(late_after == late_before, $sformatf(
+          "PORT_CREDIT late cells went from %0d to %0d", late_before, late_after));
+
+    // With every VOQ idle, what was sent and returned cannot exceed what was accepted
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0200, accepted);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0300, sent_cells);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0202, returned);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0203, cleared);
+    check(sent_cells + returned + cleared <= accepted, $sformatf(
+          "%0d unicast cells sent, %0d returned and %0d cleared of %0d grant cells accepted (ING:0300, ING:0202, ING:0203, ING:0200)",
+          sent_cells, returned, cleared, accepted));
+    for (int port = 0; port < 2; port++) begin
+      for (int tc = 4; tc < CLASSES; tc++) begin
+        voq = int'(OWN_NODE) * 128 + port * CLASSES + tc;
+        if (!ledger.exists(voq)) continue;
+        $display("[%0t] VOQ %0d (port %0d class %0d): %0d granted, %0d sent, %0d returned",
+                 $realtime, voq, port, tc, ledger[voq].granted, ledger[voq].sent,
+                 ledger[voq].returned);
+      end
+    end
+    ledger_checked = 1'b0;
+    $display("[%0t] %0d ledger faults, EGR:0204 +%0d, late cells +%0d, ING:0200 %0d against %0d sent and returned",
+             $realtime, ledger_faults, excess_after - excess_before, late_after - late_before,
+             accepted, sent_cells + returned + cleared);
+    stream.length_min = PKT_MIN;
+    stream.length_max = 700;
+    stream.long_packets = 1'b1;
+    stream.class_first = 0;
+    stream.port_limit = PORTS;
+    stream.gap_percent = 10;
+    stream.load_percent = 30;
+    close_account("picks held open through a flush", account, 1'b1);
+  endtask
+
+  // One multicast class alone, kept backlogged with 64-byte packets for a group of the own node.
+  // Its copies must reach the configured rate and stay within the burst bound.
+  task automatic test_mcast_class_rate();
+    localparam int unsigned RATE = 8192;
+    localparam int unsigned SPAN = 30000;
+    localparam int unsigned COPY_BYTES = 68;
+    localparam int unsigned BUCKET_BYTES = 4096;
+    localparam int unsigned BACKLOG = 48;
+    // Cycles by which the link sees a copy later than its charge, more for one copy than another
+    localparam int unsigned LINK_SPREAD = 64;
+    localparam logic [CLASS_W-1:0] TC = 3'd3;
+    localparam logic [GROUP_W-1:0] GROUP = 12'd200;
+    real rate;
+    real excess;
+    real lowest;
+    real burst;
+    longint unsigned bytes_start;
+    longint unsigned cells_start;
+    longint unsigned bytes;
+    int unsigned sent_start;
+    longint backlog;
+    longint backlog_low;
+    entry_t entry;
+    $display("[%0t] one multicast class alone at MCAST_RATE %0d", $realtime, RATE);
+    stream.run = 1'b0;
+    finish_drain();
+    regs.table_access(TABLE_GROUPS, GROUP, 1'b1, 64'(1) << OWN_NODE, entry);
+    check(!entry.error, "GROUPS write: ERROR");
+    regs.set_register(REG_MCAST_RATE + 16'(4 * TC), RATE);
+    rate = real'(RATE) * BEAT_BYTES / 65536.0;
+
+    // The class has been idle long enough to fill its bucket
+    core_wait(1000);
+    stream.mcast = 1'b1;
+    stream.mcast_group = GROUP;
+    stream.mcast_to_self = 1'b1;
+    stream.length_min = PKT_MIN;
+    stream.length_max = PKT_MIN;
+    stream.long_packets = 1'b0;
+    stream.class_first = int'(TC);
+    stream.class_limit = int'(TC) + 1;
+    stream.gap_percent = 0;
+    stream.load_percent = 100;
+    sent_start = stream.sent_mcast;
+    cells_start = mcast_cells_seen;
+    bytes_start = mcast_payload_seen;
+    lowest = 0.0;
+    burst = 0.0;
+    bytes = 0;
+    backlog_low = BACKLOG;
+    for (int unsigned cycle = 1; cycle <= SPAN; cycle++) begin
+      backlog = longint'(stream.sent_mcast - sent_start) - longint'(mcast_cells_seen - cells_start);
+      stream.run = backlog < longint'(BACKLOG);
+      if (cycle > 1000 && backlog < backlog_low) backlog_low = backlog;
+      @(core_cb);
+      bytes = mcast_payload_seen - bytes_start;
+      excess = real'(bytes) - rate * cycle;
+      if (excess - lowest > burst) burst = excess - lowest;
+      if (excess < lowest) lowest = excess;
+    end
+    stream.run = 1'b0;
+    $display("[%0t] class %0d: %0d copy bytes in %0d cycles, %.3f a cycle at a configured %.3f, burst %.0f bytes over the rate, at least %0d packets admitted and not yet copied",
+             $realtime, TC, bytes, SPAN, real'(bytes) / SPAN, rate, burst, backlog_low);
+    check(real'(bytes) >= rate * (SPAN - LINK_SPREAD) - BUCKET_BYTES - 2 * COPY_BYTES, $sformatf(
+          "class %0d alone at MCAST_RATE %0d: %.3f copy bytes a cycle over %0d cycles, configured %.3f",
+          TC, RATE, real'(bytes) / SPAN, SPAN, rate));
+    check(burst <= BUCKET_BYTES + COPY_BYTES + rate * LINK_SPREAD, $sformatf(
+          "class %0d alone at MCAST_RATE %0d: %.0f copy bytes above the rate from one moment on",
+          TC, RATE, burst));
+
+    finish_drain();
+    check(stream.pending() == 0, $sformatf("%0d multicast copies to the own node never came",
+                                           stream.pending()));
+    stream.mcast = 1'b0;
+    stream.mcast_to_self = 1'b0;
+    stream.length_max = 700;
+    stream.long_packets = 1'b1;
+    stream.class_first = 0;
+    stream.class_limit = CLASSES;
+    stream.gap_percent = 10;
+    stream.load_percent = 30;
+  endtask
+
   // One case after power-up and NODE_CFG, chosen by +test=
   // The flush case keeps no account of its own, so the run's account covers it
   initial begin
@@ -894,6 +1229,9 @@ module tb_top_mode;
       "flushed_credit": test_flushed_credit();
       "restart_credit": test_restart_credit();
       "mcast": test_mcast();
+      "restart_counts": test_restart_counts();
+      "flush_job_credit": test_flush_job_credit();
+      "mcast_class_rate": test_mcast_class_rate();
       default: check(1'b0, $sformatf("no case named '%s'", test_name));
     endcase
     stream.loss_allowed = 1'b0;

@@ -223,6 +223,16 @@ package tb_top_pkg;
   // Data cells taken from every link, for the cell stream checker
   logic [CELL_W-1:0] sent_data_cells[$];
 
+  // Nodes that a test plays as remote adapters. The fabric model reaches them, hands the adapter's
+  // cells for them to the test and sends the test's cells on the link they are queued for.
+  logic [NODES-1:0] remote_nodes = '0;
+  logic [CELL_W-1:0] remote_cells[$];
+  logic [CELL_W-1:0] injected_cells[LINKS][$];
+
+  // Multicast cells and their payload bytes over all links
+  longint unsigned mcast_cells_seen = 0;
+  longint unsigned mcast_payload_seen = 0;
+
   // Check log
   string failures[$];
   int unsigned checks = 0;
@@ -245,6 +255,86 @@ package tb_top_pkg;
     end
     repeats[key] = 0;
     check(1'b0, text);
+  endfunction
+
+  // Credit ledger of the adapter's VOQs toward itself, from the cells on its TX links. Grant cells
+  // are counted when they leave and data cells and returned totals when they leave, so sent plus
+  // returned can never pass granted while every VOQ spends and returns only the balance it holds.
+  // Grants that the source then drops only add slack. Records are kept from each core reset, and a
+  // test turns the check on.
+  typedef struct {
+    longint unsigned granted;
+    longint unsigned sent;
+    longint unsigned returned;
+    logic [RETURN_TOTAL_W-1:0] total;
+  } ledger_entry_t;
+
+  ledger_entry_t ledger[int unsigned];
+  bit ledger_checked = 1'b0;
+  int unsigned ledger_faults = 0;
+
+  function automatic void ledger_clear();
+    ledger.delete();
+  endfunction
+
+  function automatic void ledger_touch(input int unsigned voq);
+    if (!ledger.exists(voq)) ledger[voq] = '{granted: 0, sent: 0, returned: 0, total: '0};
+  endfunction
+
+  function automatic void ledger_check(input int unsigned voq, input string what);
+    if (!ledger_checked) return;
+    if (ledger[voq].sent + ledger[voq].returned <= ledger[voq].granted) return;
+    ledger_faults++;
+    if (ledger_faults > 10) return;
+    check(1'b0, $sformatf(
+          "VOQ %0d (node %0d port %0d class %0d) after %s: %0d cells sent and %0d returned of %0d granted",
+          voq, voq / 128, (voq / 8) % 16, voq % 8, what, ledger[voq].sent, ledger[voq].returned,
+          ledger[voq].granted));
+  endfunction
+
+  function automatic logic [MSG_W-1:0] cell_message(input logic [CELL_W-1:0] cell_data,
+                                                    input int unsigned index);
+    return cell_data[8*(WORD_BYTES+4*index)+:MSG_W];
+  endfunction
+
+  function automatic void ledger_take(input logic [CELL_W-1:0] cell_data,
+                                      input logic [NODE_W-1:0] own_node);
+    bcf_cell_hdr_t header;
+    bcf_msg_grant_t grant;
+    bcf_msg_return_t give_back;
+    logic [MSG_W-1:0] message;
+    logic [RETURN_TOTAL_W-1:0] step;
+    int unsigned voq;
+    header = cell_data[WORD_W-1:0];
+    if (header.kind == KIND_DATA) begin
+      if (header.mcast) return;
+      voq = int'({header.dst, header.port, header.tc});
+      ledger_touch(voq);
+      ledger[voq].sent++;
+      ledger_check(voq, "a data cell");
+      return;
+    end
+    for (int index = 0; index < int'(header.len) / 4; index++) begin
+      message = cell_message(cell_data, index);
+      if (message[MSG_W-1]) continue;
+      grant = message;
+      give_back = message;
+      if (grant.kind == MSG_GRANT && header.dst == own_node) begin
+        voq = int'({header.src, grant.port, grant.tc});
+        ledger_touch(voq);
+        ledger[voq].granted += longint'(grant.cells_m1) + 1;
+      end else if (give_back.kind == MSG_RETURN) begin
+        voq = int'({header.dst, give_back.port, give_back.tc});
+        ledger_touch(voq);
+        step = give_back.total - ledger[voq].total;
+        if (step != 0 && step < 512) begin
+          ledger[voq].returned += longint'(step);
+          ledger[voq].total = give_back.total;
+          ledger_check(voq, $sformatf("a return of %0d cells with total %0d", give_back.cells,
+                                      give_back.total));
+        end
+      end
+    end
   endfunction
 
   // zlib CRC-32, reflected polynomial 0xEDB88320

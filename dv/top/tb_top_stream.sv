@@ -35,6 +35,8 @@ module tb_top_stream
   int unsigned next_length = 0;
   bit long_packets = 1'b1;
   int unsigned class_limit = CLASSES;
+  int unsigned class_first = 0;
+  int unsigned port_limit = PORTS;
   bit mcast = 1'b0;
   logic [GROUP_W-1:0] mcast_group = '0;
   bit mcast_to_self = 1'b0;
@@ -135,8 +137,8 @@ module tb_top_stream
     packet_beat = 0;
     packet_user = '0;
     packet_user.node = own_node;
-    packet_user.port = PORT_W'($urandom_range(PORTS - 1));
-    packet_user.tc = CLASS_W'($urandom_range(class_limit - 1));
+    packet_user.port = PORT_W'($urandom_range(port_limit - 1));
+    packet_user.tc = CLASS_W'($urandom_range(class_limit - 1, class_first));
     packet_user.mcast = mcast;
     packet_user.group = mcast ? mcast_group : '0;
     in_packet = 1'b1;

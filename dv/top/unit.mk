@@ -3,7 +3,7 @@
 TOP_BUILD := build/top
 TOP_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 TOP_BENCH := dv/top/tb_top_pkg.sv dv/top/tb_top_apb.sv dv/top/tb_top_core.sv dv/top/tb_top_access.sv \
-	dv/top/tb_top_link.sv dv/top/tb_top_stream.sv
+	dv/top/tb_top_link.sv dv/top/tb_top_stream.sv dv/top/tb_top_remote.sv
 TOP_CPP := dv/top/tb_top_errors.cpp dv/top/tb_top_header.cpp
 TOP_DEPS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f) $(TOP_BENCH) $(TOP_CPP) dv/top/tb_top_bench.svh \
 	include/bcf_regs.h
@@ -16,7 +16,7 @@ TOP_SINGLE := map reset irq
 # Cases of the mode top (test-top-<case> runs +test=<case> with dashes for underscores)
 TOP_MODE_PASS := mode-flush mode-link-mask mode-classes mode-credit reorder-timeout restart-credit mcast \
 	flushed-credit mode-mesh
-TOP_MODE_KNOWN :=
+TOP_MODE_KNOWN := restart-counts flush-job-credit mcast-class-rate
 TOP_MODE_CASES := $(TOP_MODE_PASS) $(TOP_MODE_KNOWN)
 
 # Split functions and lighter optimization keep the C++ compile short, since the runs are short.
