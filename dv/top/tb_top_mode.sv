@@ -1007,6 +1007,9 @@ module tb_top_mode;
     int unsigned cells_before;
     bit first_busy;
     bit flushed;
+
+    // The picks of the last round cut their packets where they closed
+    resync_classes(8'hF0);
     hold_control = '1;
     stream.length_min = 1000;
     stream.length_max = 4000;
