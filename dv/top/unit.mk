@@ -9,7 +9,8 @@ TOP_DEPS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f) $(TOP_BENCH) $(TOP_CPP) dv/t
 	include/bcf_regs.h
 
 # map: the register map, the header and table access. reset: each reset alone under traffic. irq:
-# interrupt causes and the pin. mode: mode changes, late credit and multicast, one case per run.
+# interrupt causes and the pin. mode: mode changes, late credit, restarts of a remote adapter and
+# multicast, one case per run.
 TOP_NAMES := map reset irq mode
 TOP_SINGLE := map reset irq
 
