@@ -236,7 +236,7 @@ bound with path delays of two cycles of the receiving clock.
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
 | Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,191 of 1,205 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,861 of 1,888 (98.6%), against 90%. Every cover point of the test plan is hit except 55 of the error counters read at the end of the RTL top-level runs, which stay at 0 because no top-level run injects their faults, so the check fails. |
 | Formal | `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
-| A flush while jobs are in flight (`make test-top-flush-job-credit`, a known-issue check) | A mode-change flush returns the balance of a VOQ whose open pick still holds a job on it, and the job then sends its cells without credit. The case queues 60 packets of 1,000 to 4,000 bytes in classes 4 to 7 of ports 0 and 1 while our egress hears no status, clears ENABLE 48 to 112 cycles after the first grant (1 to 36 data cells out, 2 jobs in flight), flushes classes 4 to 7 and sets ENABLE again, in four rounds. A ledger of the cells on the links counts, per VOQ, granted against sent and returned. In the first round VOQ 260 (port 0, class 4) returned 16 cells with 15 of its 24 granted cells sent and then sent a 16th, and VOQ 261 returned 16 of 23 and sent 8 more. Over the run the egress counted 11 excess returned cells (EGR:0204) and 33 late cells, and the cells sent and returned (ING:0300 and ING:0202) passed the grant cells accepted (ING:0200) by 64. |
+| A flush while jobs are in flight (`make test-top-flush-job-credit`, a known-issue check) | A mode-change flush returns the balance of a VOQ whose open pick still holds a job on it, and the job then sends its cells without credit. The case queues 60 packets of 1,000 to 4,000 bytes in classes 4 to 7 of ports 0 and 1 while our egress hears no status, clears ENABLE 48 to 112 cycles after the first grant (1 to 36 data cells out, 2 jobs in flight), flushes classes 4 to 7 and sets ENABLE again, in four rounds. A ledger of the cells on the links counts, per VOQ, granted against sent and returned. In the first round VOQ 260 (port 0, class 4) returned 16 cells with 15 of its 24 granted cells sent and then sent a 16th, and VOQ 261 returned 16 of its 23 and went on to send 15. Over the run the egress counted 11 excess returned cells (EGR:0204) and 33 late cells, and the cells sent and returned (ING:0300 and ING:0202) passed the grant cells accepted (ING:0200) by 64. |
 | Reports read before a peer's restart is applied (`make test-top-restart-counts`, a known-issue check) | When a peer restarts while one of our vector passes reads our VOQs toward it, what the pass reads before the restart clears those VOQs can leave under the peer's new incarnation. The testbench plays node 1, grants 2 cells to each of our 128 VOQs toward it and restarts five times, each time as the pass reaches a different part of those VOQs. After the third and fourth restarts the returns repeated with the next vector carried a total of 2 for local VOQs 98 to 102 and 112, 91 and 92 cycles after the restart cell was sent, where the cleared total is 0. The egress would take each as 2 cells returned. No stale received count was seen in this run. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value (normally within about one round trip), with none of the incarnations in between reaching us, is taken as no restart, as the specification states. The restart model leaves this case out (design review IR-1, protocol models RM-2). |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
