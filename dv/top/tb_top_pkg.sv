@@ -257,11 +257,11 @@ package tb_top_pkg;
     check(1'b0, text);
   endfunction
 
-  // Credit ledger of the adapter's VOQs toward itself, from the cells on its TX links. Grant cells
-  // are counted when they leave and data cells and returned totals when they leave, so sent plus
-  // returned can never pass granted while every VOQ spends and returns only the balance it holds.
-  // Grants that the source then drops only add slack. Records are kept from each core reset, and a
-  // test turns the check on.
+  // Credit ledger of the adapter's VOQs toward itself, taken from the cells on its TX links. A grant
+  // is seen before the source takes it, and a data cell or a returned total after the source has
+  // spent or given back the credit, so sent plus returned never passes granted while every VOQ
+  // spends and returns only the balance it holds. A grant that the source drops only adds slack.
+  // The records start again at each core reset, and a test turns the check on.
   typedef struct {
     longint unsigned granted;
     longint unsigned sent;
