@@ -3,20 +3,21 @@
 TOP_BUILD := build/top
 TOP_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 TOP_BENCH := dv/top/tb_top_pkg.sv dv/top/tb_top_apb.sv dv/top/tb_top_core.sv dv/top/tb_top_access.sv \
-	dv/top/tb_top_link.sv dv/top/tb_top_stream.sv
+	dv/top/tb_top_link.sv dv/top/tb_top_stream.sv dv/top/tb_top_remote.sv
 TOP_CPP := dv/top/tb_top_errors.cpp dv/top/tb_top_header.cpp
 TOP_DEPS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f) $(TOP_BENCH) $(TOP_CPP) dv/top/tb_top_bench.svh \
 	include/bcf_regs.h
 
 # map: the register map, the header and table access. reset: each reset alone under traffic. irq:
-# interrupt causes and the pin. mode: mode changes, late credit and multicast, one case per run.
+# interrupt causes and the pin. mode: mode changes, late credit, restarts of a remote adapter and
+# multicast, one case per run.
 TOP_NAMES := map reset irq mode
 TOP_SINGLE := map reset irq
 
 # Cases of the mode top (test-top-<case> runs +test=<case> with dashes for underscores)
 TOP_MODE_PASS := mode-flush mode-link-mask mode-classes mode-credit reorder-timeout restart-credit mcast \
 	flushed-credit mode-mesh
-TOP_MODE_KNOWN :=
+TOP_MODE_KNOWN := restart-counts flush-job-credit mcast-class-rate
 TOP_MODE_CASES := $(TOP_MODE_PASS) $(TOP_MODE_KNOWN)
 
 # Split functions and lighter optimization keep the C++ compile short, since the runs are short.
