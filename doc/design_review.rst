@@ -329,6 +329,15 @@ cases. Each is settled in the specification and covered as shown.
      - Minor
      - The flags are kept per port and class and source like the other scheduler bits.
      - ``make lint-top-pnr`` (no warning from bcf_egr_credit_sched)
+   * - EC-1
+     - Three stale returns of one flow meet in its bank's event queue behind the events of other flows.
+       The entry carried a 2-bit stale count that saturated at 3, which an assertion forbids, so the
+       design stopped, and a fourth stale return would have gone uncounted in EGR:0207.
+     - Moderate
+     - The queue counts a stale return in the cycle it is combined, and the entry carries no count.
+       The specification states that every stale return not combined with a newer one is counted.
+     - ``make test-egr_credit`` (stale queue case: five stale returns of one flow in one entry, 5
+       counted)
 
 Harness runs
 ------------

@@ -1083,7 +1083,10 @@ Returns of one flow that meet in bcf_egr_credit's event queue, or arrive on both
 combined first, and the total further ahead stands for both. The credit taken off is the same as if each
 had been compared in turn, but a stale return combined with a later, newer one is not counted in EGR:0207.
 For example, with a count of 5, a delayed return with total 1 followed by the repeat with total 5 counts
-nothing.
+nothing. Every other stale return is counted, however many returns of one flow meet in the queue. A
+return that arrives behind the one it is combined with is counted when they are combined, and the
+combined return is counted when it is compared with the count. With a count of 0, returns with totals
+1,020, 1,019, 1,018, 1,017 and 1,016 that arrive in that order and meet in the queue count 5.
 
 A return can therefore be lost without harm as long as a later one arrives. To make sure one does, the
 source repeats the latest return of every VOQ that has returned credit since its last status vector

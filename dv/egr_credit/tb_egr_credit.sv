@@ -2405,6 +2405,63 @@ module tb_egr_credit;
     check_end(1'b1);
   endtask
 
+  // Stale returns of one flow that meet in its bank's event queue. Events of other flows in the same
+  // bank arrive first at two a cycle, so the bank falls behind and the flow's entry waits. Five
+  // returns of the flow then arrive newest first and are all combined into that entry. Each is
+  // behind the flow's count of 0 and none is combined with a newer one, so all five are stale.
+  task automatic test_stale_queue();
+    localparam int FILLERS = 24;
+    localparam int RETURNS = 5;
+    flow_c  fl;
+    flow_c  filler;
+    longint stale;
+    int     bank;
+    int     slot;
+    int     added;
+    default_settings();
+    refresh = 0;
+    begin_test("stale queue");
+    fl = add_flow(13, 9, 2, 0, 1);
+    bank = int'(bcf_egr_credit_pkg::bank_of(FLOW_W'(fl.id)));
+    slot = int'((cycle + 2) % RING);
+
+    // Repeats with total 0 from flows of other rows in the same bank
+    added = 0;
+    for (int f = 0; f < FLOWS && added < FILLERS; f++) begin
+      if (f / CLASSES != fl.id / CLASSES && int'(bcf_egr_credit_pkg::bank_of(FLOW_W'(f))) == bank)
+      begin
+        bcf_msg_return_t r;
+        filler = add_flow(f / (PORTS * CLASSES), (f / CLASSES) % PORTS, f % CLASSES, 0, 1);
+        r      = '0;
+        r.kind = MSG_RETURN;
+        r.port = PORT_W'(filler.port);
+        r.tc   = CLASS_W'(filler.tc);
+        up_ring[slot].push_back('{filler.src, r, UP_RETURN, filler.id, 0, node_gen[filler.src],
+                                  cycle});
+        added++;
+      end
+    end
+
+    // Returns of one cell each, totals 1,020 down to 1,016
+    for (int i = 0; i < RETURNS; i++) begin
+      bcf_msg_return_t r;
+      r       = '0;
+      r.kind  = MSG_RETURN;
+      r.port  = PORT_W'(fl.port);
+      r.tc    = CLASS_W'(fl.tc);
+      r.cells = RETURN_W'(1);
+      r.total = RETURN_TOTAL_W'(1020 - i);
+      up_ring[slot].push_back('{fl.src, r, UP_RETURN, fl.id, 0, node_gen[fl.src], cycle});
+    end
+
+    wait_cycles(200);
+    read_egr(EGR_STALE, stale);
+    $display("  stale queue: %0d stale returns counted of %0d", stale, RETURNS);
+    if (stale != RETURNS) fail($sformatf("EGR stale returns %0d, expected %0d", stale, RETURNS));
+    settle(100000, 1000);
+    check_end(1'b1);
+  endtask
+
   // Random traffic with losses, backpressure, a peer restart and a reset under traffic
   task automatic random_traffic(int flows_wanted, int packets);
     for (int i = 0; i < flows_wanted; i++) begin
@@ -2591,6 +2648,7 @@ module tb_egr_credit;
     if (only == "" || only == "return_repeat") test_return_repeat();
     if (only == "" || only == "repeat_backstop") test_repeat_backstop();
     if (only == "" || only == "stale_return") test_stale_return();
+    if (only == "" || only == "stale_queue") test_stale_queue();
     if (only == "" || only == "random") test_random(0);
     if (only == "" || only == "lane_age") test_lane_age();
     if (only == "" || only == "report_pair") test_report_pair();

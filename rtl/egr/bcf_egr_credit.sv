@@ -378,6 +378,7 @@ module bcf_egr_credit
   bcf_credit_mirror_t [    BANKS-1:0]                       bank_mirror;
   logic               [    BANKS-1:0]                       bank_result_valid;
   bcf_credit_result_t [    BANKS-1:0]                       bank_result;
+  logic               [    BANKS-1:0][STALE_W-1:0]          bank_stale;
   logic               [    BANKS-1:0][      1:0]            bank_busy_valid;
   logic               [    BANKS-1:0][      1:0][ROW_W-1:0] bank_busy_row;
 
@@ -424,6 +425,7 @@ module bcf_egr_credit
         .item          (item),
         .room          (bank_room[b]),
         .overflow      (bank_overflow[b]),
+        .stale         (bank_stale[b]),
         .pick_valid    (pick_valid && bank_of(pick.flow) == BANK_W'(b)),
         .pick          (pick),
         .peek_valid    (peek_valid),
@@ -616,6 +618,7 @@ module bcf_egr_credit
       .irq_event        (irq_event),
       .result_valid     (bank_result_valid),
       .result           (bank_result),
+      .stale            (bank_stale),
       .snapshot         (snapshot),
       .read_snapshot    (read_snapshot),
       .read_port        (read_port),

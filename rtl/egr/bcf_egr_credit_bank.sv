@@ -27,10 +27,11 @@ module bcf_egr_credit_bank
     input logic [ACTIVE_STAMP_W-1:0] writeoff_units,
     input logic [       GRANT_W-1:0] credit_cells,
 
-    input  logic             [SLOTS-1:0] item_valid,
-    input  bcf_credit_item_t [SLOTS-1:0] item,
-    output logic                         room,
-    output logic                         overflow,
+    input  logic             [  SLOTS-1:0] item_valid,
+    input  bcf_credit_item_t [  SLOTS-1:0] item,
+    output logic                           room,
+    output logic                           overflow,
+    output logic             [STALE_W-1:0] stale,
 
     input logic             pick_valid,
     input bcf_credit_pick_t pick,
@@ -79,7 +80,7 @@ module bcf_egr_credit_bank
     logic [MERGE_W-1:0]    late;
     logic [RETURNED_W-1:0] returned;
     logic [RETURNED_W-1:0] excess;
-    logic [STALE_W:0]      stale;
+    logic                  stale;
     logic [WRITTEN_W-1:0]  written;
     logic                  lost;
     logic                  resync;
@@ -182,7 +183,8 @@ module bcf_egr_credit_bank
       .head      (head),
       .waiting   (waiting),
       .room      (room),
-      .overflow  (overflow)
+      .overflow  (overflow),
+      .stale     (stale)
   );
 
   // Scan position and pacing
@@ -410,10 +412,7 @@ module bcf_egr_credit_bank
       end
       gap = '0;
     end
-    if (is_item && s1_op.item.ret_valid) begin
-      s1_next.stale = (STALE_W + 1)'(s1_op.item.ret_stale)
-          + (STALE_W + 1)'(gap >= RETURN_TOTAL_W'(TOTAL_HALF));
-    end
+    s1_next.stale = is_item && s1_op.item.ret_valid && gap >= RETURN_TOTAL_W'(TOTAL_HALF);
 
     s1_next.state = state;
   end
@@ -715,7 +714,7 @@ module bcf_egr_credit_bank
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick.drawn <= pick.cells);
   merge_not_saturated :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && s1_op.kind == OP_ITEM |-> s1_op.item.consumed != '1 && s1_op.item.ret_stale != '1);
+    s1_valid && s1_op.kind == OP_ITEM |-> s1_op.item.consumed != '1);
   need_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     s4_valid |-> 32'(s4.state.need) <= OPEN_NEED);

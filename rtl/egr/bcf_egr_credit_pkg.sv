@@ -28,7 +28,6 @@ package bcf_egr_credit_pkg;
   localparam int unsigned GRANT_W = 5;
   localparam int unsigned MERGE_W = 8;
   localparam int unsigned RETURNED_W = 12;
-  localparam int unsigned STALE_W = 2;
   localparam int unsigned TOTAL_HALF = 1 << (RETURN_TOTAL_W - 1);
   localparam int unsigned WRITTEN_W = OUT_W + 1;
   localparam int unsigned CLAIM_W = 10;
@@ -36,6 +35,9 @@ package bcf_egr_credit_pkg;
   localparam int unsigned BUSY_W = 10;
   localparam int unsigned BUSY_LIMIT = 512;
   localparam int unsigned DEBT_W = 8;
+
+  // Stale returns that one bank queue can find in a cycle
+  localparam int unsigned STALE_W = $clog2(SLOTS + 1);
 
   // Time stamps: grants in units of 16 cycles, activity in units of 4,096 cycles
   localparam int unsigned EPOCH_W = 2;
@@ -66,7 +68,6 @@ package bcf_egr_credit_pkg;
     logic                      ret_valid;
     logic [RETURN_TOTAL_W-1:0] ret_total;
     logic [RETURN_TOTAL_W-1:0] ret_cells;
-    logic [STALE_W-1:0]        ret_stale;
     logic                  msg_valid;
     bcf_status_e           msg_status;
     logic [BACKLOG_W-1:0]  msg_backlog;
@@ -145,7 +146,7 @@ package bcf_egr_credit_pkg;
     logic [MERGE_W-1:0]      late;
     logic [RETURNED_W-1:0]   returned;
     logic [RETURNED_W-1:0]   excess;
-    logic [STALE_W:0]        stale;
+    logic                    stale;
     logic [WRITTEN_W-1:0]    written;
     logic                    lost;
     logic                    resync;
@@ -174,16 +175,16 @@ package bcf_egr_credit_pkg;
     return sum[MERGE_W] ? '1 : sum[MERGE_W-1:0];
   endfunction
 
-  function automatic logic [STALE_W-1:0] add_stale(logic [STALE_W-1:0] a, logic [STALE_W-1:0] b,
-                                                   logic one);
-    logic [STALE_W+1:0] sum;
-    sum = (STALE_W + 2)'(a) + (STALE_W + 2)'(b) + (STALE_W + 2)'(one);
-    return sum > (STALE_W + 2)'({STALE_W{1'b1}}) ? '1 : STALE_W'(sum);
+  // Of two returned totals the one ahead by less than half the range is the newer. The other is
+  // a repeat when equal, and stale when it came later. The queue counts such a stale return as it
+  // combines the two, so no count waits in an entry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic overtaken(bcf_credit_item_t older, bcf_credit_item_t newer);
+    logic [RETURN_TOTAL_W-1:0] ahead;
+    ahead = newer.ret_total - older.ret_total;
+    return older.ret_valid && newer.ret_valid && ahead >= RETURN_TOTAL_W'(TOTAL_HALF);
   endfunction
 
-  // Of two returned totals the one ahead by less than half the range is the newer. The other is
-  // a repeat when equal and counts as stale when it came later.
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bcf_credit_item_t merge_return(bcf_credit_item_t sum, bcf_credit_item_t older,
                                                     bcf_credit_item_t newer);
     logic [RETURN_TOTAL_W-1:0] ahead;
@@ -198,9 +199,7 @@ package bcf_egr_credit_pkg;
       merged.ret_valid = 1'b1;
       merged.ret_total = newer.ret_total;
       merged.ret_cells = newer.ret_cells;
-      merged.ret_stale = newer.ret_stale;
     end else if (newer.ret_valid) begin
-      merged.ret_stale = add_stale(older.ret_stale, newer.ret_stale, behind);
       merged.ret_total = behind ? older.ret_total : newer.ret_total;
       merged.ret_cells = behind ? older.ret_cells : cells[RETURN_TOTAL_W] ? '1 :
           cells[RETURN_TOTAL_W-1:0];

@@ -21,8 +21,9 @@ module bcf_egr_credit_table
 
     output logic [IRQ_COUNT-1:0] irq_event,
 
-    input logic               [BANKS-1:0] result_valid,
-    input bcf_credit_result_t [BANKS-1:0] result,
+    input logic               [BANKS-1:0]              result_valid,
+    input bcf_credit_result_t [BANKS-1:0]              result,
+    input logic               [BANKS-1:0][STALE_W-1:0] stale,
 
     output logic              snapshot,
     output logic              read_snapshot,
@@ -68,6 +69,7 @@ module bcf_egr_credit_table
     excess      = '0;
     credit_lost = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
+      counter_add[COUNT_STALE] = counter_add[COUNT_STALE] + 32'(stale[b]);
       if (result_valid[b]) begin
         counter_add[COUNT_GRANTS] = counter_add[COUNT_GRANTS]
             + 32'(result[b].grant && result[b].issued != '0);
