@@ -1059,6 +1059,18 @@ Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turne
        in ING:0100 and frees its buffers, and until then the queue refuses new packets.
      - ``make test-ing_buf`` (a pick stalled through the whole flush, a packet for its queue refused,
        the rest counted and freed at its close)
+   * - FJ-1
+     - With ENABLE at 0, a pick holds a VOQ of class 7 that was granted 24 cells, 3 of which have left,
+       through a change of classes8 to 0. The flush clears the backlog and withdraws the offer, and the
+       fence on the offer lifts after two walk visits although the pick has not reported. The VOQ then
+       returns all 24 cells. Once ENABLE is set again the pick sends more cells with no credit behind
+       them, the egress counts part of the return as excess and the cells as late, and the store takes
+       cells that no grant reserved. An aging return has the same hole while a pick cannot send.
+     - Serious
+     - The picker answers every withdrawal once, with a release when no pick holds the VOQ and
+       otherwise with the pick's job report. The fence on a withdrawn offer lifts only on that answer, so
+       the balance is returned after the pick has taken its cells off it.
+     - ``make test-voq_ctl`` (a pick open through a flush and through aging, 4 laps each)
 
 Egress
 ------

@@ -1058,16 +1058,34 @@ Returns, write-off and late cells
 The source gives credit back in return messages of up to 511 cells each:
 
 * whenever a VOQ is empty and holds a balance, the whole balance,
-* when a VOQ's balance has gone unused for AGE_LIMIT cycles, the whole balance, after the VOQ's offer to
-  the picker has been withdrawn (an eligibility event with allowance 0) and any job in flight has reported,
-  so that a job never spends credit that is being returned,
+* when a VOQ's balance has gone unused for AGE_LIMIT cycles, the whole balance,
 * when a VOQ is flushed by a mode change, the whole balance.
+
+A balance that the picker has been offered is returned only after the offer has been withdrawn (an
+eligibility event with allowance 0) and the picker has answered the withdrawal, so that a job never spends
+credit that is being returned. The picker answers every withdrawal once. When no pick holds the
+VOQ it answers with a release, and when a pick holds it the answer is that pick's job report, however long
+the pick stays open. The job's cells are then taken off the balance, and only the rest is returned. A
+withdrawal that meets a pick being made in the same cycle is answered by that pick's report, even when the
+pick reads the allowance of 0. Until the answer the VOQ is offered nothing.
+
+For example, a VOQ is granted 24 cells and a pick of 20 cells opens on it. ENABLE is cleared after 3 of
+the cells have left, and a change of classes8 then flushes the VOQ. bcf_voq_ctl withdraws the offer, which
+the busy picker ignores, and returns nothing. When ENABLE is set again the pick sends its other cells,
+say 5 more, and reports 8. The VOQ then returns 16 cells.
+
+The releases reach bcf_voq_ctl in any of its four event slots (enqueue, job report and the two grant
+lanes) that is free in that cycle. Those slots carry about 2.85 events per cycle at 128-byte packets (see
+Credit protocol), which leaves 1.15 per cycle, and releases come at most one per cycle because each
+answers one eligibility event. A release that finds no free slot waits in a queue of 8 in bcf_ing_sched,
+which holds back eligibility events while fewer than four places are free.
 
 The age of a balance is kept in units of 256 cycles from its last change and is looked at by the VOQ walk
 (see Status at the source). The first visit after the age has reached AGE_LIMIT withdraws the offer, and the
-balance is returned two visits later, or earlier once a running job has reported. A balance left unused is
-therefore returned at the latest AGE_LIMIT plus 256 cycles plus three walk laps after its last change, as
-long as its node is reachable. The exact time within that is left free.
+balance is returned once the picker has answered. A balance left unused is therefore returned at the latest
+AGE_LIMIT plus 256 cycles plus three walk laps after its last change, as long as its node is reachable and
+no pick holds it. The exact time within that is left free. A pick that cannot send (ENABLE at 0, or every
+link under XOFF) keeps the balance until it ends.
 
 Every return carries the VOQ's returned total, the cells it has returned so far modulo 1,024, and the
 egress keeps the same count per flow. On a return with total T the egress works out
@@ -1128,7 +1146,8 @@ any other cell.
 As a backstop, a flow whose outstanding has seen no grant, consumption or return for WRITEOFF_LIMIT cycles
 has it written off. WRITEOFF_LIMIT must exceed the latest age return (AGE_LIMIT plus 256 cycles plus three
 walk laps) plus the data latency plus REFRESH_PERIOD plus one walk lap plus twice CONTROL_BOUND, so that
-sources return unused credit first. The egress keeps a flow's last activity in units
+sources return unused credit first. Credit held by a pick that stays open longer than that can still be
+written off, and the pick's cells then arrive as late cells. The egress keeps a flow's last activity in units
 of 4,096 cycles and finds the flow with a scan of its bank, which visits each of the bank's 1,024 flows once
 per lap. A lap takes 1,024 cycles in a bank that has nothing else to do and at most 65,536 cycles under any
 load. The write-off therefore comes at most 8,191 cycles plus one lap after WRITEOFF_LIMIT.
@@ -1623,7 +1642,8 @@ sequencer in bcf_regs then runs these steps, with MODE_CTRL.BUSY set throughout:
    the affected links are empty. Closed VOQs still take grants, since they drain only with credit.
 3. Flush. If they are not empty after DRAIN_TIMEOUT cycles, MODE_CTRL.FLUSHED is set and what is left is
    discarded and counted. The TX queues of the affected links are emptied (LINK:0C0E). bcf_voq_ctl clears
-   the backlog of the affected VOQs and returns their balances, and the multicast engine drops its
+   the backlog of the affected VOQs and returns their balances (see Returns, write-off and late cells for
+   a VOQ that a pick holds), and the multicast engine drops its
    descriptors of the affected classes. Once both have finished, bcf_ing_buf frees every packet still
    queued in those classes (ING:0100). A multicast packet admitted before the close that reaches its
    queue after the engine's flush is not handed to the engine, and this flush frees it.
@@ -1691,10 +1711,16 @@ This also covers a class that the change disables, whose packets could not be se
 for the class are dropped. bcf_voq_ctl has cleared the VOQ's backlog by then, so the pick's job report
 takes the backlog below 0, which is held at 0 and counted in ING:0209.
 
-For example, with ENABLE at 0 a pick of 10 cells holds a VOQ of class 5 with 8 packets open through a
-change of classes8 to 0. Once ENABLE is set again the pick sends its 10 cells, say the first 2 packets
-and part of the third, and at its close the other 6 packets are added to ING:0100. No packet of that
-VOQ is left queued and none of its buffers stays used.
+The pick keeps the credit it was offered. bcf_voq_ctl withdraws the offer at the flush and returns the
+VOQ's balance only after the pick's job report, less the cells that the report takes off (see Returns,
+write-off and late cells). The cells the pick sends after the flush are therefore covered, and the egress
+counts no excess return and no late cell for them.
+
+For example, with ENABLE at 0 a pick of 10 cells holds a VOQ of class 5 with 8 packets and a balance of
+16 cells open through a change of classes8 to 0. Once ENABLE is set again the pick sends its 10 cells, say
+the first 2 packets and part of the third, and at its close the other 6 packets are added to ING:0100.
+No packet of that VOQ is left queued and none of its buffers stays used. Nothing is returned before the
+pick's report, and then the VOQ returns 6 cells.
 
 After ``flush_done`` a last pass hands the parked chains to the dequeue engine, which frees each one
 between picks in the way it frees cut packets. The buffers count as used, and against their class, until
@@ -1902,6 +1928,9 @@ Where two events meet on one address or resource, the outcome is as follows.
      - The pick reads the rows it was granted, and what it leaves is flushed when it closes the queue,
        however long after the change that is. Until then the queue refuses new packets. Every packet is
        either sent or counted in ING:0100, never both, and no buffer stays used once the pick has ended.
+       The VOQ's balance is returned after the pick's report, less the cells the pick sent.
+   * - A withdrawal of a VOQ's offer and a pick of that VOQ in the same cycle
+     - The pick's job report answers the withdrawal, and no release is sent.
    * - A grant and a flush for one VOQ
      - The order is free. Either the grant is applied and returned by the flush, or it is dropped and
        counted. Conservation holds both ways.
@@ -2468,6 +2497,9 @@ Protocol and recovery
    * - Mode changes
      - Each change of the table in Mode changes, with and without a flush, and a credit arriving for a
        flushed VOQ is dropped and counted and later written off as lost.
+   * - A flush of VOQs whose picks stay open while ENABLE is 0
+     - Nothing a pick holds is returned before its report, the egress counts no excess return and no late
+       cell, and each VOQ returns what its pick left unused.
    * - A link leaving the mask while it is held under XOFF with cells queued
      - The drain waits for the queued cells, which leave once XOFF ends, and no cell starts on the link
        after the change. A queued cell whose successor left on another link before the XOFF reached the

@@ -64,6 +64,9 @@ module tb_voq_ctl;
   bcf_enq_t                        enq;
   logic                            job_report_valid;
   bcf_job_report_t                 job_report;
+  logic                            release_valid;
+  logic                            release_ready;
+  logic            [    VOQ_W-1:0] release_voq;
   logic            [MSG_LANES-1:0] grant_valid;
   logic            [MSG_LANES-1:0] grant_ready;
   bcf_msg_t        [MSG_LANES-1:0] grant;
@@ -104,6 +107,9 @@ module tb_voq_ctl;
       .enq               (enq),
       .job_report_valid  (job_report_valid),
       .job_report        (job_report),
+      .release_valid     (release_valid),
+      .release_ready     (release_ready),
+      .release_voq       (release_voq),
       .grant_valid       (grant_valid),
       .grant_ready       (grant_ready),
       .grant             (grant),
@@ -225,6 +231,9 @@ module tb_voq_ctl;
   int     eligible_count;
   int     active_jobs    [    $];
   int     report_queue   [    $];
+  int     release_queue  [    $];
+  longint releases;
+  int     underflows_expected;
   bit     restarting     [NODES];
   longint restarts_done;
 
@@ -324,6 +333,7 @@ module tb_voq_ctl;
   bit      block_enq_class   [CLASSES];
   bit      block_grant_node  [  NODES];
   bit      block_grant_class [CLASSES];
+  bit      block_grant_voq   [   VOQS];
   int      bad_grant_rate;
   int      same_lane_percent;
   longint  grants_taken;
@@ -379,7 +389,8 @@ module tb_voq_ctl;
   endfunction
 
   function automatic bit grant_blocked(int v);
-    return block_grant_node[node_of(v)] || block_grant_class[class_of_voq(v)];
+    return block_grant_node[node_of(v)] || block_grant_class[class_of_voq(v)]
+        || block_grant_voq[v];
   endfunction
 
   function automatic bit chance(int percent);
@@ -422,7 +433,9 @@ module tb_voq_ctl;
     touched_list.delete();
     active_jobs.delete();
     report_queue.delete();
+    release_queue.delete();
     direct_queue.delete();
+    underflows_expected = 0;
     eligible_count   = 0;
     requesting_count = 0;
     for (int n = 0; n < NODES; n++) begin
@@ -455,6 +468,11 @@ module tb_voq_ctl;
   function automatic void elig_accept(int v, int a, bit settle);
     int limit;
     if (a > 255) fail($sformatf("allowance %0d above 255", a));
+    // A withdrawal that finds no job is answered with a release, whatever the node's state
+    if (!settle && a == 0 && !busy[v]) begin
+      release_queue.push_back(v);
+      releases++;
+    end
     if (settle) begin
       if (!busy[v]) fail($sformatf("settle for VOQ %0d with no job", v));
       if (job_active[v]) fail($sformatf("settle for VOQ %0d before its report", v));
@@ -643,6 +661,7 @@ module tb_voq_ctl;
     if (!rst_n) begin
       enq_valid        <= 1'b0;
       job_report_valid <= 1'b0;
+      release_valid    <= 1'b0;
       grant_valid      <= '0;
       elig_ready       <= 1'b0;
       msg_out_ready    <= '0;
@@ -802,13 +821,25 @@ module tb_voq_ctl;
         job_report.bytes <= 23'(job_bytes[report_voq]);
         job_report.last  <= job_bytes[report_voq] == backlog[report_voq];
         used[report_voq] += job_cells[report_voq];
-        backlog[report_voq] -= job_bytes[report_voq];
+        // A job that outlives a flush removes bytes that the flush has already cleared
+        if (job_bytes[report_voq] > backlog[report_voq]) begin
+          backlog[report_voq] = 0;
+          underflows_expected++;
+        end else begin
+          backlog[report_voq] -= job_bytes[report_voq];
+        end
         job_active[report_voq] = 1'b0;
         report_events++;
         activity_cycle = cycle;
         if (ledger(report_voq) < 0) begin
           fail($sformatf("VOQ %0d used more cells than it was granted", report_voq));
         end
+      end
+
+      // Releases, each held until taken in a cycle without a report
+      if (!release_valid || release_ready) begin
+        release_valid <= release_queue.size() != 0;
+        if (release_queue.size() != 0) release_voq <= VOQ_W'(release_queue.pop_front());
       end
 
       // Grants, one per lane, each held until taken
@@ -1088,7 +1119,7 @@ module tb_voq_ctl;
     while (1) begin
       while (cycle < start + longint'(min_cycles) || cycle < activity_cycle + 600
              || active_jobs.size() != 0 || report_queue.size() != 0 || grant_valid != '0
-             || direct_queue.size() != 0) begin
+             || direct_queue.size() != 0 || release_queue.size() != 0 || release_valid) begin
         @(posedge clk);
       end
       if (passes == 4 || !egress_slow_grants()) break;
@@ -1118,7 +1149,10 @@ module tb_voq_ctl;
   task automatic check_counters_clean();
     if (counter_value(COUNTER_EVENT_DROPPED) != 0) fail("events were dropped");
     if (counter_value(COUNTER_OVERDRAW) != 0) fail("a job report overdrew a balance");
-    if (counter_value(COUNTER_UNDERFLOW) != 0) fail("a job report removed more than the backlog");
+    if (counter_value(COUNTER_UNDERFLOW) != underflows_expected) begin
+      fail($sformatf("%0d job reports removed more than the backlog, %0d expected",
+                     counter_value(COUNTER_UNDERFLOW), underflows_expected));
+    end
   endtask
 
   // Checkpoint: every touched row against the model, the egress view, and optionally vectors
@@ -1228,7 +1262,10 @@ module tb_voq_ctl;
       block_enq_class[c]   = 1'b0;
       block_grant_class[c] = 1'b0;
     end
-    for (int v = 0; v < VOQS; v++) block_pick_voq[v] = 1'b0;
+    for (int v = 0; v < VOQS; v++) begin
+      block_pick_voq[v]  = 1'b0;
+      block_grant_voq[v] = 1'b0;
+    end
   endfunction
 
   function automatic void choose_voqs(int count);
@@ -1700,6 +1737,83 @@ module tb_voq_ctl;
     checkpoint("after flush", 1'b1, 1'b0);
   endtask
 
+  // A pick that stays open through a flush or an aging withdrawal, as with ENABLE at 0, keeps the
+  // cells it was offered. The balance must not come back before its report, however late that is.
+  task automatic open_pick_case(int v, bit by_flush);
+    int granted0;
+    int returned0;
+    int cells;
+    set_rates(0, 0, 0, 100, 100);
+    granted0  = granted[v];
+    returned0 = returned[v];
+    direct_queue.push_back('{cycle + 2, DIRECT_ENQ, v, 20 * PAYLOAD_MAX - SEG_HDR_BYTES});
+    direct_queue.push_back('{cycle + 4, DIRECT_GRANT, v, 8});
+    direct_queue.push_back('{cycle + 6, DIRECT_GRANT, v, 8});
+    direct_queue.push_back('{cycle + 8, DIRECT_GRANT, v, 8});
+    wait_cycles(40);
+    wait_eligible(v);
+    cells = allow[v];
+    start_job(v, cells, cells * PAYLOAD_MAX - 100);
+    block_pick_voq[v] = 1'b1;
+    wait_cycles(20);
+
+    if (by_flush) begin
+      block_pick_class[class_of_voq(v)]  = 1'b1;
+      block_enq_class[class_of_voq(v)]   = 1'b1;
+      block_grant_class[class_of_voq(v)] = 1'b1;
+      @(posedge clk);
+      flush_valid   <= 1'b1;
+      flush.classes <= CLASSES'(1) << class_of_voq(v);
+      @(posedge clk);
+      while (!flush_ready) @(posedge clk);
+      flush_valid <= 1'b0;
+      while (!flush_done) @(posedge clk);
+      for (int u = 0; u < VOQS; u++) begin
+        if (class_of_voq(u) == class_of_voq(v)) begin
+          backlog[u] = 0;
+          flushed[u] = 1'b1;
+          if (granted[u] != 0) touch(u);
+        end
+      end
+    end else begin
+      csr.age_limit = 20'd2048;
+    end
+
+    // Long enough for a fence that lifts after two walk visits
+    wait_cycles(4 * LAP);
+    if (returned[v] != returned0) begin
+      fail($sformatf("VOQ %0d returned %0d cells while its pick of %0d cells was open", v,
+                     returned[v] - returned0, cells));
+    end
+    direct_queue.push_back('{cycle + 2, DIRECT_REPORT, v, 0});
+    if (by_flush) begin
+      settle(2 * LAP);
+    end else begin
+      // The rest ages again after the report
+      set_rates(0, 0, 0, 100, 100);
+      wait_cycles(4 * LAP);
+      csr.age_limit = '0;
+    end
+    if (ledger(v) != 0 || returned[v] - returned0 != granted[v] - granted0 - cells) begin
+      fail($sformatf("VOQ %0d granted %0d, sent %0d, returned %0d", v, granted[v] - granted0,
+                     cells, returned[v] - returned0));
+    end
+    block_pick_voq[v] = 1'b0;
+    block_pick_class[class_of_voq(v)]  = 1'b0;
+    block_enq_class[class_of_voq(v)]   = 1'b0;
+    block_grant_class[class_of_voq(v)] = 1'b0;
+    $display("open pick through %s: VOQ %0d granted %0d, sent %0d, returned %0d",
+             by_flush ? "a flush" : "aging", v, granted[v] - granted0, cells,
+             returned[v] - returned0);
+  endtask
+
+  task automatic test_open_pick();
+    open_pick_case('h0a06, 1'b1);
+    checkpoint("open pick through a flush", 1'b1, 1'b0);
+    open_pick_case('h1203, 1'b0);
+    checkpoint("open pick through aging", 1'b1, 1'b0);
+  endtask
+
   // Aging: credited VOQs that the picker leaves alone give their balance back
   task automatic test_aging();
     int held [$];
@@ -1713,6 +1827,9 @@ module tb_voq_ctl;
       held.push_back(v);
     end
     wait_cycles(3000);
+    // The egress grants a slow flow again once its credit has come back, so the held VOQs get no
+    // more grants while their last balance ages out
+    foreach (held[i]) block_grant_voq[held[i]] = 1'b1;
     set_rates(0, 0, 100, 100, 100);
     settle(4 * LAP);
     foreach (held[i]) begin
@@ -1721,7 +1838,10 @@ module tb_voq_ctl;
       if (ledger(v) != 0) fail($sformatf("aged VOQ %0d still holds %0d cells", v, ledger(v)));
     end
     csr.age_limit = '0;
-    foreach (held[i]) block_pick_voq[held[i]] = 1'b0;
+    foreach (held[i]) begin
+      block_pick_voq[held[i]]  = 1'b0;
+      block_grant_voq[held[i]] = 1'b0;
+    end
     checkpoint("aging", 1'b1, 1'b0);
   endtask
 
@@ -2109,6 +2229,8 @@ module tb_voq_ctl;
     restart         = '0;
     enq             = '0;
     job_report      = '0;
+    release_voq     = '0;
+    releases        = 0;
     grant           = '0;
     collect_vectors = 1'b0;
     small_mode      = 1'b0;
@@ -2151,6 +2273,7 @@ module tb_voq_ctl;
     test_lost_return();
     test_restart(5);
     test_flush(8'b1010_0010);
+    test_open_pick();
     test_aging();
     test_refresh();
     test_unreachable_nodes();
@@ -2164,8 +2287,9 @@ module tb_voq_ctl;
     test_buffers_held();
 
     $display(
-        "events: %0d enqueues, %0d reports, %0d grants, %0d eligs (%0d settles, %0d ignored), %0d messages (%0d status, %0d vectors, %0d cells returned)",
-        enq_events, report_events, grant_events, elig_events, settles, ignored_eligs, msg_events,
+        "events: %0d enqueues, %0d reports, %0d grants, %0d eligs (%0d settles, %0d ignored, %0d releases), %0d messages (%0d status, %0d vectors, %0d cells returned)",
+        enq_events, report_events, grant_events, elig_events, settles, ignored_eligs, releases,
+        msg_events,
         status_seen, vectors_total, return_cells_seen);
     $display("PASS");
     $finish;

@@ -28,7 +28,10 @@ module bcf_ing_pick
     output logic               pick_valid,
     input  logic               pick_ready,
     output logic [QUEUE_W-1:0] pick_queue,
-    output logic [CELLS_W-1:0] pick_allowance
+    output logic [CELLS_W-1:0] pick_allowance,
+
+    output logic             release_valid,
+    output logic [VOQ_W-1:0] release_voq
 );
 
   localparam int unsigned VOQS = CFG.voqs;
@@ -362,6 +365,36 @@ module bcf_ing_pick
   assign pick_queue     = pick.id;
   assign pick_allowance = pick.allowance;
 
+  // Releases
+  // A withdrawal that finds the VOQ idle is answered with a release. One that meets a pick
+  // already made is answered by that pick's job report instead, even when the pick reads the
+  // new allowance of 0, so every withdrawal gets exactly one answer.
+  logic                   check_valid;
+  logic [      VOQ_W-1:0] check_voq;
+  logic [     SLOT_W-1:0] check_slot;
+  logic [LOCAL_VOQ_W-1:0] check_index;
+  logic                   check_picked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid   <= 1'b0;
+      release_valid <= 1'b0;
+    end else begin
+      check_valid   <= event_valid && !event_q.settle && !event_set && !event_busy;
+      release_valid <= check_valid && !check_picked;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_voq   <= event_q.voq;
+    release_voq <= check_voq;
+  end
+
+  assign check_slot = SLOT_W'(check_voq[VOQ_W-1-:NODE_W]);
+  assign check_index = check_voq[LOCAL_VOQ_W-1:0];
+  assign check_picked = take_valid && take_slot == check_slot && take_grant[check_index]
+      || read_valid && read_queue == QUEUE_W'(check_voq);
+
   // Assertions
 `ifndef SYNTHESIS
   event_in_range :
@@ -378,6 +411,10 @@ module bcf_ing_pick
   assert property (@(posedge clk) disable iff (!rst_n) take_now |-> $onehot(take_next));
   pick_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> queue_in_ready);
+  release_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid
+    |-> !busy[NODE_INDEX_W'(release_voq[VOQ_W-1-:NODE_W])][release_voq[LOCAL_VOQ_W-1:0]]);
   picked_voq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_valid && !read_queue[VOQ_W]

@@ -59,6 +59,10 @@ module bcf_ing_sched
     output logic    job_report_valid,
     output report_t job_report,
 
+    output logic             release_valid,
+    input  logic             release_ready,
+    output logic [VOQ_W-1:0] release_voq,
+
     output logic  data_cell_valid,
     input  logic  data_cell_ready,
     output cell_t data_cell,
@@ -88,7 +92,17 @@ module bcf_ing_sched
   logic [QUEUE_W-1:0] pick_queue;
   logic [CELLS_W-1:0] pick_allowance;
 
-  assign elig_ready = init_done;
+  // Releases wait here while bcf_voq_ctl has no free event slot. An elig reaches the queue as a
+  // release three cycles after it is taken, so eligs are held while fewer than four places are free.
+  localparam int unsigned RELEASE_DEPTH = 8;
+  localparam int unsigned RELEASE_LAG = 4;
+
+  logic             pick_release_valid;
+  logic [VOQ_W-1:0] pick_release_voq;
+  logic             release_in_ready;
+  logic             release_crowded;
+
+  assign elig_ready = init_done && !release_crowded;
 
   // Multicast jobs bypass the picker, which keeps unicast at one pick per cycle, so its
   // multicast slot never requests.
@@ -106,7 +120,26 @@ module bcf_ing_sched
       .pick_valid    (pick_valid),
       .pick_ready    (pick_ready),
       .pick_queue    (pick_queue),
-      .pick_allowance(pick_allowance)
+      .pick_allowance(pick_allowance),
+      .release_valid (pick_release_valid),
+      .release_voq   (pick_release_voq)
+  );
+
+  bcf_fifo #(
+      .data_t     (logic [VOQ_W-1:0]),
+      .DEPTH      (RELEASE_DEPTH),
+      .ALMOST_FULL(RELEASE_DEPTH - RELEASE_LAG + 1)
+  ) u_release (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (pick_release_valid),
+      .in_ready   (release_in_ready),
+      .in         (pick_release_voq),
+      .out_valid  (release_valid),
+      .out_ready  (release_ready),
+      .out        (release_voq),
+      .count      (),
+      .almost_full(release_crowded)
   );
 
   // Jobs
@@ -399,6 +432,13 @@ module bcf_ing_sched
 `ifndef SYNTHESIS
   no_elig_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !elig_ready);
+  release_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_release_valid |-> release_in_ready);
+  release_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid && !release_ready |=> release_valid && $stable(
+      release_voq
+  ));
   one_table_range :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {counter_hit, spec_hit, group_hit}

@@ -81,6 +81,7 @@ module bcf_voq_bank
     logic [ROW_W-1:0]     row;
     logic                 vector;
     logic                 report;
+    logic                 release_offer;
     logic                 quiet;
     logic [BALANCE_W-1:0] granted;
     bcf_voq_row_t         state;
@@ -534,6 +535,7 @@ module bcf_voq_bank
     s3.row     <= s2_op.item.row;
     s3.vector  <= s2_op.vector;
     s3.report  <= s2_op.kind == OP_EVENT && s2_op.item.report;
+    s3.release_offer <= s2_op.kind == OP_EVENT && s2_op.item.release_offer;
     s3.quiet   <= quiet;
     s3.granted <= is_event && s2_op.item.grant ? s2_op.item.granted : '0;
     s3.state   <= updated;
@@ -699,9 +701,12 @@ module bcf_voq_bank
     settle_base = s5.report || resolved.settle;
     restart_fence = s5.kind == OP_RESTART && resolved.offer != '0;
     offer_base = s5.report || s5.kind == OP_RESTART ? '0 : resolved.offer;
-    fence_base = s5.report ? '0 : resolved.fence;
-    fence_next = s5.kind == OP_WALK && s5.quiet && fence_base != '0 ? fence_base - 1'b1
-        : fence_base;
+
+    // A withdrawn offer may still be held by a pick that cannot send, so only the picker's
+    // answer lifts its fence. Timing it out would return credit that the pick later spends.
+    fence_base = s5.report || s5.release_offer ? '0 : resolved.fence;
+    fence_next = s5.kind == OP_WALK && s5.quiet && fence_base != '0 && fence_base != FENCE_ANSWER
+        ? fence_base - 1'b1 : fence_base;
     allowance_final = fence_next != '0 ? '0 : s5_allowance;
     // A larger allowance waits for the next settle, to keep the single elig port free
     want_elig = s5_valid && !is_peek && (settle_base ? allowance_final != '0
@@ -722,8 +727,13 @@ module bcf_voq_bank
     end
     written.offer = elig_fire ? allowance_final : offer_base;
     written.settle = settle_base && !elig_fire;
-    written.fence    = restart_fence || elig_fire && allowance_final == '0 && offer_base != '0
-        ? FENCE_VISITS : fence_next;
+    if (elig_fire && allowance_final == '0 && offer_base != '0) begin
+      written.fence = FENCE_ANSWER;
+    end else if (restart_fence) begin
+      written.fence = FENCE_VISITS;
+    end else begin
+      written.fence = fence_next;
+    end
 
     // A balance left with no backlog, or expired and no longer offered, goes back through a
     // retry. An op taken from a queue owns that entry, so it may queue its row again.
@@ -851,6 +861,10 @@ module bcf_voq_bank
   assert property (@(posedge clk) disable iff (!rst_n)
     s5_valid && !is_peek && offer_base != '0 && allowance_final != '0
         |-> allowance_final >= offer_base);
+  // A release answers exactly one withdrawal, and a report cannot overtake it
+  release_answers_withdrawal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s5_valid && s5.release_offer |-> resolved.fence == FENCE_ANSWER);
   fenced_row_offers_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
     s5_valid && written.fence != '0 |-> written.offer == '0);

@@ -1,8 +1,9 @@
-// Per-VOQ occupancy, credit balance and status for the unicast VOQs. Enqueues, job reports and
-// grants are combined per VOQ and sent to one of eight bcf_voq_bank pipelines, chosen by a hash of
-// the VOQ number. bcf_voq_walk steps all banks in lockstep for aging, status vectors and flushes,
-// and bcf_voq_restart borrows its scan slots for peer restarts and for vectors to nodes that become
-// reachable or known. bcf_voq_merge hands offers and messages on, none to unreachable nodes.
+// Per-VOQ occupancy, credit balance and status for the unicast VOQs. Enqueues, job reports,
+// releases and grants are combined per VOQ and sent to one of eight bcf_voq_bank pipelines,
+// chosen by a hash of the VOQ number. bcf_voq_walk steps all banks in lockstep for aging, status
+// vectors and flushes, and bcf_voq_restart borrows its scan slots for peer restarts and for
+// vectors to nodes that become reachable or known. bcf_voq_merge hands offers and messages on,
+// none to unreachable nodes.
 module bcf_voq_ctl
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -42,6 +43,10 @@ module bcf_voq_ctl
     /* verilator lint_off UNUSEDSIGNAL */
     input job_report_t job_report,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic             release_valid,
+    output logic             release_ready,
+    input  logic [VOQ_W-1:0] release_voq,
 
     input  logic [MSG_LANES-1:0] grant_valid,
     output logic [MSG_LANES-1:0] grant_ready,
@@ -162,6 +167,8 @@ module bcf_voq_ctl
   logic                                             enq_dropped;
   logic                                             report_take;
   logic                                             report_dropped;
+  logic                                             release_take;
+  logic                                             release_dropped;
   logic                                             grant_accept;
   // Reserved bits of the grant are not checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -182,6 +189,16 @@ module bcf_voq_ctl
   assign enq_dropped = enq_valid && enq_unicast && !in_table(enq_voq);
   assign report_take = job_report_valid && in_table(job_report.voq);
   assign report_dropped = job_report_valid && !in_table(job_report.voq);
+
+  // The picker's answer to a withdrawn offer takes the first slot that has no event this cycle
+  logic [ITEM_SLOTS-1:0] slot_free;
+  logic [ITEM_SLOTS-1:0] release_slot;
+
+  assign slot_free = {~grant_valid, !job_report_valid, !enq_valid};
+  assign release_slot = slot_free & ~(slot_free - 1'b1);
+  assign release_ready = slot_free != '0;
+  assign release_take = release_valid && release_ready && in_table(release_voq);
+  assign release_dropped = release_valid && release_ready && !in_table(release_voq);
 
   // Both grant lanes are taken together. A grant in the cycle of a restart event belongs to the
   // new incarnation.
@@ -230,14 +247,20 @@ module bcf_voq_ctl
       slot_item[SLOT_GRANT+l].grant = 1'b1;
       slot_item[SLOT_GRANT+l].granted = BALANCE_W'(grant_body[l].cells_m1) + 1'b1;
     end
-    for (int s = 0; s < ITEM_SLOTS; s++) begin
-      slot_item[s].row = slot_voq[s][VOQ_W-1:BANK_W];
-    end
     // The backlog counts each packet's segment header as well as its bytes
     slot_item[SLOT_ENQ].enq_bytes = BYTES_W'(enq.bytes) + BYTES_W'(SEG_HDR_BYTES);
     slot_item[SLOT_REPORT].report = 1'b1;
     slot_item[SLOT_REPORT].used = job_report.cells;
     slot_item[SLOT_REPORT].removed = BYTES_W'(job_report.bytes);
+    for (int s = 0; s < ITEM_SLOTS; s++) begin
+      if (release_take && release_slot[s]) begin
+        slot_valid[s] = 1'b1;
+        slot_voq[s] = release_voq;
+        slot_item[s] = '0;
+        slot_item[s].release_offer = 1'b1;
+      end
+      slot_item[s].row = slot_voq[s][VOQ_W-1:BANK_W];
+    end
 
     for (int s = 1; s < ITEM_SLOTS; s++) begin
       merged = 1'b0;
@@ -536,8 +559,8 @@ module bcf_voq_ctl
     counter_add[COUNT_STATUS_SENT] = sent_status;
     counter_add[COUNT_VECTOR_SENT] = sent_vector;
     counter_add[COUNT_GRANT_UNKNOWN] = 32'($countones(grant_unknown));
-    counter_add[COUNT_EVENT_DROPPED] = 32'(enq_dropped) + 32'(report_dropped) +
-        32'($countones(bank_overflow));
+    counter_add[COUNT_EVENT_DROPPED] = 32'(enq_dropped) + 32'(report_dropped)
+        + 32'(release_dropped) + 32'($countones(bank_overflow));
     counter_add[COUNT_OVERDRAW] = 32'($countones(bank_overdraw));
     counter_add[COUNT_UNDERFLOW] = 32'($countones(bank_underflow));
     counter_add[COUNT_STATUS_DEFERRED] = 32'($countones(bank_status_deferred));
@@ -560,7 +583,8 @@ module bcf_voq_ctl
 
   always_comb begin
     irq_event           = '0;
-    irq_event[IRQ_DROP] = |grant_unknown || enq_dropped || report_dropped || |bank_overflow;
+    irq_event[IRQ_DROP] = |grant_unknown || enq_dropped || report_dropped || release_dropped
+        || |bank_overflow;
   end
 
   // Table port: our counters in the ING table, and the VOQ_STATE rows read through a bank with
@@ -712,6 +736,11 @@ module bcf_voq_ctl
   assume property (@(posedge clk) disable iff (!rst_n)
     flush_valid && !flush_ready |=> flush_valid && $stable(
       flush
+  ));
+  release_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+    release_valid && !release_ready |=> release_valid && $stable(
+      release_voq
   ));
   no_grant_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> grant_ready == '0);

@@ -25,12 +25,15 @@ package bcf_voq_pkg;
   localparam int unsigned RECIPROCAL_SHIFT = 19;
   localparam int unsigned CELL_ROUNDING = PAYLOAD_MAX - 1;
 
-  // Event slots per cycle: enqueue, job report and one grant per message lane
+  // Event slots per cycle: enqueue, job report and one grant per message lane. A release from
+  // the picker takes a slot that is free.
   localparam int unsigned ITEM_SLOTS = 2 + MSG_LANES;
 
-  // A fenced row offers nothing until a job report or two walk visits, at least one lap
+  // A fenced row offers nothing. A withdrawn offer stays fenced until the picker answers it with a
+  // job report or a release. A restart fence also lifts after two walk visits, at least one lap.
   localparam int unsigned FENCE_W = 2;
   localparam logic [FENCE_W-1:0] FENCE_VISITS = 2'd2;
+  localparam logic [FENCE_W-1:0] FENCE_ANSWER = 2'd3;
 
   // The walk takes at least this many cycles per lap, whatever the table depth
   localparam int unsigned LAP_MIN = 2048;
@@ -50,6 +53,7 @@ package bcf_voq_pkg;
     logic [ROW_W-1:0]     row;
     logic [BYTES_W-1:0]   enq_bytes;
     logic                 report;
+    logic                 release_offer;
     logic [CELLS_W-1:0]   used;
     logic [BYTES_W-1:0]   removed;
     logic                 grant;
@@ -91,6 +95,7 @@ package bcf_voq_pkg;
     sum           = a;
     sum.enq_bytes = a.enq_bytes + b.enq_bytes;
     sum.report    = a.report | b.report;
+    sum.release_offer = a.release_offer | b.release_offer;
     sum.used      = a.used + b.used;
     sum.removed   = a.removed + b.removed;
     sum.grant     = a.grant | b.grant;

@@ -181,6 +181,9 @@ module bcf_top
   bcf_row_t                                         row;
   logic                                             job_report_valid;
   bcf_job_report_t                                  job_report;
+  logic                                             release_valid;
+  logic                                             release_ready;
+  logic                 [             VOQ_W-1:0]    release_voq;
   logic                                             elig_valid;
   logic                                             elig_ready;
   bcf_elig_t                                        elig;
@@ -430,6 +433,9 @@ module bcf_top
       .enq               (enq),
       .job_report_valid  (job_report_valid),
       .job_report        (job_report),
+      .release_valid     (release_valid),
+      .release_ready     (release_ready),
+      .release_voq       (release_voq),
       .grant_valid       (grant_valid),
       .grant_ready       (grant_ready),
       .grant             (grant),
@@ -481,6 +487,9 @@ module bcf_top
       .row              (row),
       .job_report_valid (job_report_valid),
       .job_report       (job_report),
+      .release_valid    (release_valid),
+      .release_ready    (release_ready),
+      .release_voq      (release_voq),
       .data_cell_valid  (data_cell_valid),
       .data_cell_ready  (data_cell_ready),
       .data_cell        (data_cell),
