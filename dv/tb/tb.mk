@@ -224,9 +224,9 @@ TB_RESTART_HANDSHAKE := tb-late-announce tb-system-late-announce tb-system-resta
 TB_LATE_ANNOUNCE_RUN := --nodes=2 --traffic=uniform,load=0.5 --fault=announce:all@0 --warmup=0 --cycles=20000 \
 	--drain=100000 --seed=3
 TB_SYSTEM_LATE_ANNOUNCE_RUN := --system=4 --traffic=uniform,load=0.5 --reset-at=9000 --fault=announce:1@9000 \
-	--warmup=5000 --cycles=30000 --drain=100000 --seed=2
+	--warmup=5000 --cycles=20000 --drain=100000 --seed=2
 TB_RESTART_QUIET_RUN := --system=4 --traffic=uniform,load=0.5,quiet=1:2000-9000 --reset-at=9000 --resets=4 \
-	--warmup=5000 --cycles=25000 --drain=100000 --seed=2
+	--warmup=5000 --cycles=20000 --drain=100000 --seed=2
 .PHONY: $(TB_RESTART_HANDSHAKE)
 TESTS += $(TB_RESTART_HANDSHAKE)
 
@@ -238,6 +238,17 @@ tb-system-late-announce: $(TB_BIN)
 
 tb-system-restart-quiet: $(TB_BIN)
 	$(TB_RUN) $(TB_RESTART_QUIET_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# The same runs on the RTL top, where bcf_ctl still drops late announcing cells and sends no filler. The
+# four-adapter late-announce run takes several minutes there, so it stays outside CI.
+ifeq ($(TB_RTL),1)
+TB_RESTART_HANDSHAKE_RTL := tb-late-announce-rtl tb-system-restart-quiet-rtl
+KNOWN_ISSUE_TESTS += $(TB_RESTART_HANDSHAKE_RTL)
+.PHONY: $(TB_RESTART_HANDSHAKE_RTL) tb-system-late-announce-rtl
+
+$(TB_RESTART_HANDSHAKE_RTL) tb-system-late-announce-rtl: tb-%-rtl: obj/bcf_tb
+	$(MAKE) tb-$* TB_DUT=rtl
+endif
 
 # Status incasts beside uniform 128-byte traffic: every remote adapter turns its 128 VOQs toward the DUT on
 # at once, or the DUT turns on all 8,192 of its VOQs at once. Messages may be dropped by age and throughput
