@@ -93,8 +93,10 @@ class Run {
   void report_targets();
   std::string describe() const;
   bool stopped(std::string* why) const {
-    for (const auto& dut : duts_) {
-      if (dut->stopped(why)) return true;
+    for (size_t i = 0; i < duts_.size(); ++i) {
+      if (!duts_[i]->stopped(why)) continue;
+      if (duts_.size() > 1) *why = "node " + std::to_string(dut_nodes_[i]) + ": " + *why;
+      return true;
     }
     return false;
   }

@@ -241,8 +241,8 @@ bound with path delays of two cycles of the receiving clock.
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
 | Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,191 of 1,205 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,861 of 1,888 (98.6%), against 90%. Every cover point of the test plan is hit except 55 of the error counters read at the end of the RTL top-level runs, which stay at 0 because no top-level run injects their faults, so the check fails. |
 | Formal | `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
-| Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | bcf_ctl drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 16 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives. The reference model takes such a cell as a late cell. |
-| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | bcf_ctl sends no filler when its announcing ends, so a peer that goes quiet leaves its peers answering it, and its four restarts are taken as repeats. In the run with the window to traffic cycle 45,000, node 1 was back at cycle 26,777 and bcf_egr_credit's `no_resync` assertion stopped the simulation at cycle 27,532, with none of the 16 packets to or from node 1 delivered. The four-adapter late-announce run (`make tb-system-late-announce-rtl`, outside CI) stopped on the same assertion at cycle 35,651. |
+| Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | bcf_ctl drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 13 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives (71 s of CPU). The reference model takes such a cell as a late cell. |
+| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | bcf_ctl sends no filler when its announcing ends, so a peer that goes quiet leaves its peers answering it, and its four restarts are taken as repeats. Node 1 was back at cycle 26,777, and bcf_egr_credit's `no_resync` assertion stopped the simulation at cycle 27,532 (89 s of CPU), before any packet to or from node 1 offered since then was delivered. The four-adapter late-announce run stopped on the same assertion at cycle 35,651 with its window to traffic cycle 30,000; `make tb-system-late-announce-rtl` (outside CI, window to 25,000) was not run on the RTL. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value (normally within about one round trip), with none of the incarnations in between reaching us, is taken as no restart, as the specification states. The restart model leaves this case out (design review IR-1, protocol models RM-2). |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
 | bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
