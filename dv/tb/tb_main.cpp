@@ -240,6 +240,7 @@ class Run {
   uint64_t back_at_ = 0;
   std::array<uint64_t, bcf::kNodes> quiet_announcing_{};
   std::array<uint64_t, bcf::kNodes> quiet_plain_{};
+  std::array<uint64_t, bcf::kNodes> quiet_answered_{};
   std::map<uint64_t, bool> after_back_;
   uint64_t late_injected_at_ = 0;
   uint64_t late_grants_ = 0;
@@ -905,7 +906,8 @@ void Run::watch_sent(const bcf::Cell& cell) {
   const TrafficKind kind = options_.traffic.kind;
   if (kind == TrafficKind::boundary) watch_cell(cell);
   bcf::CellHeader h = bcf::read_header(cell);
-  if (h.kind == bcf::CellKind::control && h.src == options_.traffic.quiet_node) watch_quiet(h);
+  if (h.kind == bcf::CellKind::control && (h.src == options_.traffic.quiet_node || h.dst == options_.traffic.quiet_node))
+    watch_quiet(h);
   if (h.kind == bcf::CellKind::control && h.src == dut_node_) {
     for (int m = 0; m < h.len / 4; ++m) {
       uint32_t word = 0;
@@ -1102,11 +1104,17 @@ void Run::control_checks() {
   }
 }
 
-// The quiet node's control cells toward each peer in its quiet span before the first reset: the last one
-// with announce set, and how many went without it
+// Before the quiet node's first reset: the first answer that each peer sent it, and the quiet node's control
+// cells toward each peer in its quiet span, the last one with announce set and how many went without it
 void Run::watch_quiet(const bcf::CellHeader& header) {
   const TrafficSpec& t = options_.traffic;
-  if (!traffic_.running() || cycle_ < origin_ + t.quiet_from || (first_reset_ && cycle_ >= first_reset_)) return;
+  if (first_reset_ && cycle_ >= first_reset_) return;
+  if (header.dst == t.quiet_node) {
+    uint64_t& first = quiet_answered_[static_cast<size_t>(header.src)];
+    if (!first && header.answer && header.dst_inc == settings_for(t.quiet_node).incarnation) first = cycle_;
+    return;
+  }
+  if (!traffic_.running() || cycle_ < origin_ + t.quiet_from) return;
   if (header.announce) {
     quiet_announcing_[static_cast<size_t>(header.dst)] = cycle_;
   } else {
@@ -1158,16 +1166,29 @@ void Run::restart_checks() {
   }
 
   if (quiet < 0 || quiet != reset_node_) return;
+
+  // A peer's first answer reaches the quiet node within 202 + F cycles of leaving, and the quiet node's
+  // announcing toward that peer ends CONTROL_BOUND later. Before that the reset would be the open case of
+  // a restart while the peer still answers.
+  const uint64_t announcing_end = 202 + options_.delay_max + settings_for(quiet).control_bound;
   std::cout << "  quiet node " << quiet << " before its first reset at cycle " << grouped(first_reset_) << ":";
   for (int n = 0; n < options_.nodes; ++n) {
     if (n == quiet) continue;
-    std::cout << " to node " << n << " last announcing cell at "
-              << (quiet_announcing_[static_cast<size_t>(n)] ? grouped(quiet_announcing_[static_cast<size_t>(n)]) : std::string("none"))
-              << " and " << quiet_plain_[static_cast<size_t>(n)] << " cells without announce;";
+    const size_t k = static_cast<size_t>(n);
+    std::cout << " node " << n << " answered at " << (quiet_answered_[k] ? grouped(quiet_answered_[k]) : std::string("none"))
+              << ", last announcing cell to it at " << (quiet_announcing_[k] ? grouped(quiet_announcing_[k]) : std::string("none"))
+              << ", " << quiet_plain_[k] << " cells without announce;";
+  }
+  std::cout << "\n";
+  for (int n = 0; n < options_.nodes; ++n) {
+    const size_t k = static_cast<size_t>(n);
+    if (n != quiet && (!quiet_answered_[k] || first_reset_ < quiet_answered_[k] + announcing_end))
+      scoreboard_.error("node " + std::to_string(quiet) + " could still announce toward node " + std::to_string(n) +
+                        " at its first reset, so the case did not happen");
   }
   uint64_t arrived = 0;
   for (const auto& entry : after_back_) arrived += entry.second ? 1 : 0;
-  std::cout << "\n  quiet node " << quiet << " back at cycle " << (back_at_ ? grouped(back_at_) : std::string("never")) << ", "
+  std::cout << "  quiet node " << quiet << " back at cycle " << (back_at_ ? grouped(back_at_) : std::string("never")) << ", "
             << grouped(arrived) << " of " << grouped(after_back_.size()) << " packets to or from it offered since then delivered\n";
   if (!back_at_ || after_back_.empty()) {
     scoreboard_.error("node " + std::to_string(quiet) + " was not back with traffic after its resets, so the case did not happen");
