@@ -51,8 +51,8 @@ struct FabricCounters {
   uint64_t returns_dropped = 0;
   uint64_t sequence_dropped = 0;
 
-  // Control cells toward a DUT that carried announce and were delivered after a later cell of the same
-  // sender without announce, and those of them that held grants or returns
+  // Announcing control cells held toward a DUT, those of them that a later cell of the same sender without
+  // announce overtook, and those of these that carried grants or returns
   uint64_t announcing_held = 0;
   uint64_t announcing_overtaken = 0;
   uint64_t announcing_overtaken_credit = 0;
