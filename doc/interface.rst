@@ -2513,6 +2513,11 @@ Protocol and recovery
        as one restart. Its repeated announcing cells while our answer is lost are no further restart.
    * - Strict-priority class at full load
      - A lower class's partial packet waiting for credit does not reach its idle limit.
+   * - Error counters
+     - Malformed packets and cells, link errors, window and reassembly errors and lost credit are each
+       made at the top, and each counter must read the count they give. For example, 9,207 cells that wait
+       behind missing sequence numbers fill the store and leave exactly 1,015 empty entries in EGR:000A.
+       ING:0002 and EGR:0003 can count only in the reduced build.
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
@@ -2618,7 +2623,8 @@ The cover points of this test plan are listed in ``dv/coverage/plan.tsv``. The c
 requirements are immediate covers in the unit testbenches, placed after the checks of their case. The
 mode changes are ``cover property`` statements in bcf_regs, and the error counters of the Errors table
 are read from the RTL top at the end of every harness run and written into the coverage data by the
-harness, so they count top-level runs only.
+harness, so they count top-level runs only. A cover point that no input can reach at the RTL top is listed in
+``dv/coverage/exclusions.tsv`` with its reason instead.
 
 The mutants of ``dv/mutants/mutants.tsv`` are deliberate test bugs. ``make mutants`` applies each one to
 its own copy of the tree and runs the row's test there (or its shorter ``-mutant`` variant where the

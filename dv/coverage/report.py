@@ -62,8 +62,11 @@ def main():
         elif fields.get("f", "").startswith("rtl/") and fields.get("t") in ("line", "branch"):
             counts[(fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))] += count
 
-    # Exclusions: file pattern, regular expression on the point's source line (or @assertions), reason
-    exclusions = table("exclusions.tsv")
+    # Exclusions: file pattern, regular expression on the point's source line (or @assertions), reason. Rows
+    # that start with "cover" name a cover point of the test plan instead.
+    rows = table("exclusions.tsv")
+    exclusions = [row for row in rows if row[0] != "cover"]
+    excluded_covers = {row[1]: row[2] for row in rows if row[0] == "cover"}
     sources = {}
     kept, excluded = {}, collections.Counter()
     for point, count in counts.items():
@@ -109,6 +112,9 @@ def main():
     # Cover points of the test plan, each hit at least once in some run
     failures = []
     for name, promise in table("plan.tsv"):
+        if name in excluded_covers:
+            report.append(f"cover {name} excluded ({excluded_covers[name]})")
+            continue
         if name not in user:
             failures.append(f"cover point {name} ({promise}) is in no run's data")
         elif user[name] == 0:

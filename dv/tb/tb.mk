@@ -39,7 +39,7 @@ TESTS += tb-smoke
 
 $(TB_BUILD)/obj/%.o: dv/tb/%.cpp $(TB_HDRS) $(TB_FLAVOUR)
 	@mkdir -p $(@D)
-	$(TB_CXX) $(TB_CXXFLAGS) $(if $(filter 1,$(TB_RTL)),$(TB_RTL_CXXFLAGS)) -Idv/model -Idv/tb -c $< -o $@
+	$(TB_CXX) $(TB_CXXFLAGS) $(if $(filter 1,$(TB_RTL)),$(TB_RTL_CXXFLAGS)) -Idv/model -Idv/tb -Iinclude -c $< -o $@
 
 obj/bcf_tb: $(TB_OBJS) $(MODEL_LIB) $(TB_VLIBS) $(TB_FLAVOUR)
 	@mkdir -p $(@D)
@@ -52,7 +52,7 @@ TB_MODEL_OBJS := $(patsubst dv/tb/%.cpp,$(TB_BUILD)/model-obj/%.o,$(TB_SRCS))
 
 $(TB_BUILD)/model-obj/%.o: dv/tb/%.cpp $(TB_HDRS)
 	@mkdir -p $(@D)
-	$(TB_CXX) $(TB_CXXFLAGS) -Idv/model -Idv/tb -c $< -o $@
+	$(TB_CXX) $(TB_CXXFLAGS) -Idv/model -Idv/tb -Iinclude -c $< -o $@
 
 $(TB_MODEL_BIN): $(TB_MODEL_OBJS) $(MODEL_LIB)
 	$(TB_CXX) $(TB_CXXFLAGS) $(TB_MODEL_OBJS) $(MODEL_LIB) $(TB_LDLIBS) -o $@
@@ -282,7 +282,7 @@ $(TB_RTL_LONG) $(TB_RTL_NEW) $(TB_RTL_NEW_ISSUES): tb-%-rtl: obj/bcf_tb
 # and count the grant in ING:0201 exactly once. The repeated resets run node 1 through three restarts.
 TB_CONTROL_RTL := tb-late-class-rtl tb-ctl-age-rtl tb-system-restarts-rtl
 TESTS += $(TB_CONTROL_RTL)
-COVERAGE_RUNS += tb-late-class-rtl
+COVERAGE_RUNS += $(TB_CONTROL_RTL)
 .PHONY: $(TB_CONTROL_RTL)
 
 tb-ctl-age-rtl tb-system-restarts-rtl: tb-%-rtl: obj/bcf_tb
@@ -291,6 +291,32 @@ tb-ctl-age-rtl tb-system-restarts-rtl: tb-%-rtl: obj/bcf_tb
 tb-late-class-rtl: obj/bcf_tb
 	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=2 --traffic=lateclass,port=3 \
 		--mode-change=tcs:4@1000 --warmup=0 --cycles=10000 --seed=3 --log=$(TB_BUILD)/$@.log
+
+# The error program: packets the ingress must drop, malformed and misdirected control and data cells, CRC,
+# framing and RX FIFO errors on the links, the reorder window's duplicate, stale, beyond-window and timeout
+# cases, the store and multicast share filled, reassembly gaps, bad first_seg and idle packets, an excess
+# return and cells while ENABLE is 0. Each counter is checked against the count the specification gives.
+.PHONY: tb-errors-rtl
+TESTS += tb-errors-rtl
+COVERAGE_RUNS += tb-errors-rtl
+
+tb-errors-rtl: obj/bcf_tb
+	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=16 --tcs=4 --traffic=single,node=1,port=0,load=0.3 \
+		--delay=100-100 --inject=errors --warmup=0 --cycles=46000 --seed=3 --log=$(TB_BUILD)/$@.log
+
+# Mode changes that flush. The DUT sends on links 8 and 9 only, both held under XOFF from cycle 4,900, with
+# DRAIN_TIMEOUT at 1,000 cycles. Link 8 leaves the mask with cells in its queue, and later the change to 4
+# classes finds classes 4 to 7 still queued, so both changes flush: cells from the link queue (LINK:0C0E),
+# packets from the VOQs (ING:0100), and packets of the closed classes offered meanwhile (ING:0005).
+.PHONY: tb-flush-rtl
+TESTS += tb-flush-rtl
+COVERAGE_RUNS += tb-flush-rtl
+
+tb-flush-rtl: obj/bcf_tb
+	set -o pipefail; BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=16 --dut-links=0x300 \
+		--traffic=uniform,load=0.5 --warmup=2000 --cycles=15000 --seed=3 --fault=xoff:8@4900,xoff:9@4900 \
+		--mode-change=links:0x200@5000,tcs:4@10000 --drain-timeout=1000 --log=$(TB_BUILD)/$@.log | tee $(TB_BUILD)/$@.out
+	grep -Eq "mode changes: [1-9][0-9,]* packets flushed \(ING:0100\), [1-9][0-9,]* cells flushed" $(TB_BUILD)/$@.out
 
 TB_MODE_RUN := --nodes=16 --traffic=uniform,load=0.5 --warmup=5000 --cycles=40000 --seed=3
 

@@ -6,6 +6,7 @@
 #include <memory>
 #include <ostream>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "bcf_model.h"
@@ -22,6 +23,9 @@ struct DutSetup {
   uint64_t seed = 1;
   int argc = 0;
   char** argv = nullptr;
+
+  // Register writes (address, data) made at bring-up before NODE_CFG, beyond those the settings call for
+  std::vector<std::pair<uint16_t, uint32_t>> writes;
 };
 
 // What the harness saw of one mode change: the cycles of the request and of BUSY seen clear, FLUSHED, and
@@ -81,6 +85,18 @@ class Dut {
 
   // Credit outstanding on every port together, from the end-of-run PORT_CREDIT snapshot
   virtual bool outstanding(int64_t* cells) const = 0;
+
+  // Directed errors: a register write queued behind the DUT's own accesses, and a hole in TKEEP at a byte of
+  // the first beat of the next packet offered. Both return false when the DUT cannot do them.
+  virtual bool write_register(uint16_t, uint32_t) { return false; }
+  virtual bool break_keep(int) { return false; }
+
+  // A counter read now, by its name as in counter(), whose value can be taken once the end-of-run reads are
+  // done. request_counter returns -1 when the DUT cannot read it. registers_idle is true once every register
+  // access asked for so far has been made.
+  virtual int request_counter(const std::string&) { return -1; }
+  virtual bool counter_result(int, uint64_t*) const { return false; }
+  virtual bool registers_idle() const { return true; }
 
   // What only the model stand-in reports
   virtual bool peak_reservation(uint64_t* cells) const = 0;

@@ -441,6 +441,11 @@ class RtlDut : public Dut {
         }
       }
     }
+    if (std::sscanf(name.c_str(), "ING:%4x", &index) == 1 && index >= BCF_ING_DROP_BAD_DESTINATION &&
+        index <= BCF_ING_DROP_BUFFER_CUT) {
+      *value = low(drop_slot_[index - BCF_ING_DROP_BAD_DESTINATION]);
+      return true;
+    }
     if (std::sscanf(name.c_str(), "ING:%4x", &index) == 1) {
       for (uint32_t i = 0; i < kIngCounters; ++i) {
         if (kIngIndex[i] == index) {
@@ -448,6 +453,16 @@ class RtlDut : public Dut {
           return true;
         }
       }
+    }
+    if (name == "PORT_CREDIT:written_off") {
+      *value = 0;
+      for (int p = 0; p < bcf::kPorts; ++p) *value += low(credit_slot_[p][BCF_PORT_CREDIT_WRITTEN_OFF]);
+      return true;
+    }
+    if (name == "PORT_CREDIT:late") {
+      *value = 0;
+      for (int p = 0; p < bcf::kPorts; ++p) *value += low(late_slot_[p]);
+      return true;
     }
     if (std::sscanf(name.c_str(), "CTL:%4x", &index) == 1 && index < kCtlCounters) {
       *value = low(ctl_slot_[index]);
@@ -497,6 +512,36 @@ class RtlDut : public Dut {
   }
 
   const std::vector<ModeResult>& mode_results() const override { return mode_results_; }
+
+  bool write_register(uint16_t addr, uint32_t data) override {
+    write(addr, data, "register 0x" + std::to_string(addr));
+    return true;
+  }
+
+  int request_counter(const std::string& name) override {
+    static const std::pair<const char*, uint32_t> kTables[] = {{"ING:%4x", BCF_TABLE_ING_COUNTERS},
+                                                               {"CTL:%4x", BCF_TABLE_CTL_COUNTERS},
+                                                               {"EGR:%4x", BCF_TABLE_EGR_COUNTERS},
+                                                               {"LINK:%4x", BCF_TABLE_LINK_COUNTERS}};
+    unsigned index = 0;
+    for (const auto& [format, table] : kTables) {
+      if (std::sscanf(name.c_str(), format, &index) == 1) return table_read(table, index);
+    }
+    return -1;
+  }
+
+  bool registers_idle() const override { return ops_.empty() && !in_transfer_; }
+
+  bool counter_result(int slot, uint64_t* value) const override {
+    if (slot < 0 || !final_started_ || !final_done()) return false;
+    *value = low(slot);
+    return true;
+  }
+
+  bool break_keep(int byte) override {
+    keep_hole_ = byte;
+    return true;
+  }
 
   bool outstanding(int64_t* cells) const override {
     if (!final_started_ || !final_done()) return false;
@@ -682,6 +727,8 @@ class RtlDut : public Dut {
       read_check(BCF_REG_LINK_MASK, BCF_LINK_MASK_MASK, s.link_mask, "LINK_MASK after the mode change");
     }
 
+    for (const auto& [addr, data] : setup_.writes) write(addr, data, "register 0x" + std::to_string(addr));
+
     uint32_t node_cfg = static_cast<uint32_t>(s.node) << BCF_NODE_CFG_NODE_SHIFT |
                         static_cast<uint32_t>(s.incarnation) << BCF_NODE_CFG_INCARNATION_SHIFT;
     write(BCF_REG_NODE_CFG, node_cfg, "NODE_CFG");
@@ -802,6 +849,7 @@ class RtlDut : public Dut {
       int bits = std::max(0, std::min(32, static_cast<int>(count) - 32 * w));
       top.s_axis_tkeep[w] = bits == 32 ? 0xFFFFFFFFu : (1u << bits) - 1;
     }
+    if (ingress_beat_ == 0 && keep_hole_ >= 0) top.s_axis_tkeep[keep_hole_ / 32] &= ~(1u << (keep_hole_ % 32));
     top.s_axis_tuser = static_cast<uint32_t>(p.dst) | static_cast<uint32_t>(p.port) << 6 |
                        static_cast<uint32_t>(p.tc) << 10 | static_cast<uint32_t>(p.dp & 3) << 13 |
                        static_cast<uint32_t>(p.mcast) << 15 | static_cast<uint32_t>(p.group & 0xFFF) << 16;
@@ -816,6 +864,7 @@ class RtlDut : public Dut {
       ++stalls_;
       return;
     }
+    if (ingress_beat_ == 0) keep_hole_ = -1;
     if (++ingress_beat_ == ingress_beats_) ingress_busy_ = false;
   }
 
@@ -938,6 +987,7 @@ class RtlDut : public Dut {
   }};
   int cover_slot_[kCoverCounters.size()] = {};
   int late_slot_[bcf::kPorts] = {};
+  int keep_hole_ = -1;
   std::vector<uint32_t> cover_counts_;
   std::vector<std::string> cover_names_;
   bool gauge_pending_ = false;

@@ -121,14 +121,14 @@ void Fabric::update_reach(Plane& plane) {
 }
 
 // A cell enters plane l from node src and waits its random delay
-void Fabric::accept(int l, int src, const bcf::Cell& cell, uint64_t cycle) {
+void Fabric::accept(int l, int src, const bcf::Cell& cell, uint64_t cycle, int to) {
   bcf::CellHeader header = bcf::read_header(cell);
   int index = allocate();
   Flight& flight = pool_[index];
   flight.cell = cell;
   flight.src = src;
   flight.src_plane = l;
-  flight.dst = header.dst;
+  flight.dst = to >= 0 ? to : header.dst;
   flight.plane = l;
   if (config_.mesh) {
     flight.dst = config_.far_node[src][l];
@@ -231,7 +231,7 @@ bool Fabric::start_dut_cell(int node, int l, uint64_t cycle) {
     Ring* queue = nullptr;
     if (!port.control.empty() && !port.peer_xoff_ctl) {
       queue = &port.control;
-    } else if (!port.data.empty() && !port.peer_xoff_data) {
+    } else if (!port.data.empty() && (!port.peer_xoff_data || (faulted && ignore_xoff_[l]))) {
       queue = &port.data;
     }
     if (!queue) return false;
@@ -284,6 +284,10 @@ void Fabric::link_word(int node, int l, uint64_t cycle, LinkBus* bus) {
   bcf::LinkWord word = bcf::make_link_word(control);
   if (node == config_.dut && rng_.chance(corrupt_rate_[l]))
     word.bytes[rng_.range(0, 15)] ^= static_cast<uint8_t>(1u << rng_.range(0, 7));
+  if (node == config_.dut && corrupt_word_[l]) {
+    word.bytes[5] ^= 0x10;
+    corrupt_word_[l] = false;
+  }
   bus->put(l, word.bytes.data(), true);
   port.link_word_due = false;
   port.last_link_word = cycle;
@@ -467,7 +471,8 @@ void Fabric::from_dut(int node, uint64_t cycle, const LinkBus& bus) {
     }
     if (header.kind == bcf::CellKind::data) scoreboard_->sent(cell, l, cycle);
     if (sent_) sent_(cell);
-    if (faulted && (rng_.chance(drop_rate_[l]) || control_fault(l, cycle, cell, false))) {
+    bool aimed = header.kind == bcf::CellKind::control && header.dst == drop_control_node_ && cycle < drop_control_until_;
+    if (faulted && (aimed || rng_.chance(drop_rate_[l]) || control_fault(l, cycle, cell, false))) {
       lose(cell, node, l, cycle, bcf::FaultKind::cell_dropped);
       ++counters_.dropped;
       continue;

@@ -104,8 +104,21 @@ class Fabric {
   }
   void on_sent(std::function<void(const bcf::Cell&)> callback) { sent_ = std::move(callback); }
 
-  // A cell made by the harness, taken as if node src had sent it on a link in this cycle
-  void inject(int link, int src, const bcf::Cell& cell, uint64_t cycle) { accept(link, src, cell, cycle); }
+  // A cell made by the harness, taken as if node src had sent it on a link in this cycle. A cell given a node
+  // to goes there whatever its header says.
+  void inject(int link, int src, const bcf::Cell& cell, uint64_t cycle, int to = -1) { accept(link, src, cell, cycle, to); }
+
+  // The next link-control word toward the first DUT on a link goes out with a bad CRC
+  void corrupt_link_word(int link) { corrupt_word_[link] = true; }
+
+  // Data cells toward the first DUT on a link start whatever XOFF it sends
+  void ignore_xoff(int link, bool ignore) { ignore_xoff_[link] = ignore; }
+
+  // Control cells from the first DUT to a node are lost until a cycle
+  void drop_control_to(int node, uint64_t until) {
+    drop_control_node_ = node;
+    drop_control_until_ = until;
+  }
 
   // Called for every cell lost to a cut, in either direction, including the DUT's cells sent on a cut link
   void on_cut_loss(std::function<void(const bcf::Cell&, int link, uint64_t cycle)> callback) {
@@ -189,7 +202,7 @@ class Fabric {
 
   int allocate();
   void free_flight(int index);
-  void accept(int plane, int src, const bcf::Cell& cell, uint64_t cycle);
+  void accept(int plane, int src, const bcf::Cell& cell, uint64_t cycle, int to = -1);
   void lose(const bcf::Cell& cell, int node, int link, uint64_t cycle, bcf::FaultKind kind);
   void lose_at_cut(const bcf::Cell& cell, int node, int link, uint64_t cycle);
   bool start_dut_cell(int node, int link, uint64_t cycle);
@@ -224,6 +237,10 @@ class Fabric {
   std::array<bool, bcf::kLinks> cut_{};
   std::array<double, bcf::kLinks> corrupt_rate_{};
   std::array<double, bcf::kLinks> drop_rate_{};
+  std::array<bool, bcf::kLinks> corrupt_word_{};
+  std::array<bool, bcf::kLinks> ignore_xoff_{};
+  int drop_control_node_ = -1;
+  uint64_t drop_control_until_ = 0;
   std::vector<LinkFault> link_faults_;
   std::array<uint64_t, bcf::kNodes> reset_until_{};
   int isolate_node_ = -1;

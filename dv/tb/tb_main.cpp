@@ -15,8 +15,10 @@
 #include <vector>
 
 #include "bcf_model.h"
+#include "bcf_regs.h"
 #include "tb_dut.h"
 #include "tb_fabric.h"
+#include "tb_inject.h"
 #include "tb_measure.h"
 #include "tb_options.h"
 #include "tb_traffic.h"
@@ -30,6 +32,10 @@ constexpr int kExitTargetMissed = 3;
 constexpr uint64_t kShareWindow = 50000;
 constexpr uint64_t kRecoveryMargin = 1000;
 constexpr uint64_t kResetGap = 300;
+
+// Ingress drop counters ING:0002 to ING:0009
+constexpr int kIngressDropFirst = 2;
+constexpr int kIngressDropLast = 9;
 
 // A link's data queue of 129 cells drains within this many cycles once its XOFF ends
 constexpr uint64_t kHeldDrain = 2500;
@@ -230,6 +236,9 @@ class Run {
   uint64_t vector_messages_before_ = 0;
   uint64_t late_injected_at_ = 0;
   uint64_t late_grants_ = 0;
+
+  // The directed error program (--inject=errors)
+  std::unique_ptr<ErrorProgram> errors_;
 };
 
 // Cycles from the end of the class change to the peer's control cell, and the classes of its messages
@@ -293,6 +302,8 @@ Run::Run(const Options& options, int argc, char** argv)
     setup.seed = options_.seed + static_cast<uint64_t>(node) * 1000;
     setup.argc = argc;
     setup.argv = argv;
+    if (options_.inject_errors && node == dut_node_) ErrorProgram::configure(&setup);
+    if (options_.drain_timeout && node == dut_node_) setup.writes.push_back({static_cast<uint16_t>(BCF_REG_DRAIN_TIMEOUT), options_.drain_timeout});
     duts_.push_back(options_.dut == DutKind::rtl ? make_rtl_dut(setup) : make_model_dut(setup));
     word_ports |= uint64_t{1} << node;
   }
@@ -367,6 +378,11 @@ Run::Run(const Options& options, int argc, char** argv)
   }
   sending_mask_ = settings_for(dut_node_).link_mask;
   changes_issued_.assign(options_.mode_changes.size(), false);
+  if (options_.inject_errors) {
+    errors_ = std::make_unique<ErrorProgram>(
+        fabric_.get(), dut_, [this](int node) -> bcf::Adapter& { return remotes_[static_cast<size_t>(remote_index_[node])]; },
+        settings_for(dut_node_).incarnation);
+  }
 }
 
 bool Run::ready_for_traffic() const {
@@ -540,6 +556,7 @@ void Run::step() {
   meter_.tick(cycle);
 
   if (options_.traffic.kind == TrafficKind::vectors && traffic_.running()) send_vectors();
+  if (errors_ && traffic_.running()) errors_->step(cycle - origin_, cycle);
   if (traffic_.running()) {
     for (int n = 0; n < options_.nodes; ++n) {
       if (!traffic_.due(n, cycle)) continue;
@@ -1402,6 +1419,16 @@ int Run::execute() {
   std::cout << head.str();
   log << "command: " << options_.command << "\n" << describe() << "\n" << head.str();
   for (auto& dut : duts_) dut->final_checks(&scoreboard_, std::cout);
+  if (errors_) {
+    // The program's own ingress drops explain no packet of the traffic
+    uint64_t drops = 0;
+    for (int index = kIngressDropFirst; index <= kIngressDropLast; ++index) {
+      uint64_t value = 0;
+      if (dut_->counter("ING:" + hex(index, 4), &value)) drops += value;
+    }
+    scoreboard_.drop_count(dut_node_, drops > errors_->ingress_drops() ? drops - errors_->ingress_drops() : 0);
+    errors_->check(&scoreboard_, std::cout);
+  }
   directed_checks();
   control_checks();
   mcast_checks();

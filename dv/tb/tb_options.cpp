@@ -348,6 +348,13 @@ struct Parser {
       if (!to_int(value, 1, 2, &out->peers)) return fail("--peers takes 1 or 2 peer adapters");
     } else if (name == "fault") {
       return faults(value);
+    } else if (name == "drain-timeout") {
+      uint64_t number = 0;
+      if (!to_unsigned(value, &number) || number == 0 || number > 0xFFFFFFFFu) return fail("--drain-timeout takes a number of cycles");
+      out->drain_timeout = static_cast<uint32_t>(number);
+    } else if (name == "inject") {
+      if (value != "errors") return fail("--inject takes errors");
+      out->inject_errors = true;
     } else if (name == "mode-change") {
       return mode_changes(value);
     } else if (name == "seed") {
@@ -435,6 +442,10 @@ const char* usage() {
          "  --system=1|4 --reset-at=N  four adapters of the DUT kind, node 1 reset at traffic cycle N\n"
          "  --resets=K                 node 1 reset K times 300 cycles apart, each time with the next incarnation (1)\n"
          "  --dut-links=MASK           the DUT's own link mask, when it differs from --links\n"
+         "  --inject=errors            malformed cells and packets, errors on the DUT's links and the reorder and\n"
+         "                             reassembly drops, each counter checked (RTL top, 16 to 20 nodes, traffic\n"
+         "                             single from the DUT)\n"
+         "  --drain-timeout=CYCLES     DRAIN_TIMEOUT of the DUT, for mode changes that flush\n"
          "  --mode-change=KIND:VALUE@N,...\n"
          "      a mode change of the DUT through its registers at traffic cycle N (RTL top; the model DUT takes\n"
          "      reorder: only): links:MASK tcs:4|8 credit:1024|2048|4096 reorder:CYCLES mode:fabric|mesh\n";
@@ -484,6 +495,11 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
     out.dut_node = 0;
   }
   if (out.resets > 1 && !out.reset_at) return parser.fail("--resets needs --reset-at");
+  if (out.inject_errors && (out.dut != DutKind::rtl || out.mesh || out.system > 1 || out.nodes < 16 || out.nodes > 20 ||
+                            out.traffic.kind != TrafficKind::single || out.traffic.into_dut || out.dut_node != 0 ||
+                            out.classes != 4))
+    return parser.fail("--inject=errors takes the RTL top in fabric mode at node 0, 16 to 20 nodes, 4 classes and "
+                       "single traffic from the DUT");
   if (out.reset_at && out.system == 1)
     return parser.fail("--reset-at needs --system=4, so that a node resets among adapters of the same kind");
   if (out.dut_node >= out.nodes) return parser.fail("--node must be below --nodes");

@@ -123,6 +123,12 @@ struct Options {
   bool sync_refresh = false;
   uint64_t reset_at = 0;
   int resets = 1;
+
+  // --inject=errors: the directed error program of tb_inject.cpp on the RTL top
+  bool inject_errors = false;
+
+  // DRAIN_TIMEOUT of the DUT (0 keeps the reset value)
+  uint32_t drain_timeout = 0;
   std::string command;
 };
 
