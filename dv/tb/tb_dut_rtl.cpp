@@ -330,11 +330,14 @@ class RtlDut : public Dut {
       }
       cover_names_.push_back("PORT_CREDIT:written_off");
       cover_names_.push_back("PORT_CREDIT:late");
+      // Inserting a point sets its count to 0, so the counts are put in after every point is inserted
+      std::vector<uint32_t> counts = cover_counts_;
       for (size_t k = 0; k < cover_names_.size(); ++k) {
         std::string name = "counter " + cover_names_[k];
         VL_COVER_INSERT(context_.coveragep(), "harness", &cover_counts_[k], "type", "user", "page", "v_user/harness",
                         "comment", name.c_str());
       }
+      cover_counts_ = counts;
     }
     static int instances = 0;
     std::string name = file;

@@ -253,14 +253,10 @@ void ErrorProgram::fifo_flood(uint64_t cycle) {
   fabric_->inject(0, kFifoSource, data_cell(kFifoSource, kFifoCells + 1, 7, 2, 0, bcf::kNoSegment, 16, false), cycle);
 }
 
-// The counters whose expected values are given as a change, read before the first error
-const char* const kCheckedCounters[] = {"ING:0003", "ING:0004", "ING:0006", "ING:0007", "ING:0008", "ING:0302",
-                                        "ING:0303", "CTL:0008", "CTL:0009", "CTL:000A", "CTL:000B", "CTL:000C",
-                                        "CTL:000F", "CTL:0010", "EGR:0001", "EGR:0002", "EGR:0004", "EGR:0005",
-                                        "EGR:0006", "EGR:0007", "EGR:0008", "EGR:0009", "EGR:000A", "EGR:0103",
-                                        "EGR:0104", "EGR:0105", "EGR:0201", "EGR:0202", "EGR:0204", "LINK:0307",
-                                        "LINK:0409", "LINK:0506", "LINK:060A", "LINK:070A", "LINK:080A", "LINK:090A",
-                                        "LINK:0A0A", "LINK:0B0A"};
+// Counters that bring-up can move, read before the first error as the base of their expected change. The
+// others start from 0.
+const char* const kCheckedCounters[] = {"CTL:0008", "CTL:000C", "CTL:000F", "CTL:0010", "EGR:0001",
+                                        "LINK:0307", "LINK:0409", "LINK:0506"};
 
 uint64_t ErrorProgram::base(const std::string& name) const {
   uint64_t value = 0;

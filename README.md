@@ -235,7 +235,7 @@ bound with path delays of two cycles of the receiving clock.
 | A port share equal to the reserve (`make test-egr_credit-share`, a known-issue check) | With PORT_SHARE at 73 cells the headroom is 0, so bcf_egr_credit offers no class of the port to its scheduler. No flow is refused, none becomes the waiting flow, and the reserve that the specification lets the waiting flow take is never used, so the port never grants. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
-| Coverage (`make coverage`, a known-issue check) | Over the runs of `make test` the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) are 1,191 of 1,205 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,861 of 1,888 (98.6%), against 90%. Every cover point of the test plan is hit except 55 of the error counters read at the end of the RTL top-level runs, which stay at 0 because no top-level run injects their faults, so the check fails. |
+| Coverage (`make coverage`, a known-issue check) | In the last full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,191 of 1,205 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,861 of 1,888 (98.6%), against 90%. The error-counter cover points read 0 in every run because the harness inserted them after setting their counts, which Verilator clears at insertion. That is mended, and `make tb-errors-rtl` and `make tb-flush-rtl` now make the errors, but `make test` and `make coverage` have not been run again since, so the check is still listed as failing. ING:0009 (buffer cut) is made by no run, and the restart counters are expected from `make tb-system-restarts-rtl`, which now feeds coverage. |
 | Formal | `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value (normally within about one round trip), with none of the incarnations in between reaching us, is taken as no restart, as the specification states. The restart model leaves this case out (design review IR-1, protocol models RM-2). |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
