@@ -214,6 +214,7 @@
 #define BCF_ING_ELIG_SENT               0x020Cu
 #define BCF_ING_MSGS_UNREACHED          0x020Du
 #define BCF_ING_RETURN_CELLS_UNREACHED  0x020Eu
+#define BCF_ING_MSGS_RESTARTED          0x020Fu
 #define BCF_ING_UNICAST_CELLS           0x0300u
 #define BCF_ING_MCAST_CELLS             0x0301u
 #define BCF_ING_MCAST_COPIES_DROPPED    0x0302u

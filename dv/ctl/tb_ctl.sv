@@ -63,6 +63,8 @@ module tb_ctl;
   // Drive inputs on the falling edge, sample on the rising edge
   logic phase_unreachable;
   logic stimulus_on;
+  // Every message to one node when set
+  int stimulus_node = -1;
   int unsigned last_reach[NODES];
   logic status_taken = 1'b0;
   logic lane_status_taken = 1'b0;
@@ -81,18 +83,18 @@ module tb_ctl;
     if (rst_n) begin
       if (!status_msg_valid || status_taken) begin
         status_msg_valid <= stimulus_on && $urandom_range(3) == 0;
-        status_msg.node  <= NODE_W'($urandom_range(7));
+        status_msg.node  <= NODE_W'(stimulus_node >= 0 ? stimulus_node : $urandom_range(7));
         status_msg.msg   <= random_credit() & ~MSG_W'(1);
       end
       // Bit 0 tells the lane of a message that is not a grant
       if (!lane_status_valid || lane_status_taken) begin
         lane_status_valid <= stimulus_on && $urandom_range(3) == 0;
-        lane_status_msg.node <= NODE_W'($urandom_range(7));
+        lane_status_msg.node <= NODE_W'(stimulus_node >= 0 ? stimulus_node : $urandom_range(7));
         lane_status_msg.msg <= random_credit() | MSG_W'(1);
       end
       if (!grant_msg_valid || grant_taken) begin
         grant_msg_valid <= stimulus_on && $urandom_range(3) == 0;
-        grant_msg.node  <= NODE_W'($urandom_range(7));
+        grant_msg.node  <= NODE_W'(stimulus_node >= 0 ? stimulus_node : $urandom_range(7));
         grant_msg.msg   <= random_grant() | MSG_W'(grant_serial);
         grant_serial    <= grant_serial + 1;
       end
@@ -133,8 +135,23 @@ module tb_ctl;
       if (ctl_cell_valid && ctl_cell_ready) begin
         check_tx_cell(ctl_cell);
       end
+      if (watch_on && (status_msg_valid && status_msg_ready && status_msg.node == watch_node
+          || lane_status_valid && lane_status_ready && lane_status_msg.node == watch_node
+          || grant_msg_valid && grant_msg_ready && grant_msg.node == watch_node)
+          && restart_seen_cycle != 0 && cycle > restart_seen_cycle) begin
+        watch_later++;
+      end
     end
   end
+
+  // A peer's restart notice: no message taken for it before the notice may leave under its new
+  // incarnation
+  bit watch_on = 1'b0;
+  logic [NODE_W-1:0] watch_node;
+  logic [INC_W-1:0] watch_inc;
+  int unsigned restart_seen_cycle = 0;
+  int unsigned watch_later = 0;
+  int unsigned watch_cells = 0;
 
   task automatic check_tx_cell(input bcf_cell_t sent);
     bcf_cell_hdr_t header;
@@ -153,6 +170,13 @@ module tb_ctl;
       return;
     end
     if (header.answer) answer_cells++;
+    if (watch_on && header.dst == watch_node && restart_seen_cycle != 0) begin
+      if (header.dst_inc == watch_inc && watch_later == 0) begin
+        fail($sformatf("node %0d cell of %0d messages taken before its restart left with the new dst_inc %0d",
+                       header.dst, messages, header.dst_inc));
+      end
+      watch_cells++;
+    end
     // A cell built in the last cycles of our announcing still carries announce
     if (header.announce && !model_announcing[header.dst]
         && cycle - model_announce_end[header.dst] <= 4) begin
@@ -673,6 +697,69 @@ module tb_ctl;
   localparam logic [NODE_W-1:0] RESTART_PEER = 6'd7;
   localparam int unsigned RESTART_BOUND = 400;
 
+  // Messages to one peer gather into a long cell, and the peer's restart notice arrives while that
+  // cell's rows are read, four messages from each of the three rings per cycle
+  localparam logic [NODE_W-1:0] CUT_PEER = 6'd5;
+  localparam int unsigned CUT_ROWS = 4;
+
+  task automatic restart_during_cell();
+    logic [63:0] discarded_before;
+    logic [63:0] value;
+    logic [INC_W-1:0] inc;
+    int unsigned waited;
+    int unsigned start_cycle;
+    bit stimulus_before;
+    csr.control_bound = 16'(RESTART_BOUND);
+    inc = model_known[CUT_PEER] ? model_inc[CUT_PEER] : 2'd1;
+    repeat (4) @(negedge clk);
+    send_rx_cell(3, CUT_PEER, inc, 4, 0);
+    repeat (RESTART_BOUND + 20) @(negedge clk);
+    read_counter('hE, discarded_before);
+    stimulus_before = stimulus_on;
+    stimulus_node = int'(CUT_PEER);
+    stimulus_on = 1'b1;
+    waited = 0;
+    while (!(dut.u_tx.start && dut.u_tx.start_node == CUT_PEER
+             && int'(dut.u_tx.start_rows_max) >= CUT_ROWS)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail("restart during a cell: no long cell started for the peer");
+        break;
+      end
+    end
+    start_cycle = cycle;
+    stimulus_on = 1'b0;
+    watch_on = 1'b1;
+    watch_node = CUT_PEER;
+    watch_inc = inc + 1'b1;
+    watch_later = 0;
+    watch_cells = 0;
+    restart_seen_cycle = 0;
+    fork
+      send_rx_cell(4, CUT_PEER, inc + 1'b1, 4, 0);
+      begin
+        wait (restart_valid && restart.node == CUT_PEER);
+        restart_seen_cycle = cycle;
+        if (!(dut.u_tx.read_active && dut.u_tx.read_node == CUT_PEER
+              || dut.u_tx.data_valid && dut.u_tx.data_node == CUT_PEER)) begin
+          fail("restart during a cell: the notice missed the cell's rows");
+        end
+      end
+    join
+    repeat (400) @(negedge clk);
+    read_counter('hE, value);
+    $display("restart during a cell: notice %0d cycles after the start, %0d cells to the peer after it, %0d messages discarded, %0d taken after the notice",
+             restart_seen_cycle - start_cycle, watch_cells, value - discarded_before,
+             watch_later);
+    if (value == discarded_before) fail("restart during a cell: nothing was discarded");
+    watch_on = 1'b0;
+    stimulus_node = -1;
+    stimulus_on = stimulus_before;
+    expect_grants.delete();
+    expect_credit.delete();
+  endtask
+
   task automatic handshake_cell(input logic [INC_W-1:0] inc, input bit announce, input bit answer,
                                 input bit restart_expected, input int unsigned gap);
     int unsigned restarts_before;
@@ -832,6 +919,7 @@ module tb_ctl;
         "four_classes": high_classes_in_four_class_mode();
         "restart_lanes": restart_behind_held_lanes();
         "unanswered": unanswered_cases();
+        "restart_cell": restart_during_cell();
         default: fail($sformatf("no case %s", only_case));
       endcase
       finish_run();
@@ -878,6 +966,7 @@ module tb_ctl;
     restart_behind_held_lanes();
     restart_cases();
     unanswered_cases();
+    restart_during_cell();
 
     // Messages dropped after the last delivery to their node are still queued in the model
     foreach (first_wait[node]) begin

@@ -27,7 +27,8 @@ module tb_voq_ctl;
   localparam int COUNTER_ELIG_DEFERRED = 11;
   localparam int COUNTER_UNREACHED_MSG = 13;
   localparam int COUNTER_UNREACHED_CELLS = 14;
-  localparam int COUNTERS = 15;
+  localparam int COUNTER_RESTARTED_MSG = 15;
+  localparam int COUNTERS = 16;
   localparam int COUNTER_BASE = 'h200;
 
   typedef enum int {
@@ -1559,6 +1560,127 @@ module tb_voq_ctl;
     checkpoint("small packets", 1'b1, 1'b0);
   endtask
 
+  // Restart notice for a peer, and the model cleared with it. Received counts of the peer's VOQs
+  // lose their history, so a message read before the restart no longer matches.
+  task automatic restart_notice(int node, logic [INC_W-1:0] incarnation, output int cleared_total,
+                                output int totals_before);
+    int v0;
+    v0 = node << (PORT_W + CLASS_W);
+    restart_valid <= 1'b1;
+    restart.node <= NODE_W'(node);
+    restart.incarnation <= incarnation;
+    restarting[node] = 1'b1;
+    cleared_total = 0;
+    totals_before = 0;
+    for (int i = 0; i < 128; i++) begin
+      eligible_set(v0 + i, 0);
+      cleared_total += ledger(v0 + i);
+      cleared[v0+i] += ledger(v0 + i);
+      received[v0+i] = 0;
+      for (int k = 0; k < RING; k++) ring[v0+i][k] = 0;
+      view_set(v0 + i, STATUS_OFF);
+      view_vector[v0+i]  = 1'b0;
+      view_covered[v0+i] = 1'b0;
+      view_granted[v0+i] = 0;
+      if (source_total[v0+i] != 0) totals_before++;
+      source_total[v0+i] = 0;
+      egress_total[v0+i] = 0;
+      repeat_owed[v0+i]  = 1'b0;
+      touch(v0 + i);
+    end
+  endtask
+
+  // Quiet the peer's VOQs: no new events toward it and no job left running
+  task automatic quiet_node(int node);
+    int v0;
+    v0 = node << (PORT_W + CLASS_W);
+    block_pick_node[node]  = 1'b1;
+    block_grant_node[node] = 1'b1;
+    block_enq_node[node]   = 1'b1;
+    msg_ready_rate         = 100;
+    while (1) begin
+      bit busy_node;
+      busy_node = 1'b0;
+      for (int i = 0; i < 128; i++) busy_node |= job_active[v0+i];
+      if (!busy_node) break;
+      @(posedge clk);
+    end
+    wait_cycles(300);
+  endtask
+
+  task automatic wait_walk_row(int row);
+    longint start;
+    start = cycle;
+    while (int'(u_dut.u_walk.walk_row) != row) begin
+      @(posedge clk);
+      if (cycle > start + 2 * LAP) fail($sformatf("walk never reached row %0d", row));
+    end
+  endtask
+
+  // Peer restart in the middle of a vector pass over the peer's rows, with the lanes stopped so
+  // that vector messages read before the notice still wait in bcf_voq_ctl. From the notice on,
+  // every message to the peer must carry the cleared counts.
+  task automatic test_restart_in_vector_pass(int node);
+    int v0;
+    int peer_row;
+    int first_port;
+    int counted;
+    int cleared_total;
+    int totals_before;
+    int restarted0;
+    longint vectors0;
+    longint notice;
+    run_random("before a restart in a vector pass", 1024, 3000, 60, 60, 60, 90, 90);
+    v0 = node << (PORT_W + CLASS_W);
+    for (int i = 0; i < 128; i++) voq_set.push_back(v0 + i);
+    wait_cycles(3000);
+    quiet_node(node);
+    counted = 0;
+    first_port = -1;
+    for (int i = 0; i < 128; i++) begin
+      if (received[v0+i] != 0) begin
+        counted++;
+        if (first_port < 0) first_port = i >> CLASS_W;
+      end
+    end
+    if (counted == 0) fail("no VOQ of the peer has a received count before its restart");
+
+    // A pass started a few rows ahead of the peer's first row with a received count, and the
+    // lanes stopped once the walk has read that row
+    peer_row = node * PORTS + first_port;
+    wait_walk_row(peer_row - 6);
+    link_down_event <= 1'b1;
+    @(posedge clk);
+    link_down_event <= 1'b0;
+    wait_walk_row(peer_row + 2);
+    msg_ready_rate = 0;
+    wait_cycles(20);
+    vectors0 = vectors_to[node];
+    restarted0 = counter_value(COUNTER_RESTARTED_MSG);
+    @(posedge clk);
+    notice = cycle;
+    restart_notice(node, 2'd2, cleared_total, totals_before);
+    @(posedge clk);
+    restart_valid <= 1'b0;
+    wait_cycles(4);
+    msg_ready_rate = 100;
+    block_grant_node[node] = 1'b0;
+    block_pick_node[node]  = 1'b0;
+    block_enq_node[node]   = 1'b0;
+    while (restarting[node]) begin
+      @(posedge clk);
+      if (cycle > notice + 5000) fail("restart in a vector pass never completed");
+    end
+    wait_cycles(LAP);
+    $display("restart in a vector pass: %0d VOQs of the peer had received grants, %0d vector messages to it after the notice, %0d messages discarded",
+             counted, vectors_to[node] - vectors0, counter_value(COUNTER_RESTARTED_MSG) - restarted0);
+    if (vectors_to[node] - vectors0 < 64) fail("the restarted peer got no full vector");
+    if (counter_value(COUNTER_RESTARTED_MSG) == restarted0) begin
+      fail("no message read before the restart was discarded");
+    end
+    checkpoint("restart in a vector pass", 1'b1, 1'b1);
+  endtask
+
   // Peer restart: node P is quiet for a moment, then restarts while the rest keeps going
   task automatic test_restart(int node);
     int v0;
@@ -1583,29 +1705,8 @@ module tb_voq_ctl;
     end
     wait_cycles(300);
     @(posedge clk);
-    restart_valid <= 1'b1;
-    restart.node <= NODE_W'(node);
-    restart.incarnation <= 2'd1;
-    restarting[node] = 1'b1;
-    cleared_total = 0;
-    totals_before = 0;
     cleared_count0 = counter_value(COUNTER_CLEARED_CELLS);
-    for (int i = 0; i < 128; i++) begin
-      eligible_set(v0 + i, 0);
-      cleared_total += ledger(v0 + i);
-      cleared[v0+i] += ledger(v0 + i);
-      received[v0+i] = 0;
-      ring_push(v0 + i, 0);
-      view_set(v0 + i, STATUS_OFF);
-      view_vector[v0+i]  = 1'b0;
-      view_covered[v0+i] = 1'b0;
-      view_granted[v0+i] = 0;
-      if (source_total[v0+i] != 0) totals_before++;
-      source_total[v0+i] = 0;
-      egress_total[v0+i] = 0;
-      repeat_owed[v0+i]  = 1'b0;
-      touch(v0 + i);
-    end
+    restart_notice(node, 2'd1, cleared_total, totals_before);
     @(posedge clk);
     restart_valid <= 1'b0;
     block_grant_node[node] = 1'b0;
@@ -2150,6 +2251,7 @@ module tb_voq_ctl;
     test_message_lanes();
     test_lost_return();
     test_restart(5);
+    test_restart_in_vector_pass(9);
     test_flush(8'b1010_0010);
     test_aging();
     test_refresh();

@@ -81,13 +81,14 @@ module bcf_ctl
   } counter_e;
 
   localparam int unsigned GAUGE_BASE = 'h100;
-  localparam int unsigned STEP_W = 7;
+  localparam int unsigned STEP_W = 8;
+  localparam int unsigned GATHER_W = 6;
 
-  logic              cell_sent;
-  logic [STEP_W-2:0] msg_sent;
-  logic [       1:0] msg_dropped;
-  logic [STEP_W-2:0] msg_discarded;
-  logic [STEP_W-2:0] msg_aged;
+  logic                cell_sent;
+  logic [GATHER_W-1:0] msg_sent;
+  logic [         1:0] msg_dropped;
+  logic [  GATHER_W:0] msg_discarded;
+  logic [GATHER_W-1:0] msg_aged;
   logic              cell_received;
   logic              cell_disabled;
   logic              cell_stale;
@@ -106,8 +107,9 @@ module bcf_ctl
   logic [ NODES-1:0] answering;
 
   bcf_ctl_tx #(
-      .msg_t (msg_t),
-      .cell_t(cell_t)
+      .COUNT_W(GATHER_W),
+      .msg_t  (msg_t),
+      .cell_t (cell_t)
   ) u_tx (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -253,10 +255,13 @@ module bcf_ctl
   /* verilator lint_off SYNCASYNCNET */
   for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_check
     // The grant and credit lanes out are checked where bcf_ctl_rx drives them
+    // bcf_voq_ctl withdraws a message toward a peer at the peer's restart notice
     status_held :
     assume property (@(posedge clk) disable iff (!rst_n)
       status_msg_valid[lane] && !status_msg_ready[lane] |=> status_msg_valid[lane] && $stable(
         status_msg[lane]
+    ) || restart_valid && restart.node == $past(
+        status_msg[lane].node
     ));
   end
   grant_in_held :

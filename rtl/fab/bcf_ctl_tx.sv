@@ -7,7 +7,8 @@
 // node for at most FULL_WAIT cycles. The emitter reads the due
 // node's rows from the three rings in step and starts the next node as it reads the last row, so
 // cells leave back to back. A node whose oldest message has waited AGE_LIMIT cycles unsent loses
-// its waiting messages, which are counted.
+// its waiting messages, which are counted. A cell whose node restarts while it is read was
+// gathered for the old incarnation and is dropped.
 module bcf_ctl_tx
   import bcf_pkg::*;
 #(
@@ -49,7 +50,7 @@ module bcf_ctl_tx
     output logic               cell_sent,
     output logic [COUNT_W-1:0] msg_sent,
     output logic [        1:0] msg_dropped,
-    output logic [COUNT_W-1:0] msg_discarded,
+    output logic [  COUNT_W:0] msg_discarded,
     output logic [COUNT_W-1:0] msg_aged
 );
 
@@ -366,6 +367,10 @@ module bcf_ctl_tx
   logic                             out_push;
   logic                             out_ready;
   logic                             out_pop;
+  logic                             read_notice;
+  logic                             read_cut;
+  logic                             data_cut;
+  logic                             cell_cut;
   cell_t                            out_cell;
   logic  [  NODES-1:0]              grant;
   logic  [ NODE_W-1:0]              grant_node;
@@ -431,7 +436,7 @@ module bcf_ctl_tx
       read_row    <= '0;
       in_flight   <= '0;
     end else begin
-      in_flight <= in_flight + OUT_W'(start) - OUT_W'(out_pop);
+      in_flight <= in_flight + OUT_W'(start) - OUT_W'(out_pop) - OUT_W'(cell_cut);
       if (start) begin
         read_active <= 1'b1;
         read_node   <= start_node;
@@ -445,6 +450,19 @@ module bcf_ctl_tx
       end else if (read_active) begin
         read_row <= read_row + 1'b1;
       end
+    end
+  end
+
+  // Restart notices during a cell
+  assign read_notice = read_active && restart_valid && restart_node == read_node;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_cut <= 1'b0;
+    end else if (start) begin
+      read_cut <= 1'b0;
+    end else if (read_notice) begin
+      read_cut <= 1'b1;
     end
   end
 
@@ -462,9 +480,13 @@ module bcf_ctl_tx
     if (!rst_n) begin
       data_valid <= 1'b0;
       data_last  <= 1'b0;
+      data_cut   <= 1'b0;
     end else begin
       data_valid <= read_active;
       data_last  <= read_last;
+      if (read_active) begin
+        data_cut <= read_cut || read_notice;
+      end
     end
   end
 
@@ -532,7 +554,9 @@ module bcf_ctl_tx
     built.words = WORDS_W'((data_total + COUNT_W'(LANES - 1)) >> 2) + 1'b1;
   end
 
-  assign out_push = data_valid && data_last;
+  assign cell_cut = data_valid && data_last
+      && (data_cut || restart_valid && restart_node == data_node);
+  assign out_push = data_valid && data_last && !cell_cut;
 
   bcf_fifo #(
       .data_t(cell_t),
@@ -561,10 +585,13 @@ module bcf_ctl_tx
 
   always_comb begin
     msg_dropped   = '0;
-    msg_discarded = restart_valid ? count[restart_node] : '0;
+    msg_discarded = restart_valid ? (COUNT_W + 1)'(count[restart_node]) : '0;
+    if (cell_cut) begin
+      msg_discarded += (COUNT_W + 1)'(data_total);
+    end
     for (int source = 0; source < SOURCES; source++) begin
       msg_dropped += 2'(in_drop[source] && !discard[source]);
-      msg_discarded += COUNT_W'(in_drop[source] && discard[source]);
+      msg_discarded += (COUNT_W + 1)'(in_drop[source] && discard[source]);
     end
   end
 
@@ -601,6 +628,9 @@ module bcf_ctl_tx
   assert property (@(posedge clk) disable iff (!rst_n) start |-> count[start_node] != 0);
   out_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
+  no_cell_across_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_push |-> !(restart_valid && restart_node == data_node));
   in_flight_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= OUT_CELLS);
   cell_stable :
@@ -609,10 +639,13 @@ module bcf_ctl_tx
       ctl_cell
   ));
   for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_check
+    // bcf_voq_ctl withdraws a message toward a peer at the peer's restart notice
     status_stable :
     assume property (@(posedge clk) disable iff (!rst_n)
       status_msg_valid[lane] && !status_msg_ready[lane] |=> status_msg_valid[lane] && $stable(
         status_msg[lane]
+    ) || restart_valid && restart_node == $past(
+        status_msg[lane].node
     ));
   end
   grant_stable :

@@ -43,16 +43,19 @@ module bcf_voq_bank
     output elig_t                            elig,
     output logic  [$clog2(FIFO_DEPTH+1)-1:0] elig_count,
 
-    output logic status_valid,
-    input  logic status_ready,
-    output msg_t status_msg,
+    output logic                  status_valid,
+    input  logic                  status_ready,
+    output msg_t                  status_msg,
+    output logic [RESTARTS_W-1:0] status_restarts,
 
-    output logic return_valid,
-    input  logic return_ready,
-    output msg_t return_msg,
+    output logic                  return_valid,
+    input  logic                  return_ready,
+    output msg_t                  return_msg,
+    output logic [RESTARTS_W-1:0] return_restarts,
 
-    output logic           vector_valid,
-    output bcf_vec_entry_t vector_entry,
+    output logic                            vector_valid,
+    output bcf_vec_entry_t                  vector_entry,
+    output logic           [RESTARTS_W-1:0] vector_restarts,
 
     output logic ready,
 
@@ -70,11 +73,18 @@ module bcf_voq_bank
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK);
 
   typedef struct packed {
-    bcf_voq_op_e   kind;
-    logic          vector;
-    logic          flush;
-    bcf_voq_item_t item;
+    bcf_voq_op_e           kind;
+    logic                  vector;
+    logic                  flush;
+    logic [RESTARTS_W-1:0] restarts;
+    bcf_voq_item_t         item;
   } op_t;
+
+  // A message with the restart count of the row it was built from
+  typedef struct packed {
+    logic [RESTARTS_W-1:0] restarts;
+    msg_t                  msg;
+  } stamped_t;
 
   typedef struct packed {
     bcf_voq_op_e          kind;
@@ -278,6 +288,7 @@ module bcf_voq_bank
       issue_op.kind     = scan.kind;
       issue_op.vector   = scan.vector;
       issue_op.flush    = scan.flush[row_class(scan.row)];
+      issue_op.restarts = scan.restarts;
       issue_op.item.row = scan.row;
     end else if (ready && peek_valid) begin
       issue             = 1'b1;
@@ -465,6 +476,7 @@ module bcf_voq_bank
       updated.repeat_due  = 1'b0;
       updated.expired     = 1'b0;
       updated.stamp       = tick;
+      updated.restarts    = s2_op.restarts;
     end
 
     // Aging
@@ -513,21 +525,26 @@ module bcf_voq_bank
     return_in.msg     = return_body;
   end
 
+  stamped_t return_stamped;
+
   bcf_fifo #(
-      .data_t(msg_t),
+      .data_t(stamped_t),
       .DEPTH (FIFO_DEPTH)
   ) u_return (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (return_push),
       .in_ready   (return_in_ready),
-      .in         (return_in),
+      .in         ({current.restarts, return_in}),
       .out_valid  (return_valid),
       .out_ready  (return_ready),
-      .out        (return_msg),
+      .out        (return_stamped),
       .count      (return_count),
       .almost_full()
   );
+
+  assign return_msg      = return_stamped.msg;
+  assign return_restarts = return_stamped.restarts;
 
   always_ff @(posedge clk) begin
     s3.kind    <= s2_op.kind;
@@ -754,21 +771,26 @@ module bcf_voq_bank
     elig_in.settle       = settle_base;
   end
 
+  stamped_t status_stamped;
+
   bcf_fifo #(
-      .data_t(msg_t),
+      .data_t(stamped_t),
       .DEPTH (FIFO_DEPTH)
   ) u_status (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (status_fire),
       .in_ready   (status_in_ready),
-      .in         (status_in),
+      .in         ({s5.state.restarts, status_in}),
       .out_valid  (status_valid),
       .out_ready  (status_ready),
-      .out        (status_msg),
+      .out        (status_stamped),
       .count      (status_count),
       .almost_full()
   );
+
+  assign status_msg      = status_stamped.msg;
+  assign status_restarts = status_stamped.restarts;
 
   bcf_fifo #(
       .data_t(elig_t),
@@ -791,7 +813,8 @@ module bcf_voq_bank
 
   assign requeue_row = s5.row;
 
-  assign vector_valid = s5_valid && s5.vector;
+  assign vector_valid    = s5_valid && s5.vector;
+  assign vector_restarts = s5.state.restarts;
   // With four classes, the upper four report off
   always_comb begin
     vector_entry.status   = s5_status;

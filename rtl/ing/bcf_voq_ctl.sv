@@ -99,7 +99,8 @@ module bcf_voq_ctl
     COUNT_ELIG_SENT       = 12,
     COUNT_UNREACHED_MSG   = 13,
     COUNT_UNREACHED_CELLS = 14,
-    COUNTERS              = 15
+    COUNT_RESTARTED_MSG   = 15,
+    COUNTERS              = 16
   } counter_e;
 
   function automatic logic in_table(logic [VOQ_W-1:0] voq);
@@ -143,11 +144,15 @@ module bcf_voq_ctl
   logic           [    BANKS-1:0]                   bank_status_valid;
   logic           [    BANKS-1:0]                   bank_status_ready;
   msg_t                                             bank_status           [BANKS];
+  logic           [    BANKS-1:0][  RESTARTS_W-1:0] bank_status_restarts;
   logic           [    BANKS-1:0]                   bank_return_valid;
   logic           [    BANKS-1:0]                   bank_return_ready;
   msg_t                                             bank_return           [BANKS];
+  logic           [    BANKS-1:0][  RESTARTS_W-1:0] bank_return_restarts;
   logic           [    BANKS-1:0]                   bank_vector_valid;
   bcf_vec_entry_t                                   bank_vector           [BANKS];
+  logic           [    BANKS-1:0][  RESTARTS_W-1:0] bank_vector_restarts;
+  logic           [    NODES-1:0][  RESTARTS_W-1:0] peer_restarts;
   logic           [    BANKS-1:0]                   bank_status_deferred;
   logic           [    BANKS-1:0]                   bank_elig_deferred;
   logic           [    BANKS-1:0]                   bank_underflow;
@@ -278,19 +283,20 @@ module bcf_voq_ctl
   end
 
   // Scan slots and the peer sequencer
-  logic                         scan_valid;
-  bcf_voq_scan_t                scan;
-  logic                         step_request;
-  bcf_voq_op_e                  step_kind;
-  logic          [   ROW_W-1:0] step_row;
-  logic                         step_taken;
-  logic                         flush_mark;
-  logic          [ CLASSES-1:0] flush_classes;
-  logic          [  ADDR_W-1:0] walk_row;
-  logic          [   ROW_W-1:0] vector_row;
-  logic                         vector_out;
-  logic          [QUEUED_W-1:0] vector_queued;
-  logic          [         1:0] elig_out_count;
+  logic                           scan_valid;
+  bcf_voq_scan_t                  scan;
+  logic                           step_request;
+  bcf_voq_op_e                    step_kind;
+  logic          [     ROW_W-1:0] step_row;
+  logic          [RESTARTS_W-1:0] step_restarts;
+  logic                           step_taken;
+  logic                           flush_mark;
+  logic          [   CLASSES-1:0] flush_classes;
+  logic          [    ADDR_W-1:0] walk_row;
+  logic          [     ROW_W-1:0] vector_row;
+  logic                           vector_out;
+  logic          [  QUEUED_W-1:0] vector_queued;
+  logic          [           1:0] elig_out_count;
 
   bcf_voq_walk #(
       .CFG          (CFG),
@@ -306,6 +312,7 @@ module bcf_voq_ctl
       .step_request    (step_request),
       .step_kind       (step_kind),
       .step_row        (step_row),
+      .step_restarts   (step_restarts),
       .step_taken      (step_taken),
       .flush_valid     (flush_valid),
       .flush_ready     (flush_ready),
@@ -346,6 +353,8 @@ module bcf_voq_ctl
       .elig_valid        (elig_valid),
       .elig_ready        (elig_ready),
       .grant_block       (grant_block),
+      .peer_restarts     (peer_restarts),
+      .step_restarts     (step_restarts),
       .restart_done_valid(restart_done_valid),
       .restart_done      (restart_done)
   );
@@ -419,11 +428,14 @@ module bcf_voq_ctl
         .status_valid   (bank_status_valid[b]),
         .status_ready   (bank_status_ready[b]),
         .status_msg     (bank_status[b]),
+        .status_restarts(bank_status_restarts[b]),
         .return_valid   (bank_return_valid[b]),
         .return_ready   (bank_return_ready[b]),
         .return_msg     (bank_return[b]),
+        .return_restarts(bank_return_restarts[b]),
         .vector_valid   (bank_vector_valid[b]),
         .vector_entry   (bank_vector[b]),
+        .vector_restarts(bank_vector_restarts[b]),
         .ready          (bank_ready[b]),
         .status_deferred(bank_status_deferred[b]),
         .elig_deferred  (bank_elig_deferred[b]),
@@ -433,43 +445,51 @@ module bcf_voq_ctl
     );
   end
 
-  // Messages toward nodes that became unreachable while queued
+  // Messages toward nodes that became unreachable or restarted while queued
   logic [BANKS-1:0] status_discard;
   logic [BANKS-1:0] return_discard;
   logic             vector_discard;
+  logic [      4:0] restarted;
 
   bcf_voq_merge #(
       .VECTOR_GROUPS(VECTOR_GROUPS),
       .elig_t       (elig_t),
       .msg_t        (msg_t)
   ) u_merge (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reach_vec        (reach_vec),
-      .bank_elig_valid  (bank_elig_valid),
-      .bank_elig_ready  (bank_elig_ready),
-      .bank_elig        (bank_elig),
-      .bank_status_valid(bank_status_valid),
-      .bank_status_ready(bank_status_ready),
-      .bank_status      (bank_status),
-      .bank_return_valid(bank_return_valid),
-      .bank_return_ready(bank_return_ready),
-      .bank_return      (bank_return),
-      .vector_valid     (bank_vector_valid[0]),
-      .vector_row       (vector_row),
-      .bank_vector      (bank_vector),
-      .vector_queued    (vector_queued),
-      .elig_out_count   (elig_out_count),
-      .vector_out       (vector_out),
-      .status_discard   (status_discard),
-      .return_discard   (return_discard),
-      .vector_discard   (vector_discard),
-      .elig_valid       (elig_valid),
-      .elig_ready       (elig_ready),
-      .elig             (elig),
-      .msg_out_valid    (msg_out_valid),
-      .msg_out_ready    (msg_out_ready),
-      .msg_out          (msg_out)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .reach_vec           (reach_vec),
+      .peer_restarts       (peer_restarts),
+      .restart_valid       (restart_valid),
+      .restart_node        (restart.node),
+      .bank_elig_valid     (bank_elig_valid),
+      .bank_elig_ready     (bank_elig_ready),
+      .bank_elig           (bank_elig),
+      .bank_status_valid   (bank_status_valid),
+      .bank_status_ready   (bank_status_ready),
+      .bank_status         (bank_status),
+      .bank_status_restarts(bank_status_restarts),
+      .bank_return_valid   (bank_return_valid),
+      .bank_return_ready   (bank_return_ready),
+      .bank_return         (bank_return),
+      .bank_return_restarts(bank_return_restarts),
+      .vector_valid        (bank_vector_valid[0]),
+      .vector_row          (vector_row),
+      .vector_restarts     (bank_vector_restarts[0]),
+      .bank_vector         (bank_vector),
+      .vector_queued       (vector_queued),
+      .elig_out_count      (elig_out_count),
+      .vector_out          (vector_out),
+      .status_discard      (status_discard),
+      .return_discard      (return_discard),
+      .vector_discard      (vector_discard),
+      .restarted           (restarted),
+      .elig_valid          (elig_valid),
+      .elig_ready          (elig_ready),
+      .elig                (elig),
+      .msg_out_valid       (msg_out_valid),
+      .msg_out_ready       (msg_out_ready),
+      .msg_out             (msg_out)
   );
 
   // Counters
@@ -546,6 +566,7 @@ module bcf_voq_ctl
     counter_add[COUNT_UNREACHED_MSG] = 32'($countones(status_discard)) +
         32'($countones(return_discard)) + 32'(vector_discard);
     counter_add[COUNT_UNREACHED_CELLS] = discarded_cells;
+    counter_add[COUNT_RESTARTED_MSG] = 32'(restarted);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -694,10 +715,13 @@ module bcf_voq_ctl
       elig
   ));
   for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_rules
+    // A message toward a peer is withdrawn at the peer's restart notice
     msg_out_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       msg_out_valid[l] && !msg_out_ready[l] |=> msg_out_valid[l] && $stable(
         msg_out[l]
+    ) || restart_valid && restart.node == $past(
+        msg_out[l].node
     ));
     // bcf_ctl_rx withdraws a held grant of a peer's older incarnation at the peer's restart notice
     grant_held :
@@ -718,6 +742,10 @@ module bcf_voq_ctl
   vectors_in_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n)
     bank_vector_valid == '0 || bank_vector_valid == '1);
+  // Restart steps reach every bank, so the rows of one vector step carry one count
+  vector_restarts_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_vector_valid[0] |-> bank_vector_restarts == {BANKS{bank_vector_restarts[0]}});
   no_event_lost :
   assert property (@(posedge clk) disable iff (!rst_n) bank_overflow == '0);
   held_answer_expected :

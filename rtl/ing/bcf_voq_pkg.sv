@@ -18,6 +18,10 @@ package bcf_voq_pkg;
   localparam int unsigned RETURN_MAX = (1 << RETURN_W) - 1;
   localparam int unsigned UNCOVERED_MAX = (1 << BACKLOG_W) - 1;
 
+  // Restarts taken per peer, modulo 4. A row keeps the count of its last restart step, and a
+  // message keeps the count of the row it was built from.
+  localparam int unsigned RESTARTS_W = 2;
+
   // Backlog in cells is ceil(bytes / 240) = floor(floor((bytes + 239) / 16) / 15), and the
   // division by 15 is a multiply by 0x8889 and a shift by 19, exact below 2^16.
   localparam int unsigned ESTIMATE_IN_W = 16;
@@ -74,6 +78,7 @@ package bcf_voq_pkg;
     logic                 settle;
     logic                 resend_queued;
     logic                 retry_queued;
+    logic [RESTARTS_W-1:0] restarts;
   } bcf_voq_row_t;
 
   // A scan step, issued to every bank in the same cycle
@@ -82,6 +87,7 @@ package bcf_voq_pkg;
     logic [ROW_W-1:0]   row;
     logic               vector;
     logic [CLASSES-1:0] flush;
+    logic [RESTARTS_W-1:0] restarts;
   } bcf_voq_scan_t;
 
   // Only the first item's row is kept, because callers merge items of one row

@@ -38,9 +38,11 @@ module bcf_voq_restart
     input logic                               elig_valid,
     input logic                               elig_ready,
 
-    output logic     grant_block,
-    output logic     restart_done_valid,
-    output restart_t restart_done
+    output logic                                      grant_block,
+    output logic     [     NODES-1:0][RESTARTS_W-1:0] peer_restarts,
+    output logic     [RESTARTS_W-1:0]                 step_restarts,
+    output logic                                      restart_done_valid,
+    output restart_t                                  restart_done
 );
 
   localparam int unsigned ROWS = CFG.voqs / BANKS;
@@ -97,6 +99,18 @@ module bcf_voq_restart
   assign step_request  = restart_state == RESTART_STEP;
   assign step_kind     = step_restart ? OP_RESTART : OP_VECTOR;
   assign step_row      = {step_node, step_port};
+  assign step_restarts = peer_restarts[step_node];
+
+  // Restarts taken per peer. A restart step stamps its row with the count it finds, and a message
+  // leaves only while its row's stamp still matches, so anything read from a row before its
+  // restart step is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_restarts <= '0;
+    end else if (restart_valid) begin
+      peer_restarts[restart.node] <= peer_restarts[restart.node] + 1'b1;
+    end
+  end
 
   // After the last restart op, every elig that was queued before it must leave before the
   // picker may trust eligs toward that peer again

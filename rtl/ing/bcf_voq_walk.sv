@@ -20,10 +20,11 @@ module bcf_voq_walk
     input logic             link_down_event,
     input logic [NODES-1:0] reach_vec,
 
-    input  logic                    step_request,
-    input  bcf_voq_op_e             step_kind,
-    input  logic        [ROW_W-1:0] step_row,
-    output logic                    step_taken,
+    input  logic                         step_request,
+    input  bcf_voq_op_e                  step_kind,
+    input  logic        [     ROW_W-1:0] step_row,
+    input  logic        [RESTARTS_W-1:0] step_restarts,
+    output logic                         step_taken,
 
     input  logic               flush_valid,
     output logic               flush_ready,
@@ -87,9 +88,10 @@ module bcf_voq_walk
   always_comb begin
     scan_next = '0;
     if (step_taken) begin
-      scan_next.kind   = step_kind;
-      scan_next.row    = step_row;
-      scan_next.vector = reach_vec[step_row[ROW_W-1-:NODE_W]];
+      scan_next.kind     = step_kind;
+      scan_next.row      = step_row;
+      scan_next.vector   = reach_vec[step_row[ROW_W-1-:NODE_W]];
+      scan_next.restarts = step_restarts;
     end else begin
       scan_next.kind   = OP_WALK;
       scan_next.row    = walk_scan_row;
