@@ -1233,3 +1233,27 @@ model of the Protocol models.
        arrives after the first answer stays open and is a known issue.
      - ``make model`` (bcf_restart), ``make test-ctl`` (unanswered case: cells without answer before and
        after the first answer, and past its hold)
+   * - VR-1
+     - Node N takes peer P's restart while a vector pass of N's walk is at P's rows. The restart steps
+       clear P's rows from a few cycles after the notice, one row every two cycles, but entries that the
+       pass read before a row's step, and messages of P's VOQs already waiting in bcf_voq_ctl, reach
+       bcf_ctl after its gather buffer was discarded and leave with P's new incarnation. P's egress
+       restarted with a grant count of 0 and takes an old received count of 2 as a report running ahead,
+       so N's later reports look 2 cells short and live credit is written off once that much is
+       outstanding.
+     - Serious
+     - bcf_voq_ctl counts each peer's restarts modulo 4, and a restart step stamps its row with the count.
+       Statuses, returns and vector messages carry their row's stamp and are discarded and counted in
+       ING:020F when it differs from the peer's count as they move on to a lane. Messages already in a
+       lane toward the peer are marked at the notice and dropped at the lane's output, and one at the
+       output is withdrawn in the notice cycle. The lanes keep their depth of two, their latency and two
+       messages per cycle. The two-bit count relies on the restart hold, as the specification states.
+     - ``make test-voq_ctl`` (restart in a vector pass)
+   * - VR-2
+     - bcf_ctl starts a 60-message cell toward P and takes P's restart notice while it reads the cell's
+       15 rows. The header is built as the last row is read, with P's new incarnation, so the messages
+       gathered for P's old incarnation leave under the new one.
+     - Serious
+     - A cell whose node's restart notice arrives between its start and its push is dropped, and its
+       messages are counted in CTL:000E.
+     - ``make test-ctl`` (restart during a cell)

@@ -794,6 +794,26 @@ is already waiting in bcf_voq_ctl when the reach bit falls is discarded and coun
 return is repaired by its repeat. At most four messages for a node (two in each lane) can be handed
 over after its reach bit falls, so bcf_ctl drops none of ours while reach bits are steady.
 
+A peer's restart clears its VOQs' rows one restart step at a time (see Incarnations and restart), while
+statuses, returns and vector entries of those rows may already wait in bcf_voq_ctl or still be read by
+the walk before their row's step. None of them may reach the peer. bcf_voq_ctl therefore counts the
+restarts it has taken per peer, modulo 4, and a restart step stamps its row with that count. Every status,
+return and vector message carries the stamp of the row it was read from, and it is discarded and counted
+in ING:020F if the stamp differs from the peer's count as it moves on to a lane, or if the peer's restart
+notice arrives in that cycle. A message that already waits in a lane toward the peer is marked at the
+notice and dropped and counted when it reaches the lane's output, without being offered. One that waits
+at the output is withdrawn in the notice cycle. This is the only case in which ``msg_out_valid`` falls
+without the message being taken, and bcf_ctl drops a message toward the peer in that cycle anyway. The
+VOQs that the discarded messages described are reported again by the restart's own vector. For example,
+if a vector pass has read a peer's first three rows when the notice arrives and their twelve messages
+still wait in bcf_voq_ctl, all twelve are discarded, and those rows are reported by the vector that their
+restart steps send.
+
+The count has two bits, so the rule holds while fewer than four restarts of one peer are taken during
+the time a message waits in bcf_voq_ctl or a row waits for its restart step. The hold after each
+restart keeps a peer's restarts at least CONTROL_BOUND cycles apart, so four restarts take at least
+3 x CONTROL_BOUND cycles (15,360 at the reset value). With CONTROL_BOUND 0 nothing bounds it.
+
 The source also sends status vectors (64 messages covering all 128 local VOQs) to a node:
 
 * in a vector pass started every REFRESH_PERIOD cycles, to every node whose reach bit is set,
@@ -1277,6 +1297,10 @@ When node N sees a restart of peer P:
   P return to 0.
 * The balances of N's VOQs toward P are cleared and counted. Their data stays queued and asks again.
 * Every message waiting in N's gather buffer for P is discarded and counted, and N sends P a status vector.
+  A cell toward P that bcf_ctl is reading from the gather buffer at the notice is dropped, and its
+  messages are counted in CTL:000E with the others. Every message that bcf_voq_ctl read from a row of P
+  before that row's restart step is discarded and counted in ING:020F (see Status at the source), so
+  every message that leaves with P's new incarnation carries the cleared counts.
 * N's reorder window for P returns to 0. The cells waiting in it are freed and counted.
 * P's partial packets at N are discarded and counted. Complete packets still leave.
 * The outstanding credit of P's flows at N is written off, their grant counts return to 0 and their status
@@ -1827,7 +1851,7 @@ the tables are listed under Tables and counters.
      - IRQ_DROP
    * - Peer restart
      - see Incarnations and restart
-     - CTL:000D, CTL:000E, ING:0203, EGR:000B, EGR:0106, EGR:0205
+     - CTL:000D, CTL:000E, ING:0203, ING:020F, EGR:000B, EGR:0106, EGR:0205
      - IRQ_PEER_RESTART
    * - Data cell with a wrong incarnation, for another node, or from a source out of range (when several
        apply, only the first of other node, out of range, incarnation is counted)
@@ -2220,6 +2244,7 @@ Index    Owner           Content
 0x020C   bcf_voq_ctl     Eligibility events sent to bcf_ing_sched
 0x020D   bcf_voq_ctl     Messages discarded: node not reachable
 0x020E   bcf_voq_ctl     Return cells discarded: node not reachable
+0x020F   bcf_voq_ctl     Messages discarded: read before the peer's restart step
 0x0300   bcf_ing_sched   Unicast data cells sent
 0x0301   bcf_ing_sched   Multicast data cells sent
 0x0302   bcf_ing_sched   Multicast copies dropped: node unready or not yet known
@@ -2506,6 +2531,11 @@ Protocol and recovery
      - It is dropped as stale incarnation and declares no restart.
    * - Messages of a peer's older incarnation still in the receive lanes at its restart
      - None is handed on after the restart notice, and each is counted in CTL:000E.
+   * - A peer's restart while a vector pass reads its rows and their messages wait in the lanes
+     - Every message to the peer after the notice carries the cleared received counts and totals, and
+       the discarded ones are counted in ING:020F.
+   * - A peer's restart while bcf_ctl reads a cell toward it
+     - The cell does not leave with the peer's new dst_inc, and its messages are counted in CTL:000E.
    * - Messages of classes 4 to 7 received while classes8 is 0
      - They are handed on like those of other classes. A grant for a disabled VOQ is counted in ING:0201.
    * - Restarts of a peer that we never saw
