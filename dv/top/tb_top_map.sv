@@ -253,8 +253,8 @@ module tb_top_map;
     regs.table_expect_error(8'h00, 16'h0000, 1'b1, "table id 0");
     regs.table_expect_error(TABLE_ING_COUNTERS, 16'h000A, 1'b0, "no ING entry 0x000A");
     regs.table_expect_error(TABLE_ING_COUNTERS, 16'h0304, 1'b0, "no ING entry 0x0304");
-    regs.table_expect_error(TABLE_ING_COUNTERS, 16'h020F, 1'b0, "no ING entry 0x020F");
-    for (int index = 16'h0206; index <= 16'h020E; index++) begin
+    regs.table_expect_error(TABLE_ING_COUNTERS, 16'h0210, 1'b0, "no ING entry 0x0210");
+    for (int index = 16'h0206; index <= 16'h020F; index++) begin
       regs.table_read(TABLE_ING_COUNTERS, 16'(index), data);
       check(data == '0, $sformatf("ING:%04h is 0x%016h after reset", index, data));
     end
