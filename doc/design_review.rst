@@ -329,7 +329,7 @@ cases. Each is settled in the specification and covered as shown.
      - Minor
      - The flags are kept per port and class and source like the other scheduler bits.
      - ``make lint-top-pnr`` (no warning from bcf_egr_credit_sched)
-   * - EC-1
+   * - CS-16
      - Three stale returns of one flow meet in its bank's event queue behind the events of other flows.
        The entry carried a 2-bit stale count that saturated at 3, which an assertion forbids, so the
        design stopped, and a fourth stale return would have gone uncounted in EGR:0207.
@@ -781,7 +781,7 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
        and the backstop writes the cells off. A wider total or a repeat sent after every return of 256
        cells or more would close it.
      - ``make test-voq_ctl`` (refresh case, counted and printed)
-   * - VR-10
+   * - VR-13
      - The control delivery bound summed stage times that held only while the message rate stayed low and
        no peer held the control class under XOFF. At 2.2 messages per cycle (128-byte packets over all
        VOQs) bcf_ctl's emitter needed three cycles of overhead per cell, messages waited near the 512-cycle
@@ -972,7 +972,7 @@ and the packer without an outcome.
        read ahead are then of different classes.
      - ``make test-ing_mcast`` (burst bound at MCAST_RATE 2,333 with 6,009-byte packets and at 7,072 with
        958-byte packets, three nodes each)
-   * - MCAST-1
+   * - MC-6
      - One class alone at MCAST_RATE 6,174 to 8,214 (12.1 to 16.0 bytes per cycle), always holding
        64-byte packets for a group of one ready node. With the fix of MC-5 the class was taken again only
        after the last copy of its previous packet was charged, five cycles after the packet was chosen,
@@ -1082,7 +1082,7 @@ Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turne
        in ING:0100 and frees its buffers, and until then the queue refuses new packets.
      - ``make test-ing_buf`` (a pick stalled through the whole flush, a packet for its queue refused,
        the rest counted and freed at its close)
-   * - FJ-1
+   * - IB-11
      - With ENABLE at 0, a pick holds a VOQ of class 7 that was granted 24 cells, 3 of which have left,
        through a change of classes8 to 0. The flush clears the backlog and withdraws the offer, and the
        fence on the offer lifts after two walk visits although the pick has not reported. The VOQ then
@@ -1268,7 +1268,7 @@ model of the Protocol models.
        arrives after the first answer stays open and is a known issue.
      - ``make model`` (bcf_restart), ``make test-ctl`` (unanswered case: cells without answer before and
        after the first answer, and past its hold)
-   * - RS-1
+   * - IR-3
      - P announces until CONTROL_BOUND after it takes N's first answer. An announcing cell that P builds
        near the end, carrying grants, is held 500 to 800 cycles longer in the fabric than the cells behind
        it, so P's first cell without announce clears N's answering and starts N's hold before it arrives.
@@ -1281,7 +1281,7 @@ model of the Protocol models.
        to the same value whose cells arrive in that hold is taken with its first announcing cell after
        the hold.
      - ``make model`` (bcf_restart), ``make test-ctl`` (late_announce case)
-   * - RS-2
+   * - IR-4
      - P's handshake with N ends, and P sends nothing more, so N, which last took an announcing cell of
        P, answers P with no end in time. P is reset four times about 2,300 cycles later, comes back at
        the value N holds and announces. N takes its cells as repeats, no restart is taken, and N's 10
@@ -1293,3 +1293,27 @@ model of the Protocol models.
        answering within GATHER_WAIT plus the delivery time. The open case is bounded from that, and
        from the peer's next status vector when the filler's cell is lost.
      - ``make model`` (bcf_restart), ``make test-ctl`` (quiet_end case)
+   * - IR-5
+     - Node N takes peer P's restart while a vector pass of N's walk is at P's rows. The restart steps
+       clear P's rows from a few cycles after the notice, one row every two cycles, but entries that the
+       pass read before a row's step, and messages of P's VOQs already waiting in bcf_voq_ctl, reach
+       bcf_ctl after its gather buffer was discarded and leave with P's new incarnation. P's egress
+       restarted with a grant count of 0 and takes an old received count of 2 as a report running ahead,
+       so N's later reports look 2 cells short and live credit is written off once that much is
+       outstanding.
+     - Serious
+     - bcf_voq_ctl counts each peer's restarts modulo 4, and a restart step stamps its row with the count.
+       Statuses, returns and vector messages carry their row's stamp and are discarded and counted in
+       ING:020F when it differs from the peer's count as they move on to a lane. Messages already in a
+       lane toward the peer are marked at the notice and dropped at the lane's output, and one at the
+       output is withdrawn in the notice cycle. The lanes keep their depth of two, their latency and two
+       messages per cycle. The two-bit count relies on the restart hold, as the specification states.
+     - ``make test-voq_ctl`` (restart in a vector pass)
+   * - IR-6
+     - bcf_ctl starts a 60-message cell toward P and takes P's restart notice while it reads the cell's
+       15 rows. The header is built as the last row is read, with P's new incarnation, so the messages
+       gathered for P's old incarnation leave under the new one.
+     - Serious
+     - A cell whose node's restart notice arrives between its start and its push is dropped, and its
+       messages are counted in CTL:000E.
+     - ``make test-ctl`` (restart during a cell)

@@ -8,7 +8,8 @@
 // node's rows from the three rings in step and starts the next node as it reads the last row, so
 // cells leave back to back. A node whose oldest message has waited AGE_LIMIT cycles unsent loses
 // its waiting messages, which are counted. When our announcing toward an idle node ends, a filler
-// message is counted in for it, so that a cell without announce goes out.
+// message is counted in for it, so that a cell without announce goes out. A cell whose node restarts
+// while it is read was gathered for the old incarnation and is dropped.
 module bcf_ctl_tx
   import bcf_pkg::*;
 #(
@@ -50,7 +51,7 @@ module bcf_ctl_tx
     output logic               cell_sent,
     output logic [COUNT_W-1:0] msg_sent,
     output logic [        1:0] msg_dropped,
-    output logic [COUNT_W-1:0] msg_discarded,
+    output logic [  COUNT_W:0] msg_discarded,
     output logic [COUNT_W-1:0] msg_aged
 );
 
@@ -411,6 +412,10 @@ module bcf_ctl_tx
   logic                             out_push;
   logic                             out_ready;
   logic                             out_pop;
+  logic                             read_notice;
+  logic                             read_cut;
+  logic                             data_cut;
+  logic                             cell_cut;
   cell_t                            out_cell;
   logic  [  NODES-1:0]              grant;
   logic  [ NODE_W-1:0]              grant_node;
@@ -476,7 +481,7 @@ module bcf_ctl_tx
       read_row    <= '0;
       in_flight   <= '0;
     end else begin
-      in_flight <= in_flight + OUT_W'(start) - OUT_W'(out_pop);
+      in_flight <= in_flight + OUT_W'(start) - OUT_W'(out_pop) - OUT_W'(cell_cut);
       if (start) begin
         read_active <= 1'b1;
         read_node   <= start_node;
@@ -494,6 +499,19 @@ module bcf_ctl_tx
     end
   end
 
+  // Restart notices during a cell
+  assign read_notice = read_active && restart_valid && restart_node == read_node;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_cut <= 1'b0;
+    end else if (start) begin
+      read_cut <= 1'b0;
+    end else if (read_notice) begin
+      read_cut <= 1'b1;
+    end
+  end
+
   // Read data stage
   logic                            data_valid;
   logic                            data_last;
@@ -508,9 +526,13 @@ module bcf_ctl_tx
     if (!rst_n) begin
       data_valid <= 1'b0;
       data_last  <= 1'b0;
+      data_cut   <= 1'b0;
     end else begin
       data_valid <= read_active;
       data_last  <= read_last;
+      if (read_active) begin
+        data_cut <= read_cut || read_notice;
+      end
     end
   end
 
@@ -578,7 +600,9 @@ module bcf_ctl_tx
     built.words = WORDS_W'((data_total + COUNT_W'(LANES - 1)) >> 2) + 1'b1;
   end
 
-  assign out_push = data_valid && data_last;
+  assign cell_cut = data_valid && data_last
+      && (data_cut || restart_valid && restart_node == data_node);
+  assign out_push = data_valid && data_last && !cell_cut;
 
   bcf_fifo #(
       .data_t(cell_t),
@@ -607,10 +631,16 @@ module bcf_ctl_tx
 
   always_comb begin
     msg_dropped   = '0;
-    msg_discarded = restart_valid ? count[restart_node] + COUNT_W'(|filler_discard) : '0;
+    msg_discarded = '0;
+    if (restart_valid) begin
+      msg_discarded = (COUNT_W + 1)'(count[restart_node]) + (COUNT_W + 1)'(|filler_discard);
+    end
+    if (cell_cut) begin
+      msg_discarded += (COUNT_W + 1)'(data_total);
+    end
     for (int source = 0; source < SOURCES; source++) begin
       msg_dropped += 2'(in_drop[source] && !discard[source]);
-      msg_discarded += COUNT_W'(in_drop[source] && discard[source]);
+      msg_discarded += (COUNT_W + 1)'(in_drop[source] && discard[source]);
     end
   end
 
@@ -649,6 +679,9 @@ module bcf_ctl_tx
   assert property (@(posedge clk) disable iff (!rst_n) start |-> count[start_node] != 0);
   out_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
+  no_cell_across_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_push |-> !(restart_valid && restart_node == data_node));
   in_flight_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= OUT_CELLS);
   cell_stable :
@@ -657,10 +690,13 @@ module bcf_ctl_tx
       ctl_cell
   ));
   for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_check
+    // bcf_voq_ctl withdraws a message toward a peer at the peer's restart notice
     status_stable :
     assume property (@(posedge clk) disable iff (!rst_n)
       status_msg_valid[lane] && !status_msg_ready[lane] |=> status_msg_valid[lane] && $stable(
         status_msg[lane]
+    ) || restart_valid && restart_node == $past(
+        status_msg[lane].node
     ));
   end
   grant_stable :
