@@ -80,7 +80,7 @@ the fabric model by the C++ harness.
 | `make tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down tb-incast-remote tb-incast-dut` | 128-byte and 64-byte packets over every VOQ with 12 and 10 links, and status incasts beside 128-byte load, outside CI (`-rtl` for the RTL top where listed in `dv/tb/tb.mk`) |
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
 | `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, fabric to mesh and back, multicast groups (in `make test`) |
-| `make test-top-restart-counts test-top-flush-job-credit test-top-mcast-class-rate` | restarts of a remote adapter (node 1, played by the testbench) while our vector pass reads our VOQs toward it, ENABLE cleared while jobs run and their classes flushed, and one multicast class alone at MCAST_RATE 8,192, all three known-issue checks (see Known issues) |
+| `make test-top-restart-counts test-top-flush-job-credit test-top-mcast-class-rate` | restarts of a remote adapter (node 1, played by the testbench) while our vector pass reads our VOQs toward it, ENABLE cleared while jobs run and their classes flushed, in `make test`, and one multicast class alone at MCAST_RATE 8,192, a known-issue check (see Known issues) |
 | `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
 | `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build |
 
@@ -230,6 +230,7 @@ bound with path delays of two cycles of the receiving clock.
 | Mesh mode at full load | On the model, `make tb-mesh` delivers 0.9957 of offered into the DUT and 0.9813 out of it, because a destination's ready bit falls during bursts and about 1% of packets are refused as unready. It was not run on the RTL to its end. |
 | Multicast budget beside unicast | Every copy is read from the buffer again, so beside 95% unicast only a few percent of the buffer reads are left for copies. `make tb-mcast-uniform` uses MCAST_RATE 1,024 (2 bytes per cycle) for that reason. |
 | Copies before first contact | Copies to a node whose incarnation the source does not know yet are dropped and counted (ING:0302), and copies that reach a destination before it knows the source's incarnation are dropped there. |
+| One multicast class alone at the top (`make test-top-mcast-class-rate`, a known-issue check) | The replication engine alone now gives one class its configured rate up to one copy per cycle (`make test-ing_mcast`), but on the RTL top one class at MCAST_RATE 8,192 (16 bytes a cycle) with 64-byte packets to our own node still carries 11.000 copy bytes a cycle over 30,000 cycles, one copy in about six cycles. The limit lies outside the engine and was not found. |
 | Multicast inside bcf_ing_sched's unit test | `make test-ing_sched` sends copies through the packer but does not drive the engine inside bcf_ing_sched. |
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
@@ -240,8 +241,6 @@ bound with path delays of two cycles of the receiving clock.
 | Formal | `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). |
 | Reference model behind the restart rule | The C++ reference model (`dv/model`) still drops an announcing cell of the recorded incarnation that arrives in the hold while it does not answer, and its adapters send no filler when their announcing ends. The RTL follows the specification. The harness runs were not repeated against this difference. |
-| A flush while jobs are in flight (`make test-top-flush-job-credit`, a known-issue check) | A mode-change flush returns the balance of a VOQ whose open pick still holds a job on it, and the job then sends its cells without credit. The case queues 60 packets of 1,000 to 4,000 bytes in classes 4 to 7 of ports 0 and 1 while our egress hears no status, clears ENABLE 48 to 112 cycles after the first grant (1 to 36 data cells out, 2 jobs in flight), flushes classes 4 to 7 and sets ENABLE again, in four rounds. A ledger of the cells on the links counts, per VOQ, granted against sent and returned. In the first round VOQ 260 (port 0, class 4) returned 16 cells with 15 of its 24 granted cells sent and then sent a 16th, and VOQ 261 returned 16 of its 23 and went on to send 15. Over the run the egress counted 11 excess returned cells (EGR:0204) and 33 late cells, and the cells sent and returned (ING:0300 and ING:0202) passed the grant cells accepted (ING:0200) by 64. |
-| Reports read before a peer's restart is applied (`make test-top-restart-counts`, a known-issue check) | When a peer restarts while one of our vector passes reads our VOQs toward it, what the pass reads before the restart clears those VOQs can leave under the peer's new incarnation. The testbench plays node 1, grants 2 cells to each of our 128 VOQs toward it and restarts five times, each time as the pass reaches a different part of those VOQs. After the third and fourth restarts the returns repeated with the next vector carried a total of 2 for local VOQs 98 to 102 and 112, 91 and 92 cycles after the restart cell was sent, where the cleared total is 0. The egress would take each as 2 cells returned. No stale received count was seen in this run. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
 | bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
 | Mutant m17 survives, waived (`make mutants-egr_credit`) | Its fault in bcf_egr_credit's reserve draw differs only when a port's headroom is exactly 0 while an open packet draws on the reserve, and no passing test reaches that state. It is not equivalent, and the case written for it (`make test-egr_credit-share`) fails on the unmutated RTL. |
