@@ -75,8 +75,8 @@ the fabric model by the C++ harness.
 | `make tb-system-restarts`, `make tb-system-restart-same`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, or four times, back at the incarnation its peers hold, on the model (three in `make test`, four a known-issue check), and three times on the RTL top (in `make test`: 3,482 packets offered, 76 lost to the reset and each tied to it, 0 mismatches, the restart taken by 3 of 3 peers) |
 | `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT counts no malformed message (CTL:000B 0), counts the grant once (ING:0201 1) and grants the class 5 flow |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
-| `make tb-errors-rtl` | the error program on the RTL top (`--inject=errors`, beside light traffic from the DUT to one node): packets the ingress must drop, malformed, misdirected and wrong-incarnation control and data cells, CRC, framing and RX FIFO errors on the links, duplicate, stale and beyond-window cells, the store and the multicast share filled, a reassembly gap, a bad first_seg and an idle packet, an excess return, a lost grant, two backstop write-offs, and cells received while ENABLE is 0, with each counter checked against the count the specification gives (in `make test`) |
-| `make tb-flush-rtl` | a link leaving the mask and a change to 4 classes, both flushed after a DRAIN_TIMEOUT of 1,000 cycles (`--drain-timeout`), on the RTL top with the DUT's two links held under XOFF (in `make test`) |
+| `make tb-errors-rtl` | the error program on the RTL top (`--inject=errors`, beside light traffic from the DUT to one node): packets the ingress must drop, malformed, misdirected and wrong-incarnation control and data cells, CRC, framing and RX FIFO errors on the links, duplicate, stale and beyond-window cells, the store and the multicast share filled, a reassembly gap, a bad first_seg and an idle packet, an excess return, a lost grant, two backstop write-offs, and cells received while ENABLE is 0, with each counter checked against the count the specification gives (a known-issue check) |
+| `make tb-flush-rtl` | a link leaving the mask and a change to 4 classes, both flushed after a DRAIN_TIMEOUT of 16 cycles (`--drain-timeout`), on the RTL top with link 8 of the DUT's two links held under XOFF (a known-issue check) |
 | `make tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down tb-incast-remote tb-incast-dut` | 128-byte and 64-byte packets over every VOQ with 12 and 10 links, and status incasts beside 128-byte load, outside CI (`-rtl` for the RTL top where listed in `dv/tb/tb.mk`) |
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
 | `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, fabric to mesh and back, multicast groups (in `make test`) |
@@ -231,6 +231,8 @@ bound with path delays of two cycles of the receiving clock.
 | Multicast budget beside unicast | Every copy is read from the buffer again, so beside 95% unicast only a few percent of the buffer reads are left for copies. `make tb-mcast-uniform` uses MCAST_RATE 1,024 (2 bytes per cycle) for that reason. |
 | Copies before first contact | Copies to a node whose incarnation the source does not know yet are dropped and counted (ING:0302), and copies that reach a destination before it knows the source's incarnation are dropped there. |
 | One multicast class alone at the top (`make test-top-mcast-class-rate`, a known-issue check) | The replication engine alone now gives one class its configured rate up to one copy per cycle (`make test-ing_mcast`), but on the RTL top one class at MCAST_RATE 8,192 (16 bytes a cycle) with 64-byte packets to our own node still carries 11.000 copy bytes a cycle over 30,000 cycles, one copy in about six cycles. The limit lies outside the engine and was not found. |
+| The error program on the RTL top (`make tb-errors-rtl`, a known-issue check) | Every counter it checks reads the change the specification gives except CTL:0008 (control cells of a wrong incarnation), which reads 31 against the 1 cell with a wrong dst_inc that the program sends. Whether the other 30 are cells that the harness builds for the quiet nodes without answer while the DUT announces toward them, or a fault of the RTL, was not found. The run is left out of the coverage data until it passes. |
+| The flush run (`make tb-flush-rtl`, a known-issue check) | No cell waited in link 8's queue through its XOFF when the link left the mask, so the case it was written for did not happen, and the run fails on that check. It is left out of the coverage data. |
 | Multicast inside bcf_ing_sched's unit test | `make test-ing_sched` sends copies through the packer but does not drive the engine inside bcf_ing_sched. |
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
@@ -239,8 +241,8 @@ bound with path delays of two cycles of the receiving clock.
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
 | Coverage (`make coverage`, a known-issue check) | In the last full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,191 of 1,205 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,861 of 1,888 (98.6%), against 90%. The error-counter cover points read 0 in every run because the harness inserted them after setting their counts, which Verilator clears at insertion. That is mended, and `make tb-errors-rtl` and `make tb-flush-rtl` now make the errors, but `make test` and `make coverage` have not been run again since, so the check is still listed as failing. ING:0009 (buffer cut) is made by no run, and the restart counters are expected from `make tb-system-restarts-rtl`, which now feeds coverage. |
 | Formal | `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
-| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). |
-| Reference model behind the restart rule | The C++ reference model (`dv/model`) still drops an announcing cell of the recorded incarnation that arrives in the hold while it does not answer, and its adapters send no filler when their announcing ends. The RTL follows the specification. The harness runs were not repeated against this difference. |
+| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). The bound is shown by `make test-ctl` and the restart model only, and a four-adapter run on the RTL saw one node send no filler to one peer (see the next row). |
+| Reference model behind the restart rule | The C++ reference model (`dv/model`) still drops an announcing cell of the recorded incarnation that arrives in the hold while it does not answer, and its adapters send no filler when their announcing ends. The RTL follows the specification. A version of the model that followed it, with harness runs of both cases, made the RTL top stop on bcf_egr_credit's `no_resync` assertion in `make tb-seq-wrap-rtl` (cycle 34,076, no restart in the run) and in a four-adapter run where node 1 goes quiet and restarts four times (cycle 27,160). In that run node 1's announcing toward node 3 had ended at about cycle 15,539, but node 1 sent node 3 no cell without announce before its first reset at 17,399, so the filler did not end node 3's answering. Neither cause was found, and that model is not in the repository. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
 | bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
 | Mutant m17 survives, waived (`make mutants-egr_credit`) | Its fault in bcf_egr_credit's reserve draw differs only when a port's headroom is exactly 0 while an open packet draws on the reserve, and no passing test reaches that state. It is not equivalent, and the case written for it (`make test-egr_credit-share`) fails on the unmutated RTL. |
