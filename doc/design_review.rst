@@ -1269,31 +1269,6 @@ model of the Protocol models.
      - ``make model`` (bcf_restart), ``make test-ctl`` (unanswered case: cells without answer before and
        after the first answer, and past its hold)
    * - IR-3
-     - P announces until CONTROL_BOUND after it takes N's first answer. An announcing cell that P builds
-       near the end, carrying grants, is held 500 to 800 cycles longer in the fabric than the cells behind
-       it, so P's first cell without announce clears N's answering and starts N's hold before it arrives.
-       N then drops it as announce while not answering, in the hold, with all its grants, and P writes
-       them off. The same happens at first contact after power-up, and to a node's own cells to itself.
-     - Serious
-     - A cell with the recorded src_inc and announce set that arrives in the hold while we do not answer
-       is a late cell of the incarnation we hold. Its messages are taken, answering stays clear and the
-       hold goes on. Only a cell with another src_inc is dropped in the hold. A restart of the peer back
-       to the same value whose cells arrive in that hold is taken with its first announcing cell after
-       the hold.
-     - ``make model`` (bcf_restart), ``make test-ctl`` (late_announce case)
-   * - IR-4
-     - P's handshake with N ends, and P sends nothing more, so N, which last took an announcing cell of
-       P, answers P with no end in time. P is reset four times about 2,300 cycles later, comes back at
-       the value N holds and announces. N takes its cells as repeats, no restart is taken, and N's 10
-       packets for P are never delivered. The bound on the open case assumed that answering ends about
-       one round trip after the first cell.
-     - Serious
-     - When a node's announcing toward a peer ends and no message for the peer waits, bcf_ctl places a
-       filler message for the peer in its gather rings. Its cell lacks announce and ends the peer's
-       answering within GATHER_WAIT plus the delivery time. The open case is bounded from that, and
-       from the peer's next status vector when the filler's cell is lost.
-     - ``make model`` (bcf_restart), ``make test-ctl`` (quiet_end case)
-   * - IR-5
      - Node N takes peer P's restart while a vector pass of N's walk is at P's rows. The restart steps
        clear P's rows from a few cycles after the notice, one row every two cycles, but entries that the
        pass read before a row's step, and messages of P's VOQs already waiting in bcf_voq_ctl, reach
@@ -1309,7 +1284,7 @@ model of the Protocol models.
        output is withdrawn in the notice cycle. The lanes keep their depth of two, their latency and two
        messages per cycle. The two-bit count relies on the restart hold, as the specification states.
      - ``make test-voq_ctl`` (restart in a vector pass)
-   * - IR-6
+   * - IR-4
      - bcf_ctl starts a 60-message cell toward P and takes P's restart notice while it reads the cell's
        15 rows. The header is built as the last row is read, with P's new incarnation, so the messages
        gathered for P's old incarnation leave under the new one.
