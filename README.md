@@ -53,7 +53,7 @@ protocol models are described in `doc/models.rst`.
 | `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run) |
 | `make model` | the rumur models of the credit protocol, one checker per run (outside CI) |
 | `make obj/bcf_tb` | the C++ harness, with the Verilated top when `rtl/top/bcf_top.sv` is present |
-| `.ci/run` | what CI runs; it ends with `N passed, N failed`. In a clean clone with an empty HOME on 8 cores it took 1,431 s and 8,418 s of CPU, with 70 checks passed and the known-issue checks failing as listed |
+| `.ci/run` | what CI runs; it ends with `N passed, N failed`. In a clean clone with an empty HOME on 8 cores it took 2,977 s and 16,444 s of CPU, with 71 checks passed, `make formal` failing (see Known issues) and the known-issue checks failing as listed |
 
 `obj/bcf_tb` takes the options of the requirements' command lines, including multicast traffic
 (`--traffic=mcast,...` and `mcast=` beside uniform traffic), mesh mode (`--mode=mesh --peers=1|2`, links wired
@@ -239,8 +239,8 @@ bound with path delays of two cycles of the receiving clock.
 | A port share equal to the reserve (`make test-egr_credit-share`, a known-issue check) | With PORT_SHARE at 73 cells the headroom is 0, so bcf_egr_credit offers no class of the port to its scheduler. No flow is refused, none becomes the waiting flow, and the reserve that the specification lets the waiting flow take is never used, so the port never grants. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
-| Coverage (`make coverage`, a known-issue check) | In the last full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,191 of 1,205 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,861 of 1,888 (98.6%), against 90%. The error-counter cover points read 0 in every run because the harness inserted them after setting their counts, which Verilator clears at insertion. That is mended, and `make tb-errors-rtl` and `make tb-flush-rtl` now make the errors, but `make test` and `make coverage` have not been run again since, so the check is still listed as failing. ING:0009 (buffer cut) is made by no run, and the restart counters are expected from `make tb-system-restarts-rtl`, which now feeds coverage. |
-| Formal | `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
+| Coverage (`make coverage`, a known-issue check) | In the latest full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,887 of 1,914 (98.6%), against 90%. The harness now inserts the error-counter cover points before it sets their counts (Verilator clears a point at insertion, so every counter point read 0 before), but 42 plan points are still not hit, nearly all error counters, because the runs that make those errors (`make tb-errors-rtl`, `make tb-flush-rtl`) fail and are left out of the coverage data. ING:0009 (buffer cut) is made by no run. The list is in build/coverage/uncovered.txt after `make coverage`. |
+| Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) passes when run on its own, in 773 s of wall time beside one other proof, but reached its 900-second timeout at step 17 of 18 in the latest two full runs, where it shares the machine with the other checks, so `make formal` failed there. The tree from before the latest changes to bcf_egr_credit runs the proof at the same pace. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value (normally within about one round trip), with none of the incarnations in between reaching us, is taken as no restart, as the specification states. The restart model leaves this case out (design review IR-1, protocol models RM-2). |
 | Late announcing cells dropped in the hold | A control cell of the recorded incarnation with announce set that arrives in the hold while we do not answer is dropped with its messages, although it comes from the incarnation we hold. An announcing cell that the fabric delays past the sender's first cell without announce lands there, and its grants are written off as lost. A mend (late cells kept, and a filler cell when announcing ends) passed `make test-ctl` and the restart model but made `make tb-mode-xoff-rtl` lose a packet on the RTL top, so it is not in the design. |
 | Answering has no end of its own | We answer a peer until we take one of its cells without announce. A peer that goes quiet right after its announcing ends leaves us answering its old incarnation for as long as it stays quiet, so four restarts of it after a quiet spell, none reaching us, are taken as repeats and traffic toward it stops. Not mended. |
@@ -258,6 +258,7 @@ bound with path delays of two cycles of the receiving clock.
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
+| CI time | The latest `.ci/run` took 2,977 s of wall time against the half-hour aim and 16,444 s of CPU against about three core-hours, with `make mutants` the largest part (1,266 s wall, 5,829 s CPU) and the Verilated harness and top builds next, on a fresh clone with an empty ccache. |
 | No layout | `make pnr` does not exist yet. |
 
 ## Tools
