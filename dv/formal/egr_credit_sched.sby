@@ -1,9 +1,10 @@
 # Credit latency of bcf_egr_credit_sched: a flow that asks is granted within BOUND cycles
 # Bounded: 18 cycles after reset, four flows of one port asking, 4 KB credit, every gate open,
 # no row busy in the banks.
+# About 770 s alone on this machine, and over 900 s beside the other CI checks
 [options]
 mode bmc
-timeout 900
+timeout 1500
 depth 18
 
 [engines]

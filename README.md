@@ -240,7 +240,7 @@ bound with path delays of two cycles of the receiving clock.
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
 | Coverage (`make coverage`, a known-issue check) | In the latest full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,887 of 1,914 (98.6%), against 90%. The harness now inserts the error-counter cover points before it sets their counts (Verilator clears a point at insertion, so every counter point read 0 before), but 42 plan points are still not hit, nearly all error counters, because the runs that make those errors (`make tb-errors-rtl`, `make tb-flush-rtl`) fail and are left out of the coverage data. ING:0009 (buffer cut) is made by no run. The list is in build/coverage/uncovered.txt after `make coverage`. |
-| Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) passes when run on its own, in 773 s of wall time beside one other proof, but reached its 900-second timeout at step 17 of 18 in the latest two full runs, where it shares the machine with the other checks, so `make formal` failed there. The tree from before the latest changes to bcf_egr_credit runs the proof at the same pace. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
+| Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) passes when run on its own, in 773 s of wall time beside one other proof, but reached its 900-second timeout at step 17 of 18 in the latest two full runs, where it shares the machine with the other checks, so `make formal` failed there. The tree from before the latest changes to bcf_egr_credit runs the proof at the same pace. Its timeout is now 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value (normally within about one round trip), with none of the incarnations in between reaching us, is taken as no restart, as the specification states. The restart model leaves this case out (design review IR-1, protocol models RM-2). |
 | Late announcing cells dropped in the hold | A control cell of the recorded incarnation with announce set that arrives in the hold while we do not answer is dropped with its messages, although it comes from the incarnation we hold. An announcing cell that the fabric delays past the sender's first cell without announce lands there, and its grants are written off as lost. A mend (late cells kept, and a filler cell when announcing ends) passed `make test-ctl` and the restart model but made `make tb-mode-xoff-rtl` lose a packet on the RTL top, so it is not in the design. |
 | Answering has no end of its own | We answer a peer until we take one of its cells without announce. A peer that goes quiet right after its announcing ends leaves us answering its old incarnation for as long as it stays quiet, so four restarts of it after a quiet spell, none reaching us, are taken as repeats and traffic toward it stops. Not mended. |
