@@ -1729,18 +1729,7 @@ module tb_voq_ctl;
     v0 = node << (PORT_W + CLASS_W);
     for (int i = 0; i < 128; i++) voq_set.push_back(v0 + i);
     wait_cycles(3000);
-    block_pick_node[node]  = 1'b1;
-    block_grant_node[node] = 1'b1;
-    block_enq_node[node]   = 1'b1;
-    msg_ready_rate         = 100;
-    while (1) begin
-      bit busy_node;
-      busy_node = 1'b0;
-      for (int i = 0; i < 128; i++) busy_node |= job_active[v0+i];
-      if (!busy_node) break;
-      @(posedge clk);
-    end
-    wait_cycles(300);
+    quiet_node(node);
     @(posedge clk);
     cleared_count0 = counter_value(COUNTER_CLEARED_CELLS);
     restart_notice(node, 2'd1, cleared_total, totals_before);
