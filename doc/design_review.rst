@@ -1268,6 +1268,31 @@ model of the Protocol models.
        arrives after the first answer stays open and is a known issue.
      - ``make model`` (bcf_restart), ``make test-ctl`` (unanswered case: cells without answer before and
        after the first answer, and past its hold)
+   * - RS-1
+     - P announces until CONTROL_BOUND after it takes N's first answer. An announcing cell that P builds
+       near the end, carrying grants, is held 500 to 800 cycles longer in the fabric than the cells behind
+       it, so P's first cell without announce clears N's answering and starts N's hold before it arrives.
+       N then drops it as announce while not answering, in the hold, with all its grants, and P writes
+       them off. The same happens at first contact after power-up, and to a node's own cells to itself.
+     - Serious
+     - A cell with the recorded src_inc and announce set that arrives in the hold while we do not answer
+       is a late cell of the incarnation we hold. Its messages are taken, answering stays clear and the
+       hold goes on. Only a cell with another src_inc is dropped in the hold. A restart of the peer back
+       to the same value whose cells arrive in that hold is taken with its first announcing cell after
+       the hold.
+     - ``make model`` (bcf_restart), ``make test-ctl`` (late_announce case)
+   * - RS-2
+     - P's handshake with N ends, and P sends nothing more, so N, which last took an announcing cell of
+       P, answers P with no end in time. P is reset four times about 2,300 cycles later, comes back at
+       the value N holds and announces. N takes its cells as repeats, no restart is taken, and N's 10
+       packets for P are never delivered. The bound on the open case assumed that answering ends about
+       one round trip after the first cell.
+     - Serious
+     - When a node's announcing toward a peer ends and no message for the peer waits, bcf_ctl places a
+       filler message for the peer in its gather rings. Its cell lacks announce and ends the peer's
+       answering within GATHER_WAIT plus the delivery time. The open case is bounded from that, and
+       from the peer's next status vector when the filler's cell is lost.
+     - ``make model`` (bcf_restart), ``make test-ctl`` (quiet_end case)
    * - IR-3
      - Node N takes peer P's restart while a vector pass of N's walk is at P's rows. The restart steps
        clear P's rows from a few cycles after the notice, one row every two cycles, but entries that the

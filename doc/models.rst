@@ -41,9 +41,9 @@ included. Each checker leaves its log in build/model/ under the model's name. Th
      - 131 s with its liveness pass, in an earlier run
      - not rerun
    * - bcf_restart
-     - 8,287,485
-     - 55 s, no error, every cover hit
-     - proved, 133 s in all
+     - 3,446,156
+     - no error, every cover hit
+     - proved, 282 s in all
 
 The credit checkers ran side by side from build/model/ (the ``make model`` recipe, not the target end to
 end) on the 8-core build machine while other jobs kept its load average between 50 and 65, each with
@@ -54,7 +54,8 @@ needs a further cut before they are. The candidates are the late-grant run, whos
 make it the biggest, and the request path, which could carry a vector and its repeated return as one
 message. The flush and late-grant checkers were built before the cover "source drops stale cell" was
 taken out, which changes nothing in their runs. bcf_voq_pipe did not change and was not rerun.
-bcf_restart was run alone with ``make model RUMUR_MODELS=bcf_restart`` on the same shared machine. The
+bcf_restart was run alone with ``make model RUMUR_MODELS=bcf_restart`` on the same shared machine, at a
+load average of about 40, and the whole target took 4 minutes 55 seconds with the rumur and cc steps. The
 credit model keeps its single restart, which is taken the same way under the present incarnation rules,
 and was not rerun after they changed.
 
@@ -215,33 +216,45 @@ restart at any time, four times in all, which is enough to come back to the inca
 Cells can be lost and are delivered in any order within the delay bound. Time moves in ticks, a cell is
 delivered or lost within one tick of being sent, and the hold lasts two ticks, so that it covers a cell
 sent just before a restart that is taken just after the tick. Up to two cells can be in flight in each
-direction.
+direction. The two nodes are a symmetric type, so a state and its mirror image are explored once.
 
 Each life of a node is numbered in the model, and its incarnation is that number modulo 4. Cells carry
-the life of their sender and answers the life they answer, which the hardware cannot see. The model
-checks three properties:
+the life of their sender and answers the life they answer, which the hardware cannot see. A node sends a
+cell without announce in the tick its announcing ends, which stands for the filler or for the messages
+already waiting for the peer. Like any cell it can be lost, and a cell sent into a full path is lost. The
+model checks four properties:
 
 * A restart is taken only from a cell of a newer life than the one recorded. No old cell declares a
   restart, and no cell of the current life declares a second one.
+* Every cell of the life that the receiver records is accepted, so no message of it is lost to the
+  handshake. This covers a late announcing cell in the hold.
 * Announcing ends only on an answer to the current life.
 * From every state the pair can come to agree (liveness): each node holds the other's current life and
   neither announces nor answers. A quiet pair, with nothing in flight and neither flag set, always agrees.
 
-The specification leaves one case open, a restart back to the incarnation that the peer still answers,
-or while an answer to it or one of the node's own cells with it is still in flight. The model marks a run
-that enters it and checks the properties above only on the other runs. The covers show that a restart
-back to the same incarnation, a restart two and three ahead, a restart taken from a cell without announce,
-repeats while the answer is lost, and old cells dropped in the hold all occur outside it.
+The specification leaves one case open, a restart back to the incarnation that the peer still answers
+while the life it answers has not ended its announcing or has lost a cell without announce since, or
+while an answer to it or one of the node's own cells with it is still in flight. A ghost flag per life
+records that its announcing ended and nothing without announce was lost since. The model takes no restart
+that would enter the case, and checks the properties above on every other run. Answering that outlasts
+the end of the answered life's announcing with nothing lost and nothing in flight is not part of the
+case, so a peer that goes quiet and then restarts four times is checked. The covers show that a restart back to the same incarnation, a restart two and
+three ahead, a restart taken from a cell without announce, repeats while the answer is lost, late
+announcing cells kept in the hold (of the recorded life, and of a newer life whose restart is taken after
+the hold), and old cells dropped in the hold all occur.
 
-The model leaves out messages and everything a restart does to them, other peers, and the timing of
-status vectors (a node may send at any time). Core reset and the NODE_CFG write are one step.
+The model leaves out messages and everything a restart does to them, other peers, the gather wait, age
+limits and timing of status vectors (a node may send at any time), and whether a late cell of a newer
+life changes the earlier life's credit state before its restart is taken. Core reset and the NODE_CFG
+write are one step.
 
 Decisions for the specification
 -------------------------------
 
 The models needed these decisions. Items 1 to 6, 9 and 10 are in the Interface Specification already,
 except for the count that item 2 needs. Items 7 and 8 change or extend it, and items 11 to 13 belong to the
-specification of bcf_voq_ctl. Items 14 to 16 come from the control-path rules. Item 6 now reads that a
+specification of bcf_voq_ctl. Items 14 to 16 come from the control-path rules, and items 17 and 18 from
+the restart model, which put them into the specification. Item 6 now reads that a
 lost return is repaired by the repeat with the next vector, and left to the backstop only when the
 repeat is lost too.
 
@@ -294,6 +307,10 @@ repeat is lost too.
     clears the count of cells granted since the old count. The search finds no resynchronization without a
     late grant. That a resynchronized flow keeps being granted until its VOQ is empty is the liveness
     property of the late-grant run, whose pass did not finish (see Running the models).
+17. An announcing cell with the recorded incarnation that arrives in the hold while the receiver does not
+    answer is a late cell. Its messages are taken and answering stays clear (RM-3).
+18. A node sends its peer a cell without announce when its announcing toward the peer ends, a filler
+    when nothing else waits, so that the peer's answering ends without waiting for traffic (RM-4).
 
 Counterexamples
 ---------------
@@ -383,3 +400,23 @@ models now pass with the fix, and each case is to become a directed test of the 
      - Node 0 takes node 1's current life.
      - Node 1 ends its announcing on an answer to its first life, and node 0 never takes the current one.
      - None. It is the open case of the Interface Specification, and the model leaves it out.
+   * - RM-3
+     - Both nodes fresh. Node 1 takes node 0's first cell and answers it. Node 0 takes the answer, sends
+       an announcing cell during the hold that the answer starts, and sends a cell without announce when
+       its announcing ends with the hold. Node 1 takes the second cell first.
+     - The late announcing cell is accepted, since it belongs to the life that node 1 records.
+     - The cell without announce cleared node 1's answering and started its hold, and node 1 then dropped
+       the late cell as announce while not answering, in the hold, with all its messages.
+     - A late announcing cell of the recorded incarnation is kept in the hold. ``make test-ctl``
+       (late_announce case)
+   * - RM-4
+     - Both nodes fresh. Node 0 takes node 1's announcing cell and answers, and node 1 takes the answer.
+       A later announcing cell of node 1 reaches node 0 as a repeat, and node 1's announcing ends with its
+       hold. Node 1 sends nothing more while node 0 still answers it, and then restarts four times, back
+       at the incarnation node 0 holds.
+     - Node 0 takes the restart when the new life announces, and node 1 takes no message meant for its
+       first life.
+     - Node 0's next cell still answers, with the dst_inc of node 1's first life, and node 1 takes its
+       messages and ends its announcing on it, so no restart is ever taken.
+     - A node sends a cell without announce when its announcing ends (the filler). ``make test-ctl``
+       (quiet_end case)

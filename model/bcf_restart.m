@@ -5,8 +5,10 @@
 -- Lives, and the life that each record and answer refers to, are ghost state
 -- that the hardware does not have. Time moves in ticks, and a cell is
 -- delivered or lost within DELAY ticks of being sent. A cell stands for its
--- messages. Left out: the restart actions, other peers and data cells, which
--- wait only for the first answer and are not checked here.
+-- messages. A node sends a cell without announce in the tick its announcing
+-- ends, which stands for the filler or the messages already waiting. Left
+-- out: the restart actions, other peers and data cells, which wait only for
+-- the first answer and are not checked here.
 
 const
   LIVES: 5;
@@ -16,7 +18,8 @@ const
   CAPACITY: 2;
 
 type
-  node_t: 0..1;
+  -- The nodes are symmetric, so a state and its mirror image count once
+  node_t: scalarset(2);
   life_t: 0..LIVES-1;
   age_t: 0..DELAY;
   hold_t: 0..HOLD;
@@ -54,8 +57,10 @@ var
   -- path[n] carries the cells that node n sends
   path: array[node_t] of path_t;
   restarts: 0..RESTARTS;
-  -- Set once a run enters the case the rule leaves open
-  blind: boolean;
+  -- The announcing of the node's life that its peer records ended, and no
+  -- cell without announce of that life was lost since, so the peer's
+  -- answering ends without another cell
+  ended: array[node_t] of boolean;
 
 function incarnation(l: life_t): 0..3;
 begin
@@ -64,7 +69,12 @@ end;
 
 function peer(n: node_t): node_t;
 begin
-  return 1 - n;
+  for m: node_t do
+    if m != n then
+      return m;
+    end;
+  end;
+  error "a node has no peer";
 end;
 
 procedure remove_cell(n: node_t; s: slot_t);
@@ -78,16 +88,18 @@ begin
   undefine path[n].slot[path[n].fill];
 end;
 
--- The open case: a restart back to an incarnation that the peer still
--- answers, or while an answer to it or one of our own cells with it is
--- still on its way
-function restart_is_blind(n: node_t; l: life_t): boolean;
+-- The open case, which no run enters: a restart back to an incarnation that
+-- the peer still answers while the life it answers has not ended its
+-- announcing or lost its cell that ends the answer, or while an answer to it
+-- or one of our own cells with it is still on its way
+function restart_in_open_case(n: node_t; l: life_t): boolean;
 var
   p: node_t;
 begin
   p := peer(n);
   if node[p].known then
-    if node[p].answering & incarnation(node[p].recorded) = incarnation(l) then
+    if node[p].answering & incarnation(node[p].recorded) = incarnation(l)
+       & !ended[n] then
       return true;
     end;
   end;
@@ -120,20 +132,18 @@ begin
     node[n].hold := 0;
     path[n].fill := 0;
     undefine path[n].slot;
+    ended[n] := false;
   end;
   restarts := RESTARTS;
-  blind := false;
 end;
 
--- Sending
+-- Sending. A cell sent into a full path is lost.
 
-ruleset n: node_t do
-  rule "send a control cell"
-    path[n].fill < CAPACITY
-  ==>
-  var
-    c: cell_t;
-  begin
+procedure send_cell(n: node_t);
+var
+  c: cell_t;
+begin
+  if path[n].fill < CAPACITY then
     undefine c;
     c.life := node[n].life;
     c.announce := node[n].announcing;
@@ -145,6 +155,17 @@ ruleset n: node_t do
     c.age := 0;
     path[n].slot[path[n].fill] := c;
     path[n].fill := path[n].fill + 1;
+  elsif !node[n].announcing then
+    ended[n] := false;
+  end;
+end;
+
+ruleset n: node_t do
+  rule "send a control cell"
+    path[n].fill < CAPACITY
+  ==>
+  begin
+    send_cell(n);
   end;
 end;
 
@@ -155,6 +176,10 @@ ruleset n: node_t; s: slot_t do
     s < path[n].fill
   ==>
   begin
+    if !path[n].slot[s].announce & node[peer(n)].known
+       & path[n].slot[s].life = node[peer(n)].recorded then
+      ended[n] := false;
+    end;
     remove_cell(n, s);
   end;
 
@@ -168,6 +193,7 @@ ruleset n: node_t; s: slot_t do
     equal: boolean;
     renew: boolean;
     keep: boolean;
+    late: boolean;
     ours: boolean;
     wrong: boolean;
   begin
@@ -184,19 +210,29 @@ ruleset n: node_t; s: slot_t do
     first := !node[m].known;
     equal := node[m].known & incarnation(node[m].recorded) = incarnation(c.life);
     renew := node[m].known & node[m].hold = 0 & (!equal | (c.announce & !node[m].answering));
-    keep := equal & (!c.announce | node[m].answering);
+    late := equal & c.announce & !node[m].answering & node[m].hold > 0;
+    keep := equal & (!c.announce | node[m].answering | late);
+
+    -- Nothing of the life we hold is lost to the handshake
+    if equal & node[m].recorded = c.life then
+      assert keep "cell of the recorded life dropped";
+    end;
 
     if first | renew | keep then
       -- Restart checks
       if renew then
-        assert blind | c.life > node[m].recorded "cell of an old or the current life declares a restart";
-        cover "restart back to the same incarnation" equal & !blind;
+        assert c.life > node[m].recorded "cell of an old or the current life declares a restart";
+        cover "restart back to the same incarnation" equal;
         cover "restart two ahead" incarnation(c.life) = (incarnation(node[m].recorded) + 2) % 4;
         cover "restart three ahead" incarnation(c.life) = (incarnation(node[m].recorded) + 3) % 4;
         cover "restart taken from a cell without announce" !c.announce;
       end;
-      if keep & c.announce then
+      if keep & c.announce & !late then
         cover "announce repeated while answering" true;
+      end;
+      if late then
+        cover "late announcing cell kept in the hold" c.life = node[m].recorded;
+        cover "newer life's cell kept in the hold" c.life > node[m].recorded;
       end;
 
       -- Record and hold
@@ -207,11 +243,16 @@ ruleset n: node_t; s: slot_t do
       elsif node[m].answering & !c.announce then
         node[m].hold := HOLD;
       end;
-      node[m].answering := c.announce;
+      if !late then
+        node[m].answering := c.announce;
+      end;
+      if first | renew then
+        ended[n] := false;
+      end;
 
       -- Messages
       if !wrong then
-        assert blind | !c.dst_known | c.dst_life = node[m].life "message of an earlier life taken";
+        assert !c.dst_known | c.dst_life = node[m].life "message of an earlier life taken";
       elsif ours then
         cover "message of an earlier life dropped" c.dst_life < node[m].life;
       end;
@@ -220,7 +261,7 @@ ruleset n: node_t; s: slot_t do
       -- our cells without answer that the answer overtook are still dropped.
       if c.answer & incarnation(c.dst_life) = incarnation(node[m].life) & node[m].announcing
          & !node[m].answered then
-        assert blind | c.dst_life = node[m].life "an answer to an earlier life ends announcing";
+        assert c.dst_life = node[m].life "an answer to an earlier life ends announcing";
         node[m].answered := true;
         node[m].hold := HOLD;
       end;
@@ -251,6 +292,8 @@ begin
     if node[n].answered & node[n].hold = 0 then
       node[n].announcing := false;
       node[n].answered := false;
+      ended[n] := node[peer(n)].known & node[peer(n)].recorded = node[n].life;
+      send_cell(n);
     end;
   end;
 end;
@@ -259,12 +302,9 @@ end;
 
 ruleset n: node_t do
   rule "node restarts"
-    restarts > 0 & node[n].life < LIVES - 1
+    restarts > 0 & node[n].life < LIVES - 1 & !restart_in_open_case(n, node[n].life + 1)
   ==>
   begin
-    if restart_is_blind(n, node[n].life + 1) then
-      blind := true;
-    end;
     restarts := restarts - 1;
     node[n].life := node[n].life + 1;
     node[n].announcing := true;
@@ -279,14 +319,12 @@ end;
 -- Properties
 
 invariant "a quiet pair agrees"
-  blind
-  | path[0].fill > 0 | path[1].fill > 0
+  exists n: node_t do path[n].fill > 0 end
   | exists n: node_t do node[n].announcing | node[n].answering | !node[n].known end
   | forall n: node_t do node[n].recorded = node[peer(n)].life end;
 
 liveness "the pair comes to agree"
-  blind
-  | forall n: node_t do
+  forall n: node_t do
       node[n].known & node[n].recorded = node[peer(n)].life & !node[n].announcing
       & !node[n].answering
     end;

@@ -28,6 +28,13 @@ module tb_ctl;
   int unsigned tx_cells = 0;
   int unsigned answer_cells = 0;
   int unsigned latest_cell = 0;
+  // A filler may follow the end of our announcing toward a node, as the last message of a cell
+  bit filler_allowed[NODES];
+  int unsigned filler_cells[NODES];
+  int unsigned fillers = 0;
+  int unsigned fillers_placed = 0;
+  // Messages of the transmit side discarded at restart notices, fillers included
+  int unsigned tx_discards = 0;
 
   function automatic logic [MSG_W-1:0] random_grant();
     bcf_msg_grant_t message;
@@ -111,7 +118,10 @@ module tb_ctl;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
+      fillers_placed += $countones(dut.u_tx.filler);
+      tx_discards += int'(dut.u_tx.msg_discarded);
       foreach (first_wait[node]) begin
+        if (dut.u_tx.filler[node]) first_wait[node] = cycle;
         if (!phase_unreachable && dut.u_tx.count[node] != 0 && cycle - first_wait[node] > 600) begin
           fail($sformatf("node %0d waited past the gather bound", node));
           first_wait[node] = cycle;
@@ -197,6 +207,12 @@ module tb_ctl;
       int unsigned                kind;
       int unsigned                place;
       seen = sent.data[WORD_W+MSG_W*index+:MSG_W];
+      if (seen == '0 && index == int'(messages) - 1 && filler_allowed[header.dst] && !header.announce) begin
+        filler_allowed[header.dst] = 1'b0;
+        filler_cells[header.dst]++;
+        fillers++;
+        break;
+      end
       as_grant = seen;
       kind = !as_grant.vector && as_grant.kind == MSG_GRANT ? 1 : seen[0] ? 2 : 0;
       // A cell carries its grants, then lane 0's messages, then lane 1's
@@ -281,6 +297,7 @@ module tb_ctl;
     bit current;
     bit renew;
     bit keep;
+    bit late;
     bit accept;
     bit learn;
     bit unanswered;
@@ -324,7 +341,8 @@ module tb_ctl;
     current = model_known[source] && inc == model_inc[source];
     holding = model_known[source] && take_cycle - model_hold_start[source] <= int'(csr.control_bound);
     renew = model_known[source] && !holding && (!current || announce && !model_answering[source]);
-    keep = current && (!announce || model_answering[source]);
+    late = current && announce && !model_answering[source] && holding;
+    keep = current && (!announce || model_answering[source] || late);
     learn = flaw != 1 && (!model_known[source] || renew || keep);
     // While we announce, a cell without answer may be meant for an earlier incarnation of ours
     unanswered = model_announcing[source] && !answer;
@@ -339,7 +357,7 @@ module tb_ctl;
       end
       model_known[source] = 1'b1;
       model_inc[source] = inc;
-      model_answering[source] = announce;
+      if (!late) model_answering[source] = announce;
     end
     foreach (content[index]) begin
       if (accept && content[index] != '0) begin
@@ -380,9 +398,11 @@ module tb_ctl;
         model_answered[node] = 1'b0;
         model_announcing[node] = 1'b0;
         model_announce_end[node] = cycle;
+        filler_allowed[node] = 1'b1;
       end
     end
   end
+
 
   // Consumers take two thirds of the cycles, or nothing while held
   logic consumers_held = 1'b0;
@@ -647,6 +667,7 @@ module tb_ctl;
     int unsigned stale_before;
     int unsigned new_messages;
     int unsigned stale_left;
+    int unsigned tx_before;
     logic [INC_W-1:0] inc;
     inc = model_known[4] ? model_inc[4] : '0;
     send_rx_cell(2, NODE_W'(4), inc, 4, 0);
@@ -655,6 +676,7 @@ module tb_ctl;
     expect_credit.delete();
     read_counter('hE, discarded_before);
     read_rx_drops(full_before, aged_before);
+    tx_before      = tx_discards;
     handed_before  = rx_handed;
     stale_before   = rx_handed_stale;
     consumers_held = 1'b1;
@@ -675,12 +697,15 @@ module tb_ctl;
     $display(
         "rx: restart behind held lanes, %0d old messages handed on after the notice, %0d dropped at the restart, %0d new handed on",
         rx_handed_stale - stale_before, value - discarded_before, rx_handed - handed_before);
-    if (value - discarded_before != 64'd24 || rx_full != full_before || rx_aged != aged_before) begin
+    // A filler still waiting for the peer is discarded with the rest
+    if (value - discarded_before != 64'(24 + tx_discards - tx_before) || rx_full != full_before
+        || rx_aged != aged_before) begin
       fail($sformatf(
-           "restart behind held lanes: %0d counted at the restart, %0d full, %0d aged, expected 24, 0, 0",
+           "restart behind held lanes: %0d counted at the restart, %0d full, %0d aged, expected %0d, 0, 0",
            value - discarded_before,
            rx_full - full_before,
-           rx_aged - aged_before
+           rx_aged - aged_before,
+           24 + tx_discards - tx_before
            ));
     end
     stale_left = count_stale(expect_grants) + count_stale(expect_credit);
@@ -833,6 +858,120 @@ module tb_ctl;
     end
   endtask
 
+  // An announcing cell of grants that the peer's first cell without announce overtook arrives in the
+  // hold that this cell started. Its grants must be handed on, and nothing else changes.
+  localparam logic [NODE_W-1:0] LATE_PEER = 6'd11;
+
+  task automatic late_announce_case();
+    logic [63:0] stale_before;
+    logic [63:0] stale_after;
+    logic [63:0] grants_before;
+    logic [63:0] grants_after;
+    int unsigned restarts_before;
+    int unsigned handed_before;
+    csr.control_bound = 16'(RESTART_BOUND);
+    read_counter('h7, stale_before);
+    restarts_before = restarts_expected;
+
+    // First contact with an announcing peer that has taken our announce, past its hold
+    repeat (10) @(negedge clk);
+    send_rx_cell(1, LATE_PEER, 2'd1, 4, 0, 1'b1, 1'b1);
+    repeat (RESTART_BOUND + 50) @(negedge clk);
+    expect_grants.delete();
+    expect_credit.delete();
+
+    // Its first cell without announce ends our answer, and the overtaken one follows
+    send_rx_cell(2, LATE_PEER, 2'd1, 4, 0, 1'b0, 1'b0);
+    repeat (20) @(negedge clk);
+    expect_grants.delete();
+    expect_credit.delete();
+    read_counter('h3, grants_before);
+    handed_before = rx_handed;
+    @(negedge clk);
+    rx_pattern = 2;
+    send_rx_cell(3, LATE_PEER, 2'd1, 8, 0, 1'b1, 1'b0);
+    rx_pattern = 0;
+    repeat (50) @(negedge clk);
+    check_handshake_gauge(LATE_PEER);
+    read_counter('h7, stale_after);
+    read_counter('h3, grants_after);
+    $display("late announce: %0d of 8 grants handed on, %0d counted, %0d cells stale",
+             rx_handed - handed_before, grants_after - grants_before, stale_after - stale_before);
+    if (rx_handed - handed_before != 8 || expect_grants.size() != 0 || grants_after - grants_before != 64'd8) begin
+      fail("late announce: the grants of the overtaken announcing cell were not all handed on");
+    end
+    if (stale_after != stale_before)
+      fail("late announce: a cell of the current incarnation counted stale");
+    if (model_answering[LATE_PEER]) fail("late announce: the model answers again");
+    if (restarts_expected != restarts_before || restarts_seen != restarts_expected) begin
+      fail("late announce: a restart was taken");
+    end
+  endtask
+
+  // Our announcing toward a peer ends with no message for it, and a cell without announce must still
+  // reach the peer, carrying one filler. The peer then does the same and goes quiet. Its restart four
+  // times over, back at the value we hold, is taken once our hold is over.
+  localparam logic [NODE_W-1:0] QUIET_PEER = 6'd12;
+
+  task automatic quiet_end_case();
+    logic [63:0] sent_before;
+    logic [63:0] sent_after;
+    logic [63:0] malformed_before;
+    logic [63:0] malformed_after;
+    int unsigned answer_cycle;
+    int unsigned cells_before;
+    int unsigned restarts_before;
+    int unsigned fillers_before;
+    csr.control_bound = 16'(RESTART_BOUND);
+    read_counter('h1, sent_before);
+    read_counter('hB, malformed_before);
+    restarts_before = restarts_expected;
+    fillers_before  = fillers;
+
+    // The peer restarted and has taken our announce. Its cell is our first answer.
+    repeat (10) @(negedge clk);
+    cells_before = filler_cells[QUIET_PEER];
+    send_rx_cell(4, QUIET_PEER, 2'd3, 2, 0, 1'b1, 1'b1);
+    answer_cycle = cycle;
+    while (filler_cells[QUIET_PEER] == cells_before
+           && cycle - answer_cycle < RESTART_BOUND + int'(csr.gather_wait) + 50) begin
+      @(negedge clk);
+    end
+    $display("quiet end: filler cell %0s, %0d cycles after the answer, hold %0d, gather wait %0d",
+             filler_cells[QUIET_PEER] == cells_before ? "not sent" : "sent", cycle - answer_cycle,
+             RESTART_BOUND, csr.gather_wait);
+    if (filler_cells[QUIET_PEER] == cells_before) begin
+      fail("quiet end: no cell without announce followed the end of our announcing");
+    end
+
+    // The peer's own filler ends our answer, and then it is quiet
+    send_rx_cell(5, QUIET_PEER, 2'd3, 1, 3, 1'b0, 1'b0);
+    if (model_answering[QUIET_PEER]) fail("quiet end: the model still answers");
+    repeat (2300) @(negedge clk);
+
+    // Four restarts later it announces at the same value
+    send_rx_cell(6, QUIET_PEER, 2'd3, 4, 0, 1'b1, 1'b0);
+    repeat (50) @(negedge clk);
+    check_handshake_gauge(QUIET_PEER);
+    read_counter('h1, sent_after);
+    read_counter('hB, malformed_after);
+    if (sent_after - sent_before != 64'(fillers - fillers_before)) begin
+      fail($sformatf(
+           "quiet end: %0d messages sent, expected the %0d fillers",
+           sent_after - sent_before,
+           fillers - fillers_before
+           ));
+    end
+    if (malformed_after != malformed_before)
+      fail("quiet end: the peer's filler counted as malformed");
+    if (restarts_expected - restarts_before != 1 || restarts_seen != restarts_expected) begin
+      fail($sformatf("quiet end: %0d restarts seen, expected 1", restarts_seen - restarts_before));
+    end
+    if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
+      fail("quiet end: the restart cell's messages were not handed on");
+    end
+  endtask
+
   task automatic restart_cases();
     int unsigned restarts_before;
     int unsigned stale_before;
@@ -860,7 +999,7 @@ module tb_ctl;
     handshake_cell(2'd2, 1'b0, 1'b0, 1'b0, 0);
     handshake_cell(2'd2, 1'b1, 1'b0, 1'b1, RESTART_BOUND + 50);
     handshake_cell(2'd2, 1'b0, 1'b0, 1'b0, 0);
-    // An announcing cell overtaken by the first one without announce is dropped in the hold
+    // An announcing cell overtaken by the first one without announce is kept in the hold
     handshake_cell(2'd2, 1'b1, 1'b0, 1'b0, 50);
     // Cells of earlier incarnations delayed across a restart declare none
     handshake_cell(2'd3, 1'b1, 1'b0, 1'b1, RESTART_BOUND + 50);
@@ -872,9 +1011,9 @@ module tb_ctl;
     read_counter('h7, counter_value);
     $display("handshake: %0d restarts, %0d cells dropped as stale", restarts_expected - restarts_before,
              counter_value - stale_count);
-    if (restarts_expected - restarts_before != 4 || stale_expected - stale_before != 4
+    if (restarts_expected - restarts_before != 4 || stale_expected - stale_before != 3
         || counter_value - stale_count != 64'(stale_expected - stale_before)) begin
-      fail($sformatf("handshake: expected 4 restarts and 4 stale cells, counted %0d stale",
+      fail($sformatf("handshake: expected 4 restarts and 3 stale cells, counted %0d stale",
                      counter_value - stale_count));
     end
     if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
@@ -919,6 +1058,8 @@ module tb_ctl;
         "four_classes": high_classes_in_four_class_mode();
         "restart_lanes": restart_behind_held_lanes();
         "unanswered": unanswered_cases();
+        "late_announce": late_announce_case();
+        "quiet_end": quiet_end_case();
         "restart_cell": restart_during_cell();
         default: fail($sformatf("no case %s", only_case));
       endcase
@@ -966,6 +1107,8 @@ module tb_ctl;
     restart_behind_held_lanes();
     restart_cases();
     unanswered_cases();
+    late_announce_case();
+    quiet_end_case();
     restart_during_cell();
 
     // Messages dropped after the last delivery to their node are still queued in the model
@@ -979,8 +1122,9 @@ module tb_ctl;
     read_counter('h20, counter_value);
     if (!table_error) fail("index past the counters answered without error");
     read_counter(1, counter_value);
-    if (counter_value != delivered)
-      fail($sformatf("sent counter %0d, delivered %0d", counter_value, delivered));
+    if (counter_value != delivered + fillers)
+      fail($sformatf(
+           "sent counter %0d, delivered %0d and %0d fillers", counter_value, delivered, fillers));
     read_counter('hC, counter_value);
     discarded = counter_value;
     read_counter('hE, counter_value);
@@ -988,12 +1132,14 @@ module tb_ctl;
     read_counter('h10, counter_value);
     discarded += counter_value;
     aged = counter_value;
-    if (discarded != 64'(dropped + rx_restart_drops)) begin
+    // Fillers that never left were aged or discarded like any message
+    if (discarded != 64'(dropped + rx_restart_drops + fillers_placed - fillers)) begin
       fail($sformatf(
-           "drop and discard counters %0d, model %0d sent and %0d received",
+           "drop and discard counters %0d, model %0d sent, %0d received and %0d fillers",
            discarded,
            dropped,
-           rx_restart_drops
+           rx_restart_drops,
+           fillers_placed - fillers
            ));
     end
     if (expect_grants.size() != 0 || expect_credit.size() != 0) begin

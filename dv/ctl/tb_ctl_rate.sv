@@ -33,6 +33,9 @@ module tb_ctl_rate;
   int unsigned offered_count = 0;
   int unsigned taken_window = 0;
   int unsigned delivered = 0;
+  // The filler that ends our announcing toward a node, once per node as the last message of a cell
+  bit filler_seen[NODES];
+  int unsigned fillers = 0;
   int unsigned oldest = 0;
   int unsigned backlog_max = 0;
   longint unsigned control_bytes = 0;
@@ -159,6 +162,11 @@ module tb_ctl_rate;
       int unsigned kind;
       int unsigned place;
       seen = sent.data[WORD_W+MSG_W*index+:MSG_W];
+      if (seen == '0 && index == int'(messages) - 1 && !filler_seen[header.dst] && !header.announce) begin
+        filler_seen[header.dst] = 1'b1;
+        fillers++;
+        break;
+      end
       as_grant = seen;
       kind = !as_grant.vector && as_grant.kind == MSG_GRANT ? 1 : seen[0] ? 2 : 0;
       // Place in the cell: grants, lane 0, lane 1
@@ -316,6 +324,7 @@ module tb_ctl_rate;
              offered_rate, taken_rate, WINDOW, delivered);
     $display("rate: largest backlog %0d messages, oldest message sent %0d cycles after its offer",
              backlog_max, oldest);
+    $display("rate: %0d fillers ended our announcing", fillers);
     $display(
         "rate: control cells %0.1f bytes per cycle, %0.2f%% of the %0d links' %0d bytes per cycle",
         real'(control_bytes) / real'(WINDOW), 100.0 * share, LINKS, WORD_BYTES * LINKS);

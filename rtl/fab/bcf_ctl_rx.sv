@@ -3,7 +3,8 @@
 // Good control cells from the 12 links are taken one at a time by round robin, the next one in the
 // cycle the last word of the previous one is done. The header is checked against our node and
 // incarnation and against the incarnation recorded for the sender, and its announce bit with our
-// hold and answering flag decides a restart. While we announce toward the sender, a cell without
+// hold and answering flag decides a restart. In the hold, an announcing cell of the incarnation we
+// hold is a late cell, which keeps its messages. While we announce toward the sender, a cell without
 // answer may be meant for an earlier incarnation of ours, so its messages are dropped. The cell
 // is then walked one word of four messages at a time, and each cycle the first two grants and the
 // first two other messages still waiting in the word go to the queues of the two lanes of each
@@ -117,6 +118,7 @@ module bcf_ctl_rx
   logic                        current;
   logic                        holding;
   logic                        renew;
+  logic                        late;
   logic                        keep;
   logic                        settle;
   logic                        bad_shape;
@@ -133,7 +135,10 @@ module bcf_ctl_rx
   assign current = known && header.src_inc == recorded;
   // A peer that announces while we no longer answer it has restarted, even back to the value we hold
   assign renew = known && !holding && (!current || (header.announce && !answering[sender]));
-  assign keep = current && (!header.announce || answering[sender]);
+  // An announcing cell overtaken by the peer's first cell without announce arrives in the hold
+  // that this cell started. It changes no handshake state.
+  assign late = current && header.announce && !answering[sender] && holding;
+  assign keep = current && (!header.announce || answering[sender] || late);
   assign settle = keep && answering[sender] && !header.announce;
   assign bad_shape = header.kind != KIND_CONTROL || header.dst != csr.node || header.len[1:0] != 2'b00
       || header.len == 0 || header.len > PAYLOAD_W'(PAYLOAD_MAX)
@@ -183,7 +188,7 @@ module bcf_ctl_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answering <= '0;
-    end else if (learn) begin
+    end else if (learn && !late) begin
       answering[sender] <= header.announce;
     end
   end
@@ -266,6 +271,7 @@ module bcf_ctl_rx
   logic [        LANES-1:0]            is_grant;
   logic [        LANES-1:0]            is_credit;
   logic [        LANES-1:0]            is_bad;
+  logic [        LANES-1:0]            is_filler;
   logic [        PICKS-1:0][LANES-1:0] pick_grant;
   logic [        PICKS-1:0][LANES-1:0] pick_credit;
   logic [        LANES-1:0]            done;
@@ -283,7 +289,8 @@ module bcf_ctl_rx
     assign is_grant[lane] = !as_grant.vector && as_grant.kind == MSG_GRANT && as_grant.rsvd == '0;
     assign is_credit[lane] = as_grant.vector || as_grant.kind == MSG_RETURN
         || as_grant.kind == MSG_STATUS;
-    assign is_bad[lane] = !is_grant[lane] && !is_credit[lane];
+    assign is_filler[lane] = lanes[lane] == '0;
+    assign is_bad[lane] = !is_grant[lane] && !is_credit[lane] && !is_filler[lane];
   end
 
   // First two waiting grants and first two waiting other messages
@@ -303,7 +310,7 @@ module bcf_ctl_rx
   end
 
   // A pick leaves the word when it is placed in a queue or dropped (see the lane queues)
-  assign done = (busy ? leaving : '0) | (waiting & is_bad);
+  assign done = (busy ? leaving : '0) | (waiting & (is_bad | is_filler));
   assign word_done = (waiting & ~done) == '0;
   assign finishing = busy && word_done && remaining <= 6'(LANES);
 
@@ -550,6 +557,14 @@ module bcf_ctl_rx
   assert property (@(posedge clk) disable iff (!rst_n) learn && renew |-> !held[sender]);
   answered_while_announcing :
   assert property (@(posedge clk) disable iff (!rst_n) (answered & ~announcing) == '0);
+
+  late_only_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    learn && late |-> held[sender] && !answering[sender] && !renew);
+  late_leaves_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) learn && late |=> !answering[$past(sender)]);
+  stale_only_other_incarnation :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_stale |-> !current && holding);
 
   answer_needs_peer :
   assert property (@(posedge clk) disable iff (!rst_n) (answering & ~peer_known) == '0);

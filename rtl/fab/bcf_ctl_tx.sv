@@ -7,8 +7,9 @@
 // node for at most FULL_WAIT cycles. The emitter reads the due
 // node's rows from the three rings in step and starts the next node as it reads the last row, so
 // cells leave back to back. A node whose oldest message has waited AGE_LIMIT cycles unsent loses
-// its waiting messages, which are counted. A cell whose node restarts while it is read was
-// gathered for the old incarnation and is dropped.
+// its waiting messages, which are counted. When our announcing toward an idle node ends, a filler
+// message is counted in for it, so that a cell without announce goes out. A cell whose node restarts
+// while it is read was gathered for the old incarnation and is dropped.
 module bcf_ctl_tx
   import bcf_pkg::*;
 #(
@@ -78,6 +79,7 @@ module bcf_ctl_tx
   logic [  NODES-1:0][COUNT_W-1:0]              count;
   logic [  NODES-1:0][  AGE_W-1:0]              stamp;
   logic [  NODES-1:0]                           expired;
+  logic [  NODES-1:0]                           padded;
   logic [  AGE_W-1:0]                           now;
 
   // Intake, one message per source and cycle
@@ -164,6 +166,38 @@ module bcf_ctl_tx
     end else begin
       running <= 1'b1;
     end
+  end
+
+  // Filler at the end of announcing
+  // The filler has no ring entry. It only adds one to the node's count, and the cell builder pads
+  // the slot past the ring messages with zeros. A node that already holds or takes a message needs
+  // none, since that message's cell is built after the end.
+  logic [NODES-1:0] announced;
+  logic [NODES-1:0] written;
+  logic [NODES-1:0] filler;
+  logic [NODES-1:0] filler_discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      announced <= '1;
+    end else begin
+      announced <= announcing;
+    end
+  end
+
+  always_comb begin
+    written = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      written |= in_write[source] ? NODES'(1) << in_node[source] : '0;
+    end
+  end
+
+  for (genvar node = 0; node < NODES; node++) begin : g_filler
+    logic ended;
+
+    assign ended = announced[node] && !announcing[node] && count[node] == 0 && !written[node];
+    assign filler_discard[node] = ended && restart_valid && restart_node == NODE_W'(node);
+    assign filler[node] = ended && !filler_discard[node];
   end
 
   // Emission start
@@ -274,6 +308,7 @@ module bcf_ctl_tx
       count <= '0;
       stamp <= '0;
       expired <= '0;
+      padded <= '0;
       now <= '0;
     end else begin
       now <= now + 1'b1;
@@ -289,6 +324,7 @@ module bcf_ctl_tx
         end
         count[clear_node]   <= '0;
         expired[clear_node] <= 1'b0;
+        padded[clear_node]  <= 1'b0;
       end
       if (restart_valid) begin
         for (int source = 0; source < SOURCES; source++) begin
@@ -296,6 +332,15 @@ module bcf_ctl_tx
         end
         count[restart_node]   <= '0;
         expired[restart_node] <= 1'b0;
+        padded[restart_node]  <= 1'b0;
+      end
+      for (int node = 0; node < NODES; node++) begin
+        if (filler[node]) begin
+          count[node]   <= COUNT_W'(1);
+          stamp[node]   <= now;
+          expired[node] <= 1'b0;
+          padded[node]  <= 1'b1;
+        end
       end
       for (int source = 0; source < SOURCES; source++) begin
         if (in_write[source]) begin
@@ -443,7 +488,8 @@ module bcf_ctl_tx
         read_head   <= start_head;
         read_count  <= start_count;
         read_total  <= count[start_node];
-        read_rows   <= start_rows_max;
+        // A filler alone still takes one row
+        read_rows   <= start_rows_max == '0 ? ROW_W'(1) : start_rows_max;
         read_row    <= '0;
       end else if (read_last) begin
         read_active <= 1'b0;
@@ -587,7 +633,7 @@ module bcf_ctl_tx
     msg_dropped   = '0;
     msg_discarded = '0;
     if (restart_valid) begin
-      msg_discarded = (COUNT_W + 1)'(count[restart_node]);
+      msg_discarded = (COUNT_W + 1)'(count[restart_node]) + (COUNT_W + 1)'(|filler_discard);
     end
     if (cell_cut) begin
       msg_discarded += (COUNT_W + 1)'(data_total);
@@ -620,7 +666,9 @@ module bcf_ctl_tx
 
     count_is_total :
     assert property (@(posedge clk) disable iff (!rst_n)
-      count[node] <= FULL_COUNT && count[node] == ring_total);
+      count[node] <= FULL_COUNT && count[node] == ring_total + COUNT_W'(padded[node]));
+    filler_after_announcing :
+    assert property (@(posedge clk) disable iff (!rst_n) padded[node] |-> !announcing[node]);
   end
   for (genvar source = 0; source < SOURCES; source++) begin : g_wait_check
     wait_bounded :
