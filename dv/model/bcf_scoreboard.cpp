@@ -142,7 +142,7 @@ struct Scoreboard::Impl {
   std::array<uint64_t, kNodes> counted_cell_drops{};
   std::vector<std::string> errors;
   std::vector<std::string> unexpected;
-  uint64_t gap_wait = 20000;
+  uint64_t gap_wait = 40000;
   uint64_t late_cells = 0;
   uint64_t last_cycle = 0;
 
@@ -280,7 +280,10 @@ struct Scoreboard::Impl {
   }
 
   // Cells of one source and destination pair come out in sequence order. A number that never shows up
-  // was dropped at the source, and we stop waiting for it after gap_wait cycles.
+  // was dropped at the source, and we stop waiting for it after gap_wait cycles. A cell held in a link
+  // queue through an XOFF of 30,000 cycles can leave about 32,500 cycles after a later cell of its pair.
+  // The wait must be longer than that, or the held cell is taken as late and its packet is not tied to
+  // the hold.
   // The first partition of a pair starts at sequence 0. Any later one (copies sent before the source knew
   // the destination's incarnation carry dst_inc 0) starts where the source had got to, so its first cells
   // are held a while and it starts at the oldest of them.
