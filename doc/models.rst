@@ -43,7 +43,7 @@ included. Each checker leaves its log in build/model/ under the model's name. Th
    * - bcf_restart
      - 3,446,156
      - no error, every cover hit
-     - proved, 282 s in all
+     - proved, 179 s in all
 
 The credit checkers ran side by side from build/model/ (the ``make model`` recipe, not the target end to
 end) on the 8-core build machine while other jobs kept its load average between 50 and 65, each with
@@ -55,7 +55,7 @@ make it the biggest, and the request path, which could carry a vector and its re
 message. The flush and late-grant checkers were built before the cover "source drops stale cell" was
 taken out, which changes nothing in their runs. bcf_voq_pipe did not change and was not rerun.
 bcf_restart was run alone with ``make model RUMUR_MODELS=bcf_restart`` on the same shared machine, at a
-load average of about 40, and the whole target took 4 minutes 55 seconds with the rumur and cc steps. The
+load average of about 30, and the whole target took 3 minutes 5 seconds with the rumur and cc steps. The
 credit model keeps its single restart, which is taken the same way under the present incarnation rules,
 and was not rerun after they changed.
 
