@@ -986,6 +986,20 @@ and the packer without an outcome.
      - ``make test-ing_mcast`` (one class alone at MCAST_RATE 6,174, 7,168 and 8,214 over 30,000 cycles,
        within a full bucket and two copies of its rate and within the bound of MC-5 at every copy, and
        at least 0.99 copies per cycle for one class at full rate, besides the cases of MC-5)
+   * - MC-7-MC
+     - One class alone at MCAST_RATE 8,192 (16 bytes per cycle) on the top, kept holding 47 or more
+       64-byte packets for a group of the own node, carried 11.0 copy bytes per cycle over 30,000 cycles.
+       The engine was not the limit. Under the fix of IB-7 the dequeue engine took the first job of a
+       packet only after the job that freed the packet ahead had sent its close, and that open then went
+       round the pointer bank, so one packet of a class left in about six cycles.
+     - Moderate
+     - A first job that comes while a free job of its class is outstanding is chained to it and opens
+       nothing. That free job's close reopens the queue at the next packet, and the chained job starts
+       from the link entry of the last buffer (or from the pointer bank's answer when the packet ahead
+       ended at the tail seen at the open). One-copy packets of one row now leave one every two cycles
+       for one class, and copies of one packet one per cycle, as Multicast jobs states.
+     - ``make test-ing_buf`` (200 one-copy 64-byte packets of one class at 0.500 per cycle, 0.2 before),
+       ``make test-top-mcast-class-rate``
 
 Ingress buffer
 --------------

@@ -219,6 +219,7 @@ module tb_ing_buf;
   int allowance_max = 40;
   int mcast_pct = 6;
   bit mcast_on = 1'b0;
+  bit mcast_single = 1'b0;
   bit sched_on = 1'b1;
   int picks_ahead = 4;
   bit allowance_backlog = 1'b0;
@@ -629,6 +630,10 @@ module tb_ing_buf;
   // A copy delivers its packet whole, unless a stop ends it a few rows later
   int copies = 0;
   int copy_stops = 0;
+  bit copy_measure = 1'b0;
+  int copy_starts = 0;
+  int copy_first_cycle = 0;
+  int copy_last_cycle = 0;
 
   task automatic check_copy_row(input Job current);
     Packet p;
@@ -651,6 +656,11 @@ module tb_ing_buf;
         fail($sformatf("copy of packet %0d byte %0d differs", p.id, current.offset + index));
         break;
       end
+    end
+    if (copy_measure && current.offset == 0) begin
+      if (copy_starts == 0) copy_first_cycle = cycle;
+      copy_last_cycle = cycle;
+      copy_starts++;
     end
     current.offset += bytes;
     rows_data++;
@@ -821,14 +831,14 @@ module tb_ing_buf;
         Packet p;
         int copies_planned;
         p = pkts[q_list[queue].pop_front()];
-        copies_planned = $urandom_range(3);
+        copies_planned = mcast_single ? 1 : $urandom_range(3);
         if (copies_planned == 0) begin
           mcast_plan.push_back(mcast_job_of(p, 1'b1, 1'b0, 1'b1));
         end else begin
           bit freed;
           freed = 1'b0;
           for (int copy = 0; copy < copies_planned; copy++) begin
-            freed = copy == copies_planned - 1 && $urandom_range(99) < 70;
+            freed = copy == copies_planned - 1 && (mcast_single || $urandom_range(99) < 70);
             mcast_plan.push_back(mcast_job_of(p, copy == 0, 1'b1, freed));
           end
           if (!freed) mcast_plan.push_back(mcast_job_of(p, 1'b0, 1'b0, 1'b1));
@@ -1591,6 +1601,36 @@ module tb_ing_buf;
     mcast_on = 1'b0;
   endtask
 
+  // One class alone: one-copy packets of 64 bytes, queued before the first job, must leave at
+  // one packet every two cycles
+  task automatic phase_mcast_rate();
+    localparam int PACKETS = 200;
+    bcf_in_user_t user;
+    real rate;
+    default_knobs();
+    sched_on = 1'b0;
+    for (int index = 0; index < PACKETS; index++) begin
+      user = good_user(0, 3, 5, 1'b1);
+      user.group = '0;
+      send(make_packet(64, user));
+    end
+    while (expect_enq.size() != 0 || tx_list.size() != 0 || tx_pkt != null) @(negedge clk);
+    repeat (10) @(negedge clk);
+    copy_starts = 0;
+    copy_measure = 1'b1;
+    mcast_single = 1'b1;
+    mcast_on = 1'b1;
+    while (copy_starts < PACKETS) @(negedge clk);
+    copy_measure = 1'b0;
+    mcast_on = 1'b0;
+    mcast_single = 1'b0;
+    rate = real'(PACKETS - 1) / real'(copy_last_cycle - copy_first_cycle);
+    $display("one multicast class alone: %0d one-copy packets in %0d cycles, %.3f a cycle", PACKETS,
+             copy_last_cycle - copy_first_cycle, rate);
+    if (rate < 0.5) fail("one-copy packets of one class fell short of one every two cycles");
+    drain("multicast rate");
+  endtask
+
   // Multicast admission: a class whose mcast_full bit is set refuses multicast packets only
   task automatic phase_mcast_full();
     int refused_before;
@@ -1908,6 +1948,8 @@ module tb_ing_buf;
     check_counters("multicast admission");
     phase_mcast_jobs(BUFFERS / 40 < 300 ? 300 : BUFFERS / 40);
     check_counters("multicast jobs");
+    phase_mcast_rate();
+    check_counters("multicast rate");
     phase_flush(FLUSH_RELEASED);
     check_counters("flush with a released pick");
     phase_flush(FLUSH_STALLED);

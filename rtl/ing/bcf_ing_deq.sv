@@ -6,8 +6,10 @@
 // fix each buffer read a cycle ahead so that the writer can keep out of that bank. A job ends at a
 // row boundary before it would overrun its cell budget, and the pick is closed in the pointer
 // pipeline when its last job ends. A multicast job walks one packet from a kept head and only the
-// job that frees it closes the queue, while a flushed chain is walked like the discard queue but
-// belongs to no row, so its tail is freed with the rest.
+// job that frees it closes the queue. When the next packet of the class is already chained, that
+// close reopens the queue and the link entry of the last row becomes the chained job's head. A
+// flushed chain is walked like the discard queue but belongs to no row, so its tail is freed with
+// the rest.
 module bcf_ing_deq
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
@@ -49,6 +51,7 @@ module bcf_ing_deq
     input  logic              [PTR_BANKS-1:0][CLOSE_COUNT_W-1:0] close_count,
     input  logic              [PTR_BANKS-1:0]                    opened_valid,
     input  bcf_ing_opened_t   [PTR_BANKS-1:0]                    opened,
+    input  logic              [PTR_BANKS-1:0]                    reopened_valid,
     input  logic              [PTR_BANKS-1:0]                    closed_valid,
     input  logic              [PTR_BANKS-1:0][        TAG_W-1:0] closed_tag,
     input  logic                                                 enq_seen_valid,
@@ -100,13 +103,15 @@ module bcf_ing_deq
   } sel_e;
 
   // Job slots
-  logic          next_valid;
-  bcf_ing_slot_t next_job;
-  logic          pop;
-  logic          discard_done;
-  logic          close_now;
-  logic          walk_mcast;
-  logic          in_pick;
+  logic                        next_valid;
+  bcf_ing_slot_t               next_job;
+  logic                        pop;
+  logic                        discard_done;
+  logic                        close_now;
+  logic                        walk_mcast;
+  logic                        in_pick;
+  logic          [CLASSES-1:0] mcast_chained;
+  logic          [CLASS_W-1:0] walk_tc;
 
   bcf_ing_slots #(
       .CFG        (CFG),
@@ -137,6 +142,8 @@ module bcf_ing_deq
       .pop             (pop),
       .discard_done    (discard_done),
       .mcast_closed    (close_now && walk_mcast),
+      .mcast_closed_tc (walk_tc),
+      .mcast_chained   (mcast_chained),
       .in_pick         (in_pick),
       .job_taken       (job_taken)
   );
@@ -272,6 +279,21 @@ module bcf_ing_deq
                                          : !cand_exists || !cand_fits || stop_now);
   assign ending = closing && (job_final || !cand_exists || stop_now);
 
+  // Heads for chained multicast jobs, one per class. A reopen at the tail waits for the pointer
+  // pipeline to answer with the head that succ kept.
+  logic          [CLASSES-1:0]            fwd_valid;
+  logic          [CLASSES-1:0]            fwd_wait;
+  bcf_ing_head_t [CLASSES-1:0]            fwd_head;
+  logic          [CLASSES-1:0][BUF_W-1:0] fwd_tail;
+  logic          [CLASS_W-1:0]            next_tc;
+  logic                                   reopen;
+  logic                                   chain_ready;
+
+  assign walk_tc = walk_queue[CLASS_W-1:0];
+  assign next_tc = next_job.queue_number[CLASS_W-1:0];
+  assign reopen = walk_mcast && mcast_chained[walk_tc];
+  assign chain_ready = next_job.chained && fwd_valid[next_tc];
+
   // Room downstream
   logic [PTR_BANK_W-1:0] walk_bank;
   logic [PTR_BANK_W-1:0] next_bank;
@@ -344,7 +366,7 @@ module bcf_ing_deq
         end else if (out_room) begin
           sel = SEL_NULL;
         end
-      end else if (next_job.opened && head_room) begin
+      end else if ((next_job.opened || chain_ready) && head_room) begin
         sel = SEL_HEAD;
       end
     end
@@ -368,8 +390,18 @@ module bcf_ing_deq
                       || sel == SEL_SKIP;
 
   // Later copies of a multicast packet start from the head its first job found
-  assign next_head = next_job.kept_head ? mcast_head : next_job.head;
-  assign next_tail = next_job.kept_head ? mcast_tail : next_job.tail;
+  always_comb begin
+    if (next_job.chained) begin
+      next_head = fwd_head[next_tc];
+      next_tail = fwd_tail[next_tc];
+    end else if (next_job.kept_head) begin
+      next_head = mcast_head;
+      next_tail = mcast_tail;
+    end else begin
+      next_head = next_job.head;
+      next_tail = next_job.tail;
+    end
+  end
 
   always_comb begin
     if (sel == SEL_HEAD) begin
@@ -445,8 +477,8 @@ module bcf_ing_deq
       walk_reads   <= COUNT_W'(1);
       walk_packets <= COUNT_W'(sel_left <= LEN_W'(ROW_BYTES));
       if (next_job.mcast && !next_job.kept_head) begin
-        mcast_head <= next_job.head;
-        mcast_tail <= next_job.tail;
+        mcast_head <= next_head;
+        mcast_tail <= next_tail;
       end
     end else begin
       walk_moved <= walk_moved || enq_hits_walk;
@@ -553,7 +585,45 @@ module bcf_ing_deq
     close_op.reads = walk_reads;
     close_op.packets = walk_packets;
     close_op.at_tail = ending && walk_at_tail;
+    close_op.reopen = reopen;
     close_op.head = '{buffer: cand_buffer, len: cand_left, dp: cand_dp, cont: !cand_first};
+  end
+
+  // The packet behind a chained one was linked before its job came, so the link entry of the last
+  // row of the packet before it already names its head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid <= '0;
+      fwd_wait  <= '0;
+    end else begin
+      for (int unsigned tc = 0; tc < CLASSES; tc++) begin
+        if (close_now && reopen && walk_tc == CLASS_W'(tc)) begin
+          fwd_valid[tc] <= !close_op.at_tail;
+          fwd_wait[tc]  <= close_op.at_tail;
+        end else if (fwd_wait[tc] && reopened_valid[ptr_bank(
+                QINDEX_W'(CFG.voqs)+QINDEX_W'(tc)
+            )]) begin
+          fwd_valid[tc] <= 1'b1;
+          fwd_wait[tc]  <= 1'b0;
+        end else if (sel == SEL_HEAD && next_job.chained && next_tc == CLASS_W'(tc)) begin
+          fwd_valid[tc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned tc = 0; tc < CLASSES; tc++) begin
+      if (close_now && reopen && walk_tc == CLASS_W'(tc)) begin
+        fwd_head[tc] <= close_op.head;
+        fwd_tail[tc] <= walk_tail;
+      end else if (fwd_wait[tc] && reopened_valid[ptr_bank(
+              QINDEX_W'(CFG.voqs)+QINDEX_W'(tc)
+          )]) begin
+        fwd_head[tc] <= opened[ptr_bank(QINDEX_W'(CFG.voqs)+QINDEX_W'(tc))].head;
+        fwd_tail[tc] <= opened[ptr_bank(QINDEX_W'(CFG.voqs)+QINDEX_W'(tc))].tail;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -655,6 +725,14 @@ module bcf_ing_deq
   mcast_copy_starts_a_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
     sel == SEL_HEAD && next_job.mcast |-> !next_head.cont);
+  reopen_hands_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_now && reopen |-> !fwd_valid[walk_tc] && !fwd_wait[walk_tc]);
+  reopen_ends_a_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) close_now && reopen |-> ending);
+  chained_job_has_its_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sel == SEL_HEAD && next_job.chained |-> fwd_valid[next_tc]);
   no_row_in_reset :
   assert property (@(posedge clk) !rst_n |-> !row_valid);
   closes_never_overflow :

@@ -48,8 +48,9 @@ package bcf_ing_pkg;
     logic             cont;
   } bcf_ing_head_t;
 
-  // One pointer row. succ is the link written behind the tail by the first enqueue after an open.
-  // packets counts the packets that end in the queue, and open marks a pick that will close the row.
+  // One pointer row. succ is the link written behind the tail by the first enqueue after an open,
+  // or after a reopen at the tail. packets counts the packets that end in the queue, and open marks
+  // a pick that will close the row.
   // A flush parks the queue's chain of buffers in the row until it is handed out to be freed.
   typedef struct packed {
     bcf_ing_head_t      head;
@@ -84,6 +85,7 @@ package bcf_ing_pkg;
     logic [COUNT_W-1:0]   reads;
     logic [COUNT_W-1:0]   packets;
     logic                 at_tail;
+    logic                 reopen;
     bcf_ing_head_t        head;
   } bcf_ing_close_op_t;
 
@@ -126,7 +128,8 @@ package bcf_ing_pkg;
     logic               discard;
   } bcf_ing_free_t;
 
-  // A job waiting in the dequeue engine, with the answer to its open once that has come back
+  // A job waiting in the dequeue engine, with the answer to its open once that has come back. A
+  // chained job sends no open and takes its head from the close of the packet before it.
   typedef struct packed {
     logic [QUEUE_W-1:0]  queue_number;
     logic [QINDEX_W-1:0] index;
@@ -141,6 +144,7 @@ package bcf_ing_pkg;
     logic                kept_head;
     logic                parity;
     logic                opened;
+    logic                chained;
     logic                empty;
     bcf_ing_head_t       head;
     logic [BUF_W-1:0]    tail;

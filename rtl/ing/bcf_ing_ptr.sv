@@ -7,7 +7,9 @@
 // A flush op of a mode change takes a row only in a cycle that no other op wants. A marking flush
 // empties the queue and parks its chain in the row, and a later taking flush hands the chain out.
 // A row that a pick holds open is marked as owed instead. It refuses new packets, and its close
-// hands what the pick left straight out as a late chain. A copy of each row's buffer count in a RAM
+// hands what the pick left straight out as a late chain. A reopening close moves a multicast row on
+// to its next packet and keeps it open for the chained job of that packet. At the tail it also
+// restarts succ and answers with the new head and tail. A copy of each row's buffer count in a RAM
 // of its own answers table reads without taking a cycle from the ops.
 module bcf_ing_ptr
   import bcf_pkg::*;
@@ -41,6 +43,7 @@ module bcf_ing_ptr
 
     output logic                        opened_valid,
     output bcf_ing_opened_t             opened,
+    output logic                        reopened_valid,
     output logic                        closed_valid,
     output logic            [TAG_W-1:0] closed_tag,
 
@@ -149,6 +152,7 @@ module bcf_ing_ptr
   logic                             unpark;
   logic             [     ROWS-1:0] parked;
   logic                             write_at_tail;
+  logic                             write_reopen;
   bcf_ing_head_t                    write_head;
   logic                             forward_hit;
   bcf_ing_ptr_row_t                 forward_row;
@@ -193,6 +197,7 @@ module bcf_ing_ptr
     write_packets <= close_head.packets;
     write_take    <= flush_take;
     write_at_tail <= close_head.at_tail;
+    write_reopen  <= close_head.reopen;
     write_head    <= close_head.head;
     forward_row   <= updated;
   end
@@ -263,7 +268,7 @@ module bcf_ing_ptr
       default: begin
         updated.count   = current.count - write_reads;
         updated.packets = current.packets - write_packets;
-        updated.open    = 1'b0;
+        updated.open    = write_reopen;
         if (!write_at_tail) begin
           updated.head = write_head;
         end else if (current.moved) begin
@@ -273,10 +278,11 @@ module bcf_ing_ptr
               dp: current.succ.dp,
               cont: 1'b0
           };
+          updated.moved = !write_reopen;
         end else begin
           filled_next = 1'b0;
         end
-        if (owed_row) begin
+        if (owed_row && !write_reopen) begin
           filled_next     = 1'b0;
           updated.count   = '0;
           updated.packets = '0;
@@ -287,7 +293,7 @@ module bcf_ing_ptr
 
   // Owed rows
   assign mark_open = write_valid && write_kind == OP_FLUSH && !write_take && filled && current.open;
-  assign late_load = write_valid && write_kind == OP_CLOSE && owed_row
+  assign late_load = write_valid && write_kind == OP_CLOSE && owed_row && !write_reopen
       && !(write_at_tail && !current.moved);
   assign late_block = late_load || late_valid && !late_ready;
 
@@ -305,7 +311,7 @@ module bcf_ing_ptr
     end else begin
       if (mark_open) begin
         owed[ADDR_W'(write_row)] <= 1'b1;
-      end else if (write_valid && write_kind == OP_CLOSE) begin
+      end else if (write_valid && write_kind == OP_CLOSE && !write_reopen) begin
         owed[ADDR_W'(write_row)] <= 1'b0;
       end
       if (late_load) begin
@@ -389,20 +395,31 @@ module bcf_ing_ptr
   // Answers to the dequeue engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      opened_valid  <= 1'b0;
-      closed_valid  <= 1'b0;
-      flushed_valid <= 1'b0;
+      opened_valid   <= 1'b0;
+      reopened_valid <= 1'b0;
+      closed_valid   <= 1'b0;
+      flushed_valid  <= 1'b0;
     end else begin
-      opened_valid  <= write_valid && write_kind == OP_OPEN;
-      closed_valid  <= write_valid && write_kind == OP_CLOSE;
-      flushed_valid <= write_valid && write_kind == OP_FLUSH;
+      opened_valid   <= write_valid && write_kind == OP_OPEN;
+      reopened_valid <= write_valid && write_kind == OP_CLOSE && write_reopen && write_at_tail;
+      closed_valid   <= write_valid && write_kind == OP_CLOSE;
+      flushed_valid  <= write_valid && write_kind == OP_FLUSH;
     end
   end
 
   always_ff @(posedge clk) begin
-    opened.tag <= write_tag;
+    opened.tag   <= write_tag;
     opened.empty <= !filled;
-    opened.head <= current.head;
+    if (write_kind == OP_OPEN) begin
+      opened.head <= current.head;
+    end else begin
+      opened.head <= '{
+          buffer: current.succ.next,
+          len: current.succ.len,
+          dp: current.succ.dp,
+          cont: 1'b0
+      };
+    end
     opened.tail <= current.tail;
     closed_tag <= write_tag;
     flushed <= '{
@@ -444,6 +461,9 @@ module bcf_ing_ptr
   assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && write_kind == OP_CLOSE && write_at_tail && !current.moved
     |-> current.packets == write_packets);
+  reopen_leaves_a_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_kind == OP_CLOSE && write_reopen |-> !(write_at_tail && !current.moved));
   close_of_an_open_row :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && write_kind == OP_CLOSE |-> current.open);

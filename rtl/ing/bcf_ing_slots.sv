@@ -3,7 +3,10 @@
 // Unicast jobs, multicast jobs, discard walks and flushed chains wait here in arrival order until
 // the walk pops them. The first job of each pick, the first job of a multicast packet and a discard
 // walk open their queue in the pointer pipeline as they enter, and the answer is written into the
-// slot, so the walk finds the head ready. Background walks go between picks only.
+// slot, so the walk finds the head ready. The first job of a multicast packet that comes while the
+// packet before it in its class has not been freed yet is chained instead. It opens nothing, and
+// the walk hands it the head that the free of that packet left. Background walks go between picks
+// only.
 module bcf_ing_slots
   import bcf_pkg::*;
   import bcf_ing_pkg::*;
@@ -38,13 +41,15 @@ module bcf_ing_slots
     input  logic                             enq_seen_valid,
     input  logic             [ QINDEX_W-1:0] enq_seen,
 
-    output logic          next_valid,
-    output bcf_ing_slot_t next_job,
-    input  logic          pop,
-    input  logic          discard_done,
-    input  logic          mcast_closed,
-    output logic          in_pick,
-    output logic          job_taken
+    output logic                        next_valid,
+    output bcf_ing_slot_t               next_job,
+    input  logic                        pop,
+    input  logic                        discard_done,
+    input  logic                        mcast_closed,
+    input  logic          [CLASS_W-1:0] mcast_closed_tc,
+    output logic          [CLASSES-1:0] mcast_chained,
+    output logic                        in_pick,
+    output logic                        job_taken
 );
 
   localparam int unsigned JOBS = 1 << TAG_W;
@@ -64,28 +69,32 @@ module bcf_ing_slots
   end
 
   // Job slots
-  bcf_ing_slot_t [       JOBS-1:0] slots;
-  logic          [      TAG_W-1:0] slot_head;
-  logic          [      TAG_W-1:0] slot_tail;
-  logic          [JOB_COUNT_W-1:0] slot_count;
-  logic                            discard_queued;
-  logic          [   STARVE_W-1:0] starve;
-  logic                            discard_want;
-  logic                            inject_discard;
-  logic                            inject_list;
-  logic                            inject;
-  logic                            accept;
-  logic          [   QINDEX_W-1:0] accept_index;
-  logic          [ PTR_BANK_W-1:0] accept_bank;
-  logic                            accept_none;
-  logic                            accept_open;
-  logic                            mcast_take;
-  logic                            mcast_turn;
-  logic                            mcast_parity;
-  logic          [JOB_COUNT_W-1:0] mcast_frees;
-  logic          [   QINDEX_W-1:0] mcast_index;
-  logic          [ PTR_BANK_W-1:0] mcast_bank;
-  logic          [    QUEUE_W-1:0] pick_queue;
+  bcf_ing_slot_t [       JOBS-1:0]                  slots;
+  logic          [      TAG_W-1:0]                  slot_head;
+  logic          [      TAG_W-1:0]                  slot_tail;
+  logic          [JOB_COUNT_W-1:0]                  slot_count;
+  logic                                             discard_queued;
+  logic          [   STARVE_W-1:0]                  starve;
+  logic                                             discard_want;
+  logic                                             inject_discard;
+  logic                                             inject_list;
+  logic                                             inject;
+  logic                                             accept;
+  logic          [   QINDEX_W-1:0]                  accept_index;
+  logic          [ PTR_BANK_W-1:0]                  accept_bank;
+  logic                                             accept_none;
+  logic                                             accept_open;
+  logic                                             mcast_take;
+  logic                                             mcast_turn;
+  logic                                             mcast_parity;
+  logic                                             mcast_chain;
+  logic                                             mcast_meets_close;
+  logic          [    CLASSES-1:0][JOB_COUNT_W-1:0] mcast_frees;
+  logic          [    CLASSES-1:0][JOB_COUNT_W-1:0] mcast_chain_count;
+  logic          [    CLASS_W-1:0]                  pop_tc;
+  logic          [   QINDEX_W-1:0]                  mcast_index;
+  logic          [ PTR_BANK_W-1:0]                  mcast_bank;
+  logic          [    QUEUE_W-1:0]                  pick_queue;
 
   assign next_job = slots[slot_head];
   assign next_valid = slot_count != '0;
@@ -105,13 +114,23 @@ module bcf_ing_slots
   assign flush_list_ready = inject_list;
 
   // A multicast job goes between unicast picks, taking turns with new picks when both wait. The
-  // first job of a packet opens its queue only once the job that freed the packet before it has
-  // sent its close, so that the open finds the new head.
+  // first job of a packet opens its queue only when no free job of its class is outstanding, else
+  // it is chained to that free job. It waits out a cycle in which such a free job closes, because
+  // the close has already decided whether to reopen the queue.
   assign mcast_index = QINDEX_W'(CFG.voqs) + QINDEX_W'(mcast_job.tc);
   assign mcast_bank = ptr_bank(mcast_index);
+  assign mcast_chain = mcast_job.first && mcast_frees[mcast_job.tc] != '0;
+  assign mcast_meets_close = mcast_job.first && mcast_closed && mcast_closed_tc == mcast_job.tc;
   assign mcast_take = live && mcast_job_valid && !inject && !in_pick && 32'(slot_count) < JOBS
-                    && (!mcast_job.first || open_room[mcast_bank] && mcast_frees == '0)
+                    && !mcast_meets_close
+                    && (!mcast_job.first || mcast_chain || open_room[mcast_bank])
                     && (!job_valid || mcast_turn);
+  assign pop_tc = next_job.queue_number[CLASS_W-1:0];
+
+  for (genvar tc = 0; tc < CLASSES; tc++) begin : g_chained
+    assign mcast_chained[tc] = mcast_chain_count[tc] != '0;
+  end
+
   assign mcast_job_ready = mcast_take;
   assign job_ready = live && !inject && !mcast_take && 32'(slot_count) < JOBS
                    && (!accept_open || open_room[accept_bank]);
@@ -125,7 +144,7 @@ module bcf_ing_slots
     if (inject_discard) begin
       open_valid[DISCARD_BANK] = 1'b1;
       open_op.row = ptr_row(DISCARD_INDEX);
-    end else if (mcast_take && mcast_job.first) begin
+    end else if (mcast_take && mcast_job.first && !mcast_chain) begin
       open_valid[mcast_bank] = 1'b1;
       open_op.row = ptr_row(mcast_index);
     end else if (accept && accept_open) begin
@@ -135,16 +154,17 @@ module bcf_ing_slots
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_tail      <= '0;
-      slot_head      <= '0;
-      slot_count     <= '0;
-      in_pick        <= 1'b0;
-      mcast_turn     <= 1'b0;
-      mcast_parity   <= 1'b0;
-      mcast_frees    <= '0;
-      pick_queue     <= '0;
-      discard_queued <= 1'b0;
-      starve         <= '0;
+      slot_tail         <= '0;
+      slot_head         <= '0;
+      slot_count        <= '0;
+      in_pick           <= 1'b0;
+      mcast_turn        <= 1'b0;
+      mcast_parity      <= 1'b0;
+      mcast_frees       <= '0;
+      mcast_chain_count <= '0;
+      pick_queue        <= '0;
+      discard_queued    <= 1'b0;
+      starve            <= '0;
     end else begin
       if (accept || inject || mcast_take) begin
         slot_tail <= slot_tail + 1'b1;
@@ -156,8 +176,14 @@ module bcf_ing_slots
       if (mcast_take) begin
         mcast_parity <= !mcast_parity;
       end
-      mcast_frees <= mcast_frees + JOB_COUNT_W'(mcast_take && mcast_job.free)
-                   - JOB_COUNT_W'(mcast_closed);
+      for (int unsigned tc = 0; tc < CLASSES; tc++) begin
+        mcast_frees[tc] <= mcast_frees[tc]
+            + JOB_COUNT_W'(mcast_take && mcast_job.free && mcast_job.tc == CLASS_W'(tc))
+            - JOB_COUNT_W'(mcast_closed && mcast_closed_tc == CLASS_W'(tc));
+        mcast_chain_count[tc] <= mcast_chain_count[tc]
+            + JOB_COUNT_W'(mcast_take && mcast_chain && mcast_job.tc == CLASS_W'(tc))
+            - JOB_COUNT_W'(pop && next_job.chained && pop_tc == CLASS_W'(tc));
+      end
       if (mcast_take) begin
         mcast_turn <= 1'b0;
       end else if (accept && !in_pick) begin
@@ -210,6 +236,7 @@ module bcf_ing_slots
           kept_head: 1'b0,
           parity: 1'b0,
           opened: 1'b0,
+          chained: 1'b0,
           empty: 1'b1,
           head: '0,
           tail: '0,
@@ -230,6 +257,7 @@ module bcf_ing_slots
           kept_head: 1'b0,
           parity: 1'b0,
           opened: 1'b1,
+          chained: 1'b0,
           empty: 1'b0,
           head: '{buffer: flush_list.head, len: '0, dp: '0, cont: 1'b0},
           tail: flush_list.tail,
@@ -250,6 +278,7 @@ module bcf_ing_slots
           kept_head: !mcast_job.first,
           parity: mcast_parity,
           opened: !mcast_job.first,
+          chained: mcast_chain,
           empty: 1'b0,
           head: '0,
           tail: '0,
@@ -270,6 +299,7 @@ module bcf_ing_slots
           kept_head: 1'b0,
           parity: 1'b0,
           opened: accept_none,
+          chained: 1'b0,
           empty: 1'b1,
           head: '0,
           tail: '0,
@@ -301,6 +331,12 @@ module bcf_ing_slots
     32'(slot_count) + 32'(accept || inject) <= JOBS);
   pop_has_a_job :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> next_valid);
+  chain_follows_a_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mcast_take && mcast_chain |-> !(mcast_closed && mcast_closed_tc == mcast_job.tc));
+  close_has_a_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mcast_closed |-> mcast_frees[mcast_closed_tc] != '0);
   continuation_follows_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && in_pick |-> job.queue == pick_queue);
