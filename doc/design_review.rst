@@ -998,8 +998,9 @@ and the packer without an outcome.
        from the link entry of the last buffer (or from the pointer bank's answer when the packet ahead
        ended at the tail seen at the open). One-copy packets of one row now leave one every two cycles
        for one class, and copies of one packet one per cycle, as Multicast jobs states.
-     - ``make test-ing_buf`` (200 one-copy 64-byte packets of one class at 0.500 per cycle, 0.2 before),
-       ``make test-top-mcast-class-rate``
+     - ``make test-ing_buf`` (200 one-copy 64-byte packets of one class at 0.500 per cycle, 0.167 before),
+       ``make test-top-mcast-class-rate`` (16.114 copy bytes per cycle at a configured 16.000, 11.000
+       before)
 
 Ingress buffer
 --------------

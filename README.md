@@ -80,7 +80,7 @@ the fabric model by the C++ harness.
 | `make tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down tb-incast-remote tb-incast-dut` | 128-byte and 64-byte packets over every VOQ with 12 and 10 links, and status incasts beside 128-byte load, outside CI (`-rtl` for the RTL top where listed in `dv/tb/tb.mk`) |
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
 | `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, fabric to mesh and back, multicast groups (in `make test`) |
-| `make test-top-restart-counts test-top-flush-job-credit test-top-mcast-class-rate` | restarts of a remote adapter (node 1, played by the testbench) while our vector pass reads our VOQs toward it, ENABLE cleared while jobs run and their classes flushed, in `make test`, and one multicast class alone at MCAST_RATE 8,192, a known-issue check (see Known issues) |
+| `make test-top-restart-counts test-top-flush-job-credit test-top-mcast-class-rate` | restarts of a remote adapter (node 1, played by the testbench) while our vector pass reads our VOQs toward it, ENABLE cleared while jobs run and their classes flushed, and one multicast class alone at MCAST_RATE 8,192 with 64-byte packets to our own node, against its rate and the burst bound (all three in `make test`) |
 | `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
 | `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build |
 
@@ -112,7 +112,7 @@ its own testbench against a model written from the specification.
 
 | Unit | Test | Shown there |
 | --- | --- | --- |
-| bcf_ing_seg, bcf_ing_buf | `make test-ing_buf` | one beat per cycle accepted at 16 sizes from 64 to 9,216 bytes, one buffer read per cycle through queue changes, every bank pattern with no conflict, every unicast row read once, the mode-change flush with every flushed packet counted in ING:0100 and every buffer freed once (a pick released after the first pass, and one stalled through the whole flush whose remaining packets are flushed when the pick closes), admission closed per class, class occupancy, multicast descriptors with `mcast_full` admission, multicast copy and release jobs beside unicast picks, with stops |
+| bcf_ing_seg, bcf_ing_buf | `make test-ing_buf` | one beat per cycle accepted at 16 sizes from 64 to 9,216 bytes, one buffer read per cycle through queue changes, every bank pattern with no conflict, every unicast row read once, the mode-change flush with every flushed packet counted in ING:0100 and every buffer freed once (a pick released after the first pass, and one stalled through the whole flush whose remaining packets are flushed when the pick closes), admission closed per class, class occupancy, multicast descriptors with `mcast_full` admission, multicast copy and release jobs beside unicast picks, with stops, one-copy multicast packets of one class at one every two cycles |
 | bcf_voq_ctl | `make test-voq_ctl` | two message lanes out (2.000 messages per cycle when offered two) and two grant lanes in (2.000 grants applied per cycle), grant bursts at 0.3 per cycle never held back, the 4 bytes of each packet in the backlog, the buffers held and over-cap flag in VOQ_STATE, returned totals with a lost return repaired by its repeat, discarded returns repaired, totals cleared at a peer restart, no message read before a peer's restart step sent after the notice (a restart in a vector pass with its messages held in the lanes, counted in ING:020F), events on one VOQ in every order and spacing with per-VOQ credit conservation, 2.99 events per cycle without loss, one offer per one-packet job, status delay within the specification's bound, nothing sent to unready nodes, all 8,192 VOQs at once, a normal VOQ reporting again once its grants cover its last report or SLOW_THRESHOLD cells after a vector, a vector to a peer at first contact, a pick held open for four laps through a flush and through aging with nothing returned before its report and the rest returned after it (24 cells granted, 8 sent, 16 returned) |
 | bcf_ing_sched | `make test-ing_sched` | cell packing checked cell by cell, 446.6 Gb/s from a single VOQ of 9,216-byte packets, jobs ended when the destination falls unready, counters at ING 0x0300, the group table written and read back, 400 multicast copies through the packer with every cell checked (node, sequence numbers, vcounts, copies cut by ready falls); the engine inside bcf_ing_sched is instantiated but not driven by this test |
 | bcf_ing_mcast | `make test-ing_mcast` | the multicast replication engine alone: class token buckets, one group read per packet, one copy or counted drop per cycle in node order, exactly one freeing job per packet, the burst of one class within a full bucket, the rate and one packet's copies, one class alone at its rate up to one copy per cycle, multicast stream vcounts, copies only to ready nodes whose incarnation is known |
@@ -151,6 +151,9 @@ its own testbench against a model written from the specification.
 | Multicast copies per cycle, 64-byte packets to one node, every class / one class (unit) | none set / at least 0.99 | 1.000 / 1.000 | `make test-ing_mcast` |
 | Multicast copy bytes of one class alone over 30,000 cycles from a full bucket, 64-byte packets to one node, at MCAST_RATE 6,174 / 7,168 / 8,214 (unit) | at least the rate less a bucket and two copies | 365,772 / 423,980 / 485,248 against a rate of 361,757 / 420,000 / 481,289 | `make test-ing_mcast` |
 | Multicast copy bytes of one class beyond a full bucket plus the rate (unit) | at most one packet's copies | within it by 27 bytes (6,009-byte packets to three nodes), 82 bytes (958-byte packets to three nodes) and 48 to 64 bytes (64-byte packets to one node) | `make test-ing_mcast` |
+| One-copy 64-byte multicast packets of one class through bcf_ing_buf per cycle (unit) | 1 (one copy per cycle) | 0.500 (see Known issues) | `make test-ing_buf` |
+| Multicast copy bytes a cycle of one class alone on the RTL top over 30,000 cycles, MCAST_RATE 8,192, 64-byte packets to our own node | 16.000, less a bucket and two copies over the span | 16.114 | `make test-top-mcast-class-rate` |
+| Multicast copy bytes of that class beyond the rate from any moment on, on the RTL top | at most 5,188 (a bucket, one copy and 64 cycles of link delay at the rate) | 4,684 | `make test-top-mcast-class-rate` |
 | Mutants killed, of 30 one-line test bugs | 30, at most two waived | 28 killed, m32 waived as equivalent (an elaboration check of a parameter), m17 survives and is waived as unreachable by a passing test (see the known issues) | `make mutants` |
 | Reorder release in order and at most once, skips only beyond the window or after the timeout (bounded proofs) | proved | passes at depth 9, and at depth 19 with arrivals limited as above | `make formal` |
 | A requesting flow of bcf_egr_credit's scheduler granted within 12 cycles (bounded proof) | proved | passes at depth 18 (594 s in a loaded CI run) | `make formal-egr_credit_sched`, in `make formal` |
@@ -230,7 +233,7 @@ bound with path delays of two cycles of the receiving clock.
 | Mesh mode at full load | On the model, `make tb-mesh` delivers 0.9957 of offered into the DUT and 0.9813 out of it, because a destination's ready bit falls during bursts and about 1% of packets are refused as unready. It was not run on the RTL to its end. |
 | Multicast budget beside unicast | Every copy is read from the buffer again, so beside 95% unicast only a few percent of the buffer reads are left for copies. `make tb-mcast-uniform` uses MCAST_RATE 1,024 (2 bytes per cycle) for that reason. |
 | Copies before first contact | Copies to a node whose incarnation the source does not know yet are dropped and counted (ING:0302), and copies that reach a destination before it knows the source's incarnation are dropped there. |
-| One multicast class alone at the top (`make test-top-mcast-class-rate`, a known-issue check) | The replication engine alone now gives one class its configured rate up to one copy per cycle (`make test-ing_mcast`), but on the RTL top one class at MCAST_RATE 8,192 (16 bytes a cycle) with 64-byte packets to our own node still carries 11.000 copy bytes a cycle over 30,000 cycles, one copy in about six cycles. The limit lies outside the engine and was not found. |
+| One-copy multicast packets of one class | bcf_ing_buf starts the next packet of a class in the second cycle after the last row of the packet ahead, and each one-copy packet costs the class's pointer bank an enqueue and a close. One class whose packets each have one copy of one row therefore gets at most half a copy per cycle (34 bytes a cycle with 64-byte packets, MCAST_RATE 17,408), not one copy per cycle as the engine alone can (`make test-ing_buf` measures 0.500). Packets with several copies are not limited this way. |
 | The error program on the RTL top (`make tb-errors-rtl`, a known-issue check) | Every counter it checks reads the change the specification gives except CTL:0008 (control cells of a wrong incarnation), which reads 31 against the 1 cell with a wrong dst_inc that the program sends. Whether the other 30 are cells that the harness builds for the quiet nodes without answer while the DUT announces toward them, or a fault of the RTL, was not found. The run is left out of the coverage data until it passes. |
 | The flush run (`make tb-flush-rtl`, a known-issue check) | No cell waited in link 8's queue through its XOFF when the link left the mask, so the case it was written for did not happen, and the run fails on that check. It is left out of the coverage data. |
 | Multicast inside bcf_ing_sched's unit test | `make test-ing_sched` sends copies through the packer but does not drive the engine inside bcf_ing_sched. |
