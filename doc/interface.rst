@@ -530,8 +530,7 @@ and the class then waits until the bucket has refilled. From any moment on, the 
 carry at most 4,096 bytes plus MCAST_RATE over the time since, plus one packet's copies. For example, at
 MCAST_RATE 2,333 a class that copies 6,009-byte packets to three nodes sends at most 4,096 + 4.56 x t +
 18,036 bytes in the t cycles from a full bucket. Over a long run every class that always holds
-packets gets its configured rate, up to what bcf_ing_buf carries for one class (see Multicast jobs).
-For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that copies 1,500-byte packets to three
+packets gets its configured rate. For example, MCAST_RATE 4,096 is 8 bytes per cycle, so a class that copies 1,500-byte packets to three
 nodes starts a new packet about every 564 cycles, and at MCAST_RATE 8,214 a class alone that copies
 64-byte packets to one node issues a copy of 68 bytes about every 4.2 cycles.
 
@@ -624,7 +623,8 @@ The walk reads one row a cycle, and the copies of one packet follow each other w
 chained packet starts in the second cycle after the last row of the packet ahead, so a packet of r rows
 with n copies takes n x r + 1 cycles of the walk. Each chained packet costs its class's pointer bank an
 enqueue and a close, and no open. For example, one class of 64-byte packets to one node (r and n both 1)
-reaches at most half a copy per cycle, 34 bytes a cycle (MCAST_RATE 17,408).
+reaches at most half a copy per cycle, 34 bytes a cycle (MCAST_RATE 17,408), so such a class set above
+that rate falls short of it.
 
 The packer takes one copy for every job with ``send``, in order, with the first row of the job. That row
 is the only multicast row with ``pkt_first`` set, so bcf_ing_sched pops the copy port when such a row is
