@@ -986,7 +986,7 @@ and the packer without an outcome.
      - ``make test-ing_mcast`` (one class alone at MCAST_RATE 6,174, 7,168 and 8,214 over 30,000 cycles,
        within a full bucket and two copies of its rate and within the bound of MC-5 at every copy, and
        at least 0.99 copies per cycle for one class at full rate, besides the cases of MC-5)
-   * - MC-7-MC
+   * - MC-7
      - One class alone at MCAST_RATE 8,192 (16 bytes per cycle) on the top, kept holding 47 or more
        64-byte packets for a group of the own node, carried 11.0 copy bytes per cycle over 30,000 cycles.
        The engine was not the limit. Under the fix of IB-7 the dequeue engine took the first job of a
