@@ -340,8 +340,8 @@ Control cells and messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The payload of a control cell is a list of 32-bit messages, all for its destination node, with message m at
-payload bytes 4m to 4m+3. Bit 31 tells a vector message from the others. A message of all zeros is a filler
-and is ignored. Any other message with kind 0 is malformed, and so are kinds 4 to 7 and a status value of 3.
+payload bytes 4m to 4m+3. Bit 31 tells a vector message from the others. A message of all zeros is a filler,
+which is neither handed on nor counted as malformed. Any other message with kind 0 is malformed, and so are kinds 4 to 7 and a status value of 3.
 A return of 0 cells is a repeat (see Returns, write-off and late cells).
 
 Grant (``bcf_msg_grant_t``), sent by an egress to a source for the source's VOQ {egress node, port, tc}:
@@ -709,6 +709,9 @@ bcf_ctl transmit (grants and bcf_voq_ctl messages)          2.2          3 (one 
 bcf_ctl receive to bcf_voq_ctl (grants)                     0.95         2 (two lanes)
 bcf_ctl receive to bcf_egr_credit (other messages)          1.25         2 (two lanes)
 ==========================================================  ===========  ================
+
+The filler messages that end a node's announcing (see Incarnations and restart) add at most 63 messages
+after each core reset, one per peer, which is far below the margin of every stage.
 
 bcf_voq_ctl applies two grants per cycle and bcf_egr_credit takes two other messages per cycle, so neither
 end of a lane waits on the unit behind it while the demand stays below capacity. In bcf_egr_credit a message
@@ -1213,8 +1216,9 @@ hold per peer:
        and dst_inc equal to our own incarnation starts the hold, and announcing is cleared when that hold
        ends. While it is set, our control cells toward the peer have announce set.
    * - answering
-     - The announce bit of the last control cell we accepted from the peer. While it is set, our control
-       cells toward the peer have answer set.
+     - Set to the announce bit of an accepted control cell from the peer, except for a late announcing
+       cell in the hold (see below), which leaves it clear. While it is set, our control cells toward the
+       peer have answer set.
    * - hold
      - Covers the CONTROL_BOUND cycles after a take that records the peer's incarnation (first contact or
        restart), clears answering or is the first answer that ends our announcing. We take no restart of
@@ -1235,12 +1239,14 @@ incarnation we hold for the sender.
      - Accepted. If we were answering, answering is cleared and the hold starts.
    * - Control cell, src_inc equal to the recorded value, announce set, while we answer
      - Accepted. The peer has not taken our answer yet.
+   * - Control cell, src_inc equal to the recorded value, announce set, not answering, during the hold
+     - Accepted as a late cell. Answering stays clear and the hold goes on. An announcing cell overtaken
+       by the peer's first cell without announce lands here.
    * - Control cell, src_inc equal to the recorded value, announce set, not answering, hold over
      - Accepted as a restart of the peer back to the same incarnation.
    * - Control cell, src_inc other than the recorded value, hold over
      - Accepted as a restart of the peer.
-   * - Any other control cell, that is one with another src_inc, or with announce set while we do not
-       answer, during the hold
+   * - Control cell, src_inc other than the recorded value, during the hold
      - Dropped and counted. Nothing changes. A cell delayed across the peer's restart lands here.
    * - Control cell accepted, dst_inc not our own incarnation, or answer clear while we announce toward
        the sender
@@ -1259,10 +1265,23 @@ We rely on two facts. First, a control cell reaches the peer's bcf_ctl within 20
 its header is built (the stages from bcf_ctl emission to bcf_ctl receive under Control delivery bound),
 which is well within CONTROL_BOUND. Every cell sent before a peer's restart has therefore arrived or been
 lost by the end of the hold that our take of the restart starts, and an announcing cell overtaken by the
-peer's first cell without announce arrives within the hold that this cell starts. Second, a restarted
-node announces until it takes our answer, and it sends us a status vector at least every REFRESH_PERIOD.
-A restart whose cells were lost or fell into a hold is therefore taken with a later cell, and a lost
-answer only makes the peer announce longer, which we take as repeats.
+peer's first cell without announce arrives within the hold that this cell starts. Such a late cell was
+built by the incarnation we hold, so its messages are taken like those of any other cell. Second, a
+restarted node announces until it takes our answer, and it sends us a status vector at least every
+REFRESH_PERIOD. A restart whose cells were lost or fell into a hold is therefore taken with a later cell,
+and a lost answer only makes the peer announce longer, which we take as repeats.
+
+A peer that goes quiet once its announcing ends would leave us answering until its next control cell. To
+avoid that, when our announcing toward a peer ends and no message for the peer waits in bcf_ctl's gather
+rings, bcf_ctl places one filler message (all zeros) for the peer in them, as if it had been handed over
+in that cycle. Its cell is built after the end of announcing and lacks announce, so it ends the peer's
+answering and starts the peer's hold. When messages for the peer already wait, their cell does the same
+and no filler is placed. The filler follows the gather rules of any message. It leaves within GATHER_WAIT
+while the peer is reachable, reaches the peer within the delivery bound of a message (Control delivery
+bound), is dropped and counted in CTL:0010 when it waits 512 cycles unsent, and counts as a message sent
+in CTL:0001. The receiver ignores it like every filler. A node sends at most one filler per peer after
+each core reset, 63 in all, which adds nothing measurable to the message rates of Credit protocol. If the
+cell is lost, the peer answers until our next control cell, at the latest our next status vector.
 
 For example, N records incarnation 1 for P and P restarts three times without reaching N, so that it comes
 back with incarnation 0. Its first cell has src_inc 0 and announce set. N takes it as a restart, starts
@@ -1270,7 +1289,10 @@ its hold and answers. P clears announcing when it takes one of N's answers with 
 the first cell of P without announce clears N's answering and starts a new hold at N. Had P restarted four
 times instead, the cell would carry src_inc 1, and since N no longer answers P, its announce alone makes it
 a restart. A cell that P sent with announce before its last reset and that reaches N 2,000 cycles after N
-took the restart falls in the hold and is dropped.
+took the restart falls in the hold and is dropped. In the other direction, say P's last announcing cell
+after its first contact with N carries two grants and is overtaken by the filler that P sends when its
+announcing ends. The filler clears N's answering and starts N's hold, and the late cell then arrives with
+src_inc 0 and announce set. N takes it as a late cell, hands both grants on and keeps answering clear.
 
 While we announce toward a peer, dst_inc alone cannot tell its cells for our new incarnation from those it
 sent to an earlier one, because after four restarts the two values are equal. The peer sets answer in
@@ -1305,9 +1327,21 @@ One case stays open. Say P restarts back to the incarnation we hold for it while
 value, or while one of our answers to it or one of P's own cells with it is still on its way. The new
 incarnation's announcing cells then look like those of the earlier one and are taken as repeats, or an
 answer meant for the earlier one ends its announcing. No restart is taken, and the pair keeps the sequence
-numbers, windows and credit of the earlier incarnation. We normally answer an incarnation for about one
-round trip plus CONTROL_BOUND after its first cell reaches us (longer when its cells are lost), so the
-case needs four restarts of P in that time, none of the incarnations in between reaching us.
+numbers, windows and credit of the earlier incarnation. We answer an incarnation from our take of its first
+announcing cell until we take one of its cells without announce, at the latest its filler. Without loss
+that is at most one walk lap for our answer to leave, the delivery time of our answer, CONTROL_BOUND and
+the delivery time of P's filler. With the full build's walk lap and the reset value of CONTROL_BOUND this
+is 4,096 + 2 x (875 + F) + 5,120 cycles, or 13,366 cycles with F = 1,200. When cells are lost, answering
+lasts until P's next cell without announce that arrives, at the latest its next status vector after the
+loss. The case therefore needs four restarts of P in that time, none of the incarnations in between
+reaching us.
+
+A restart of P back to the incarnation we hold whose first cells reach us in the hold that the end of our
+answer starts is taken late. Its cells in the hold are late cells by the table, so their messages are
+applied to the state of the earlier incarnation, and answering stays clear. P keeps announcing because it
+gets no answer, and its first announcing cell after the hold is taken as the restart, which then clears
+that state as listed below. Until then P drops our messages as unanswered, and its statuses can make our
+egress count lost grants of the earlier incarnation's flows.
 
 A second case stays open. A data cell that N sent to P's earlier incarnation before it took P's restart is
 taken by P if it arrives after N's first answer, because data cells wait only for that answer. The case

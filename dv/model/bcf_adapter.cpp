@@ -104,6 +104,7 @@ void Adapter::Impl::tick(uint64_t cycle) {
   mcast_engine();
   schedule();
   spray();
+  if (announce_ending) announce_scan();
   gather_scan();
   link_tick();
   update_ready();

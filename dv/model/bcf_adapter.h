@@ -379,6 +379,9 @@ struct Adapter::Impl {
   std::array<GatherBuffer, kNodes> gather;
   uint64_t gather_mask = 0;
   int gather_pointer = 0;
+
+  // Peers whose announcing ends once the hold after their first answer is over
+  uint64_t announce_ending = 0;
   std::array<Peer, kNodes> peers;
 
   // Spray and links
@@ -459,6 +462,7 @@ struct Adapter::Impl {
   void message(int node, uint32_t word);
   void source_message(int node, uint32_t word);
   void control_lanes();
+  void announce_scan();
   void take_control_cell();
   void apply_message(int node, uint32_t word);
   void gather_scan();

@@ -17,6 +17,19 @@ void Adapter::Impl::message(int node, uint32_t word) {
   gather_mask |= uint64_t{1} << node;
 }
 
+// When our announcing toward a peer ends with nothing for it in the gather buffer, a filler message goes in,
+// so that a cell without announce ends the peer's answering even when we have nothing else to send
+void Adapter::Impl::announce_scan() {
+  for (uint64_t mask = announce_ending; mask; mask &= mask - 1) {
+    int node = __builtin_ctzll(mask);
+    Peer& peer = peers[node];
+    if (now < peer.announce_until) continue;
+    announce_ending &= ~(uint64_t{1} << node);
+    peer.announcing = false;
+    if (gather[node].messages.empty()) message(node, 0);
+  }
+}
+
 // At most one control cell per cycle, for a node whose buffer is full or whose oldest message is due. A
 // node whose oldest message has waited 512 cycles unsent loses all of its waiting messages, so that no
 // message is sent late.
@@ -275,6 +288,7 @@ void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& c
   // old cells from looking new.
   Peer& peer = peers[header.src];
   bool held = now < peer.hold_until;
+  bool late = false;
   if (!peer.known) {
     peer.known = true;
     peer.inc = header.src_inc;
@@ -283,6 +297,9 @@ void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& c
   } else if (header.src_inc == peer.inc && !header.announce) {
     if (peer.answering) peer.hold_until = now + cfg.control_bound;
   } else if (header.src_inc == peer.inc && peer.answering) {
+  } else if (header.src_inc == peer.inc && held) {
+    // An announcing cell of the incarnation we hold, overtaken by the peer's first cell without announce
+    late = true;
   } else if (!held) {
     peer.inc = header.src_inc;
     peer.hold_until = now + cfg.control_bound;
@@ -292,7 +309,7 @@ void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& c
     count(CTL_STALE);
     return;
   }
-  peer.answering = header.announce;
+  if (!late) peer.answering = header.announce;
 
   // First answer. A cell without answer that was built before it can still overtake it, so we announce on
   // through the hold it starts.
@@ -301,6 +318,7 @@ void Adapter::Impl::rx_control(int link, const CellHeader& header, const Cell& c
     peer.answered = true;
     peer.announce_until = now + cfg.control_bound;
     peer.hold_until = now + cfg.control_bound;
+    announce_ending |= uint64_t{1} << header.src;
     announcing = announcing_to(header.src);
   }
 

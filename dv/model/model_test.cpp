@@ -252,13 +252,14 @@ struct Bench {
   bool hold_tx = false;
   std::vector<Sent> sent;
   std::vector<bcf::CellHeader> data;
+  std::vector<bcf::CellHeader> control;
 
   Bench(const bcf::Settings& s, uint64_t reach) : settings(s), adapter(s) {
     for (int l = 0; l < bcf::kLinks; ++l) adapter.set_link_state(l, true, false, false, reach);
     step();
   }
 
-  void receive(int src, int src_inc, const std::vector<uint32_t>& words, bool answer = true) {
+  void receive(int src, int src_inc, const std::vector<uint32_t>& words, bool answer = true, bool announce = false) {
     bcf::Cell cell;
     bcf::CellHeader header;
     header.kind = bcf::CellKind::control;
@@ -267,6 +268,7 @@ struct Bench {
     header.src_inc = src_inc;
     header.dst_inc = settings.incarnation;
     header.answer = answer;
+    header.announce = announce;
     header.len = 4 * static_cast<int>(words.size());
     bcf::write_header(cell, header);
     for (size_t m = 0; m < words.size(); ++m) {
@@ -310,6 +312,7 @@ struct Bench {
         data.push_back(header);
         continue;
       }
+      control.push_back(header);
       for (int m = 0; m < header.len / 4; ++m) {
         uint32_t word = 0;
         for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[16 + 4 * m + k]) << (8 * k);
@@ -420,6 +423,79 @@ void test_announce_no_hold() {
   bench.run(100);
   expect_true(bench.counter("CTL:0005") == 1 && bench.counter("CTL:0006") == 1 && bench.counter("CTL:0008") == 0,
               "announce without hold: a vector without answer right after the answer is taken");
+}
+
+// An announcing cell of the incarnation we hold that arrives in the hold after the peer's first cell without
+// announce is a late cell. Its messages are taken, answering stays clear and the hold goes on, so the
+// peer's next announcing cell after that hold is a restart back to the same value.
+void test_late_announce() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  s.control_bound = 5120;
+  Bench bench(s, ~uint64_t{0});
+  const uint32_t vector = bcf::make_vector(9, {bcf::Status::off, 0}, {bcf::Status::normal, 0});
+  bench.receive(5, 1, {vector}, true, true);
+  bench.run(s.control_bound + 100);
+
+  bool answered = false;
+  for (const bcf::CellHeader& header : bench.control) answered = answered || (header.dst == 5 && header.answer);
+  expect_true(answered, "late announce: our cells carried answer before the peer's cell without announce");
+
+  uint64_t plain_cycle = bench.cycle;
+  bench.receive(5, 1, {vector});
+  bench.run(1000);
+  bench.control.clear();
+  bench.receive(5, 1, {bcf::make_status(4, 1, bcf::Status::normal, 0, 20)}, true, true);
+  bench.run(1000);
+  expect_true(bench.counter("CTL:0007") == 0 && bench.counter("CTL:0005") == 1,
+              "late announce: the late cell in the hold is taken with its status");
+  expect_true(bench.granted(5, 4, 1) == 24, "late announce: its status is granted, got " +
+                                                std::to_string(bench.granted(5, 4, 1)));
+  int cells = 0;
+  for (const bcf::CellHeader& header : bench.control) {
+    if (header.dst != 5) continue;
+    ++cells;
+    expect_true(!header.answer, "late announce: our cells after the late cell carry no answer");
+  }
+  expect_true(cells > 0, "late announce: the grant went out in a cell");
+
+  bench.run(plain_cycle + s.control_bound + 100 - bench.cycle);
+  bench.receive(5, 1, {vector}, true, true);
+  bench.run(100);
+  expect_true(bench.counter("CTL:000D") == 1 && bench.counter("CTL:0007") == 0,
+              "late announce: the next announcing cell after the hold is a restart");
+}
+
+// When our announcing toward a peer ends with nothing waiting for it, one filler message goes to the peer in
+// a cell without announce, and none after that
+void test_announce_filler() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  s.control_bound = 5120;
+  Bench bench(s, ~uint64_t{0});
+  bench.receive(5, 1, {bcf::make_vector(9, {bcf::Status::off, 0}, {bcf::Status::normal, 0})}, true, true);
+  uint64_t answer_cycle = bench.cycle;
+  bench.run(s.control_bound - 10);
+  bench.control.clear();
+  bench.sent.clear();
+  bench.run(10 + s.gather_wait + 40);
+  int fillers = 0;
+  bool announced = false;
+  for (const Bench::Sent& sent : bench.sent) fillers += sent.node == 5 && sent.message.kind == bcf::MsgKind::none;
+  for (const bcf::CellHeader& header : bench.control) announced = announced || (header.dst == 5 && header.announce);
+  expect_true(fillers == 1 && bench.control.size() == 1,
+              "announce filler: one cell with one filler when announcing ends, got " + std::to_string(fillers) +
+                  " fillers in " + std::to_string(bench.control.size()) + " cells");
+  expect_true(!announced, "announce filler: the filler's cell lacks announce");
+  expect_true(bench.cycle > answer_cycle + s.control_bound, "announce filler: the check fell after the hold");
+  bench.sent.clear();
+  bench.run(20000);
+  fillers = 0;
+  for (const Bench::Sent& sent : bench.sent) fillers += sent.node == 5 && sent.message.kind == bcf::MsgKind::none;
+  expect_true(fillers == 0, "announce filler: no second filler");
+  expect_true(bench.counter("CTL:000B") == 0, "announce filler: nothing counted as malformed");
 }
 
 // Grants whose credit comes back unused must not leave their room set aside, or the port stops granting
@@ -1374,6 +1450,8 @@ void run_all(std::ofstream& log) {
   test_grants_in_flight();
   test_announce_drops();
   test_announce_no_hold();
+  test_late_announce();
+  test_announce_filler();
   test_set_aside_returned();
   test_return_totals();
   test_covered_slow();

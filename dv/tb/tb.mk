@@ -211,6 +211,45 @@ tb-system-restarts: $(TB_BIN)
 tb-system-restart-same: $(TB_BIN)
 	$(TB_RUN) $(TB_RESTARTS_RUN) --resets=4 --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
+# The restart handshake under late announcing cells. Every control cell toward a DUT takes the fabric's
+# longest delay while it carries announce and the shortest once it does not, so the last announcing cells
+# of a handshake, with their grants and returns, arrive after the sender's first cell without announce.
+# tb-late-announce does this at first contact with one peer and the DUT's cells to itself, and
+# tb-system-late-announce to node 1's cells after its restart in the four-adapter system. Nothing may be
+# written off, and every packet must arrive.
+# In tb-system-restart-quiet node 1 exchanges packets only until traffic cycle 2,000, so it goes quiet during
+# its first-contact announcing, and is reset four times from cycle 9,000. Every peer must take the restart
+# once, nothing may be written off, and its packets must arrive once it is back.
+TB_RESTART_HANDSHAKE := tb-late-announce tb-system-late-announce tb-system-restart-quiet
+TB_LATE_ANNOUNCE_RUN := --nodes=2 --traffic=uniform,load=0.5 --fault=announce:all@0 --warmup=0 --cycles=20000 \
+	--drain=100000 --seed=3
+TB_SYSTEM_LATE_ANNOUNCE_RUN := --system=4 --traffic=uniform,load=0.5 --reset-at=9000 --fault=announce:1@9000 \
+	--warmup=5000 --cycles=20000 --drain=100000 --seed=2
+TB_RESTART_QUIET_RUN := --system=4 --traffic=uniform,load=0.5,quiet=1:2000-9000 --reset-at=9000 --resets=4 \
+	--warmup=5000 --cycles=20000 --drain=100000 --seed=2
+.PHONY: $(TB_RESTART_HANDSHAKE)
+TESTS += $(TB_RESTART_HANDSHAKE)
+
+tb-late-announce: $(TB_BIN)
+	$(TB_RUN) $(TB_LATE_ANNOUNCE_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-system-late-announce: $(TB_BIN)
+	$(TB_RUN) $(TB_SYSTEM_LATE_ANNOUNCE_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+tb-system-restart-quiet: $(TB_BIN)
+	$(TB_RUN) $(TB_RESTART_QUIET_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
+
+# The same runs on the RTL top, where bcf_ctl still drops late announcing cells and sends no filler. The
+# four-adapter late-announce run takes several minutes there, so it stays outside CI.
+ifeq ($(TB_RTL),1)
+TB_RESTART_HANDSHAKE_RTL := tb-late-announce-rtl tb-system-restart-quiet-rtl
+KNOWN_ISSUE_TESTS += $(TB_RESTART_HANDSHAKE_RTL)
+.PHONY: $(TB_RESTART_HANDSHAKE_RTL) tb-system-late-announce-rtl
+
+$(TB_RESTART_HANDSHAKE_RTL) tb-system-late-announce-rtl: tb-%-rtl: obj/bcf_tb
+	$(MAKE) tb-$* TB_DUT=rtl
+endif
+
 # Status incasts beside uniform 128-byte traffic: every remote adapter turns its 128 VOQs toward the DUT on
 # at once, or the DUT turns on all 8,192 of its VOQs at once. Messages may be dropped by age and throughput
 # may fall, but nothing accepted is lost and every VOQ empties after the drain. They take minutes on the

@@ -147,7 +147,8 @@ class ModelDut : public Dut {
             << counters.get("EGR:0104") << "/" << counters.get("EGR:0105") << " discards (gap/header/idle), "
             << counters.get("EGR:0201") << " lost grants, " << counters.get("EGR:0202") << " backstop write-offs, "
             << counters.get("EGR:0203") << " extra grants, " << counters.get("EGR:0204") << " excess returned cells, "
-            << counters.get("CTL:000C") << "+" << counters.get("CTL:0010") << " control messages dropped (full/unsent)\n";
+            << counters.get("CTL:000C") << "+" << counters.get("CTL:0010") << " control messages dropped (full/unsent), "
+            << counters.get("CTL:0007") << " stale control cells\n";
   }
 
   bool stopped(std::string*) const override { return false; }

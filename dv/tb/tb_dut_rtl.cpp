@@ -298,6 +298,7 @@ class RtlDut : public Dut {
     for (uint32_t k = 0; k < kSprayCounters; ++k)
       spray_slot_[k] = table_read(BCF_TABLE_LINK_COUNTERS, BCF_LINK_INDEX(BCF_LINK_SPRAY, kSprayIndex[k]));
     ready_slot_ = read(BCF_REG_READY_LO, "READY_LO");
+    irq_slot_ = read(BCF_REG_IRQ_CAUSE, "IRQ_CAUSE");
     for (size_t k = 0; k < kCoverCounters.size(); ++k)
       cover_slot_[k] = table_read(kCoverCounters[k].table, kCoverCounters[k].index);
     for (int p = 0; p < bcf::kPorts; ++p)
@@ -420,6 +421,10 @@ class RtlDut : public Dut {
 
   bool counter(const std::string& name, uint64_t* value) const override {
     if (!final_started_ || !final_done()) return false;
+    if (name == "IRQ_CAUSE") {
+      *value = low(irq_slot_);
+      return true;
+    }
     unsigned link = 0;
     unsigned k = 0;
     unsigned index = 0;
@@ -957,6 +962,7 @@ class RtlDut : public Dut {
   static constexpr uint32_t kSprayCounters = sizeof(kSprayIndex) / sizeof(kSprayIndex[0]);
   int spray_slot_[kSprayCounters] = {};
   int ready_slot_ = -1;
+  int irq_slot_ = -1;
   struct CoverCounter {
     uint32_t table;
     uint32_t index;

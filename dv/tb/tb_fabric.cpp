@@ -14,6 +14,18 @@ std::string where(int link, uint64_t cycle) {
   return "link " + std::to_string(link) + " at cycle " + std::to_string(cycle);
 }
 
+// Grants and returns of credit among a control cell's messages
+int credit_messages(const bcf::Cell& cell, int len) {
+  int count = 0;
+  for (int m = 0; m < len / 4; ++m) {
+    uint32_t word = 0;
+    for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
+    bcf::Message message = bcf::parse_message(word);
+    if (message.kind == bcf::MsgKind::grant || (message.kind == bcf::MsgKind::ret && message.cells > 0)) ++count;
+  }
+  return count;
+}
+
 }  // namespace
 
 void Fabric::Ring::push(int item) {
@@ -135,10 +147,16 @@ void Fabric::accept(int l, int src, const bcf::Cell& cell, uint64_t cycle, int t
     flight.plane = config_.far_link[src][l];
   }
   flight.control = header.kind == bcf::CellKind::control;
+  flight.accepted = cycle;
   ++in_flight_;
   ++counters_.cells;
   planes_[l].ports[src].held_words += cell.words;
-  uint64_t when = cycle + rng_.range(config_.delay_min, config_.delay_max);
+  uint64_t delay = rng_.range(config_.delay_min, config_.delay_max);
+  if (flight.control && flight.dst < config_.nodes && word_port(flight.dst) && cycle >= announce_from_[src]) {
+    delay = header.announce ? config_.delay_max : config_.delay_min;
+    if (header.announce) ++counters_.announcing_held;
+  }
+  uint64_t when = cycle + delay;
   wheel_[when & wheel_mask_].push_back(index);
 }
 
@@ -216,10 +234,24 @@ void Fabric::release(uint64_t cycle) {
       continue;
     }
     Port& port = plane.ports[flight.dst];
+    if (announce_watch_ && flight.control && word_port(flight.dst)) watch_announcing(flight);
     (flight.control ? port.control : port.data).push(index);
     if (!word_port(flight.dst)) plane.queued |= uint64_t{1} << flight.dst;
   }
   slot.clear();
+}
+
+// An announcing control cell that reaches a DUT's port after a later plain one of the same sender
+void Fabric::watch_announcing(const Flight& flight) {
+  bcf::CellHeader header = bcf::read_header(flight.cell);
+  uint64_t& latest = latest_plain_[static_cast<size_t>(flight.src * bcf::kNodes + flight.dst)];
+  if (!header.announce) {
+    latest = std::max(latest, flight.accepted + 1);
+    return;
+  }
+  if (flight.accepted + 1 >= latest) return;
+  ++counters_.announcing_overtaken;
+  if (credit_messages(flight.cell, header.len) > 0) ++counters_.announcing_overtaken_credit;
 }
 
 // Starts the next cell toward a DUT on link l, or returns false when nothing may start

@@ -2,6 +2,7 @@
 #ifndef TB_FABRIC_H
 #define TB_FABRIC_H
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <functional>
@@ -49,6 +50,12 @@ struct FabricCounters {
   uint64_t statuses_dropped = 0;
   uint64_t returns_dropped = 0;
   uint64_t sequence_dropped = 0;
+
+  // Announcing control cells held toward a DUT, those of them that a later cell of the same sender without
+  // announce overtook, and those of these that carried grants or returns
+  uint64_t announcing_held = 0;
+  uint64_t announcing_overtaken = 0;
+  uint64_t announcing_overtaken_credit = 0;
   std::array<uint64_t, bcf::kLinks> cut_short_expected{};
 };
 
@@ -69,6 +76,12 @@ struct LinkFault {
 // words; the other ports hand whole cells to bcf::Adapter objects. Faults apply to the links of the first
 // DUT (config.dut).
 class Fabric {
+  static std::array<uint64_t, bcf::kNodes> filled(uint64_t value) {
+    std::array<uint64_t, bcf::kNodes> values;
+    values.fill(value);
+    return values;
+  }
+
  public:
   Fabric(const FabricConfig& config, std::vector<bcf::Adapter*> adapters, bcf::Scoreboard* scoreboard,
          ReorderMeter* meter);
@@ -89,6 +102,15 @@ class Fabric {
   void isolate(int node, uint64_t cycle) {
     isolate_node_ = node;
     isolate_at_ = cycle;
+  }
+
+  // From a cycle on, the control cells of a node (or of every node for -1) toward a DUT take the longest
+  // delay while they carry announce and the shortest once they do not
+  void hold_announcing(int node, uint64_t cycle) {
+    for (int n = 0; n < bcf::kNodes; ++n) {
+      if (node < 0 || n == node) announce_from_[n] = std::min(announce_from_[n], cycle);
+    }
+    announce_watch_ = true;
   }
 
   // A DUT in core reset cuts its cells in progress short, which is then expected
@@ -147,6 +169,7 @@ class Fabric {
     int dst = 0;
     int plane = 0;
     bool control = false;
+    uint64_t accepted = 0;
   };
 
   // Growable ring of flight indices
@@ -212,6 +235,7 @@ class Fabric {
   void link_word(int node, int link, uint64_t cycle, LinkBus* bus);
   void update_reach(Plane& plane);
   void isolate_now(uint64_t cycle);
+  void watch_announcing(const Flight& flight);
   void mesh_ports_changed();
   uint64_t mesh_reach(int node, int link) const {
     int far = config_.far_node[node][link];
@@ -243,6 +267,9 @@ class Fabric {
   uint64_t drop_control_until_ = 0;
   std::vector<LinkFault> link_faults_;
   std::array<uint64_t, bcf::kNodes> reset_until_{};
+  std::array<uint64_t, bcf::kNodes> announce_from_ = filled(~uint64_t{0});
+  std::vector<uint64_t> latest_plain_ = std::vector<uint64_t>(bcf::kNodes * bcf::kNodes, 0);
+  bool announce_watch_ = false;
   int isolate_node_ = -1;
   uint64_t isolate_at_ = 0;
   bool fast_link_words_ = true;

@@ -99,8 +99,10 @@ class Run {
   void report_targets();
   std::string describe() const;
   bool stopped(std::string* why) const {
-    for (const auto& dut : duts_) {
-      if (dut->stopped(why)) return true;
+    for (size_t i = 0; i < duts_.size(); ++i) {
+      if (!duts_[i]->stopped(why)) continue;
+      if (duts_.size() > 1) *why = "node " + std::to_string(dut_nodes_[i]) + ": " + *why;
+      return true;
     }
     return false;
   }
@@ -234,6 +236,18 @@ class Run {
   void control_checks();
   int vectors_sent_ = 0;
   uint64_t vector_messages_before_ = 0;
+
+  // Restart handshake cases: write-offs under late announcing cells, and the quiet node's control cells
+  // before its first reset and its packets once it is back
+  void restart_checks();
+  void watch_quiet(const bcf::CellHeader& header);
+  bool late_announce_ = false;
+  uint64_t first_reset_ = 0;
+  uint64_t back_at_ = 0;
+  std::array<uint64_t, bcf::kNodes> quiet_announcing_{};
+  std::array<uint64_t, bcf::kNodes> quiet_plain_{};
+  std::array<uint64_t, bcf::kNodes> quiet_answered_{};
+  std::map<uint64_t, bool> after_back_;
   uint64_t late_injected_at_ = 0;
   uint64_t late_grants_ = 0;
 
@@ -376,6 +390,11 @@ Run::Run(const Options& options, int argc, char** argv)
   for (int l = 0; l < bcf::kLinks; ++l) {
     if ((cut_at_start_ >> l) & 1) fabric_->cut(l, 0);
   }
+  for (const FaultSpec& fault : options_.faults) {
+    if (fault.type != FaultType::late_announce) continue;
+    late_announce_ = true;
+    if (fault.cycle == 0) fabric_->hold_announcing(fault.source, 0);
+  }
   sending_mask_ = settings_for(dut_node_).link_mask;
   changes_issued_.assign(options_.mode_changes.size(), false);
   if (options_.inject_errors) {
@@ -443,6 +462,9 @@ void Run::offer(int node) {
     free = adapter.ingress_free();
   }
   if (reason != bcf::DropReason::none) scoreboard_.drop(packet.id, reason);
+  int quiet = options_.traffic.quiet_node;
+  if (back_at_ && !packet.mcast && (packet.src == quiet || packet.dst == quiet) && reason == bcf::DropReason::none)
+    after_back_[packet.id] = false;
   traffic_.taken(node, free);
 }
 
@@ -463,6 +485,8 @@ void Run::deliver(bcf::Packet& packet) {
     return;
   }
   if (reset_node_ >= 0 && packet.src != reset_node_ && packet.dst != reset_node_) stats_others_.delivered(packet, cycle_);
+  auto waited = after_back_.find(id);
+  if (waited != after_back_.end()) waited->second = true;
   if (packet.dst == dut_node_) stats_in_.delivered(packet, cycle_);
   if (packet.src == dut_node_) stats_out_.delivered(packet, cycle_);
   if (packet.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_) delivered_out_bytes_ += packet.data.size();
@@ -559,7 +583,7 @@ void Run::step() {
   if (errors_ && traffic_.running()) errors_->step(cycle - origin_, cycle);
   if (traffic_.running()) {
     for (int n = 0; n < options_.nodes; ++n) {
-      if (!traffic_.due(n, cycle)) continue;
+      if (!traffic_.due(n, cycle) || traffic_.quiet(n, cycle)) continue;
       bool free = dut_at_[n] >= 0 ? duts_[static_cast<size_t>(dut_at_[n])]->can_offer(cycle)
                                   : remotes_[static_cast<size_t>(remote_index_[n])].ingress_free() <= cycle;
       if (free) offer(n);
@@ -581,6 +605,7 @@ void Run::step() {
   if (reset_node_ >= 0 && resets_done_ < options_.resets && traffic_.running() &&
       cycle == origin_ + options_.reset_at + kResetGap * static_cast<uint64_t>(resets_done_)) {
     ++resets_done_;
+    if (!first_reset_) first_reset_ = cycle;
     int incarnation = (settings_for(reset_node_).incarnation + resets_done_) & 3;
     fabric_->node_reset(reset_node_, cycle);
     if (!duts_[static_cast<size_t>(dut_at_[reset_node_])]->reset(cycle, incarnation))
@@ -592,6 +617,10 @@ void Run::step() {
     fault.incarnation = incarnation;
     scoreboard_.fault(fault);
   }
+  if (reset_node_ >= 0 && resets_done_ == options_.resets && !back_at_ && options_.traffic.quiet_node == reset_node_ &&
+      cycle > first_reset_ + kResetGap * static_cast<uint64_t>(options_.resets) &&
+      duts_[static_cast<size_t>(dut_at_[reset_node_])]->ready_for_traffic())
+    back_at_ = cycle;
   if (cycle % 50021 == 0) {
     for (const bcf::Adapter& adapter : remotes_) {
       std::string why;
@@ -826,6 +855,9 @@ std::string Run::describe() const {
       case FaultType::xoff: out << "xoff:" << fault.link << "@" << fault.cycle; break;
       case FaultType::seq_drop: out << "seqdrop:" << fault.source << "@" << fault.seq; break;
       case FaultType::isolate: out << "isolate:" << fault.source << "@" << fault.cycle; break;
+      case FaultType::late_announce:
+        out << "announce:" << (fault.source < 0 ? std::string("all") : std::to_string(fault.source)) << "@" << fault.cycle;
+        break;
     }
   }
   if (options_.reset_at) out << ", node " << reset_node_ << " reset at traffic cycle " << options_.reset_at;
@@ -891,6 +923,8 @@ void Run::watch_sent(const bcf::Cell& cell) {
   const TrafficKind kind = options_.traffic.kind;
   if (kind == TrafficKind::boundary) watch_cell(cell);
   bcf::CellHeader h = bcf::read_header(cell);
+  if (h.kind == bcf::CellKind::control && (h.src == options_.traffic.quiet_node || h.dst == options_.traffic.quiet_node))
+    watch_quiet(h);
   if (h.kind == bcf::CellKind::control && h.src == dut_node_) {
     for (int m = 0; m < h.len / 4; ++m) {
       uint32_t word = 0;
@@ -1084,6 +1118,100 @@ void Run::control_checks() {
     }
     if (late_grants_ == 0)
       scoreboard_.error("the status of class " + std::to_string(kLateStatusClass) + " was not applied: no grant followed it");
+  }
+}
+
+// Before the quiet node's first reset: the first answer that each peer sent it, and the quiet node's control
+// cells toward each peer in its quiet span, the last one with announce set and how many went without it
+void Run::watch_quiet(const bcf::CellHeader& header) {
+  const TrafficSpec& t = options_.traffic;
+  if (first_reset_ && cycle_ >= first_reset_) return;
+  if (header.dst == t.quiet_node) {
+    uint64_t& first = quiet_answered_[static_cast<size_t>(header.src)];
+    if (!first && header.answer && header.dst_inc == settings_for(t.quiet_node).incarnation) first = cycle_;
+    return;
+  }
+  if (!traffic_.running() || cycle_ < origin_ + t.quiet_from) return;
+  if (header.announce) {
+    quiet_announcing_[static_cast<size_t>(header.dst)] = cycle_;
+  } else {
+    ++quiet_plain_[static_cast<size_t>(header.dst)];
+  }
+}
+
+// No grant may be written off when announcing cells arrive late or when a quiet node restarts. Such a node
+// must be taken as restarted by every peer even after four resets, and its packets after it is back must
+// arrive.
+void Run::restart_checks() {
+  const int quiet = options_.traffic.quiet_node;
+  if (late_announce_) {
+    const FabricCounters& fabric = fabric_->counters();
+    std::cout << "  late announce: " << grouped(fabric.announcing_held) << " announcing control cells held toward a DUT, "
+              << grouped(fabric.announcing_overtaken) << " overtaken by a later cell without announce, "
+              << grouped(fabric.announcing_overtaken_credit) << " of them with grants or returns\n";
+    if (fabric.announcing_overtaken_credit == 0)
+      scoreboard_.error("no announcing cell with grants or returns was overtaken, so the case did not happen");
+  }
+  if (late_announce_ || quiet >= 0) {
+    for (size_t i = 0; i < duts_.size(); ++i) {
+      const std::string node = "node " + std::to_string(dut_nodes_[i]);
+      uint64_t stale = 0;
+      uint64_t lost = 0;
+      uint64_t backstop = 0;
+      if (!duts_[i]->counter("CTL:0007", &stale) || !duts_[i]->counter("EGR:0201", &lost) ||
+          !duts_[i]->counter("EGR:0202", &backstop)) {
+        scoreboard_.error(node + ": CTL:0007, EGR:0201 and EGR:0202 could not be read");
+        continue;
+      }
+      uint64_t cause = 0;
+      bool irq = duts_[i]->adapter() == nullptr;
+      if (irq && !duts_[i]->counter("IRQ_CAUSE", &cause)) scoreboard_.error(node + ": IRQ_CAUSE could not be read");
+      bool credit_lost = (cause >> 8) & 1;
+      std::cout << "  write-offs, " << node << ": CTL:0007 " << grouped(stale) << ", EGR:0201 " << grouped(lost)
+                << ", EGR:0202 " << grouped(backstop)
+                << (irq ? std::string(", IRQ_CREDIT_LOST ") + (credit_lost ? "set" : "clear") : std::string()) << "\n";
+      if (lost + backstop != 0 || credit_lost)
+        scoreboard_.error(node + " wrote credit off (EGR:0201 " + grouped(lost) + ", EGR:0202 " +
+                          grouped(backstop) + (credit_lost ? ", IRQ_CREDIT_LOST set" : "") + ")");
+    }
+    for (const bcf::Adapter& adapter : remotes_) {
+      uint64_t written = adapter.counters().get("EGR:0201") + adapter.counters().get("EGR:0202");
+      if (written != 0)
+        scoreboard_.error("remote node " + std::to_string(adapter.settings().node) + " wrote off " + grouped(written) +
+                          " grants");
+    }
+  }
+
+  if (quiet < 0 || quiet != reset_node_) return;
+
+  // A peer's first answer reaches the quiet node within 202 + F cycles of leaving, and the quiet node's
+  // announcing toward that peer ends CONTROL_BOUND later. Before that the reset would be the open case of
+  // a restart while the peer still answers.
+  const uint64_t announcing_end = 202 + options_.delay_max + settings_for(quiet).control_bound;
+  std::cout << "  quiet node " << quiet << " before its first reset at cycle " << grouped(first_reset_) << ":";
+  for (int n = 0; n < options_.nodes; ++n) {
+    if (n == quiet) continue;
+    const size_t k = static_cast<size_t>(n);
+    std::cout << " node " << n << " answered at " << (quiet_answered_[k] ? grouped(quiet_answered_[k]) : std::string("none"))
+              << ", last announcing cell to it at " << (quiet_announcing_[k] ? grouped(quiet_announcing_[k]) : std::string("none"))
+              << ", " << quiet_plain_[k] << " cells without announce;";
+  }
+  std::cout << "\n";
+  for (int n = 0; n < options_.nodes; ++n) {
+    const size_t k = static_cast<size_t>(n);
+    if (n != quiet && (!quiet_answered_[k] || first_reset_ < quiet_answered_[k] + announcing_end))
+      scoreboard_.error("node " + std::to_string(quiet) + " could still announce toward node " + std::to_string(n) +
+                        " at its first reset, so the case did not happen");
+  }
+  uint64_t arrived = 0;
+  for (const auto& entry : after_back_) arrived += entry.second ? 1 : 0;
+  std::cout << "  quiet node " << quiet << " back at cycle " << (back_at_ ? grouped(back_at_) : std::string("never")) << ", "
+            << grouped(arrived) << " of " << grouped(after_back_.size()) << " packets to or from it offered since then delivered\n";
+  if (!back_at_ || after_back_.empty()) {
+    scoreboard_.error("node " + std::to_string(quiet) + " was not back with traffic after its resets, so the case did not happen");
+  } else if (arrived != after_back_.size()) {
+    scoreboard_.error(grouped(after_back_.size() - arrived) + " packets to or from node " + std::to_string(quiet) +
+                      " offered after it was back were not delivered");
   }
 }
 
@@ -1321,6 +1449,7 @@ int Run::execute() {
   std::array<double, bcf::kLinks> drop{};
   for (const FaultSpec& fault : options_.faults) {
     if (fault.type == FaultType::isolate) fabric_->isolate(fault.source, origin_ + fault.cycle);
+    if (fault.type == FaultType::late_announce && fault.cycle > 0) fabric_->hold_announcing(fault.source, origin_ + fault.cycle);
     if (fault.type == FaultType::xoff) fabric_->hold_xoff(fault.link, origin_ + fault.cycle, origin_ + fault.cycle + kXoffHold);
     if (fault.type == FaultType::crc) corrupt[fault.link] = fault.rate;
     if (fault.type == FaultType::drop) drop[fault.link] = fault.rate;
@@ -1388,7 +1517,7 @@ int Run::execute() {
   }
   std::ostringstream head;
   head << "run: bring-up " << grouped(origin_) << " cycles, warm-up " << grouped(options_.warmup) << ", window "
-       << grouped(options_.cycles) << ", drain " << grouped(drained - end) << " cycles\n";
+       << grouped(options_.cycles) << ", drain " << grouped(drained > end ? drained - end : 0) << " cycles\n";
   std::string busy;
   if (!dut_empty) busy += " DUT";
   for (const bcf::Adapter& adapter : remotes_) {
@@ -1431,6 +1560,7 @@ int Run::execute() {
   }
   directed_checks();
   control_checks();
+  restart_checks();
   mcast_checks();
   if (!options_.mode_changes.empty()) mode_checks();
 

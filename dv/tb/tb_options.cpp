@@ -175,6 +175,11 @@ struct Parser {
         } else {
           return fail("incast= takes remote or dut");
         }
+      } else if (key == "quiet" && t.kind == TrafficKind::uniform) {
+        size_t colon = text.find(':');
+        if (colon == std::string::npos || !to_int(text.substr(0, colon), 0, 63, &t.quiet_node) ||
+            !to_range(text.substr(colon + 1), &t.quiet_from, &t.quiet_to) || t.quiet_from >= t.quiet_to)
+          return fail("quiet= takes NODE:FROM-TO, traffic cycles with FROM below TO");
       } else if (key == "at" && t.kind == TrafficKind::uniform) {
         if (!to_unsigned(text, &t.incast_at)) return fail("at= takes the traffic cycle of the incast");
       } else if (key == "mcast" && t.kind == TrafficKind::uniform) {
@@ -294,15 +299,26 @@ struct Parser {
         fault.type = FaultType::seq_drop;
       } else if (kind == "isolate") {
         fault.type = FaultType::isolate;
+      } else if (kind == "announce") {
+        fault.type = FaultType::late_announce;
       } else {
         return fail("unknown fault kind '" + kind +
-                    "' (linkdown, crc, drop, cutcell, gap, early, pcs, ctldrop, retdrop, xoff, seqdrop or isolate)");
+                    "' (linkdown, crc, drop, cutcell, gap, early, pcs, ctldrop, retdrop, xoff, seqdrop, isolate or "
+                    "announce)");
       }
       std::string text = item.substr(at + 1);
       if (fault.type == FaultType::isolate) {
         if (!to_int(item.substr(colon + 1, at - colon - 1), 0, 63, &fault.source) || !to_unsigned(text, &fault.cycle) ||
             fault.cycle == 0)
           return fail("fault '" + item + "' is isolate:NODE@CYCLE, a cycle above 0");
+        out->faults.push_back(fault);
+        continue;
+      }
+      if (fault.type == FaultType::late_announce) {
+        std::string node = item.substr(colon + 1, at - colon - 1);
+        fault.source = -1;
+        if ((node != "all" && !to_int(node, 0, 63, &fault.source)) || !to_unsigned(text, &fault.cycle))
+          return fail("fault '" + item + "' is announce:NODE@CYCLE or announce:all@CYCLE");
         out->faults.push_back(fault);
         continue;
       }
@@ -431,10 +447,15 @@ const char* usage() {
          "      400 cycles unless given, beside N packets into the DUT, from the DUT to itself and to that adapter)\n"
          "      port=P (lateclass: after a change to 4 classes, a peer sends a class 5 status for port P and a\n"
          "      class 6 grant for a disabled VOQ)\n"
+         "      quiet=NODE:FROM-TO (uniform with --system=4: the node sends and receives no packets between the\n"
+         "      traffic cycles)\n"
          "  --fault=KIND:L@X,...       faults on the links of the DUT: linkdown:L@CYCLE, crc:L@RATE, drop:L@RATE,\n"
          "                             cutcell, gap, early, pcs, ctldrop:L@CYCLE, retdrop:L@CYCLE (a control cell\n"
          "                             with a return), xoff:L@CYCLE (XOFF for 30,000 cycles), seqdrop:SOURCE@SEQUENCE,\n"
-         "                             isolate:NODE@CYCLE (every link of a remote node down)\n"
+         "                             isolate:NODE@CYCLE (every link of a remote node down), announce:NODE@CYCLE\n"
+         "                             (the node's control cells toward a DUT take the longest fabric delay while\n"
+         "                             they carry announce and the shortest otherwise; NODE all for every node,\n"
+         "                             @0 from bring-up)\n"
          "  --seed=N --cycles=N (200000) --warmup=N (20000) --drain=N (200000)\n"
          "  --nodes=N (64) --node=N (0) --delay=MIN-MAX (200-1200) --backpressure=P --fe-xoff=WORDS\n"
          "  --log=FILE                 packet verdicts (build/tb/SEED.log)\n"
@@ -512,7 +533,11 @@ bool parse_options(int argc, char** argv, bool rtl_built, Options* options, std:
   if (out.traffic.tc >= out.classes) return parser.fail("traffic tc= must be below --tcs");
   if ((out.traffic.mcast_load > 0 || out.traffic.kind == TrafficKind::mcast) && out.traffic.mcast_tc >= out.classes)
     return parser.fail("traffic mtc= must be below --tcs");
+  if (out.traffic.quiet_node >= 0 && (out.system == 1 || out.traffic.quiet_node >= out.nodes))
+    return parser.fail("quiet= needs --system=4 and a node below 4");
   for (const FaultSpec& fault : out.faults) {
+    if (fault.type == FaultType::late_announce && fault.source >= out.nodes)
+      return parser.fail("announce: takes a node below --nodes, or all");
     if (fault.type == FaultType::isolate && (fault.source == out.dut_node || fault.source >= out.nodes || out.system > 1))
       return parser.fail("isolate: takes a remote node below --nodes, other than the DUT, and no --system");
   }

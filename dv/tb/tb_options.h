@@ -19,7 +19,8 @@ enum class GroupKind { random, one, all, self };
 // control_drop loses the next control cell each way, and seq_drop the data cell of one sequence number.
 // isolate takes every link of a remote node down.
 // return_drop loses the next control cell each way that carries a return. xoff holds XOFF for data toward
-// the DUT on a link for kXoffHold cycles.
+// the DUT on a link for kXoffHold cycles. late_announce gives a node's control cells toward a DUT the
+// fabric's longest delay while they carry announce and its shortest once they do not.
 enum class FaultType {
   link_down,
   crc,
@@ -32,7 +33,8 @@ enum class FaultType {
   return_drop,
   xoff,
   seq_drop,
-  isolate
+  isolate,
+  late_announce
 };
 
 constexpr uint64_t kXoffHold = 30000;
@@ -95,6 +97,12 @@ struct TrafficSpec {
   int remote_packets = 0;
   int self_packets = 0;
   int out_packets = 0;
+
+  // Uniform traffic: quiet_node neither sends nor receives packets from traffic cycle quiet_from until
+  // quiet_to
+  int quiet_node = -1;
+  uint64_t quiet_from = 0;
+  uint64_t quiet_to = 0;
 };
 
 struct Options {

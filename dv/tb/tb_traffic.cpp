@@ -33,6 +33,9 @@ Traffic::Traffic(const Options& options, uint64_t seed)
       burst_next_(static_cast<size_t>(options.nodes), 0),
       rng_(seed) {
   const TrafficSpec& spec = options.traffic;
+  quiet_node_ = spec.quiet_node;
+  quiet_from_ = spec.quiet_from;
+  quiet_to_ = spec.quiet_to;
   const int nodes = options.nodes;
   const int dut = options.dut_node;
   std::vector<int> all_nodes = count_up(nodes);
@@ -291,6 +294,7 @@ void Traffic::refresh_next(int n) {
 
 void Traffic::start(uint64_t cycle) {
   running_ = true;
+  origin_ = cycle;
   burst_at_ = cycle + burst_offset_;
   plan_next_.assign(streams_.size(), cycle);
   for (size_t n = 0; n < streams_.size(); ++n) plan_next_[n] += plan_delay_[n];
@@ -322,6 +326,9 @@ bcf::Packet Traffic::make(int n, uint64_t cycle, int* group) {
   }
   const Stream& stream = list[chosen];
   int dst = stream.nodes[rng_.next() % stream.nodes.size()];
+  if (quiet(dst, cycle) && stream.nodes.size() > 1) {
+    while (dst == quiet_node_) dst = stream.nodes[rng_.next() % stream.nodes.size()];
+  }
   int port = stream.ports[rng_.next() % stream.ports.size()];
   int tc = stream.classes[rng_.next() % stream.classes.size()];
   int len = static_cast<int>(rng_.range(static_cast<uint64_t>(stream.min_len), static_cast<uint64_t>(stream.max_len)));

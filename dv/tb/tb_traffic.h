@@ -53,6 +53,11 @@ class Traffic {
   bool due(int n, uint64_t cycle) const { return running_ && cycle >= next_[n]; }
   bcf::Packet make(int n, uint64_t cycle, int* group);
 
+  // Node n is quiet in this cycle: it offers no packet and no packet is made toward it
+  bool quiet(int n, uint64_t cycle) const {
+    return n == quiet_node_ && cycle >= origin_ + quiet_from_ && cycle < origin_ + quiet_to_;
+  }
+
   // The ingress of source n takes the packet's beats until this cycle
   void taken(int n, uint64_t ingress_free);
 
@@ -87,6 +92,10 @@ class Traffic {
   uint64_t next_id_ = 1;
   static constexpr int kBurst = -2;
   bool running_ = false;
+  uint64_t origin_ = 0;
+  int quiet_node_ = -1;
+  uint64_t quiet_from_ = 0;
+  uint64_t quiet_to_ = 0;
   double hot_port_load_ = 0;
   std::vector<std::pair<int, uint64_t>> groups_;
 };

@@ -60,7 +60,12 @@ protocol models are described in `doc/models.rst`.
 end to end) and `--system=4 --reset-at=N`, with `--resets=K` for K resets of node 1 in a row. `--mode-change=KIND:VALUE@CYCLE` (links, tcs, credit, reorder or
 mode) makes a mode change through the shadow registers and MODE_CTRL in mid-traffic, on the RTL top, and ties
 every flushed packet to ING:0100. `--fault=retdrop:L@C` loses the next control cell carrying a return,
-`--fault=xoff:L@C` holds a link under XOFF, and `--dut-links` gives the DUT its own link mask. Every run
+`--fault=xoff:L@C` holds a link under XOFF, and `--dut-links` gives the DUT its own link mask.
+`--fault=announce:NODE@C` (or `announce:all@C`, with C 0 for bring-up) gives a node's control cells toward a
+DUT the fabric's longest delay while they carry announce and the shortest once they do not, so the last
+cells of a handshake arrive after the sender's first cell without announce. In the four-adapter system
+`--traffic=uniform,...,quiet=NODE:FROM-TO` keeps a node from sending or receiving packets between two
+traffic cycles. Every run
 counts the control words on the DUT's links both ways and prints their share of the link bytes. With
 `--dut=rtl` the four-adapter system runs four Verilated bcf_top instances in one process, joined through
 the fabric model by the C++ harness.
@@ -72,6 +77,7 @@ the fabric model by the C++ harness.
 | `make tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down` | multicast groups of one node, of all 64 nodes, of nodes including the DUT, and toward a node whose links go down, on the model (in `make test`); one and self also run on the RTL top in `make test`, and `make tb-mcast-all-rtl` (about 20 minutes, outside CI) passed on the RTL before the control-path changes and was not run again |
 | `make tb-mesh-short` | a short mesh run with two peers, on the model and on the RTL top (in `make test`) |
 | `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`); on the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
+| `make tb-late-announce tb-system-late-announce tb-system-restart-quiet` | the restart handshake on the model (in `make test`): late announcing cells at first contact between the DUT, one peer and the DUT itself, and after node 1's restart in the four-adapter system, where nothing may be written off (EGR:0201 and EGR:0202 stay 0 at every node, IRQ_CREDIT_LOST stays clear on the RTL) and every packet must arrive; and node 1 going quiet during its first-contact announcing and then reset four times, where every peer must take the restart once and every packet to or from node 1 offered after it is back must arrive. On the RTL top `make tb-late-announce-rtl tb-system-restart-quiet-rtl` are known-issue checks and `make tb-system-late-announce-rtl` runs outside CI |
 | `make tb-system-restarts`, `make tb-system-restart-same`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, or four times, back at the incarnation its peers hold, on the model (three in `make test`, four a known-issue check), and three times on the RTL top (in `make test`: 3,482 packets offered, 76 lost to the reset and each tied to it, 0 mismatches, the restart taken by 3 of 3 peers) |
 | `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT counts no malformed message (CTL:000B 0), counts the grant once (ING:0201 1) and grants the class 5 flow |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
@@ -220,7 +226,7 @@ bound with path delays of two cycles of the receiving clock.
 | Small packets over all VOQs miss the throughput target | 128-byte uniform traffic at 95% load now delivers every accepted packet with no mismatch on the RTL top (`make tb-small-rtl`, a known-issue check, 60,000 cycles after warm-up), but only 0.7117 of offered enters the DUT (0.9953 leaves it) against 0.99, and the control cells take 9.9% of the links' bytes into the DUT and 8.7% out of it. Remote flows into the DUT wait a mean of about 22,000 cycles for their grants, and the cause has not been found. 64-byte packets in the same run length deliver every packet too, with 0.8316 in and 0.9963 out. The runs with links 0x3ff (`make tb-small-128-2down tb-small-64-2down TB_DUT=rtl`) and the 200,000-cycle runs were not made on the RTL. |
 | Control bytes on the links | At 2.2 messages per cycle bcf_ctl's cells take 12.2% of the 12 links' bytes (`make test-ctl-rate`, unit), and the 128-byte run gives about 9.9% into the DUT and 8.7% out of it (13% with the model as DUT, `make tb-small`). Cells now leave as soon as they can, so they carry fewer messages. With 63 destinations and the 512-cycle age limit, one header word per cell keeps the share above about 5.6% whatever the gather rule, so meeting 5% needs a denser cell format. At the throughput target's load the share is 2.15% into and 2.28% out of the DUT (`make tb-uniform TB_DUT=rtl`), within the target. |
 | A return overtaken by 512 or more returned cells | The 10-bit returned total cannot tell such a return from a new one, so it takes live credit off the outstanding, and a lost return followed by 512 cells of returns before the next vector is left to the backstop. It needs a flow granted and returning over 512 unused cells within one return's delivery time. Found by the credit model (design review, Control-path rules). |
-| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce. Node 1 drops a peer's data cells only until it takes the peer's first answer, so a data cell that the peer sent to the earlier incarnation and that arrives after the answer carries the same dst_inc and is taken. This is the second open case of Incarnations and restart in the specification. For node 2, the restart was taken at cycle 29,868 and node 1 took its first answer at 30,481. At 30,494 node 1 took a cell with sequence 1,350 while its window head was at 0, and the head moved on to 359. Node 2 had sent sequence 1,349 at 29,311, before it took the restart. Node 2's new cells then arrive behind the window and are dropped as stale (EGR:0004 1,383 at node 1, with 1,018 timeout and 359 beyond-window skips), and the run on the model ends with 74 mismatches, all packets from node 2 to node 1. `make test-model-restart-same` and `make tb-system-restarts` pass. |
+| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce. Node 1 drops a peer's data cells only until it takes the peer's first answer, so a data cell that the peer sent to the earlier incarnation and that arrives after the answer carries the same dst_inc and is taken. This is the second open case of Incarnations and restart in the specification. Such a cell moves node 1's window for node 2 far ahead, and node 2's new cells then arrive behind the window and are dropped as stale (EGR:0004 1,430 at node 1, with 1,008 timeout and 406 beyond-window skips). The run on the model ends with 80 mismatches, all packets from node 2 to node 1. `make test-model-restart-same` and `make tb-system-restarts` pass. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
 | Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window. On the model (`make tb-isolation`) the worst window is 6.7% off. |
@@ -241,9 +247,9 @@ bound with path delays of two cycles of the receiving clock.
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
 | Coverage (`make coverage`, a known-issue check) | In the latest full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,887 of 1,914 (98.6%), against 90%. The harness now inserts the error-counter cover points before it sets their counts (Verilator clears a point at insertion, so every counter point read 0 before), but 42 plan points are still not hit, nearly all error counters, because the runs that make those errors (`make tb-errors-rtl`, `make tb-flush-rtl`) fail and are left out of the coverage data. ING:0009 (buffer cut) is made by no run. The list is in build/coverage/uncovered.txt after `make coverage`. |
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) passes when run on its own, in 773 s of wall time beside one other proof, but reached its 900-second timeout at step 17 of 18 in the latest two full runs, where it shares the machine with the other checks, so `make formal` failed there. The tree from before the latest changes to bcf_egr_credit runs the proof at the same pace. Its timeout is now 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
-| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value (normally within about one round trip), with none of the incarnations in between reaching us, is taken as no restart, as the specification states. The restart model leaves this case out (design review IR-1, protocol models RM-2). |
-| Late announcing cells dropped in the hold | A control cell of the recorded incarnation with announce set that arrives in the hold while we do not answer is dropped with its messages, although it comes from the incarnation we hold. An announcing cell that the fabric delays past the sender's first cell without announce lands there, and its grants are written off as lost. A mend (late cells kept, and a filler cell when announcing ends) passed `make test-ctl` and the restart model but made `make tb-mode-xoff-rtl` lose a packet on the RTL top, so it is not in the design. |
-| Answering has no end of its own | We answer a peer until we take one of its cells without announce. A peer that goes quiet right after its announcing ends leaves us answering its old incarnation for as long as it stays quiet, so four restarts of it after a quiet spell, none reaching us, are taken as repeats and traffic toward it stops. Not mended. |
+| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). |
+| Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | bcf_ctl drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 13 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives (71 s of CPU). The reference model takes such a cell as a late cell. |
+| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | bcf_ctl sends no filler when its announcing ends, so a peer that goes quiet leaves its peers answering it, and its four restarts are taken as repeats. Node 1 was back at cycle 26,777, and bcf_egr_credit's `no_resync` assertion stopped the simulation at cycle 27,532 (89 s of CPU), before any packet to or from node 1 offered since then was delivered. The four-adapter late-announce run stopped on the same assertion at cycle 35,651 with its window to traffic cycle 30,000; `make tb-system-late-announce-rtl` (outside CI, window to 25,000) was not run on the RTL. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
 | bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
 | Mutant m17 survives, waived (`make mutants-egr_credit`) | Its fault in bcf_egr_credit's reserve draw differs only when a port's headroom is exactly 0 while an open packet draws on the reserve, and no passing test reaches that state. It is not equivalent, and the case written for it (`make test-egr_credit-share`) fails on the unmutated RTL. |
