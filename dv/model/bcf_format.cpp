@@ -218,7 +218,7 @@ Message parse_message(uint32_t word) {
   m.tc = (word >> 21) & 7;
   switch (kind) {
     case 0:
-      m.kind = MsgKind::none;
+      m.kind = word == 0 ? MsgKind::none : MsgKind::malformed;
       break;
     case 1:
       m.kind = MsgKind::grant;

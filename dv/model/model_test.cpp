@@ -105,6 +105,8 @@ void test_formats() {
               "vector round trip");
   expect_true(bcf::parse_message(0x30180000u).kind == bcf::MsgKind::malformed, "status value 3 is malformed");
   expect_true(bcf::parse_message(0x50000000u).kind == bcf::MsgKind::malformed, "kind 5 is malformed");
+  expect_true(bcf::parse_message(0u).kind == bcf::MsgKind::none, "an all-zero message is a filler");
+  expect_true(bcf::parse_message(0x00200000u).kind == bcf::MsgKind::malformed, "kind 0 with a field set is malformed");
 
   std::vector<bcf::LinkWord> words = bcf::to_words(cell);
   bcf::Cell rebuilt;
