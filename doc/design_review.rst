@@ -1292,3 +1292,13 @@ model of the Protocol models.
      - A cell whose node's restart notice arrives between its start and its push is dropped, and its
        messages are counted in CTL:000E.
      - ``make test-ctl`` (restart during a cell)
+   * - VR-1
+     - The filler budget counted one filler per peer after a core reset, 63 in all. A node also announces
+       toward itself, because its own cells follow the restart rule, and it places a filler for itself
+       when that announcing ends. The reference model with two nodes sends two fillers from node 0, one
+       to node 1 and one to itself.
+     - Minor
+     - Incarnations and restart and Credit protocol count the node's own filler, 64 in all. The rates are
+       unchanged.
+     - ``make tb-late-announce`` (fillers per sender and destination after each core reset, at most one,
+       none in a cell with announce set)

@@ -710,8 +710,9 @@ bcf_ctl receive to bcf_voq_ctl (grants)                     0.95         2 (two 
 bcf_ctl receive to bcf_egr_credit (other messages)          1.25         2 (two lanes)
 ==========================================================  ===========  ================
 
-The filler messages that end a node's announcing (see Incarnations and restart) add at most 63 messages
-after each core reset, one per peer, which is far below the margin of every stage.
+The filler messages that end a node's announcing (see Incarnations and restart) add at most 64 messages
+after each core reset, one per node with the node's own included, which is far below the margin of every
+stage.
 
 bcf_voq_ctl applies two grants per cycle and bcf_egr_credit takes two other messages per cycle, so neither
 end of a lane waits on the unit behind it while the demand stays below capacity. In bcf_egr_credit a message
@@ -1280,7 +1281,8 @@ and no filler is placed. The filler follows the gather rules of any message. It 
 while the peer is reachable, reaches the peer within the delivery bound of a message (Control delivery
 bound), is dropped and counted in CTL:0010 when it waits 512 cycles unsent, and counts as a message sent
 in CTL:0001. The receiver ignores it like every filler. A node sends at most one filler per peer after
-each core reset, 63 in all, which adds nothing measurable to the message rates of Credit protocol. If the
+each core reset. Its own node counts as a peer here, because its cells to itself follow the same rule, so
+that is 64 fillers in all, which adds nothing measurable to the message rates of Credit protocol. If the
 cell is lost, the peer answers until our next control cell, at the latest our next status vector.
 
 For example, N records incarnation 1 for P and P restarts three times without reaching N, so that it comes

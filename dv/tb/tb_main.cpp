@@ -247,6 +247,13 @@ class Run {
   std::array<uint64_t, bcf::kNodes> quiet_announcing_{};
   std::array<uint64_t, bcf::kNodes> quiet_plain_{};
   std::array<uint64_t, bcf::kNodes> quiet_answered_{};
+
+  // Fillers in the DUTs' control cells per sender and destination since the sender's last core reset, the
+  // most seen for one pair, and those in cells with announce set
+  std::vector<int> fillers_ = std::vector<int>(bcf::kNodes * bcf::kNodes, 0);
+  std::vector<int> fillers_total_ = std::vector<int>(bcf::kNodes, 0);
+  int fillers_most_ = 0;
+  uint64_t fillers_announcing_ = 0;
   std::map<uint64_t, bool> after_back_;
   uint64_t late_injected_at_ = 0;
   uint64_t late_grants_ = 0;
@@ -606,6 +613,7 @@ void Run::step() {
       cycle == origin_ + options_.reset_at + kResetGap * static_cast<uint64_t>(resets_done_)) {
     ++resets_done_;
     if (!first_reset_) first_reset_ = cycle;
+    std::fill_n(fillers_.begin() + reset_node_ * bcf::kNodes, bcf::kNodes, 0);
     int incarnation = (settings_for(reset_node_).incarnation + resets_done_) & 3;
     fabric_->node_reset(reset_node_, cycle);
     if (!duts_[static_cast<size_t>(dut_at_[reset_node_])]->reset(cycle, incarnation))
@@ -925,6 +933,17 @@ void Run::watch_sent(const bcf::Cell& cell) {
   bcf::CellHeader h = bcf::read_header(cell);
   if (h.kind == bcf::CellKind::control && (h.src == options_.traffic.quiet_node || h.dst == options_.traffic.quiet_node))
     watch_quiet(h);
+  if (h.kind == bcf::CellKind::control && h.src < options_.nodes && dut_at_[static_cast<size_t>(h.src)] >= 0) {
+    for (int m = 0; m < h.len / 4; ++m) {
+      uint32_t word = 0;
+      for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
+      if (word != 0) continue;
+      int& count = fillers_[static_cast<size_t>(h.src * bcf::kNodes + h.dst)];
+      fillers_most_ = std::max(fillers_most_, ++count);
+      ++fillers_total_[static_cast<size_t>(h.src)];
+      if (h.announce) ++fillers_announcing_;
+    }
+  }
   if (h.kind == bcf::CellKind::control && h.src == dut_node_) {
     for (int m = 0; m < h.len / 4; ++m) {
       uint32_t word = 0;
@@ -1144,6 +1163,19 @@ void Run::watch_quiet(const bcf::CellHeader& header) {
 // arrive.
 void Run::restart_checks() {
   const int quiet = options_.traffic.quiet_node;
+
+  // Every run: a DUT sends a peer at most one filler after each core reset, in a cell without announce
+  if (fillers_most_ > 1)
+    scoreboard_.error("a DUT sent one peer " + std::to_string(fillers_most_) + " fillers after one core reset");
+  if (fillers_announcing_ > 0)
+    scoreboard_.error(grouped(fillers_announcing_) + " fillers left a DUT in cells with announce set");
+  if (late_announce_ || quiet >= 0) {
+    std::cout << "  fillers sent:";
+    for (int node : dut_nodes_) std::cout << " node " << node << " " << fillers_total_[static_cast<size_t>(node)] << ",";
+    std::cout << " at most " << fillers_most_ << " to one peer after a core reset, " << fillers_announcing_
+              << " in cells with announce set\n";
+  }
+
   if (late_announce_) {
     const FabricCounters& fabric = fabric_->counters();
     std::cout << "  late announce: " << grouped(fabric.announcing_held) << " announcing control cells held toward a DUT, "
@@ -1186,8 +1218,10 @@ void Run::restart_checks() {
 
   // A peer's first answer reaches the quiet node within 202 + F cycles of leaving, and the quiet node's
   // announcing toward that peer ends CONTROL_BOUND later. Before that the reset would be the open case of
-  // a restart while the peer still answers.
+  // a restart while the peer still answers. The filler (or a waiting message) then leaves within 711 cycles
+  // in a cell without announce.
   const uint64_t announcing_end = 202 + options_.delay_max + settings_for(quiet).control_bound;
+  const uint64_t filler_sent = announcing_end + 711;
   std::cout << "  quiet node " << quiet << " before its first reset at cycle " << grouped(first_reset_) << ":";
   for (int n = 0; n < options_.nodes; ++n) {
     if (n == quiet) continue;
@@ -1199,9 +1233,14 @@ void Run::restart_checks() {
   std::cout << "\n";
   for (int n = 0; n < options_.nodes; ++n) {
     const size_t k = static_cast<size_t>(n);
-    if (n != quiet && (!quiet_answered_[k] || first_reset_ < quiet_answered_[k] + announcing_end))
+    if (n == quiet) continue;
+    if (!quiet_answered_[k] || first_reset_ < quiet_answered_[k] + filler_sent) {
       scoreboard_.error("node " + std::to_string(quiet) + " could still announce toward node " + std::to_string(n) +
-                        " at its first reset, so the case did not happen");
+                        " at its first reset, or its filler was not due yet, so the case did not happen");
+    } else if (quiet_plain_[k] == 0) {
+      scoreboard_.error("node " + std::to_string(quiet) + " sent node " + std::to_string(n) +
+                        " no control cell without announce once its announcing ended (no filler)");
+    }
   }
   uint64_t arrived = 0;
   for (const auto& entry : after_back_) arrived += entry.second ? 1 : 0;
