@@ -254,6 +254,11 @@ class Run {
   std::vector<int> fillers_total_ = std::vector<int>(bcf::kNodes, 0);
   int fillers_most_ = 0;
   uint64_t fillers_announcing_ = 0;
+
+  // The cycles of each DUT's last control cell with and without announce per destination, since its last
+  // core reset
+  std::vector<uint64_t> last_announcing_ = std::vector<uint64_t>(bcf::kNodes * bcf::kNodes, 0);
+  std::vector<uint64_t> last_plain_ = std::vector<uint64_t>(bcf::kNodes * bcf::kNodes, 0);
   std::map<uint64_t, bool> after_back_;
   uint64_t late_injected_at_ = 0;
   uint64_t late_grants_ = 0;
@@ -614,6 +619,8 @@ void Run::step() {
     ++resets_done_;
     if (!first_reset_) first_reset_ = cycle;
     std::fill_n(fillers_.begin() + reset_node_ * bcf::kNodes, bcf::kNodes, 0);
+    std::fill_n(last_announcing_.begin() + reset_node_ * bcf::kNodes, bcf::kNodes, 0);
+    std::fill_n(last_plain_.begin() + reset_node_ * bcf::kNodes, bcf::kNodes, 0);
     int incarnation = (settings_for(reset_node_).incarnation + resets_done_) & 3;
     fabric_->node_reset(reset_node_, cycle);
     if (!duts_[static_cast<size_t>(dut_at_[reset_node_])]->reset(cycle, incarnation))
@@ -934,6 +941,8 @@ void Run::watch_sent(const bcf::Cell& cell) {
   if (h.kind == bcf::CellKind::control && (h.src == options_.traffic.quiet_node || h.dst == options_.traffic.quiet_node))
     watch_quiet(h);
   if (h.kind == bcf::CellKind::control && h.src < options_.nodes && dut_at_[static_cast<size_t>(h.src)] >= 0) {
+    const size_t pair = static_cast<size_t>(h.src * bcf::kNodes + h.dst);
+    (h.announce ? last_announcing_ : last_plain_)[pair] = cycle_;
     for (int m = 0; m < h.len / 4; ++m) {
       uint32_t word = 0;
       for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
@@ -1174,6 +1183,18 @@ void Run::restart_checks() {
     for (int node : dut_nodes_) std::cout << " node " << node << " " << fillers_total_[static_cast<size_t>(node)] << ",";
     std::cout << " at most " << fillers_most_ << " to one peer after a core reset, " << fillers_announcing_
               << " in cells with announce set\n";
+
+    // Once a DUT's announcing toward a node ends, a cell without announce follows, the filler or a waiting
+    // message, so no node can be left answering the DUT
+    for (int src : dut_nodes_) {
+      for (int dst = 0; dst < options_.nodes; ++dst) {
+        const size_t pair = static_cast<size_t>(src * bcf::kNodes + dst);
+        if (last_announcing_[pair] && last_plain_[pair] < last_announcing_[pair])
+          scoreboard_.error("node " + std::to_string(src) + " sent node " + std::to_string(dst) +
+                            " no control cell without announce after its last announcing cell at cycle " +
+                            grouped(last_announcing_[pair]));
+      }
+    }
   }
 
   if (late_announce_) {
