@@ -77,8 +77,8 @@ constexpr CounterName kCounterNames[] = {
     {EGR_EXTRA_GRANTS, "EGR:0203"},
     {EGR_EXCESS_RETURN, "EGR:0204"},
     {EGR_RESTART_WRITEOFFS, "EGR:0205"},
-    {EGR_STALE_RETURNS, "EGR:0206"},
-    {EGR_RESYNCS, "EGR:0207"},
+    {EGR_RESYNCS, "EGR:0206"},
+    {EGR_STALE_RETURNS, "EGR:0207"},
     {CTL_RX_AGED, "CTL:0012"},
     {SPRAY_CTL_AGED, "LINK:0C0F"},
 };

@@ -537,10 +537,10 @@ void test_return_totals() {
   bench.run(10);
   bench.receive(5, 1, {bcf::make_return(2, 3, 0, 5), bcf::make_return(2, 3, 200, (5 - 100) & 1023)});
   bench.run(10);
-  expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 11 && bench.adapter.counters().get("EGR:0206") == 1,
+  expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 11 && bench.adapter.counters().get("EGR:0207") == 1,
               "return totals: a repeat and an overtaken total change nothing, the overtaken one counted, outstanding " +
                   std::to_string(bench.adapter.flow_outstanding(5, 2, 3)) + ", stale " +
-                  std::to_string(bench.adapter.counters().get("EGR:0206")));
+                  std::to_string(bench.adapter.counters().get("EGR:0207")));
   bench.receive(5, 1, {bcf::make_return(2, 3, 1, 9)});
   bench.run(10);
   expect_true(bench.adapter.flow_outstanding(5, 2, 3) == 7,
@@ -548,7 +548,7 @@ void test_return_totals() {
                   std::to_string(bench.adapter.flow_outstanding(5, 2, 3)));
   bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 20, 16)});
   bench.run(300);
-  expect_true(bench.adapter.counters().get("EGR:0207") == 1 && bench.granted(5, 2, 3) > granted,
+  expect_true(bench.adapter.counters().get("EGR:0206") == 1 && bench.granted(5, 2, 3) > granted,
               "resync: a report 4 cells ahead of the grant count is counted and the flow is granted again");
   const bcf::PortCredit& credit = bench.adapter.port_credit(2);
   expect_true(bcf::conserved(credit), "return totals: port 2 conserved");
