@@ -102,13 +102,15 @@ void Adapter::Impl::advance_copy(Flow& flow) {
 }
 
 // A report whose received count runs ahead of the grant count (a grant written off as lost arrived after
-// all) resynchronizes the counts to it. Otherwise a gap behind the older copy is a loss.
+// all) resynchronizes the counts to it. A report more than 512 cells behind, which a flow with more than
+// 512 cells outstanding can send, also looks ahead modulo 1,024, and the outstanding tells the two apart.
+// Otherwise a gap behind the older copy is a loss.
 void Adapter::Impl::received_report(int index, int received) {
   Flow& flow = flows[index];
   advance_copy(flow);
   flow.reported_received = received;
   int ahead = (received - flow.grant_count) & 1023;
-  if (ahead >= 1 && ahead <= 511) {
+  if (ahead >= 1 && ahead <= 511 && ahead + flow.outstanding < 1024) {
     flow.grant_count = received;
     flow.old_copy = received;
     flow.snapshot = received;

@@ -148,7 +148,8 @@ class ModelDut : public Dut {
             << counters.get("EGR:0201") << " lost grants, " << counters.get("EGR:0202") << " backstop write-offs, "
             << counters.get("EGR:0203") << " extra grants, " << counters.get("EGR:0204") << " excess returned cells, "
             << counters.get("CTL:000C") << "+" << counters.get("CTL:0010") << " control messages dropped (full/unsent), "
-            << counters.get("CTL:0007") << " stale control cells\n";
+            << counters.get("CTL:0007") << " stale control cells, " << counters.get("EGR:0206")
+            << " resynchronized grant counts\n";
   }
 
   bool stopped(std::string*) const override { return false; }
