@@ -1185,8 +1185,9 @@ void Run::restart_checks() {
               << " in cells with announce set\n";
 
     // Once a DUT's announcing toward a node ends, a cell without announce follows, the filler or a waiting
-    // message, so no node can be left answering the DUT
-    for (int src : dut_nodes_) {
+    // message, so no node can be left answering the DUT. A run cut short by a stop is still announcing.
+    std::string why;
+    for (int src : stopped(&why) ? std::vector<int>() : dut_nodes_) {
       for (int dst = 0; dst < options_.nodes; ++dst) {
         const size_t pair = static_cast<size_t>(src * bcf::kNodes + dst);
         if (last_announcing_[pair] && last_plain_[pair] < last_announcing_[pair])
