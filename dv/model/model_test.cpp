@@ -554,6 +554,29 @@ void test_return_totals() {
   expect_true(bcf::conserved(credit), "return totals: port 2 conserved");
 }
 
+// A report more than 512 cells behind the grant count reads as ahead modulo 1,024. While the flow holds
+// more than 1,024 minus that difference outstanding, it is not taken as ahead.
+void test_resync_outstanding() {
+  bcf::Settings s;
+  s.node = 1;
+  s.incarnation = 2;
+  Bench bench(s, ~uint64_t{0});
+  for (int k = 0; k < 4; ++k) {
+    bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, 0, 511)});
+    bench.run(2000);
+  }
+  int granted = bench.granted(5, 2, 3);
+  int outstanding = bench.adapter.flow_outstanding(5, 2, 3);
+  expect_true(outstanding > 600 && granted == outstanding,
+              "resync outstanding: over 600 cells outstanding, got " + std::to_string(outstanding));
+
+  // 100 ahead modulo 1,024 is 924 behind, which the outstanding allows
+  bench.receive(5, 1, {bcf::make_status(2, 3, bcf::Status::normal, (granted + 100) & 1023, 0)});
+  bench.run(300);
+  expect_true(bench.adapter.counters().get("EGR:0206") == 0,
+              "resync outstanding: a report 924 behind is not taken as 100 ahead");
+}
+
 // After a backstop write-off the returned count is unknown, so the next return takes only its own cells
 void test_return_after_backstop() {
   bcf::Settings s;
@@ -1456,6 +1479,7 @@ void run_all(std::ofstream& log) {
   test_announce_filler();
   test_set_aside_returned();
   test_return_totals();
+  test_resync_outstanding();
   test_covered_slow();
   test_return_after_backstop();
   test_return_repeat();
