@@ -2613,6 +2613,13 @@ Protocol and recovery
    * - Restarts of a peer that we never saw
      - A peer that comes back two or three incarnations on, or four (back at the value we hold), is taken
        as one restart. Its repeated announcing cells while our answer is lost are no further restart.
+   * - Announcing cells overtaken by the sender's first cell without announce
+     - Their messages are taken as those of late cells, and no grant is written off at either end
+       (EGR:0201 and EGR:0202 stay 0 and IRQ_CREDIT_LOST stays clear).
+   * - A peer that goes quiet once its announcing ends and then restarts four times
+     - It sends every node a cell without announce before its first reset, and every peer takes its
+       restart once. A node sends another node at most one filler after each core reset, never in a cell
+       with announce set.
    * - Strict-priority class at full load
      - A lower class's partial packet waiting for credit does not reach its idle limit.
    * - Error counters

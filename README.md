@@ -77,7 +77,7 @@ the fabric model by the C++ harness.
 | `make tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down` | multicast groups of one node, of all 64 nodes, of nodes including the DUT, and toward a node whose links go down, on the model (in `make test`); one and self also run on the RTL top in `make test`, and `make tb-mcast-all-rtl` (about 20 minutes, outside CI) passed on the RTL before the control-path changes and was not run again |
 | `make tb-mesh-short` | a short mesh run with two peers, on the model and on the RTL top (in `make test`) |
 | `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`); on the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
-| `make tb-late-announce tb-system-late-announce tb-system-restart-quiet` | the restart handshake on the model (in `make test`): late announcing cells at first contact between the DUT, one peer and the DUT itself, and after node 1's restart in the four-adapter system, where nothing may be written off (EGR:0201 and EGR:0202 stay 0 at every node, IRQ_CREDIT_LOST stays clear on the RTL) and every packet must arrive; and node 1 going quiet during its first-contact announcing and then reset four times, where every peer must take the restart once and every packet to or from node 1 offered after it is back must arrive. On the RTL top `make tb-late-announce-rtl tb-system-restart-quiet-rtl` are known-issue checks and `make tb-system-late-announce-rtl` runs outside CI |
+| `make tb-late-announce tb-system-late-announce tb-system-restart-quiet` | the restart handshake on the model (in `make test`): late announcing cells at first contact between the DUT, one peer and the DUT itself, and after node 1's restart in the four-adapter system, where nothing may be written off (EGR:0201 and EGR:0202 stay 0 at every node, IRQ_CREDIT_LOST stays clear on the RTL) and every packet must arrive; and node 1 going quiet during its first-contact announcing and then reset four times, where node 1 must send every peer a cell without announce (its filler or a waiting message) before the first reset, every peer must take the restart once and every packet to or from node 1 offered after it is back must arrive. In all three runs each DUT's last control cell toward every node must lack announce, and every harness run fails when a DUT sends one node two fillers after a core reset or a filler in a cell with announce set. On the RTL top `make tb-late-announce-rtl tb-system-restart-quiet-rtl` are known-issue checks and `make tb-system-late-announce-rtl` runs outside CI |
 | `make tb-system-restarts`, `make tb-system-restart-same`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, or four times, back at the incarnation its peers hold, on the model (three in `make test`, four a known-issue check), and three times on the RTL top (in `make test`: 3,482 packets offered, 76 lost to the reset and each tied to it, 0 mismatches, the restart taken by 3 of 3 peers) |
 | `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT counts no malformed message (CTL:000B 0), counts the grant once (ING:0201 1) and grants the class 5 flow |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
@@ -247,16 +247,17 @@ bound with path delays of two cycles of the receiving clock.
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
 | Coverage (`make coverage`, a known-issue check) | In the latest full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,887 of 1,914 (98.6%), against 90%. The harness now inserts the error-counter cover points before it sets their counts (Verilator clears a point at insertion, so every counter point read 0 before), but 42 plan points are still not hit, nearly all error counters, because the runs that make those errors (`make tb-errors-rtl`, `make tb-flush-rtl`) fail and are left out of the coverage data. ING:0009 (buffer cut) is made by no run. The list is in build/coverage/uncovered.txt after `make coverage`. |
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) passes when run on its own, in 773 s of wall time beside one other proof, but reached its 900-second timeout at step 17 of 18 in the latest two full runs, where it shares the machine with the other checks, so `make formal` failed there. The tree from before the latest changes to bcf_egr_credit runs the proof at the same pace. Its timeout is now 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
-| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). |
-| Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | bcf_ctl drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 13 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives (71 s of CPU). The reference model takes such a cell as a late cell. |
-| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | bcf_ctl sends no filler when its announcing ends, so a peer that goes quiet leaves its peers answering it, and its four restarts are taken as repeats. Node 1 was back at cycle 26,777, and bcf_egr_credit's `no_resync` assertion stopped the simulation at cycle 27,532 (89 s of CPU), before any packet to or from node 1 offered since then was delivered. The four-adapter late-announce run stopped on the same assertion at cycle 35,651 with its window to traffic cycle 30,000; `make tb-system-late-announce-rtl` (outside CI, window to 25,000) was not run on the RTL. |
+| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. In the specification answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss, but the RTL top sends no filler yet (see the quiet peer below). The restart model leaves this case out (design review IR-1, protocol models RM-2). |
+| Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | The RTL top drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages, where the specification takes it as a late cell. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 13 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives (126 s of CPU on a loaded machine). A copy of the RTL with late cells and the filler in bcf_ctl passes the run with CTL:0007 0, EGR:0201 0 and 2 fillers sent, one to the peer and one to the DUT itself (70 s of CPU). |
+| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | The RTL top sends no filler when its announcing ends. Node 1, quiet from traffic cycle 2,000, sends nodes 2 and 3 no control cell without announce before its first reset, so they go on answering it and can take its four restarts as repeats. Node 1 was back at cycle 26,777, and node 3's bcf_egr_credit stopped the simulation on its `no_resync` assertion at cycle 27,532 (114 s of CPU), before any of the 16 packets to or from node 1 offered since then was delivered and before the restart counters were read. On the copy of the RTL with late cells and the filler, node 1 sent fillers to nodes 0 and 2 but still sent node 3 no control cell without announce before its first reset (node 3's first answer left at cycle 9,017, node 1's last announcing cell to node 3 left at 13,906 and the reset came at 17,399), and node 3 stopped on the same assertion at cycle 27,160. |
+| A report far behind a busy flow looks ahead (`make tb-seq-wrap-rtl` on the copy of the RTL with late cells and the filler) | The specification takes a report as ahead of the grant count when (r - grant count) modulo 1,024 is 1 to 511 and that difference plus the outstanding is below 1,024, because a report is taken to be never further behind than the outstanding. It can be further behind, since the flow goes on being granted and consuming cells while the report is on its way, and reports can overtake each other. On the copy of the RTL, a report of node 1 for its VOQ toward port 3, class 0 of the DUT with received count 64, sent at cycle 33,053 and overtaken by one with 80, reached the DUT at about cycle 34,043, when the DUT had sent 4,688 grant cells to the flow (592 modulo 1,024). It was 528 cells behind, which reads as 496 ahead, and bcf_egr_credit's `no_resync` assertion stopped the run at cycle 34,076 with no grant written off before it. The model as DUT shows the same in `make tb-seq-wrap`, where it takes one resynchronization (a received count of 80 against a grant count of 8 with 915 cells outstanding, 952 behind) and has no assertion to stop on. On the RTL of this tree the run passes. Found by a probe of the harness, not mended. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
 | bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
 | Mutant m17 survives, waived (`make mutants-egr_credit`) | Its fault in bcf_egr_credit's reserve draw differs only when a port's headroom is exactly 0 while an open packet draws on the reserve, and no passing test reaches that state. It is not equivalent, and the case written for it (`make test-egr_credit-share`) fails on the unmutated RTL. |
 | bcf_egr_credit's testbench source | A vector entry that reports a VOQ normal does not reset the testbench source's accepted count to a report of SLOW_THRESHOLD, as the specification says the source does. The lane-age case runs refresh vectors while it drains to get round this. |
 | `make tb-mode-reorder-rtl` can report a packet as never delivered | With REORDER_TIMEOUT at 1,024 and fabric delay of 200 to 1,200 cycles plus queueing, a cell can reach the DUT more than 1,024 cycles after the oldest waiting cell of its source. The specified timeout skip then loses its packet (counted in EGR:0007, EGR:0004 and EGR:0103), but the harness does not expect that loss, and its replay of the skip rule keeps the reset timeout of 2,048 after the change. The run passes on the current model and RTL, and failed once on an intermediate reference model whose timing put one cell 1,260 cycles through the fabric. |
 | `make tb-mode-xoff-rtl` once lost a packet at the end of its window | On an intermediate reference model, a packet from the DUT offered in the last cycles of the window (one link left, 95% load) never left the DUT within the drain. The run passes on the current model and RTL. The cause was not investigated. |
-| The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. The restart model (`bcf_restart`) finishes with its liveness pass in about 2 minutes (8.3 million states), and the C++ reference model follows the same restart rule. |
+| The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. The restart model (`bcf_restart`) finishes with its liveness pass in about 2 minutes (8.3 million states). The C++ reference model keeps late announcing cells and sends the filler as the specification states, and the restart model has neither. |
 | The picker keeps its allowances toward a restarted peer | A peer restart clears the peer's VOQ rows in bcf_voq_ctl and takes their offers back without an eligibility event, because bcf_voq_bank expects the picker to forget its allowances toward that peer. bcf_ing_pick has no restart input, so a VOQ that it still holds as eligible can be picked after the restart with the old allowance and send cells on credit that was cleared. A job that runs through the restart also takes its cells off credit that the new incarnation grants. Found by reading the RTL, no test covers it. |
 | Restart count in bcf_voq_ctl | Messages and rows of a peer carry its restart count modulo 4, so a message read before the peer's restart step would pass again after four more restarts of that peer while it waits in bcf_voq_ctl. The restart hold keeps restarts of a peer CONTROL_BOUND apart, and nothing bounds it with CONTROL_BOUND 0. Found by reasoning, no test covers it. |
 | Grants queued in bcf_egr_credit at a peer's restart | bcf_egr_credit's grant queue (16 entries) appears to keep grants issued to a peer before its restart notice, and bcf_ctl drops only the one offered in the notice cycle, so the others can reach the peer under its new incarnation after our egress wrote their credit off. Found by reading the RTL, no test covers it. |
