@@ -246,6 +246,7 @@ class Run {
   uint64_t back_at_ = 0;
   std::array<uint64_t, bcf::kNodes> quiet_announcing_{};
   std::array<uint64_t, bcf::kNodes> quiet_plain_{};
+  std::array<uint64_t, bcf::kNodes> quiet_first_plain_{};
   std::array<uint64_t, bcf::kNodes> quiet_answered_{};
 
   // Fillers in the DUTs' control cells per sender and destination since the sender's last core reset, the
@@ -1163,7 +1164,7 @@ void Run::watch_quiet(const bcf::CellHeader& header) {
   if (header.announce) {
     quiet_announcing_[static_cast<size_t>(header.dst)] = cycle_;
   } else {
-    ++quiet_plain_[static_cast<size_t>(header.dst)];
+    if (!quiet_plain_[static_cast<size_t>(header.dst)]++) quiet_first_plain_[static_cast<size_t>(header.dst)] = cycle_;
   }
 }
 
@@ -1250,7 +1251,8 @@ void Run::restart_checks() {
     const size_t k = static_cast<size_t>(n);
     std::cout << " node " << n << " answered at " << (quiet_answered_[k] ? grouped(quiet_answered_[k]) : std::string("none"))
               << ", last announcing cell to it at " << (quiet_announcing_[k] ? grouped(quiet_announcing_[k]) : std::string("none"))
-              << ", " << quiet_plain_[k] << " cells without announce;";
+              << ", " << quiet_plain_[k] << " cells without announce"
+              << (quiet_plain_[k] ? " from " + grouped(quiet_first_plain_[k]) : std::string()) << ";";
   }
   std::cout << "\n";
   for (int n = 0; n < options_.nodes; ++n) {
