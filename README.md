@@ -249,7 +249,8 @@ bound with path delays of two cycles of the receiving clock.
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) passes when run on its own, in 773 s of wall time beside one other proof, but reached its 900-second timeout at step 17 of 18 in the latest two full runs, where it shares the machine with the other checks, so `make formal` failed there. The tree from before the latest changes to bcf_egr_credit runs the proof at the same pace. Its timeout is now 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. In the specification answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss, but the RTL top sends no filler yet (see the quiet peer below). The restart model leaves this case out (design review IR-1, protocol models RM-2). |
 | Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | The RTL top drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages, where the specification takes it as a late cell. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 13 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives (126 s of CPU on a loaded machine). A copy of the RTL with late cells and the filler in bcf_ctl passes the run with CTL:0007 0, EGR:0201 0 and 2 fillers sent, one to the peer and one to the DUT itself (70 s of CPU). |
-| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | The RTL top sends no filler when its announcing ends. Node 1, quiet from traffic cycle 2,000, sends nodes 2 and 3 no control cell without announce before its first reset, so they go on answering it and can take its four restarts as repeats. Node 1 was back at cycle 26,777, and node 3's bcf_egr_credit stopped the simulation on its `no_resync` assertion at cycle 27,532 (114 s of CPU), before any of the 16 packets to or from node 1 offered since then was delivered and before the restart counters were read. On the copy of the RTL with late cells and the filler, node 1 sent fillers to nodes 0 and 2 but still sent node 3 no control cell without announce before its first reset (node 3's first answer left at cycle 9,017, node 1's last announcing cell to node 3 left at 13,906 and the reset came at 17,399), and node 3 stopped on the same assertion at cycle 27,160. |
+| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | The RTL top sends no filler when its announcing ends. Node 1, quiet from traffic cycle 2,000, sends nodes 2 and 3 no control cell without announce before its first reset, so they go on answering it and can take its four restarts as repeats. Node 1 was back at cycle 26,777, and node 3's bcf_egr_credit stopped the simulation on its `no_resync` assertion at cycle 27,532 (114 s of CPU), before any of the 16 packets to or from node 1 offered since then was delivered and before the restart counters were read. On the copy of the RTL with late cells and the filler, node 1's first cells without announce toward nodes 0 and 2 left at cycles 14,744 and 15,122, about 5,700 and 5,900 cycles after their first answers to it, but node 1 sent node 3 none before its first reset (node 3's first answer left at cycle 9,017, node 1's last announcing cell to node 3 left at 13,906 and the reset came at 17,399). Node 3 then stopped on the same assertion at cycle 27,160. |
+| The four-adapter late-announce run on the RTL (`make tb-system-late-announce-rtl`, outside CI) | On the RTL top node 3's bcf_egr_credit stopped the run on its `no_resync` assertion at cycle 35,629 (232 s of CPU), before the counters were read. On the copy of the RTL with late cells and the filler the run has no mismatch, no control cell counted stale and no write-off at any node, and all 3 peers take node 1's restart once, but the three other nodes deliver 0.9794 of their offered load against 0.99, and the run exits with a missed target (403 s of CPU). On the model the same figure is 1.0216. |
 | A report far behind a busy flow looks ahead (`make tb-seq-wrap-rtl` on the copy of the RTL with late cells and the filler) | The specification takes a report as ahead of the grant count when (r - grant count) modulo 1,024 is 1 to 511 and that difference plus the outstanding is below 1,024, because a report is taken to be never further behind than the outstanding. It can be further behind, since the flow goes on being granted and consuming cells while the report is on its way, and reports can overtake each other. On the copy of the RTL, a report of node 1 for its VOQ toward port 3, class 0 of the DUT with received count 64, sent at cycle 33,053 and overtaken by one with 80, reached the DUT at about cycle 34,043, when the DUT had sent 4,688 grant cells to the flow (592 modulo 1,024). It was 528 cells behind, which reads as 496 ahead, and bcf_egr_credit's `no_resync` assertion stopped the run at cycle 34,076. The RTL's outstanding for the flow at that moment was not seen. The model as DUT shows the same in `make tb-seq-wrap`, where it takes one resynchronization with no grant written off before it (a received count of 80 against a grant count of 8 with 915 cells outstanding, 952 behind) and has no assertion to stop on. On the RTL of this tree the run passes. Found by a probe of the harness, not mended. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
 | bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
