@@ -341,8 +341,9 @@ Control cells and messages
 
 The payload of a control cell is a list of 32-bit messages, all for its destination node, with message m at
 payload bytes 4m to 4m+3. Bit 31 tells a vector message from the others. A message of all zeros is a filler,
-which is neither handed on nor counted as malformed. Any other message with kind 0 is malformed, and so are kinds 4 to 7 and a status value of 3.
-A return of 0 cells is a repeat (see Returns, write-off and late cells).
+which is neither handed on nor counted as malformed. Any other message with kind 0 is malformed, and so are
+kinds 4 to 7 and a status value of 3. A return of 0 cells is a repeat (see Returns, write-off and late
+cells).
 
 Grant (``bcf_msg_grant_t``), sent by an egress to a source for the source's VOQ {egress node, port, tc}:
 
