@@ -79,7 +79,7 @@ the fabric model by the C++ harness.
 | `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`); on the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
 | `make tb-late-announce tb-system-late-announce tb-system-restart-quiet` | the restart handshake on the model (in `make test`): late announcing cells at first contact between the DUT, one peer and the DUT itself, and after node 1's restart in the four-adapter system, where nothing may be written off (EGR:0201 and EGR:0202 stay 0 at every node, IRQ_CREDIT_LOST stays clear on the RTL) and every packet must arrive; and node 1 going quiet during its first-contact announcing and then reset four times, where node 1 must send every peer a cell without announce (its filler or a waiting message) before the first reset, every peer must take the restart once and every packet to or from node 1 offered after it is back must arrive. In all three runs each DUT's last control cell toward every node must lack announce, and every harness run fails when a DUT sends one node two fillers after a core reset or a filler in a cell with announce set. On the RTL top `make tb-late-announce-rtl tb-system-restart-quiet-rtl` are known-issue checks and `make tb-system-late-announce-rtl` runs outside CI |
 | `make tb-system-restarts`, `make tb-system-restart-same`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, or four times, back at the incarnation its peers hold, on the model (three in `make test`, four a known-issue check), and three times on the RTL top (in `make test`: 3,482 packets offered, 76 lost to the reset and each tied to it, 0 mismatches, the restart taken by 3 of 3 peers) |
-| `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT counts no malformed message (CTL:000B 0), counts the grant once (ING:0201 1) and grants the class 5 flow |
+| `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT must count no malformed message (CTL:000B 0), count the grant once (ING:0201 1) and grant the class 5 flow, which fails on CTL:000B on the RTL of this tree (see Known issues) |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
 | `make tb-errors-rtl` | the error program on the RTL top (`--inject=errors`, beside light traffic from the DUT to one node): packets the ingress must drop, malformed, misdirected and wrong-incarnation control and data cells, CRC, framing and RX FIFO errors on the links, duplicate, stale and beyond-window cells, the store and the multicast share filled, a reassembly gap, a bad first_seg and an idle packet, an excess return, a lost grant, two backstop write-offs, and cells received while ENABLE is 0, with each counter checked against the count the specification gives (a known-issue check) |
 | `make tb-flush-rtl` | a link leaving the mask and a change to 4 classes, both flushed after a DRAIN_TIMEOUT of 16 cycles (`--drain-timeout`), on the RTL top with link 8 of the DUT's two links held under XOFF (a known-issue check) |
@@ -250,6 +250,7 @@ bound with path delays of two cycles of the receiving clock.
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. In the specification answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss, but the RTL top sends no filler yet (see the quiet peer below). The restart model leaves this case out (design review IR-1, protocol models RM-2). |
 | Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | The RTL top drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages, where the specification takes it as a late cell. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 13 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives (126 s of CPU on a loaded machine). A copy of the RTL with late cells and the filler in bcf_ctl passes the run with CTL:0007 0, EGR:0201 0 and 2 fillers sent, one to the peer and one to the DUT itself (70 s of CPU). |
 | A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | The RTL top sends no filler when its announcing ends. Node 1, quiet from traffic cycle 2,000, sends nodes 2 and 3 no control cell without announce before its first reset, so they go on answering it and can take its four restarts as repeats. Node 1 was back at cycle 26,777, and node 3's bcf_egr_credit stopped the simulation on its `no_resync` assertion at cycle 27,532 (114 s of CPU), before any of the 16 packets to or from node 1 offered since then was delivered and before the restart counters were read. On the copy of the RTL with late cells and the filler, node 1's first cells without announce toward nodes 0 and 2 left at cycles 14,744 and 15,122, about 5,700 and 5,900 cycles after their first answers to it, but node 1 sent node 3 none before its first reset (node 3's first answer left at cycle 9,017, node 1's last announcing cell to node 3 left at 13,906 and the reset came at 17,399). Node 3 then stopped on the same assertion at cycle 27,160. |
+| A peer's filler counted as malformed on the RTL (`make tb-late-class-rtl`) | The remote adapters send the DUT a filler when their announcing ends, and the RTL top counts it in CTL:000B, where the specification has a filler neither handed on nor counted. The run checks that the class 5 status and class 6 grant count no malformed message, so it fails with CTL:000B 1 (it still counts the grant once and grants the class 5 flow). On the copy of the RTL with late cells and the filler it passes with CTL:000B 0. It stays in `make test`. |
 | The four-adapter late-announce run on the RTL (`make tb-system-late-announce-rtl`, outside CI) | On the RTL top node 3's bcf_egr_credit stopped the run on its `no_resync` assertion at cycle 35,629 (232 s of CPU), before the counters were read. On the copy of the RTL with late cells and the filler the run has no mismatch, no control cell counted stale and no write-off at any node, and all 3 peers take node 1's restart once, but the three other nodes deliver 0.9794 of their offered load against 0.99, and the run exits with a missed target (403 s of CPU). On the model the same figure is 1.0216. |
 | A report far behind a busy flow looks ahead (`make tb-seq-wrap-rtl` on the copy of the RTL with late cells and the filler) | The specification takes a report as ahead of the grant count when (r - grant count) modulo 1,024 is 1 to 511 and that difference plus the outstanding is below 1,024, because a report is taken to be never further behind than the outstanding. It can be further behind, since the flow goes on being granted and consuming cells while the report is on its way, and reports can overtake each other. On the copy of the RTL, a report of node 1 for its VOQ toward port 3, class 0 of the DUT with received count 64, sent at cycle 33,053 and overtaken by one with 80, reached the DUT at about cycle 34,043, when the DUT had sent 4,688 grant cells to the flow (592 modulo 1,024). It was 528 cells behind, which reads as 496 ahead, and bcf_egr_credit's `no_resync` assertion stopped the run at cycle 34,076. The RTL's outstanding for the flow at that moment was not seen. The model as DUT shows the same in `make tb-seq-wrap`, where it takes one resynchronization with no grant written off before it (a received count of 80 against a grant count of 8 with 915 cells outstanding, 952 behind) and has no assertion to stop on. On the RTL of this tree the run passes. Found by a probe of the harness, not mended. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
