@@ -342,7 +342,8 @@ Control cells and messages
 The payload of a control cell is a list of 32-bit messages, all for its destination node, with message m at
 payload bytes 4m to 4m+3. Bit 31 tells a vector message from the others. A message of all zeros is a filler,
 which is neither handed on nor counted as malformed. Any other message with kind 0 is malformed, and so are
-kinds 4 to 7 and a status value of 3. A return of 0 cells is a repeat (see Returns, write-off and late cells).
+kinds 4 to 7 and a status value of 3. A return of 0 cells is a repeat (see Returns, write-off and late
+cells).
 
 Grant (``bcf_msg_grant_t``), sent by an egress to a source for the source's VOQ {egress node, port, tc}:
 
@@ -725,8 +726,9 @@ bcf_ctl receive to bcf_voq_ctl (grants)                     0.95         2 (two 
 bcf_ctl receive to bcf_egr_credit (other messages)          1.25         2 (two lanes)
 ==========================================================  ===========  ================
 
-The filler messages that end a node's announcing (see Incarnations and restart) add at most 63 messages
-after each core reset, one per peer, which is far below the margin of every stage.
+The filler messages that end a node's announcing (see Incarnations and restart) add at most 64 messages
+after each core reset, one per node with the node's own included, which is far below the margin of every
+stage.
 
 bcf_voq_ctl applies two grants per cycle and bcf_egr_credit takes two other messages per cycle, so neither
 end of a lane waits on the unit behind it while the demand stays below capacity. In bcf_egr_credit a message
@@ -1295,7 +1297,8 @@ and no filler is placed. The filler follows the gather rules of any message. It 
 while the peer is reachable, reaches the peer within the delivery bound of a message (Control delivery
 bound), is dropped and counted in CTL:0010 when it waits 512 cycles unsent, and counts as a message sent
 in CTL:0001. The receiver ignores it like every filler. A node sends at most one filler per peer after
-each core reset, 63 in all, which adds nothing measurable to the message rates of Credit protocol. If the
+each core reset. Its own node counts as a peer here, because its cells to itself follow the same rule, so
+that is 64 fillers in all, which adds nothing measurable to the message rates of Credit protocol. If the
 cell is lost, the peer answers until our next control cell, at the latest our next status vector.
 
 For example, N records incarnation 1 for P and P restarts three times without reaching N, so that it comes
@@ -2626,6 +2629,13 @@ Protocol and recovery
    * - Restarts of a peer that we never saw
      - A peer that comes back two or three incarnations on, or four (back at the value we hold), is taken
        as one restart. Its repeated announcing cells while our answer is lost are no further restart.
+   * - Announcing cells overtaken by the sender's first cell without announce
+     - Their messages are taken as those of late cells, and no grant is written off at either end
+       (EGR:0201 and EGR:0202 stay 0 and IRQ_CREDIT_LOST stays clear).
+   * - A peer that goes quiet once its announcing ends and then restarts four times
+     - It sends every node a cell without announce before its first reset, and every peer takes its
+       restart once. A node sends another node at most one filler after each core reset, never in a cell
+       with announce set.
    * - Strict-priority class at full load
      - A lower class's partial packet waiting for credit does not reach its idle limit.
    * - Error counters

@@ -99,8 +99,10 @@ class Run {
   void report_targets();
   std::string describe() const;
   bool stopped(std::string* why) const {
-    for (const auto& dut : duts_) {
-      if (dut->stopped(why)) return true;
+    for (size_t i = 0; i < duts_.size(); ++i) {
+      if (!duts_[i]->stopped(why)) continue;
+      if (duts_.size() > 1) *why = "node " + std::to_string(dut_nodes_[i]) + ": " + *why;
+      return true;
     }
     return false;
   }
@@ -234,6 +236,31 @@ class Run {
   void control_checks();
   int vectors_sent_ = 0;
   uint64_t vector_messages_before_ = 0;
+
+  // Restart handshake cases: write-offs under late announcing cells, and the quiet node's control cells
+  // before its first reset and its packets once it is back
+  void restart_checks();
+  void watch_quiet(const bcf::CellHeader& header);
+  bool late_announce_ = false;
+  uint64_t first_reset_ = 0;
+  uint64_t back_at_ = 0;
+  std::array<uint64_t, bcf::kNodes> quiet_announcing_{};
+  std::array<uint64_t, bcf::kNodes> quiet_plain_{};
+  std::array<uint64_t, bcf::kNodes> quiet_first_plain_{};
+  std::array<uint64_t, bcf::kNodes> quiet_answered_{};
+
+  // Fillers in the DUTs' control cells per sender and destination since the sender's last core reset, the
+  // most seen for one pair, and those in cells with announce set
+  std::vector<int> fillers_ = std::vector<int>(bcf::kNodes * bcf::kNodes, 0);
+  std::vector<int> fillers_total_ = std::vector<int>(bcf::kNodes, 0);
+  int fillers_most_ = 0;
+  uint64_t fillers_announcing_ = 0;
+
+  // The cycles of each DUT's last control cell with and without announce per destination, since its last
+  // core reset
+  std::vector<uint64_t> last_announcing_ = std::vector<uint64_t>(bcf::kNodes * bcf::kNodes, 0);
+  std::vector<uint64_t> last_plain_ = std::vector<uint64_t>(bcf::kNodes * bcf::kNodes, 0);
+  std::map<uint64_t, bool> after_back_;
   uint64_t late_injected_at_ = 0;
   uint64_t late_grants_ = 0;
 
@@ -376,6 +403,11 @@ Run::Run(const Options& options, int argc, char** argv)
   for (int l = 0; l < bcf::kLinks; ++l) {
     if ((cut_at_start_ >> l) & 1) fabric_->cut(l, 0);
   }
+  for (const FaultSpec& fault : options_.faults) {
+    if (fault.type != FaultType::late_announce) continue;
+    late_announce_ = true;
+    if (fault.cycle == 0) fabric_->hold_announcing(fault.source, 0);
+  }
   sending_mask_ = settings_for(dut_node_).link_mask;
   changes_issued_.assign(options_.mode_changes.size(), false);
   if (options_.inject_errors) {
@@ -443,6 +475,9 @@ void Run::offer(int node) {
     free = adapter.ingress_free();
   }
   if (reason != bcf::DropReason::none) scoreboard_.drop(packet.id, reason);
+  int quiet = options_.traffic.quiet_node;
+  if (back_at_ && !packet.mcast && (packet.src == quiet || packet.dst == quiet) && reason == bcf::DropReason::none)
+    after_back_[packet.id] = false;
   traffic_.taken(node, free);
 }
 
@@ -463,6 +498,8 @@ void Run::deliver(bcf::Packet& packet) {
     return;
   }
   if (reset_node_ >= 0 && packet.src != reset_node_ && packet.dst != reset_node_) stats_others_.delivered(packet, cycle_);
+  auto waited = after_back_.find(id);
+  if (waited != after_back_.end()) waited->second = true;
   if (packet.dst == dut_node_) stats_in_.delivered(packet, cycle_);
   if (packet.src == dut_node_) stats_out_.delivered(packet, cycle_);
   if (packet.src == dut_node_ && cycle_ >= window_from_ && cycle_ < window_to_) delivered_out_bytes_ += packet.data.size();
@@ -559,7 +596,7 @@ void Run::step() {
   if (errors_ && traffic_.running()) errors_->step(cycle - origin_, cycle);
   if (traffic_.running()) {
     for (int n = 0; n < options_.nodes; ++n) {
-      if (!traffic_.due(n, cycle)) continue;
+      if (!traffic_.due(n, cycle) || traffic_.quiet(n, cycle)) continue;
       bool free = dut_at_[n] >= 0 ? duts_[static_cast<size_t>(dut_at_[n])]->can_offer(cycle)
                                   : remotes_[static_cast<size_t>(remote_index_[n])].ingress_free() <= cycle;
       if (free) offer(n);
@@ -581,6 +618,10 @@ void Run::step() {
   if (reset_node_ >= 0 && resets_done_ < options_.resets && traffic_.running() &&
       cycle == origin_ + options_.reset_at + kResetGap * static_cast<uint64_t>(resets_done_)) {
     ++resets_done_;
+    if (!first_reset_) first_reset_ = cycle;
+    std::fill_n(fillers_.begin() + reset_node_ * bcf::kNodes, bcf::kNodes, 0);
+    std::fill_n(last_announcing_.begin() + reset_node_ * bcf::kNodes, bcf::kNodes, 0);
+    std::fill_n(last_plain_.begin() + reset_node_ * bcf::kNodes, bcf::kNodes, 0);
     int incarnation = (settings_for(reset_node_).incarnation + resets_done_) & 3;
     fabric_->node_reset(reset_node_, cycle);
     if (!duts_[static_cast<size_t>(dut_at_[reset_node_])]->reset(cycle, incarnation))
@@ -592,6 +633,10 @@ void Run::step() {
     fault.incarnation = incarnation;
     scoreboard_.fault(fault);
   }
+  if (reset_node_ >= 0 && resets_done_ == options_.resets && !back_at_ && options_.traffic.quiet_node == reset_node_ &&
+      cycle > first_reset_ + kResetGap * static_cast<uint64_t>(options_.resets) &&
+      duts_[static_cast<size_t>(dut_at_[reset_node_])]->ready_for_traffic())
+    back_at_ = cycle;
   if (cycle % 50021 == 0) {
     for (const bcf::Adapter& adapter : remotes_) {
       std::string why;
@@ -826,6 +871,9 @@ std::string Run::describe() const {
       case FaultType::xoff: out << "xoff:" << fault.link << "@" << fault.cycle; break;
       case FaultType::seq_drop: out << "seqdrop:" << fault.source << "@" << fault.seq; break;
       case FaultType::isolate: out << "isolate:" << fault.source << "@" << fault.cycle; break;
+      case FaultType::late_announce:
+        out << "announce:" << (fault.source < 0 ? std::string("all") : std::to_string(fault.source)) << "@" << fault.cycle;
+        break;
     }
   }
   if (options_.reset_at) out << ", node " << reset_node_ << " reset at traffic cycle " << options_.reset_at;
@@ -891,6 +939,21 @@ void Run::watch_sent(const bcf::Cell& cell) {
   const TrafficKind kind = options_.traffic.kind;
   if (kind == TrafficKind::boundary) watch_cell(cell);
   bcf::CellHeader h = bcf::read_header(cell);
+  if (h.kind == bcf::CellKind::control && (h.src == options_.traffic.quiet_node || h.dst == options_.traffic.quiet_node))
+    watch_quiet(h);
+  if (h.kind == bcf::CellKind::control && h.src < options_.nodes && dut_at_[static_cast<size_t>(h.src)] >= 0) {
+    const size_t pair = static_cast<size_t>(h.src * bcf::kNodes + h.dst);
+    (h.announce ? last_announcing_ : last_plain_)[pair] = cycle_;
+    for (int m = 0; m < h.len / 4; ++m) {
+      uint32_t word = 0;
+      for (int k = 0; k < 4; ++k) word |= static_cast<uint32_t>(cell.bytes[bcf::kWordBytes + 4 * m + k]) << (8 * k);
+      if (word != 0) continue;
+      int& count = fillers_[static_cast<size_t>(h.src * bcf::kNodes + h.dst)];
+      fillers_most_ = std::max(fillers_most_, ++count);
+      ++fillers_total_[static_cast<size_t>(h.src)];
+      if (h.announce) ++fillers_announcing_;
+    }
+  }
   if (h.kind == bcf::CellKind::control && h.src == dut_node_) {
     for (int m = 0; m < h.len / 4; ++m) {
       uint32_t word = 0;
@@ -1084,6 +1147,134 @@ void Run::control_checks() {
     }
     if (late_grants_ == 0)
       scoreboard_.error("the status of class " + std::to_string(kLateStatusClass) + " was not applied: no grant followed it");
+  }
+}
+
+// Before the quiet node's first reset: the first answer that each peer sent it, and the quiet node's control
+// cells toward each peer in its quiet span, the last one with announce set and how many went without it
+void Run::watch_quiet(const bcf::CellHeader& header) {
+  const TrafficSpec& t = options_.traffic;
+  if (first_reset_ && cycle_ >= first_reset_) return;
+  if (header.dst == t.quiet_node) {
+    uint64_t& first = quiet_answered_[static_cast<size_t>(header.src)];
+    if (!first && header.answer && header.dst_inc == settings_for(t.quiet_node).incarnation) first = cycle_;
+    return;
+  }
+  if (!traffic_.running() || cycle_ < origin_ + t.quiet_from) return;
+  if (header.announce) {
+    quiet_announcing_[static_cast<size_t>(header.dst)] = cycle_;
+  } else {
+    if (!quiet_plain_[static_cast<size_t>(header.dst)]++) quiet_first_plain_[static_cast<size_t>(header.dst)] = cycle_;
+  }
+}
+
+// No grant may be written off when announcing cells arrive late or when a quiet node restarts. Such a node
+// must be taken as restarted by every peer even after four resets, and its packets after it is back must
+// arrive.
+void Run::restart_checks() {
+  const int quiet = options_.traffic.quiet_node;
+
+  // Every run: a DUT sends a peer at most one filler after each core reset, in a cell without announce
+  if (fillers_most_ > 1)
+    scoreboard_.error("a DUT sent one peer " + std::to_string(fillers_most_) + " fillers after one core reset");
+  if (fillers_announcing_ > 0)
+    scoreboard_.error(grouped(fillers_announcing_) + " fillers left a DUT in cells with announce set");
+  if (late_announce_ || quiet >= 0) {
+    std::cout << "  fillers sent:";
+    for (int node : dut_nodes_) std::cout << " node " << node << " " << fillers_total_[static_cast<size_t>(node)] << ",";
+    std::cout << " at most " << fillers_most_ << " to one peer after a core reset, " << fillers_announcing_
+              << " in cells with announce set\n";
+
+    // Once a DUT's announcing toward a node ends, a cell without announce follows, the filler or a waiting
+    // message, so no node can be left answering the DUT. A run cut short by a stop is still announcing.
+    std::string why;
+    for (int src : stopped(&why) ? std::vector<int>() : dut_nodes_) {
+      for (int dst = 0; dst < options_.nodes; ++dst) {
+        const size_t pair = static_cast<size_t>(src * bcf::kNodes + dst);
+        if (last_announcing_[pair] && last_plain_[pair] < last_announcing_[pair])
+          scoreboard_.error("node " + std::to_string(src) + " sent node " + std::to_string(dst) +
+                            " no control cell without announce after its last announcing cell at cycle " +
+                            grouped(last_announcing_[pair]));
+      }
+    }
+  }
+
+  if (late_announce_) {
+    const FabricCounters& fabric = fabric_->counters();
+    std::cout << "  late announce: " << grouped(fabric.announcing_held) << " announcing control cells held toward a DUT, "
+              << grouped(fabric.announcing_overtaken) << " overtaken by a later cell without announce, "
+              << grouped(fabric.announcing_overtaken_credit) << " of them with grants or returns\n";
+    if (fabric.announcing_overtaken_credit == 0)
+      scoreboard_.error("no announcing cell with grants or returns was overtaken, so the case did not happen");
+  }
+  if (late_announce_ || quiet >= 0) {
+    for (size_t i = 0; i < duts_.size(); ++i) {
+      const std::string node = "node " + std::to_string(dut_nodes_[i]);
+      uint64_t stale = 0;
+      uint64_t lost = 0;
+      uint64_t backstop = 0;
+      if (!duts_[i]->counter("CTL:0007", &stale) || !duts_[i]->counter("EGR:0201", &lost) ||
+          !duts_[i]->counter("EGR:0202", &backstop)) {
+        scoreboard_.error(node + ": CTL:0007, EGR:0201 and EGR:0202 could not be read");
+        continue;
+      }
+      uint64_t cause = 0;
+      bool irq = duts_[i]->adapter() == nullptr;
+      if (irq && !duts_[i]->counter("IRQ_CAUSE", &cause)) scoreboard_.error(node + ": IRQ_CAUSE could not be read");
+      bool credit_lost = (cause >> 8) & 1;
+      std::cout << "  write-offs, " << node << ": CTL:0007 " << grouped(stale) << ", EGR:0201 " << grouped(lost)
+                << ", EGR:0202 " << grouped(backstop)
+                << (irq ? std::string(", IRQ_CREDIT_LOST ") + (credit_lost ? "set" : "clear") : std::string()) << "\n";
+      if (lost + backstop != 0 || credit_lost)
+        scoreboard_.error(node + " wrote credit off (EGR:0201 " + grouped(lost) + ", EGR:0202 " +
+                          grouped(backstop) + (credit_lost ? ", IRQ_CREDIT_LOST set" : "") + ")");
+    }
+    for (const bcf::Adapter& adapter : remotes_) {
+      uint64_t written = adapter.counters().get("EGR:0201") + adapter.counters().get("EGR:0202");
+      if (written != 0)
+        scoreboard_.error("remote node " + std::to_string(adapter.settings().node) + " wrote off " + grouped(written) +
+                          " grants");
+    }
+  }
+
+  if (quiet < 0 || quiet != reset_node_) return;
+
+  // A peer's first answer reaches the quiet node within 202 + F cycles of leaving, and the quiet node's
+  // announcing toward that peer ends CONTROL_BOUND later. Before that the reset would be the open case of
+  // a restart while the peer still answers. The filler (or a waiting message) then leaves within 711 cycles
+  // in a cell without announce.
+  const uint64_t announcing_end = 202 + options_.delay_max + settings_for(quiet).control_bound;
+  const uint64_t filler_sent = announcing_end + 711;
+  std::cout << "  quiet node " << quiet << " before its first reset at cycle " << grouped(first_reset_) << ":";
+  for (int n = 0; n < options_.nodes; ++n) {
+    if (n == quiet) continue;
+    const size_t k = static_cast<size_t>(n);
+    std::cout << " node " << n << " answered at " << (quiet_answered_[k] ? grouped(quiet_answered_[k]) : std::string("none"))
+              << ", last announcing cell to it at " << (quiet_announcing_[k] ? grouped(quiet_announcing_[k]) : std::string("none"))
+              << ", " << quiet_plain_[k] << " cells without announce"
+              << (quiet_plain_[k] ? " from " + grouped(quiet_first_plain_[k]) : std::string()) << ";";
+  }
+  std::cout << "\n";
+  for (int n = 0; n < options_.nodes; ++n) {
+    const size_t k = static_cast<size_t>(n);
+    if (n == quiet) continue;
+    if (!quiet_answered_[k] || first_reset_ < quiet_answered_[k] + filler_sent) {
+      scoreboard_.error("node " + std::to_string(quiet) + " could still announce toward node " + std::to_string(n) +
+                        " at its first reset, or its filler was not due yet, so the case did not happen");
+    } else if (quiet_plain_[k] == 0) {
+      scoreboard_.error("node " + std::to_string(quiet) + " sent node " + std::to_string(n) +
+                        " no control cell without announce once its announcing ended (no filler)");
+    }
+  }
+  uint64_t arrived = 0;
+  for (const auto& entry : after_back_) arrived += entry.second ? 1 : 0;
+  std::cout << "  quiet node " << quiet << " back at cycle " << (back_at_ ? grouped(back_at_) : std::string("never")) << ", "
+            << grouped(arrived) << " of " << grouped(after_back_.size()) << " packets to or from it offered since then delivered\n";
+  if (!back_at_ || after_back_.empty()) {
+    scoreboard_.error("node " + std::to_string(quiet) + " was not back with traffic after its resets, so the case did not happen");
+  } else if (arrived != after_back_.size()) {
+    scoreboard_.error(grouped(after_back_.size() - arrived) + " packets to or from node " + std::to_string(quiet) +
+                      " offered after it was back were not delivered");
   }
 }
 
@@ -1321,6 +1512,7 @@ int Run::execute() {
   std::array<double, bcf::kLinks> drop{};
   for (const FaultSpec& fault : options_.faults) {
     if (fault.type == FaultType::isolate) fabric_->isolate(fault.source, origin_ + fault.cycle);
+    if (fault.type == FaultType::late_announce && fault.cycle > 0) fabric_->hold_announcing(fault.source, origin_ + fault.cycle);
     if (fault.type == FaultType::xoff) fabric_->hold_xoff(fault.link, origin_ + fault.cycle, origin_ + fault.cycle + kXoffHold);
     if (fault.type == FaultType::crc) corrupt[fault.link] = fault.rate;
     if (fault.type == FaultType::drop) drop[fault.link] = fault.rate;
@@ -1388,7 +1580,7 @@ int Run::execute() {
   }
   std::ostringstream head;
   head << "run: bring-up " << grouped(origin_) << " cycles, warm-up " << grouped(options_.warmup) << ", window "
-       << grouped(options_.cycles) << ", drain " << grouped(drained - end) << " cycles\n";
+       << grouped(options_.cycles) << ", drain " << grouped(drained > end ? drained - end : 0) << " cycles\n";
   std::string busy;
   if (!dut_empty) busy += " DUT";
   for (const bcf::Adapter& adapter : remotes_) {
@@ -1431,6 +1623,7 @@ int Run::execute() {
   }
   directed_checks();
   control_checks();
+  restart_checks();
   mcast_checks();
   if (!options_.mode_changes.empty()) mode_checks();
 

@@ -60,7 +60,12 @@ protocol models are described in `doc/models.rst`.
 end to end) and `--system=4 --reset-at=N`, with `--resets=K` for K resets of node 1 in a row. `--mode-change=KIND:VALUE@CYCLE` (links, tcs, credit, reorder or
 mode) makes a mode change through the shadow registers and MODE_CTRL in mid-traffic, on the RTL top, and ties
 every flushed packet to ING:0100. `--fault=retdrop:L@C` loses the next control cell carrying a return,
-`--fault=xoff:L@C` holds a link under XOFF, and `--dut-links` gives the DUT its own link mask. Every run
+`--fault=xoff:L@C` holds a link under XOFF, and `--dut-links` gives the DUT its own link mask.
+`--fault=announce:NODE@C` (or `announce:all@C`, with C 0 for bring-up) gives a node's control cells toward a
+DUT the fabric's longest delay while they carry announce and the shortest once they do not, so the last
+cells of a handshake arrive after the sender's first cell without announce. In the four-adapter system
+`--traffic=uniform,...,quiet=NODE:FROM-TO` keeps a node from sending or receiving packets between two
+traffic cycles. Every run
 counts the control words on the DUT's links both ways and prints their share of the link bytes. With
 `--dut=rtl` the four-adapter system runs four Verilated bcf_top instances in one process, joined through
 the fabric model by the C++ harness.
@@ -72,8 +77,9 @@ the fabric model by the C++ harness.
 | `make tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down` | multicast groups of one node, of all 64 nodes, of nodes including the DUT, and toward a node whose links go down, on the model (in `make test`); one and self also run on the RTL top in `make test`, and `make tb-mcast-all-rtl` (about 20 minutes, outside CI) passed on the RTL before the control-path changes and was not run again |
 | `make tb-mesh-short` | a short mesh run with two peers, on the model and on the RTL top (in `make test`) |
 | `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`); on the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
-| `make tb-system-restarts`, `make tb-system-restart-same`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, or four times, back at the incarnation its peers hold, on the model (three in `make test`, four a known-issue check), and three times on the RTL top (in `make test`: 3,482 packets offered, 77 lost to the reset and each tied to it, 0 mismatches, the restart taken by 3 of 3 peers) |
-| `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT counts no malformed message (CTL:000B 0), counts the grant once (ING:0201 1) and grants the class 5 flow |
+| `make tb-late-announce tb-system-late-announce tb-system-restart-quiet` | the restart handshake on the model (in `make test`): late announcing cells at first contact between the DUT, one peer and the DUT itself, and after node 1's restart in the four-adapter system, where nothing may be written off (EGR:0201 and EGR:0202 stay 0 at every node, IRQ_CREDIT_LOST stays clear on the RTL) and every packet must arrive; and node 1 going quiet during its first-contact announcing and then reset four times, where node 1 must send every peer a cell without announce (its filler or a waiting message) before the first reset, every peer must take the restart once and every packet to or from node 1 offered after it is back must arrive. In all three runs each DUT's last control cell toward every node must lack announce, and every harness run fails when a DUT sends one node two fillers after a core reset or a filler in a cell with announce set. On the RTL top `make tb-late-announce-rtl tb-system-restart-quiet-rtl` are known-issue checks and `make tb-system-late-announce-rtl` runs outside CI |
+| `make tb-system-restarts`, `make tb-system-restart-same`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, or four times, back at the incarnation its peers hold, on the model (three in `make test`, four a known-issue check), and three times on the RTL top (in `make test`: 3,482 packets offered, 79 lost to the reset and each tied to it, 0 mismatches, the restart taken by 3 of 3 peers) |
+| `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT must count no malformed message (CTL:000B 0), count the grant once (ING:0201 1) and grant the class 5 flow, which fails on CTL:000B on the RTL of this tree (see Known issues) |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
 | `make tb-errors-rtl` | the error program on the RTL top (`--inject=errors`, beside light traffic from the DUT to one node): packets the ingress must drop, malformed, misdirected and wrong-incarnation control and data cells, CRC, framing and RX FIFO errors on the links, duplicate, stale and beyond-window cells, the store and the multicast share filled, a reassembly gap, a bad first_seg and an idle packet, an excess return, a lost grant, two backstop write-offs, and cells received while ENABLE is 0, with each counter checked against the count the specification gives (a known-issue check) |
 | `make tb-flush-rtl` | a link leaving the mask and a change to 4 classes, both flushed after a DRAIN_TIMEOUT of 16 cycles (`--drain-timeout`), on the RTL top with link 8 of the DUT's two links held under XOFF (a known-issue check) |
@@ -223,7 +229,7 @@ bound with path delays of two cycles of the receiving clock.
 | Small packets over all VOQs miss the throughput target | 128-byte uniform traffic at 95% load now delivers every accepted packet with no mismatch on the RTL top (`make tb-small-rtl`, a known-issue check, 60,000 cycles after warm-up), but only 0.7117 of offered enters the DUT (0.9953 leaves it) against 0.99, and the control cells take 9.9% of the links' bytes into the DUT and 8.7% out of it. Remote flows into the DUT wait a mean of about 22,000 cycles for their grants, and the cause has not been found. 64-byte packets in the same run length deliver every packet too, with 0.8316 in and 0.9963 out. The runs with links 0x3ff (`make tb-small-128-2down tb-small-64-2down TB_DUT=rtl`) and the 200,000-cycle runs were not made on the RTL. |
 | Control bytes on the links | At 2.2 messages per cycle bcf_ctl's cells take 12.2% of the 12 links' bytes (`make test-ctl-rate`, unit), and the 128-byte run gives about 9.9% into the DUT and 8.7% out of it (13% with the model as DUT, `make tb-small`). Cells now leave as soon as they can, so they carry fewer messages. With 63 destinations and the 512-cycle age limit, one header word per cell keeps the share above about 5.6% whatever the gather rule, so meeting 5% needs a denser cell format. At the throughput target's load the share is 2.15% into and 2.28% out of the DUT (`make tb-uniform TB_DUT=rtl`), within the target. |
 | A return overtaken by 512 or more returned cells | The 10-bit returned total cannot tell such a return from a new one, so it takes live credit off the outstanding, and a lost return followed by 512 cells of returns before the next vector is left to the backstop. It needs a flow granted and returning over 512 unused cells within one return's delivery time. Found by the credit model (design review, Control-path rules). |
-| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce. Node 1 drops a peer's data cells only until it takes the peer's first answer, so a data cell that the peer sent to the earlier incarnation and that arrives after the answer carries the same dst_inc and is taken. This is the second open case of Incarnations and restart in the specification. For node 2, the restart was taken at cycle 29,868 and node 1 took its first answer at 30,481. At 30,494 node 1 took a cell with sequence 1,350 while its window head was at 0, and the head moved on to 359. Node 2 had sent sequence 1,349 at 29,311, before it took the restart. Node 2's new cells then arrive behind the window and are dropped as stale (EGR:0004 1,383 at node 1, with 1,018 timeout and 359 beyond-window skips), and the run on the model ends with 74 mismatches, all packets from node 2 to node 1. `make test-model-restart-same` and `make tb-system-restarts` pass. |
+| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce. Node 1 drops a peer's data cells only until it takes the peer's first answer, so a data cell that the peer sent to the earlier incarnation and that arrives after the answer carries the same dst_inc and is taken. This is the second open case of Incarnations and restart in the specification. Such a cell moves node 1's window for node 2 far ahead, and node 2's new cells then arrive behind the window and are dropped as stale (EGR:0004 1,430 at node 1, with 1,008 timeout and 406 beyond-window skips). The run on the model ends with 80 mismatches, all packets from node 2 to node 1. `make test-model-restart-same` and `make tb-system-restarts` pass. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
 | Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window. On the model (`make tb-isolation`) the worst window is 6.7% off. |
@@ -245,14 +251,18 @@ bound with path delays of two cycles of the receiving clock.
 | Coverage (`make coverage`, a known-issue check) | In the latest full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,887 of 1,914 (98.6%), against 90%. The harness now inserts the error-counter cover points before it sets their counts (Verilator clears a point at insertion, so every counter point read 0 before), but 42 plan points are still not hit, nearly all error counters, because the runs that make those errors (`make tb-errors-rtl`, `make tb-flush-rtl`) fail and are left out of the coverage data. ING:0009 (buffer cut) is made by no run. The list is in build/coverage/uncovered.txt after `make coverage`. |
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) passes when run on its own, in 773 s of wall time beside one other proof, but reached its 900-second timeout at step 17 of 18 in the latest two full runs, where it shares the machine with the other checks, so `make formal` failed there. The tree from before the latest changes to bcf_egr_credit runs the proof at the same pace. Its timeout is now 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). The bound is shown by `make test-ctl` and the restart model only. A four-adapter run on the RTL, with a reference model that is not in the repository, saw one node send no filler to one peer: node 1's announcing toward node 3 ended at about cycle 15,539, and node 1 sent node 3 no cell without announce before its first reset at 17,399. The cause was not found. |
-| Reference model behind the restart rule | The C++ reference model (`dv/model`) still drops an announcing cell of the recorded incarnation that arrives in the hold while it does not answer, and its adapters send no filler when their announcing ends. The RTL follows the specification. In the runs on the RTL top the remote adapters are this model, so the DUT's late cells and fillers are checked there only through the packets' verdicts and the run's counters. |
+| Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | The RTL top drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages, where the specification takes it as a late cell. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 13 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives (126 s of CPU on a loaded machine). A copy of the RTL with late cells and the filler in bcf_ctl passes the run with CTL:0007 0, EGR:0201 0 and 2 fillers sent, one to the peer and one to the DUT itself (70 s of CPU). |
+| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | The RTL top sends no filler when its announcing ends. Node 1, quiet from traffic cycle 2,000, sends nodes 2 and 3 no control cell without announce before its first reset, so they go on answering it and can take its four restarts as repeats. Node 1 was back at cycle 26,777, and node 3's bcf_egr_credit stopped the simulation on its `no_resync` assertion at cycle 27,532 (114 s of CPU), before any of the 16 packets to or from node 1 offered since then was delivered and before the restart counters were read. On the copy of the RTL with late cells and the filler, node 1's first cells without announce toward nodes 0 and 2 left at cycles 14,744 and 15,122, about 5,700 and 5,900 cycles after their first answers to it, but node 1 sent node 3 none before its first reset (node 3's first answer left at cycle 9,017, node 1's last announcing cell to node 3 left at 13,906 and the reset came at 17,399). Node 3 then stopped on the same assertion at cycle 27,160. |
+| A peer's filler counted as malformed on the RTL (`make tb-late-class-rtl`) | The remote adapters send the DUT a filler when their announcing ends, and the RTL top counts it in CTL:000B, where the specification has a filler neither handed on nor counted. The run checks that the class 5 status and class 6 grant count no malformed message, so it fails with CTL:000B 1 (it still counts the grant once and grants the class 5 flow). On the copy of the RTL with late cells and the filler it passes with CTL:000B 0. It stays in `make test`. |
+| The four-adapter late-announce run on the RTL (`make tb-system-late-announce-rtl`, outside CI) | On the RTL top node 3's bcf_egr_credit stopped the run on its `no_resync` assertion at cycle 35,629 (232 s of CPU), before the counters were read. On the copy of the RTL with late cells and the filler the run has no mismatch, no control cell counted stale and no write-off at any node, and all 3 peers take node 1's restart once, but the three other nodes deliver 0.9794 of their offered load against 0.99, and the run exits with a missed target (403 s of CPU). On the model the same figure is 1.0216. |
+| A report far behind a busy flow looks ahead (`make tb-seq-wrap-rtl` on the copy of the RTL with late cells and the filler) | The specification takes a report as ahead of the grant count when (r - grant count) modulo 1,024 is 1 to 511 and that difference plus the outstanding is below 1,024, because a report is taken to be never further behind than the outstanding. It can be further behind, since the flow goes on being granted and consuming cells while the report is on its way, and reports can overtake each other. On the copy of the RTL, a report of node 1 for its VOQ toward port 3, class 0 of the DUT with received count 64, sent at cycle 33,053 and overtaken by one with 80, reached the DUT at about cycle 34,043, when the DUT had sent 4,688 grant cells to the flow (592 modulo 1,024). It was 528 cells behind, which reads as 496 ahead, and bcf_egr_credit's `no_resync` assertion stopped the run at cycle 34,076. The RTL's outstanding for the flow at that moment was not seen. The model as DUT shows the same in `make tb-seq-wrap`, where it takes one resynchronization with no grant written off before it (a received count of 80 against a grant count of 8 with 915 cells outstanding, 952 behind) and has no assertion to stop on. On the RTL of this tree the run passes. Found by a probe of the harness, not mended. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
 | bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
 | Mutant m17 survives, waived (`make mutants-egr_credit`) | Its fault in bcf_egr_credit's reserve draw differs only when a port's headroom is exactly 0 while an open packet draws on the reserve, and no passing test reaches that state. It is not equivalent, and the case written for it (`make test-egr_credit-share`) fails on the unmutated RTL. |
 | bcf_egr_credit's testbench source | A vector entry that reports a VOQ normal does not reset the testbench source's accepted count to a report of SLOW_THRESHOLD, as the specification says the source does. The lane-age case runs refresh vectors while it drains to get round this. |
 | `make tb-mode-reorder-rtl` can report a packet as never delivered | With REORDER_TIMEOUT at 1,024 and fabric delay of 200 to 1,200 cycles plus queueing, a cell can reach the DUT more than 1,024 cycles after the oldest waiting cell of its source. The specified timeout skip then loses its packet (counted in EGR:0007, EGR:0004 and EGR:0103), but the harness does not expect that loss, and its replay of the skip rule keeps the reset timeout of 2,048 after the change. The run passes on the current model and RTL, and failed once on an intermediate reference model whose timing put one cell 1,260 cycles through the fabric. |
 | `make tb-mode-xoff-rtl` once lost a packet at the end of its window | On an intermediate reference model, a packet from the DUT offered in the last cycles of the window (one link left, 95% load) never left the DUT within the drain. The run passes on the current model and RTL. The cause was not investigated. |
-| The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. The restart model (`bcf_restart`) finishes with its liveness pass in 179 s at a load average of about 30 (3.4 million states, 3 minutes 5 seconds for the whole target), which is within the five-minute limit but not by much. The C++ reference model does not follow its latest restart rule yet (see above). |
+| The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. The restart model (`bcf_restart`) finishes with its liveness pass in 179 s at a load average of about 30 (3.4 million states, 3 minutes 5 seconds for the whole target), which is within the five-minute limit but not by much. The C++ reference model keeps late announcing cells and sends the filler as the specification states. |
 | The picker keeps its allowances toward a restarted peer | A peer restart clears the peer's VOQ rows in bcf_voq_ctl and takes their offers back without an eligibility event, because bcf_voq_bank expects the picker to forget its allowances toward that peer. bcf_ing_pick has no restart input, so a VOQ that it still holds as eligible can be picked after the restart with the old allowance and send cells on credit that was cleared. A job that runs through the restart also takes its cells off credit that the new incarnation grants. Found by reading the RTL, no test covers it. |
 | Restart count in bcf_voq_ctl | Messages and rows of a peer carry its restart count modulo 4, so a message read before the peer's restart step would pass again after four more restarts of that peer while it waits in bcf_voq_ctl. The restart hold keeps restarts of a peer CONTROL_BOUND apart, and nothing bounds it with CONTROL_BOUND 0. Found by reasoning, no test covers it. |
 | Grants queued in bcf_egr_credit at a peer's restart | bcf_egr_credit's grant queue (16 entries) appears to keep grants issued to a peer before its restart notice, and bcf_ctl drops only the one offered in the notice cycle, so the others can reach the peer under its new incarnation after our egress wrote their credit off. Found by reading the RTL, no test covers it. |
