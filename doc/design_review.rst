@@ -1342,3 +1342,13 @@ model of the Protocol models.
        unchanged.
      - ``make tb-late-announce`` (fillers per sender and destination after each core reset, at most one,
        none in a cell with announce set)
+   * - RS-3
+     - P takes N's first answer at cycle 9,648 and announces through the hold that this starts, until
+       14,768. At 14,706 N's first cell without announce reaches P, clears P's answering and starts P's
+       hold again. P's announcing was tied to its hold, so it lasted until 19,826, and P, quiet by then,
+       sent N no filler before it was reset at 17,399. N still answered P, took P's four restarts back to
+       the same value as repeats, and no restart was taken (four-adapter run with node 1 quiet).
+     - Serious
+     - Announcing ends CONTROL_BOUND cycles after the take of the first answer, counted apart from the
+       hold, so a later start of the hold does not move it.
+     - ``make test-ctl`` (announce_end case), ``make tb-system-restart-quiet-rtl``

@@ -1230,8 +1230,9 @@ hold per peer:
      - Meaning
    * - announcing
      - Set toward every peer by a core reset. The first control cell we take from the peer with answer set
-       and dst_inc equal to our own incarnation starts the hold, and announcing is cleared when that hold
-       ends. While it is set, our control cells toward the peer have announce set.
+       and dst_inc equal to our own incarnation starts the hold, and announcing is cleared CONTROL_BOUND
+       cycles after that take. A later take that starts the hold again does not move this end. While it
+       is set, our control cells toward the peer have announce set.
    * - answering
      - Set to the announce bit of an accepted control cell from the peer, except for a late announcing
        cell in the hold (see below), which leaves it clear. While it is set, our control cells toward the

@@ -44,8 +44,10 @@ type
   node_state_t: record
     life: life_t;
     announcing: boolean;
-    -- An answer was taken, and announcing ends with the hold
+    -- An answer was taken, and announcing ends HOLD ticks later, whatever
+    -- starts the hold again meanwhile
     answered: boolean;
+    announce_left: hold_t;
     known: boolean;
     recorded: life_t;
     answering: boolean;
@@ -126,6 +128,7 @@ begin
     node[n].life := 0;
     node[n].announcing := true;
     node[n].answered := false;
+    node[n].announce_left := 0;
     node[n].known := false;
     undefine node[n].recorded;
     node[n].answering := false;
@@ -263,6 +266,7 @@ ruleset n: node_t; s: slot_t do
          & !node[m].answered then
         assert c.dst_life = node[m].life "an answer to an earlier life ends announcing";
         node[m].answered := true;
+        node[m].announce_left := HOLD;
         node[m].hold := HOLD;
       end;
     else
@@ -289,7 +293,10 @@ begin
     if node[n].hold > 0 then
       node[n].hold := node[n].hold - 1;
     end;
-    if node[n].answered & node[n].hold = 0 then
+    if node[n].announce_left > 0 then
+      node[n].announce_left := node[n].announce_left - 1;
+    end;
+    if node[n].answered & node[n].announce_left = 0 then
       node[n].announcing := false;
       node[n].answered := false;
       ended[n] := node[peer(n)].known & node[peer(n)].recorded = node[n].life;
@@ -309,6 +316,7 @@ ruleset n: node_t do
     node[n].life := node[n].life + 1;
     node[n].announcing := true;
     node[n].answered := false;
+    node[n].announce_left := 0;
     node[n].known := false;
     undefine node[n].recorded;
     node[n].answering := false;

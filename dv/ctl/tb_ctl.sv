@@ -272,8 +272,9 @@ module tb_ctl;
   bit model_answering[NODES];
   bit model_announcing[NODES] = '{default: 1'b1};
   int unsigned model_hold_start[NODES];
-  // An answer was taken and our announcing ends with the hold it started
+  // An answer was taken, and our announcing ends CONTROL_BOUND cycles after it
   bit model_answered[NODES];
+  int unsigned model_answer_cycle[NODES];
   int unsigned model_announce_end[NODES];
   int unsigned restarts_expected = 0;
   int unsigned restarts_seen = 0;
@@ -353,6 +354,7 @@ module tb_ctl;
       if (!keep || model_answering[source] && !announce) model_hold_start[source] = take_cycle;
       if (answer && flaw != 2 && model_announcing[source] && !model_answered[source]) begin
         model_answered[source] = 1'b1;
+        model_answer_cycle[source] = take_cycle;
         model_hold_start[source] = take_cycle;
       end
       model_known[source] = 1'b1;
@@ -394,7 +396,7 @@ module tb_ctl;
 
   always @(posedge clk) begin
     foreach (model_answered[node]) begin
-      if (model_answered[node] && cycle - model_hold_start[node] > int'(csr.control_bound)) begin
+      if (model_answered[node] && cycle - model_answer_cycle[node] > int'(csr.control_bound)) begin
         model_answered[node] = 1'b0;
         model_announcing[node] = 1'b0;
         model_announce_end[node] = cycle;
@@ -972,6 +974,42 @@ module tb_ctl;
     end
   endtask
 
+  // The peer stops announcing soon after our first answer reached it, which starts our hold again.
+  // Our own announcing must still end CONTROL_BOUND cycles after we took that answer, with a filler.
+  localparam logic [NODE_W-1:0] EARLY_PEER = 6'd13;
+
+  task automatic announce_end_case();
+    int unsigned answer_cycle;
+    int unsigned cells_before;
+    csr.control_bound = 16'(RESTART_BOUND);
+
+    // First contact, and the peer has already taken our announce
+    repeat (10) @(negedge clk);
+    cells_before = filler_cells[EARLY_PEER];
+    send_rx_cell(4, EARLY_PEER, 2'd2, 2, 0, 1'b1, 1'b1);
+    answer_cycle = cycle;
+
+    // Half a hold later it stops announcing, which ends our answer
+    repeat (RESTART_BOUND / 2) @(negedge clk);
+    send_rx_cell(5, EARLY_PEER, 2'd2, 1, 3, 1'b0, 1'b1);
+    if (model_answering[EARLY_PEER]) fail("announce end: the model still answers");
+
+    while (filler_cells[EARLY_PEER] == cells_before
+           && cycle - answer_cycle < RESTART_BOUND + int'(csr.gather_wait) + 50) begin
+      @(negedge clk);
+    end
+    $display("announce end: filler cell %0s, %0d cycles after the answer, hold %0d, gather wait %0d",
+             filler_cells[EARLY_PEER] == cells_before ? "not sent" : "sent", cycle - answer_cycle,
+             RESTART_BOUND, csr.gather_wait);
+    if (filler_cells[EARLY_PEER] == cells_before) begin
+      fail("announce end: our announcing outlasted CONTROL_BOUND after the answer");
+    end
+    check_handshake_gauge(EARLY_PEER);
+    if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
+      fail("announce end: the peer's messages were not handed on");
+    end
+  endtask
+
   task automatic restart_cases();
     int unsigned restarts_before;
     int unsigned stale_before;
@@ -1060,6 +1098,7 @@ module tb_ctl;
         "unanswered": unanswered_cases();
         "late_announce": late_announce_case();
         "quiet_end": quiet_end_case();
+        "announce_end": announce_end_case();
         "restart_cell": restart_during_cell();
         default: fail($sformatf("no case %s", only_case));
       endcase

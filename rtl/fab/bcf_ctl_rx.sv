@@ -218,18 +218,25 @@ module bcf_ctl_rx
     end
   end
 
-  // We keep announcing through the hold that the first answer starts. An answer can overtake the
+  // We keep announcing for CONTROL_BOUND cycles after the first answer. An answer can overtake the
   // peer's cells without answer that are still meant for our earlier incarnation, and these must
-  // still be dropped when they arrive.
+  // still be dropped when they arrive. The end has its own count, because the hold starts again
+  // when the peer stops announcing, and announcing must not last as long as that.
+  logic [NODES-1:0][BOUND_W-1:0] announce_left;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      announcing <= '1;
-      answered   <= '0;
+      announcing    <= '1;
+      answered      <= '0;
+      announce_left <= '0;
     end else begin
       for (int node = 0; node < NODES; node++) begin
         if (answer_taken && sender == NODE_W'(node)) begin
-          answered[node] <= 1'b1;
-        end else if (answered[node] && !held[node]) begin
+          answered[node]      <= 1'b1;
+          announce_left[node] <= csr.control_bound;
+        end else if (answered[node] && announce_left[node] != '0) begin
+          announce_left[node] <= announce_left[node] - 1'b1;
+        end else if (answered[node]) begin
           answered[node]   <= 1'b0;
           announcing[node] <= 1'b0;
         end
@@ -571,6 +578,10 @@ module bcf_ctl_rx
   for (genvar node = 0; node < NODES; node++) begin : g_hold_check
     held_tracks_hold :
     assert property (@(posedge clk) disable iff (!rst_n) held[node] == (hold[node] != '0));
+    announcing_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answered[node] && announce_left[node] == '0 && !(answer_taken && sender == NODE_W'(node))
+      |=> !announcing[node]);
   end
   second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n)
