@@ -1238,6 +1238,16 @@ model of the Protocol models turned up these cases.
        return while its returned count is 512 or more cells ahead of a return it sent within CONTROL_BOUND,
        or a sequence number in returns. The model assumes the limit holds.
      - ``make model`` (under that assumption)
+   * - CP-3
+     - A flow toward our port 3 is granted at full rate with about 470 cells outstanding. One of its
+       status messages is overtaken by a later one, and when it arrives it is 528 cells behind the grant
+       count, because the cells of the grants issued since it was built have been consumed meanwhile.
+       (r - grant count) modulo 1,024 is 496, and 496 plus the outstanding is below 1,024, so the egress
+       took it for a report ahead of its count and set the count back by 528 cells.
+     - Serious
+     - A report is taken as ahead only when fewer than 512 cells were granted to the flow since the old
+       copy, the same limit as for a loss. Without loss a report is then behind by less than 512.
+     - ``make test-egr_credit`` (behind_busy case), ``make tb-seq-wrap-rtl``
 
 Incarnation rule
 ----------------
@@ -1332,7 +1342,7 @@ model of the Protocol models.
      - A cell whose node's restart notice arrives between its start and its push is dropped, and its
        messages are counted in CTL:000E.
      - ``make test-ctl`` (restart during a cell)
-   * - VR-1
+   * - VR-14
      - The filler budget counted one filler per peer after a core reset, 63 in all. A node also announces
        toward itself, because its own cells follow the restart rule, and it places a filler for itself
        when that announcing ends. The reference model with two nodes sends two fillers from node 0, one

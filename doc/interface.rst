@@ -1003,16 +1003,26 @@ entry with received count r arrives for a flow:
 * the lost cells are written off, and d is taken off the flow's outstanding, its grant count, its old
   copy and the copy being taken, so the same loss is not found twice. The flow may be granted again at once.
 
-A report can run ahead of the egress's count, when (r - grant count) modulo 1,024 is 1 to 511 and that
-difference plus the flow's outstanding is below 1,024. This happens only when a grant that was written off
-as lost arrives after all, for example after control held beyond the delivery bound. The egress then
-takes r as its grant count, its old copy and the copy being taken, counts a resynchronization in EGR:0206,
-and goes on granting as usual. The outstanding is left as it is. The cells of such a grant arrive as late
-cells, or come back in a return as excess. The second condition keeps a report that is merely behind by
-more than 512, which a flow with more than 512 cells outstanding can show, from passing for one ahead,
-because a report is never further behind than the grants in flight, and those are outstanding. For
-example, with 700 cells outstanding and r 600 behind the grant count, (r - grant count) modulo 1,024 is 424,
-but 424 plus 700 is not below 1,024, so nothing changes. late cells. A resynchronization never stops a flow, and in normal operation it does not happen.
+A report can run ahead of the egress's count, when (r - grant count) modulo 1,024 is 1 to 511, that
+difference plus the flow's outstanding is below 1,024, and fewer than 512 cells were granted to the flow
+since the old copy was taken. This happens only when a grant that was written off as lost arrives after
+all, for example after control held beyond the delivery bound. The egress then takes r as its grant
+count, its old copy and the copy being taken, counts a resynchronization in EGR:0206, and goes on granting
+as usual. The outstanding is left as it is. The cells of such a grant arrive as late cells, or come back
+in a return as excess. In normal operation a resynchronization does not happen.
+
+The last two conditions keep a report that is merely behind by more than 512 from passing for one ahead.
+Every grant issued before the old copy was taken has reached the source before a report that arrives now
+took its count, so without loss a report is behind by at most the cells granted since the copy. The
+outstanding alone does not bound that distance, because the cells of grants that reached the source after
+the report was built can be consumed before the report arrives. For example, a flow with FLOW_LIMIT 64
+is granted 700 cells while one of its reports is on its way. The report arrives 700 cells behind, and
+(r - grant count) modulo 1,024 is 324, which plus the 64 outstanding is below 1,024, but the flow is
+busy, so nothing changes. The second condition covers a flow that is not busy but has a lost grant not yet
+found. A report that does run ahead while the flow is busy is ignored. Its received count still counts as
+the latest report, so the grant cells in flight of a normal flow look like 513 or more and the flow is
+not granted. Within 2 x CONTROL_BOUND it is no longer busy, and its next report, at the latest its next
+vector, resynchronizes it.
 
 A grant that is merely slow is never written off by this rule, because every grant issued before the copy
 has either reached the source or been lost by the time the report is sent. When the loss is 512 cells or

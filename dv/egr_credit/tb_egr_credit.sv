@@ -2293,6 +2293,44 @@ module tb_egr_credit;
     dut.resync_allowed = 1'b0;
   endtask
 
+  // A report of a busy flow arrives more than 512 cells behind the grant count, within the control
+  // bound, while few cells are outstanding. It must not pass for a report ahead of the count.
+  task automatic test_behind_busy();
+    flow_c  fl;
+    up_t    held;
+    longint held_at;
+    longint held_issued;
+    longint held_flight;
+    longint behind;
+    default_settings();
+    csr.control_bound = 16'd4096;
+    csr.flow_limit = 10'd64;
+    ctl_min = 40;
+    ctl_max = 40;
+    begin_test("behind busy");
+    fl = add_flow(2, 9, 6, 300, 30);
+    fl.sizes = '{39};
+    wait_cycles(6000);
+
+    // A repeat of the latest status, taken now and delivered late
+    held_at = cycle;
+    held_issued = fl.issued;
+    held_flight = ((fl.issued - fl.received) % 1024 + 1024) % 1024;
+    held = '{fl.src, status_word(fl, fl.reported, fl.reported_u), UP_STATUS, fl.id, 0,
+             node_gen[fl.src], cycle};
+    behind = 0;
+    while (behind < 600 && cycle - held_at + ctl_max + 64 < longint'(csr.control_bound)) begin
+      wait_cycles(1);
+      behind = fl.issued - held_issued + held_flight;
+    end
+    $display("  behind busy: report %0d cells behind after %0d cycles", behind, cycle - held_at);
+    if (behind < 600 || behind > 960) fail("the flow did not run at the rate the case needs");
+    up_ring[(cycle+1)%RING].push_back(held);
+
+    settle(400000, 2 * 4096 + 2 * 4096);
+    check_end(1'b1);
+  endtask
+
   // A lost return, repaired by its repeat with the next vector before the backstop
   task automatic test_return_repeat();
     flow_c  fl;
@@ -2645,6 +2683,7 @@ module tb_egr_credit;
     if (only == "" || only == "lanes") test_lanes();
     if (only == "" || only == "rate") test_rate();
     if (only == "" || only == "resync") test_resync();
+    if (only == "" || only == "behind_busy") test_behind_busy();
     if (only == "" || only == "return_repeat") test_return_repeat();
     if (only == "" || only == "repeat_backstop") test_repeat_backstop();
     if (only == "" || only == "stale_return") test_stale_return();

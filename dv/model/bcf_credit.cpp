@@ -110,7 +110,7 @@ void Adapter::Impl::received_report(int index, int received) {
   advance_copy(flow);
   flow.reported_received = received;
   int ahead = (received - flow.grant_count) & 1023;
-  if (ahead >= 1 && ahead <= 511 && ahead + flow.outstanding < 1024) {
+  if (ahead >= 1 && ahead <= 511 && ahead + flow.outstanding < 1024 && flow.since_old < 512) {
     flow.grant_count = received;
     flow.old_copy = received;
     flow.snapshot = received;

@@ -465,12 +465,14 @@ module bcf_egr_credit_bank
     end
 
     // A report ahead of the grant count follows a grant written off as lost that arrived after
-    // all. Its count is taken over, so the flow is granted as usual. The sum with the outstanding
-    // cells keeps a count merely behind by more than half the range from passing for one ahead.
+    // all. Its count is taken over, so the flow is granted as usual. A busy flow can have a report
+    // behind by more than half the range, with its cells already consumed, so we wait for a
+    // quieter report there. The sum with the outstanding cells covers flows with more outstanding.
     ahead = s2.op.item.received - state.issued;
     ahead_sum = {1'b0, ahead} + {1'b0, state.outstanding};
     resync = s2.op.kind == OP_ITEM && s2.op.item.report && ahead != '0
-        && ahead < GCOUNT_W'(LOST_MAX + 1) && !ahead_sum[GCOUNT_W];
+        && ahead < GCOUNT_W'(LOST_MAX + 1) && !ahead_sum[GCOUNT_W]
+        && state.busy_old < BUSY_W'(BUSY_LIMIT);
     if (resync) begin
       state.issued     = s2.op.item.received;
       state.copy_old   = s2.op.item.received;
