@@ -10,6 +10,7 @@ import concurrent.futures
 import os
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -93,19 +94,42 @@ def run(row):
     return "survived", log
 
 
-def interleaved(rows):
-    """Rows taken one test at a time, so that mutants of one testbench do not build side by side and
-    each build finds the files that an earlier mutant of its testbench left in ccache."""
-    by_test = {}
+def schedule(targets, rows, workers, broken, outcomes):
+    """Run every baseline and then each row whose test passed unmutated, on a fixed number of workers.
+    A test's rows are queued as soon as its own baseline passes, so no worker waits for the slowest
+    baseline. Tests with the most rows go first, because their rows are the longest chain."""
+    by_target = {}
     for row in rows:
-        by_test.setdefault(row["test"], []).append(row)
-    queues = sorted(by_test.values(), key=len, reverse=True)
-    order = []
-    while any(queues):
-        for queue in queues:
-            if queue:
-                order.append(queue.pop(0))
-    return order
+        by_target.setdefault(row["target"], []).append(row)
+    order = sorted(targets, key=lambda target: -len(by_target.get(target, [])))
+    waiting = [("baseline", target) for target in order]
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        while waiting or running:
+            while waiting and len(running) < workers:
+                kind, item = waiting.pop(0)
+                task = baseline if kind == "baseline" else run
+                running[pool.submit(task, item)] = (kind, item, time.monotonic())
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item, start = running.pop(future)
+                took = f"{time.monotonic() - start:.0f} s"
+                if kind == "baseline":
+                    verdict, log = future.result()
+                    (ROOT / "build/mutants" / f"base-{item}.log").write_text(log)
+                    print(f"  {item} unmutated: {verdict} ({took})", flush=True)
+                    if verdict != "passed":
+                        broken[item] = verdict
+                        continue
+                    # Baselines still waiting keep their place ahead of these rows
+                    rest = [job for job in waiting if job[0] == "row"]
+                    ahead = [job for job in waiting if job[0] == "baseline"]
+                    rest += [("row", row) for row in by_target.get(item, [])]
+                    rest.sort(key=lambda job: -len(by_target[job[1]["target"]]))
+                    waiting = ahead + rest
+                else:
+                    outcomes[item["id"]] = future.result()
+                    print(f"  {item['id']} {outcomes[item['id']][0]} ({took})", flush=True)
 
 
 def main():
@@ -139,25 +163,11 @@ def main():
     # are neither run nor scored, and the run fails.
     targets = sorted({row["target"] for row in rows})
     broken = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(baseline, target): target for target in targets}
-        for future in concurrent.futures.as_completed(futures):
-            target = futures[future]
-            verdict, log = future.result()
-            (ROOT / "build/mutants" / f"base-{target}.log").write_text(log)
-            print(f"  {target} unmutated: {verdict}", flush=True)
-            if verdict != "passed":
-                broken[target] = verdict
+    outcomes = {}
+    schedule(targets, rows, workers, broken, outcomes)
     for target, verdict in sorted(broken.items()):
         print(f"FAIL {target} on the unmutated tree: {verdict}, see build/mutants/base-{target}.log")
 
-    outcomes = {}
-    scored = [row for row in rows if row["target"] not in broken]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run, row): row for row in interleaved(scored)}
-        for future in concurrent.futures.as_completed(futures):
-            outcomes[futures[future]["id"]] = future.result()
-            print(f"  {futures[future]['id']} {future.result()[0]}", flush=True)
     for row in rows:
         if row["target"] in broken:
             bad += 1
