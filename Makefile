@@ -114,10 +114,11 @@ else
 CI_HARNESS_RUNS := tb-%-rtl
 endif
 
-# List of CI checks, one make target a line, the longest first. make formal joins the list once it exists. A check written name@other starts
-# after the other check and reuses what it built; known issues are written known:name. Runs on the RTL
-# top wait for the harness build, and a variant of a test (test-x-name) for that test's build. A unit
-# makefile lists its build checks in CI_BUILDS and names the build of a test in CI_AFTER_<test>.
+# List of CI checks, one make target a line, the longest chains first: the proofs, then the builds
+# that many runs wait for. A check written name@other starts after the other check and reuses what it
+# built; known issues are written known:name. Runs on the RTL top wait for the harness build, and a
+# variant of a test (test-x-name) for that test's build. A unit makefile lists its build checks in
+# CI_BUILDS and names the build of a test in CI_AFTER_<test>.
 ci_after = $(firstword $(CI_AFTER_$(1)) $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
   $(foreach test,$(TESTS) $(KNOWN_ISSUE_TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
 ci_check = $(1)$(if $(call ci_after,$(1)),@$(call ci_after,$(1)))
@@ -129,11 +130,11 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 checks:
+	@$(if $(strip $(FORMAL_PROOFS)),echo formal)
 	@echo tb-build-rtl
 	@$(foreach build,$(CI_BUILDS),echo $(build);)
-	@echo elab
-	@$(if $(strip $(FORMAL_PROOFS)),echo formal)
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
+	@echo elab
 	@echo $(COVERAGE_CHECK)@$(subst $(space),$(comma),$(strip $(TESTS)))
 	@$(foreach t,$(filter test-top,$(TESTS)),echo $(t);)
 	@$(foreach t,$(filter $(CI_FIRST),$(TESTS)) $(filter-out $(CI_FIRST) test-top,$(TESTS)),echo $(call ci_check,$(t));)
