@@ -115,10 +115,12 @@ CI_HARNESS_RUNS := tb-%-rtl
 endif
 
 # List of CI checks, one make target a line, the longest chains first: the proofs, then the builds
-# that many runs wait for. A check written name@other starts after the other check and reuses what it
-# built; known issues are written known:name. Runs on the RTL top wait for the harness build, and a
-# variant of a test (test-x-name) for that test's build. A unit makefile lists its build checks in
-# CI_BUILDS and names the build of a test in CI_AFTER_<test>.
+# that many runs wait for. The mutant runner comes after the first top build, so that the unit tests,
+# which start meanwhile, have left their objects in ccache for its unmutated copies. A check written
+# name@other starts after the other check and reuses what it built; known issues are written
+# known:name. Runs on the RTL top wait for the harness build, and a variant of a test (test-x-name) for
+# that test's build. A unit makefile lists its build checks in CI_BUILDS and names the build of a test
+# in CI_AFTER_<test>.
 ci_after = $(firstword $(CI_AFTER_$(1)) $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
   $(foreach test,$(TESTS) $(KNOWN_ISSUE_TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
 ci_check = $(1)$(if $(call ci_after,$(1)),@$(call ci_after,$(1)))
@@ -132,8 +134,9 @@ space := $(empty) $(empty)
 checks:
 	@$(if $(strip $(FORMAL_PROOFS)),echo formal)
 	@echo tb-build-rtl
-	@$(foreach build,$(CI_BUILDS),echo $(build);)
+	@$(foreach build,$(firstword $(CI_BUILDS)),echo $(build);)
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
+	@$(foreach build,$(wordlist 2,$(words $(CI_BUILDS)),$(CI_BUILDS)),echo $(build);)
 	@echo elab
 	@echo $(COVERAGE_CHECK)@$(subst $(space),$(comma),$(strip $(TESTS)))
 	@$(foreach t,$(filter test-top,$(TESTS)),echo $(t);)
