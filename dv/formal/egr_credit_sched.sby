@@ -1,14 +1,15 @@
 # Credit latency of bcf_egr_credit_sched: a flow that asks is granted within BOUND cycles
 # Bounded: 18 cycles after reset, four flows of one port asking, 4 KB credit, every gate open,
 # no row busy in the banks.
-# About 770 s alone on this machine, and over 900 s beside the other CI checks
+# On bitwuzla, because on a loaded machine yices ran past the timeout at step 17, while bitwuzla passed
+# in 474 s and 831 s of wall time (289 s and 315 s of CPU)
 [options]
 mode bmc
 timeout 1500
 depth 18
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS bcf_pkg.sv bcf_rr_arb.sv bcf_egr_credit_pkg.sv bcf_egr_credit_sched.sv bcf_egr_credit_sched_proof.sv --top bcf_egr_credit_sched_proof

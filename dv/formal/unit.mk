@@ -3,14 +3,19 @@ SBY ?= sby
 FORMAL_BUILD := build/formal
 
 # Proofs that pass, run by make formal, and a proof kept as a known issue: egr_credit_sched_busy fails
-# (a class whose flows are busy keeps the port's turn)
-FORMAL_PROOFS := egr_window egr_window_cover egr_window_timeout egr_credit_sched
+# (a class whose flows are busy keeps the port's turn). The two long proofs are listed first.
+FORMAL_PROOFS := egr_window_timeout egr_credit_sched egr_window egr_window_cover
 FORMAL_KNOWN_ISSUES := egr_credit_sched_busy
+
+# Each proof runs one solver process, so make formal runs FORMAL_JOBS of them side by side
+FORMAL_JOBS ?= 2
 
 .PHONY: formal $(FORMAL_PROOFS:%=formal-%) $(FORMAL_KNOWN_ISSUES:%=formal-%)
 
-formal: $(FORMAL_PROOFS:%=formal-%)
-	@$(if $(strip $(FORMAL_PROOFS)),echo "PASS: formal ($(FORMAL_PROOFS))",echo "FAIL: formal: no proof passes yet"; exit 1)
+formal:
+	@$(if $(strip $(FORMAL_PROOFS)),,echo "FAIL: formal: no proof passes yet"; exit 1)
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_PROOFS:%=formal-%)
+	@echo "PASS: formal ($(FORMAL_PROOFS))"
 
 # A proof passes only when sby ends with PASS. An undecided proof, a missing tool or a crash fails.
 $(FORMAL_PROOFS:%=formal-%) $(FORMAL_KNOWN_ISSUES:%=formal-%): formal-%: dv/formal/%.sby
