@@ -21,10 +21,11 @@ TOP_MODE_KNOWN := mcast-class-rate
 TOP_MODE_CASES := $(TOP_MODE_PASS) $(TOP_MODE_KNOWN)
 
 # Split functions and lighter optimization keep the C++ compile short, since the runs are short.
-# TOP_BUILD_JOBS=1 compiles on one core, for timing a build.
+# TOP_BUILD_JOBS=1 compiles on one core, for timing a build. The tops have no mutants, so they keep
+# Verilator's default of one group of files per build job (--output-groups -1).
 TOP_BUILD_JOBS ?=
 TOP_VFLAGS = $(VSIM_FLAGS) $(if $(TOP_BUILD_JOBS),--build-jobs $(TOP_BUILD_JOBS)) --timescale 1ns/1ps \
-	--no-sched-zero-delay -DBCF_PNR +incdir+dv/top --output-split-cfuncs 2000 \
+	--no-sched-zero-delay -DBCF_PNR +incdir+dv/top --output-split-cfuncs 2000 --output-groups -1 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: test-top $(addprefix top-build-,$(TOP_NAMES)) $(addprefix test-top-,$(TOP_SINGLE) $(TOP_MODE_CASES))
