@@ -49,11 +49,11 @@ protocol models are described in `doc/models.rst`.
 | `make elab` | Yosys reads the full build once with its hierarchy and the flat reduced build, and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit testbench, the model self-test, the top-level SV tests, the harness smoke runs on the model and on the RTL top, and the directed top-level cases |
 | `make coverage` | merges the line and user coverage data that every simulation run of `make test` writes, reports line and branch points per module, and fails under 90% or when a cover point of `dv/coverage/plan.tsv` is not hit |
-| `make formal` | the SymbiYosys proofs that pass (`make formal-<name>` runs one, see `dv/formal/unit.mk`) |
-| `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run) |
+| `make formal` | the SymbiYosys proofs that pass, two at a time (`FORMAL_JOBS`), the two long ones first (`make formal-<name>` runs one, see `dv/formal/unit.mk`) |
+| `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run). A test's rows start as soon as its own unmutated run has passed, the tests with the most rows first, on `MUTANT_WORKERS` workers (half the cores) |
 | `make model` | the rumur models of the credit protocol, one checker per run (outside CI) |
 | `make obj/bcf_tb` | the C++ harness, with the Verilated top when `rtl/top/bcf_top.sv` is present |
-| `.ci/run` | what CI runs; it ends with `N passed, N failed`. In a clean clone with an empty HOME on 8 cores it took 2,977 s and 16,444 s of CPU, with 71 checks passed, `make formal` failing (see Known issues) and the known-issue checks failing as listed |
+| `.ci/run` | what CI runs; it ends with `N passed, N failed`. The checks share a pool of three slots for every four cores (6 on 8 cores), at most two of them Verilated top builds or the mutant runner, in the order of `make -s checks`, which lists the proofs and the builds that other checks wait for first. The latest full run, in a clean clone with an empty HOME on 8 cores, was made with 4 slots and the earlier build settings (see CI time in the known issues). It took 2,977 s and 16,444 s of CPU, with 71 checks passed, `make formal` failing and the known-issue checks failing as listed |
 
 `obj/bcf_tb` takes the options of the requirements' command lines, including multicast traffic
 (`--traffic=mcast,...` and `mcast=` beside uniform traffic), mesh mode (`--mode=mesh --peers=1|2`, links wired
@@ -153,7 +153,7 @@ its own testbench against a model written from the specification.
 | Multicast copy bytes of one class beyond a full bucket plus the rate (unit) | at most one packet's copies | within it by 27 bytes (6,009-byte packets to three nodes), 82 bytes (958-byte packets to three nodes) and 48 to 64 bytes (64-byte packets to one node) | `make test-ing_mcast` |
 | Mutants killed, of 30 one-line test bugs | 30, at most two waived | 28 killed, m32 waived as equivalent (an elaboration check of a parameter), m17 survives and is waived as unreachable by a passing test (see the known issues) | `make mutants` |
 | Reorder release in order and at most once, skips only beyond the window or after the timeout (bounded proofs) | proved | passes at depth 9, and at depth 19 with arrivals limited as above | `make formal` |
-| A requesting flow of bcf_egr_credit's scheduler granted within 12 cycles (bounded proof) | proved | passes at depth 18 (594 s in a loaded CI run) | `make formal-egr_credit_sched`, in `make formal` |
+| A requesting flow of bcf_egr_credit's scheduler granted within 12 cycles (bounded proof) | proved | passes at depth 18 on bitwuzla (831 s, 315 s of CPU, at a machine load of about 25) | `make formal-egr_credit_sched`, in `make formal` |
 
 The requirements' runs on the RTL top (64 nodes, fabric delay 200 to 1,200 cycles, 200,000 cycles after
 warm-up). Every packet's verdict comes from the reference model, and none of the runs below had a mismatch.
@@ -186,6 +186,28 @@ Overload and small packets on the RTL as it is now, each with no mismatch:
 | Lost returns on two links | nothing outstanding after the drain | 0 mismatches, conservation held | `make tb-return-loss-rtl` |
 | 128-byte packets over every VOQ at 95% load, 12 links | at least 0.99 delivered, no loss | 0 mismatches, 0.7117 in, 0.9953 out, control bytes 9.88% in and 8.64% out (after the bank queues of bcf_egr_credit and bcf_voq_ctl were deepened) | `make tb-small-rtl` |
 | 64-byte packets over every VOQ at 95% load, 12 links (same length as above) | the same | 0 mismatches, 0.8316 in, 0.9963 out | `obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=64-64 --seed=11 --warmup=10000 --cycles=60000 --drain=60000` |
+
+### CI time
+
+CI time was cut piece by piece on the shared 8-core machine, while other work kept its load between 12
+and 31, so the wall times below run high and the CPU times are the better guide. Builds ran with `-j 2`
+and, unless a row says otherwise, the file grouping of an 8-core run. The pool and mutant schedule
+figures replay the check and job times of the latest full run through the new rules, and are estimates
+rather than runs.
+
+| Piece | Measured | Make target or method |
+| --- | --- | --- |
+| Scheduler proof on bitwuzla | passes in 831 s (315 s of CPU) | `make formal-egr_credit_sched` |
+| The same proof on yices, at the same time | still at step 17 of 18 when its 1,500 s timeout ended it | sby on the proof with `smtbmc yices` |
+| All proofs of `make formal`, two at a time | pass in 1,314 s (1,254 s of CPU), set by egr_window_timeout (1,312 s), against 2,041 s one at a time in the latest full run, where the scheduler proof timed out | `make formal` |
+| Harness build with its cold code at -O0, cold ccache | 732 s of CPU, against 1,025 s in the latest full run | `make obj/bcf_tb` |
+| The harness's coverage setup file (6.3 MB) | 27 s at -O0, 522 s at -O1 (wall time, one g++ each) | g++ on the file alone |
+| bcf_egr_credit testbench, cold ccache | 739 s of CPU with each split file compiled alone, 635 s with 8 groups | `make build/egr_credit/Vtb_egr_credit` |
+| The same with mutant m21 applied, warm ccache | 38 s of CPU with each file alone (65 of 66 objects from the cache), 93 s with 8 groups (38 of 39) | the runner's copy and build |
+| Line coverage in that testbench | no gain without it (677 s build and 165 s quick run, against 635 s and 156 s with it) | `make build/egr_credit/Vtb_egr_credit`, `make test-egr_credit-mutant` |
+| Mutant runner, rows started as their own test passes | 854 s against the 1,175 s of the latest full run | replay of that run's job times on 4 workers |
+| Mutants of bcf_link and bcf_spray through the new runner | every verdict as in the latest full run (m16, m22, m24, m30 and m31 killed, m32 survives and is waived), 166 s with 2 workers | `dv/mutants/run_mutants.py link spray` (what `make mutants-<unit>` runs), `MUTANT_WORKERS=2` and `-j 1` |
+| Pool of 6 slots with at most two heavy checks | about 1,800 s, against 2,951 s for 4 slots (the run itself took 2,977 s) | replay of that run's check times, with the proofs at 1,300 s, the mutants at 700 s and the harness build at 450 s |
 
 ## Synthesis
 
@@ -240,7 +262,7 @@ bound with path delays of two cycles of the receiving clock.
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
 | Coverage (`make coverage`, a known-issue check) | In the latest full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,887 of 1,914 (98.6%), against 90%. The harness now inserts the error-counter cover points before it sets their counts (Verilator clears a point at insertion, so every counter point read 0 before), but 42 plan points are still not hit, nearly all error counters, because the runs that make those errors (`make tb-errors-rtl`, `make tb-flush-rtl`) fail and are left out of the coverage data. ING:0009 (buffer cut) is made by no run. The list is in build/coverage/uncovered.txt after `make coverage`. |
-| Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) passes when run on its own, in 773 s of wall time beside one other proof, but reached its 900-second timeout at step 17 of 18 in the latest two full runs, where it shares the machine with the other checks, so `make formal` failed there. The tree from before the latest changes to bcf_egr_credit runs the proof at the same pace. Its timeout is now 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
+| Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) reached its timeout of 900 s at step 17 of 18 on yices in the latest two full runs, so `make formal` failed there. It now runs on bitwuzla, which passed it in 831 s on a loaded machine where yices ran past 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value (normally within about one round trip), with none of the incarnations in between reaching us, is taken as no restart, as the specification states. The restart model leaves this case out (design review IR-1, protocol models RM-2). |
 | Late announcing cells dropped in the hold | A control cell of the recorded incarnation with announce set that arrives in the hold while we do not answer is dropped with its messages, although it comes from the incarnation we hold. An announcing cell that the fabric delays past the sender's first cell without announce lands there, and its grants are written off as lost. A mend (late cells kept, and a filler cell when announcing ends) passed `make test-ctl` and the restart model but made `make tb-mode-xoff-rtl` lose a packet on the RTL top, so it is not in the design. |
 | Answering has no end of its own | We answer a peer until we take one of its cells without announce. A peer that goes quiet right after its announcing ends leaves us answering its old incarnation for as long as it stays quiet, so four restarts of it after a quiet spell, none reaching us, are taken as repeats and traffic toward it stops. Not mended. |
@@ -258,7 +280,7 @@ bound with path delays of two cycles of the receiving clock.
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
-| CI time | The latest `.ci/run` took 2,977 s of wall time against the half-hour aim and 16,444 s of CPU against about three core-hours, with `make mutants` the largest part (1,266 s wall, 5,829 s CPU) and the Verilated harness and top builds next, on a fresh clone with an empty ccache. |
+| CI time | The latest full run took 2,977 s of wall time against the half-hour aim and 16,444 s of CPU against about three core-hours. It had 4 slots and the earlier build settings, and its scheduler proof was stopped by the timeout, so that proof's solver time is missing from its CPU figure. No full run has been made with the settings now in the tree, whose pieces were measured one at a time (see CI time under Measured results). By those pieces the CPU total should fall by roughly 2,500 s (about 300 s in the harness build and about 2,000 s in the mutants, mostly unmutated copies and rebuilds served from ccache), which still leaves it near 14,000 s, above three core-hours. Most of what remains is simulation that the checks need: about 2,800 s of runs on the RTL top, 2,250 s for the four SV top builds and 1,200 s for their runs, and the mutants' test runs. |
 | No layout | `make pnr` does not exist yet. |
 
 ## Tools
