@@ -21,10 +21,11 @@ TB_VLIBS := $(TB_VDIR)/libVbcf_top.a $(TB_VDIR)/libverilated.a
 TB_RTL_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 TB_RTL_SRCS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
 TB_COVERAGE_FLAGS ?= $(COVERAGE_FLAGS)
-# The cold code (constructors, coverage setup, the first settle) runs once, so it is compiled without
-# optimization. Its coverage setup is one file of about 6 MB, which alone took minutes at -O1.
+# The cold code stays at -O1, although its coverage setup file (about 6 MB) takes minutes to compile.
+# At -O0 the harness built in 732 s of CPU instead of 1,025 s, but a short run took about 15% more CPU,
+# which costs more over the runs on the RTL top than the build saves.
 TB_VFLAGS ?= --cc --build -j 0 --assert --x-assign unique --x-initial unique -O3 -Wno-fatal -Wno-lint -Wno-style \
-	--output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+	--output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
 	$(TB_COVERAGE_FLAGS)
 TB_RTL_CXXFLAGS := -DBCF_TB_RTL -I$(TB_VDIR) -isystem $(TB_VERILATOR_ROOT)/include \
 	-isystem $(TB_VERILATOR_ROOT)/include/vltstd -Iinclude $(if $(TB_COVERAGE_FLAGS),-DBCF_TB_COVERAGE)
