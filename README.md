@@ -200,8 +200,8 @@ rather than runs.
 | Scheduler proof on bitwuzla | passes in 831 s (315 s of CPU) | `make formal-egr_credit_sched` |
 | The same proof on yices, at the same time | still at step 17 of 18 when its 1,500 s timeout ended it | sby on the proof with `smtbmc yices` |
 | All proofs of `make formal`, two at a time | pass in 1,314 s (1,254 s of CPU), set by egr_window_timeout (1,312 s), against 2,041 s one at a time in the latest full run, where the scheduler proof timed out | `make formal` |
-| Harness build with its cold code at -O0, cold ccache | 732 s of CPU, against 1,025 s in the latest full run | `make obj/bcf_tb` |
-| The harness's coverage setup file (6.3 MB) | 27 s at -O0, 522 s at -O1 (wall time, one g++ each) | g++ on the file alone |
+| Harness build with its cold code at -O0 instead of -O1, cold ccache (not kept) | 732 s of CPU, against 1,025 s in the latest full run, but a short run took 107.6 s of CPU against 93.8 s for the harness of that run, side by side | `make obj/bcf_tb`, then `obj/bcf_tb --dut=rtl --nodes=16 --traffic=uniform,load=0.5 --warmup=100 --cycles=1000 --seed=1` |
+| The harness's coverage setup file (6.3 MB), which holds the harness build about 6 minutes past its other files | 27 s at -O0, 522 s at -O1 (wall time, one g++ each) | g++ on the file alone |
 | bcf_egr_credit testbench, cold ccache | 739 s of CPU with each split file compiled alone, 635 s with 8 groups | `make build/egr_credit/Vtb_egr_credit` |
 | The same with mutant m21 applied, warm ccache | 38 s of CPU with each file alone (65 of 66 objects from the cache), 93 s with 8 groups (38 of 39) | the runner's copy and build |
 | Line coverage in that testbench | no gain without it (677 s build and 165 s quick run, against 635 s and 156 s with it) | `make build/egr_credit/Vtb_egr_credit`, `make test-egr_credit-mutant` |
@@ -280,7 +280,7 @@ bound with path delays of two cycles of the receiving clock.
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
-| CI time | The latest full run took 2,977 s of wall time against the half-hour aim and 16,444 s of CPU against about three core-hours. It had 4 slots and the earlier build settings, and its scheduler proof was stopped by the timeout, so that proof's solver time is missing from its CPU figure. No full run has been made with the settings now in the tree, whose pieces were measured one at a time (see CI time under Measured results). By those pieces the CPU total should fall by roughly 2,500 s (about 300 s in the harness build and about 2,000 s in the mutants, mostly unmutated copies and rebuilds served from ccache), which still leaves it near 14,000 s, above three core-hours. Most of what remains is simulation that the checks need: about 2,800 s of runs on the RTL top, 2,250 s for the four SV top builds and 1,200 s for their runs, and the mutants' test runs. |
+| CI time | The latest full run took 2,977 s of wall time against the half-hour aim and 16,444 s of CPU against about three core-hours. It had 4 slots and the earlier build settings, and its scheduler proof was stopped by the timeout, so that proof's solver time is missing from its CPU figure. No full run has been made with the settings now in the tree, whose pieces were measured one at a time (see CI time under Measured results). By those pieces the CPU total should fall by roughly 2,000 s, nearly all in the mutants (unmutated copies and rebuilds served from ccache), which still leaves it near 14,500 s, above three core-hours. The harness build still spends about 6 minutes on its coverage setup file at -O1, past the five-minute aim for one build. Most of what remains is simulation that the checks need: about 2,800 s of runs on the RTL top, 2,250 s for the four SV top builds and 1,200 s for their runs, and the mutants' test runs. |
 | No layout | `make pnr` does not exist yet. |
 
 ## Tools
