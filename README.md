@@ -208,7 +208,7 @@ rather than runs.
 | Mutant runner, rows started as their own test passes | 854 s against the 1,175 s of the latest full run | replay of that run's job times on 4 workers |
 | Mutants of bcf_link and bcf_spray through the new runner | every verdict as in the latest full run (m16, m22, m24, m30 and m31 killed, m32 survives and is waived), 166 s with 2 workers | `dv/mutants/run_mutants.py link spray` (what `make mutants-<unit>` runs), `MUTANT_WORKERS=2` and `-j 1` |
 | Mutants of bcf_egr_credit through the new runner, unmutated copy from a warm ccache | every verdict as in the latest full run (9 killed, m23 by the cycle watchdog, m17 survives and is waived), 1,092 s and 1,849 s of CPU with 2 workers, of which m03 (a package line, so a full rebuild on one core) took 863 s | `dv/mutants/run_mutants.py egr_credit`, `MUTANT_WORKERS=2` and `-j 1` |
-| Pool of 6 slots with at most two heavy checks | about 1,800 s, against 2,951 s for 4 slots (the run itself took 2,977 s) | replay of that run's check times, with the proofs at 1,300 s, the mutants at 700 s and the harness build at 450 s |
+| Pool of 6 slots with at most two heavy checks, in the order of `make -s checks` | about 1,900 s, against 2,951 s for 4 slots (the run itself took 2,977 s) | replay of that run's check times, with the proofs at 1,314 s and the mutants at 700 to 854 s |
 
 ## Synthesis
 
