@@ -15,8 +15,11 @@ COVERAGE_RUNS :=
 cover_file = +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat
 $(shell mkdir -p $(COVERAGE_DIR))
 
+# Each split file is compiled alone (--output-groups 0) rather than concatenated into one group per
+# core, so that a mutant's copy recompiles only the files its line changes. A mutant of bcf_egr_credit
+# then took 38 s of CPU to build instead of 93 s, against 739 s instead of 635 s for the cold build.
 VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0 -O2 --output-split 20000 \
-  $(COVERAGE_FLAGS)
+  --output-groups 0 $(COVERAGE_FLAGS)
 RUN_FLAGS ?= +verilator+rand+reset+2
 COMMON_F ?= -f rtl/common.f
 
@@ -114,10 +117,13 @@ else
 CI_HARNESS_RUNS := tb-%-rtl
 endif
 
-# List of CI checks, one make target a line, the longest first. make formal joins the list once it exists. A check written name@other starts
-# after the other check and reuses what it built; known issues are written known:name. Runs on the RTL
-# top wait for the harness build, and a variant of a test (test-x-name) for that test's build. A unit
-# makefile lists its build checks in CI_BUILDS and names the build of a test in CI_AFTER_<test>.
+# List of CI checks, one make target a line, the longest chains first: the proofs, then the builds
+# that many runs wait for. The mutant runner comes after the first top build, so that the unit tests,
+# which start meanwhile, have left their objects in ccache for its unmutated copies. A check written
+# name@other starts after the other check and reuses what it built; known issues are written
+# known:name. Runs on the RTL top wait for the harness build, and a variant of a test (test-x-name) for
+# that test's build. A unit makefile lists its build checks in CI_BUILDS and names the build of a test
+# in CI_AFTER_<test>.
 ci_after = $(firstword $(CI_AFTER_$(1)) $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
   $(foreach test,$(TESTS) $(KNOWN_ISSUE_TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
 ci_check = $(1)$(if $(call ci_after,$(1)),@$(call ci_after,$(1)))
@@ -129,11 +135,12 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 checks:
-	@echo tb-build-rtl
-	@$(foreach build,$(CI_BUILDS),echo $(build);)
-	@echo elab
 	@$(if $(strip $(FORMAL_PROOFS)),echo formal)
+	@echo tb-build-rtl
+	@$(foreach build,$(firstword $(CI_BUILDS)),echo $(build);)
 	@$(if $(strip $(MUTANT_UNITS)),echo mutants)
+	@$(foreach build,$(wordlist 2,$(words $(CI_BUILDS)),$(CI_BUILDS)),echo $(build);)
+	@echo elab
 	@echo $(COVERAGE_CHECK)@$(subst $(space),$(comma),$(strip $(TESTS)))
 	@$(foreach t,$(filter test-top,$(TESTS)),echo $(t);)
 	@$(foreach t,$(filter $(CI_FIRST),$(TESTS)) $(filter-out $(CI_FIRST) test-top,$(TESTS)),echo $(call ci_check,$(t));)
