@@ -295,9 +295,11 @@ tb-late-class-rtl: obj/bcf_tb
 # The error program: packets the ingress must drop, malformed and misdirected control and data cells, CRC,
 # framing and RX FIFO errors on the links, the reorder window's duplicate, stale, beyond-window and timeout
 # cases, the store and multicast share filled, reassembly gaps, bad first_seg and idle packets, an excess
-# return and cells while ENABLE is 0. Each counter is checked against the count the specification gives.
+# return and cells while ENABLE is 0. Each counter is checked against the count the specification gives,
+# as a change from a base read once first contact with every node is over.
 .PHONY: tb-errors-rtl
-KNOWN_ISSUE_TESTS += tb-errors-rtl
+TESTS += tb-errors-rtl
+COVERAGE_RUNS += tb-errors-rtl
 
 tb-errors-rtl: obj/bcf_tb
 	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=16 --tcs=4 --traffic=single,node=1,port=0,load=0.3 \

@@ -1,6 +1,7 @@
 // Directed errors at the RTL top: malformed packets and cells, link errors, reorder and reassembly drops
 #include "tb_inject.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <utility>
 #include <vector>
@@ -65,10 +66,18 @@ constexpr int kRefusedPrecedence = 3;
 constexpr int kStoreCells = 8192;
 constexpr int kMcastShare = 1024;
 
+// A node's control cells built before it took the DUT's announce lack answer and carry dst_inc 0, so the DUT
+// drops their messages and counts them in CTL:0008, the DUT's own returned cells included. Each of them
+// reaches the DUT within 202 + F cycles of being built, so within that time of the node's first cell with
+// answer. The base is read 1,000 cycles after the last node's first answer, well past that bound at the
+// fabric delay of this run.
+constexpr uint64_t kContactSettle = 1000;
+
 }  // namespace
 
-ErrorProgram::ErrorProgram(Fabric* fabric, Dut* dut, PeerLookup peer, int dut_incarnation)
-    : fabric_(fabric), dut_(dut), peer_(std::move(peer)), dut_inc_(dut_incarnation) {}
+ErrorProgram::ErrorProgram(Fabric* fabric, Dut* dut, PeerLookup peer, int nodes, int dut_incarnation)
+    : fabric_(fabric), dut_(dut), peer_(std::move(peer)), dut_inc_(dut_incarnation),
+      answered_at_(static_cast<size_t>(nodes), 0) {}
 
 void ErrorProgram::configure(DutSetup* setup) {
   bcf::Settings& s = setup->settings;
@@ -253,6 +262,25 @@ void ErrorProgram::fifo_flood(uint64_t cycle) {
   fabric_->inject(0, kFifoSource, data_cell(kFifoSource, kFifoCells + 1, 7, 2, 0, bcf::kNoSegment, 16, false), cycle);
 }
 
+void ErrorProgram::watch(const LinkBus& rx, uint64_t cycle) {
+  if (contact_done_) return;
+  for (int l = 0; l < bcf::kLinks; ++l) {
+    if (!rx.has(l) || !rx.word[l].start || word_kind(rx.word[l]) != bcf::CellKind::control) continue;
+    bcf::Cell cell;
+    std::copy(rx.word[l].bytes.begin(), rx.word[l].bytes.end(), cell.bytes.begin());
+    bcf::CellHeader h = bcf::read_header(cell);
+    if (h.dst != 0 || !h.answer || h.dst_inc != dut_inc_ || h.src >= static_cast<int>(answered_at_.size())) continue;
+    uint64_t& at = answered_at_[static_cast<size_t>(h.src)];
+    if (!at) at = cycle;
+  }
+  uint64_t last = 0;
+  for (uint64_t at : answered_at_) {
+    if (!at) return;
+    last = std::max(last, at);
+  }
+  contact_done_ = last;
+}
+
 // Counters that bring-up can move, read before the first error as the base of their expected change. The
 // others start from 0.
 const char* const kCheckedCounters[] = {"CTL:0008", "CTL:000C", "CTL:000F", "CTL:0010", "EGR:0001",
@@ -267,10 +295,15 @@ uint64_t ErrorProgram::base(const std::string& name) const {
 }
 
 bool ErrorProgram::step(uint64_t now, uint64_t cycle) {
-  // Every quiet source sends a status vector first, so that the DUT has taken an answer from each one
+  // Every quiet source sends a status vector at once. The base is read once a cell with answer has come in
+  // from every node, the DUT's own returned cells included, and the cells built before it are in too.
   if (now == 0) {
     for (int node = kWindowSource; node <= kCreditSource; ++node) peer_(node).refresh();
+  }
+  if (!base_requested_) {
+    if (!contact_done_ || cycle < contact_done_ + kContactSettle) return false;
     for (const char* name : kCheckedCounters) base_.push_back({name, dut_->request_counter(name)});
+    base_requested_ = true;
   }
   if (!started_) {
     if (!dut_->registers_idle()) return false;
@@ -331,6 +364,10 @@ void ErrorProgram::check(bcf::Scoreboard* scoreboard, std::ostream& console) con
     if (!dut_->counter(name, &value)) scoreboard->error("errors: counter " + name + " could not be read");
     return value;
   };
+  if (!started_) {
+    scoreboard->error("errors: the program never started, because not every node answered the DUT");
+    return;
+  }
   uint64_t fifo_lost = 0;
   for (int l = kFifoFirstLink; l < bcf::kLinks; ++l) {
     char name[16];

@@ -13,6 +13,7 @@
 #include "bcf_model.h"
 #include "tb_dut.h"
 #include "tb_fabric.h"
+#include "tb_link.h"
 
 namespace tb {
 
@@ -22,10 +23,13 @@ class ErrorProgram {
  public:
   using PeerLookup = std::function<bcf::Adapter&(int node)>;
 
-  ErrorProgram(Fabric* fabric, Dut* dut, PeerLookup peer, int dut_incarnation);
+  ErrorProgram(Fabric* fabric, Dut* dut, PeerLookup peer, int nodes, int dut_incarnation);
 
   // Settings and register writes of the DUT that the program needs at bring-up
   static void configure(DutSetup* setup);
+
+  // The words toward the DUT in one cycle, watched for the first answer of each node
+  void watch(const LinkBus& rx, uint64_t cycle);
 
   // One cycle, t cycles after traffic started. The steps are timed from the end of the counter reads that
   // give the base of the expected values. Returns true when the program took the ingress.
@@ -62,8 +66,14 @@ class ErrorProgram {
   uint64_t next_id_ = 0;
   int next_link_ = 0;
 
+  // Cycle of the first control cell from each node that reached the DUT with answer set and the DUT's
+  // incarnation as dst_inc, 0 until then
+  std::vector<uint64_t> answered_at_;
+  uint64_t contact_done_ = 0;
+
   // Counters read before the first error, as the base of the expected values
   std::vector<std::pair<std::string, int>> base_;
+  bool base_requested_ = false;
   bool started_ = false;
   uint64_t start_ = 0;
 };

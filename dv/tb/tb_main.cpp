@@ -381,7 +381,7 @@ Run::Run(const Options& options, int argc, char** argv)
   if (options_.inject_errors) {
     errors_ = std::make_unique<ErrorProgram>(
         fabric_.get(), dut_, [this](int node) -> bcf::Adapter& { return remotes_[static_cast<size_t>(remote_index_[node])]; },
-        settings_for(dut_node_).incarnation);
+        options_.nodes, settings_for(dut_node_).incarnation);
   }
 }
 
@@ -556,6 +556,7 @@ void Run::step() {
   meter_.tick(cycle);
 
   if (options_.traffic.kind == TrafficKind::vectors && traffic_.running()) send_vectors();
+  if (errors_) errors_->watch(to_dut_[0], cycle);
   if (errors_ && traffic_.running()) errors_->step(cycle - origin_, cycle);
   if (traffic_.running()) {
     for (int n = 0; n < options_.nodes; ++n) {
