@@ -305,16 +305,20 @@ tb-errors-rtl: obj/bcf_tb
 	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=16 --tcs=4 --traffic=single,node=1,port=0,load=0.3 \
 		--delay=100-100 --inject=errors --warmup=0 --cycles=42000 --seed=3 --log=$(TB_BUILD)/$@.log
 
-# Mode changes that flush. The DUT sends on links 8 and 9 only, with DRAIN_TIMEOUT at 16 cycles. Link 8 is
-# held under XOFF and leaves the mask with cells in its queue, and later the change to 4 classes finds
-# classes 4 to 7 still queued, so both changes flush: cells from the link queue (LINK:0C0E), packets from
-# the VOQs (ING:0100), and packets of the closed classes offered meanwhile (ING:0005).
+# Mode changes that flush. The DUT sends on links 8 and 9 only at half load, with DRAIN_TIMEOUT at 16
+# cycles. Both links are held under XOFF from 1,000 cycles before link 8 leaves the mask. Spray puts a cell
+# on a link under XOFF only when no link without XOFF has room, so with link 9 free, link 8's queue would be
+# empty at the change. Link 8 then leaves the mask with cells in its queue, and the change to 4 classes
+# finds classes 4 to 7 still queued behind link 9, so both changes flush: cells from the link queue
+# (LINK:0C0E), packets from the VOQs (ING:0100), and packets of the closed classes offered meanwhile
+# (ING:0005).
 .PHONY: tb-flush-rtl
-KNOWN_ISSUE_TESTS += tb-flush-rtl
+TESTS += tb-flush-rtl
+COVERAGE_RUNS += tb-flush-rtl
 
 tb-flush-rtl: obj/bcf_tb
 	set -o pipefail; BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=16 --dut-links=0x300 \
-		--traffic=uniform,load=0.1 --warmup=2000 --cycles=12000 --seed=3 --fault=xoff:8@4900 \
+		--traffic=uniform,load=0.5 --warmup=2000 --cycles=12000 --seed=3 --fault=xoff:8@4000,xoff:9@4000 \
 		--mode-change=links:0x200@5000,tcs:4@8000 --drain-timeout=16 --log=$(TB_BUILD)/$@.log | tee $(TB_BUILD)/$@.out
 	grep -Eq "mode changes: [1-9][0-9,]* packets flushed \(ING:0100\), [1-9][0-9,]* cells flushed" $(TB_BUILD)/$@.out
 

@@ -76,7 +76,7 @@ the fabric model by the C++ harness.
 | `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT counts no malformed message (CTL:000B 0), counts the grant once (ING:0201 1) and grants the class 5 flow |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
 | `make tb-errors-rtl` | the error program on the RTL top (`--inject=errors`, beside light traffic from the DUT to one node): packets the ingress must drop, malformed, misdirected and wrong-incarnation control and data cells, CRC, framing and RX FIFO errors on the links, duplicate, stale and beyond-window cells, the store and the multicast share filled, a reassembly gap, a bad first_seg and an idle packet, an excess return, a lost grant, two backstop write-offs, and cells received while ENABLE is 0, with each counter checked against the count the specification gives from a base read once first contact with every node is over (in `make test`) |
-| `make tb-flush-rtl` | a link leaving the mask and a change to 4 classes, both flushed after a DRAIN_TIMEOUT of 16 cycles (`--drain-timeout`), on the RTL top with link 8 of the DUT's two links held under XOFF (a known-issue check) |
+| `make tb-flush-rtl` | a link leaving the mask and a change to 4 classes, both flushed after a DRAIN_TIMEOUT of 16 cycles (`--drain-timeout`), on the RTL top with both of the DUT's links (8 and 9) held under XOFF from 1,000 cycles before link 8 leaves the mask, so that cells wait in link 8's queue at the change (in `make test`) |
 | `make tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down tb-incast-remote tb-incast-dut` | 128-byte and 64-byte packets over every VOQ with 12 and 10 links, and status incasts beside 128-byte load, outside CI (`-rtl` for the RTL top where listed in `dv/tb/tb.mk`) |
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
 | `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, fabric to mesh and back, multicast groups (in `make test`) |
@@ -231,7 +231,6 @@ bound with path delays of two cycles of the receiving clock.
 | Multicast budget beside unicast | Every copy is read from the buffer again, so beside 95% unicast only a few percent of the buffer reads are left for copies. `make tb-mcast-uniform` uses MCAST_RATE 1,024 (2 bytes per cycle) for that reason. |
 | Copies before first contact | Copies to a node whose incarnation the source does not know yet are dropped and counted (ING:0302), and copies that reach a destination before it knows the source's incarnation are dropped there. |
 | One multicast class alone at the top (`make test-top-mcast-class-rate`, a known-issue check) | The replication engine alone now gives one class its configured rate up to one copy per cycle (`make test-ing_mcast`), but on the RTL top one class at MCAST_RATE 8,192 (16 bytes a cycle) with 64-byte packets to our own node still carries 11.000 copy bytes a cycle over 30,000 cycles, one copy in about six cycles. The limit lies outside the engine and was not found. |
-| The flush run (`make tb-flush-rtl`, a known-issue check) | No cell waited in link 8's queue through its XOFF when the link left the mask, so the case it was written for did not happen, and the run fails on that check. It is left out of the coverage data. |
 | Multicast inside bcf_ing_sched's unit test | `make test-ing_sched` sends copies through the packer but does not drive the engine inside bcf_ing_sched. |
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
