@@ -237,7 +237,7 @@ bound with path delays of two cycles of the receiving clock.
 | A port share equal to the reserve (`make test-egr_credit-share`, a known-issue check) | With PORT_SHARE at 73 cells the headroom is 0, so bcf_egr_credit offers no class of the port to its scheduler. No flow is refused, none becomes the waiting flow, and the reserve that the specification lets the waiting flow take is never used, so the port never grants. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
-| Coverage (`make coverage`, a known-issue check) | In the latest full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,887 of 1,914 (98.6%), against 90%. The harness now inserts the error-counter cover points before it sets their counts (Verilator clears a point at insertion, so every counter point read 0 before), but 42 plan points are still not hit, nearly all error counters, because the runs that make those errors (`make tb-errors-rtl`, `make tb-flush-rtl`) fail and are left out of the coverage data. ING:0009 (buffer cut) is made by no run. The list is in build/coverage/uncovered.txt after `make coverage`. |
+| Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,888 of 1,914 (98.6%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) passes when run on its own, in 773 s of wall time beside one other proof, but reached its 900-second timeout at step 17 of 18 in the latest two full runs, where it shares the machine with the other checks, so `make formal` failed there. The tree from before the latest changes to bcf_egr_credit runs the proof at the same pace. Its timeout is now 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value (normally within about one round trip), with none of the incarnations in between reaching us, is taken as no restart, as the specification states. The restart model leaves this case out (design review IR-1, protocol models RM-2). |
 | Late announcing cells dropped in the hold | A control cell of the recorded incarnation with announce set that arrives in the hold while we do not answer is dropped with its messages, although it comes from the incarnation we hold. An announcing cell that the fabric delays past the sender's first cell without announce lands there, and its grants are written off as lost. A mend (late cells kept, and a filler cell when announcing ends) passed `make test-ctl` and the restart model but made `make tb-mode-xoff-rtl` lose a packet on the RTL top, so it is not in the design. |
@@ -258,6 +258,19 @@ bound with path delays of two cycles of the receiving clock.
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest `.ci/run` took 2,977 s of wall time against the half-hour aim and 16,444 s of CPU against about three core-hours, with `make mutants` the largest part (1,266 s wall, 5,829 s CPU) and the Verilated harness and top builds next, on a fresh clone with an empty ccache. |
 | No layout | `make pnr` does not exist yet. |
+
+These error counters are counted by no run in the coverage data. The runs named here were not tried for
+this, so each entry says what the run would have to produce.
+
+| Counter | What it takes | Run that could make it |
+| --- | --- | --- |
+| ING:0009 (buffer cut) | a packet admitted at its first beat that finds no free buffer for a later beat | the error program, with GUARANTEED and SHARED_THRESHOLD raised past the free buffers while ENABLE at 0 holds the queues, and a 9,216-byte packet offered last |
+| ING:0203 (balance cleared at a peer restart) | our VOQs toward the restarted peer holding unspent credit when we take the restart | `make tb-system-reset-rtl` (outside CI, full load), where `make tb-system-restarts-rtl` at half load counted none |
+| LINK:0C00, LINK:0C01 (no spray candidate) | data or control cells on their way to spray when the last link toward their destination falls | `make tb-mcast-down-rtl` (a known-issue check), or the error program cutting off node 1 while the DUT sends to it |
+| LINK:0C0C, LINK:0C0D (TX queues dropped at link down) | cells waiting in a link's queues when it goes down | `make tb-hotspot TB_DUT=rtl` (outside CI), which cuts link 3 at full load, where `make tb-link-break-rtl` at half load counted none |
+| CTL:000C (gather buffer full) | more than 60 messages for one node waiting in bcf_ctl, for example toward an unreachable node | the error program with node 15's normal report raised so that more than 60 grants follow it once the node is cut off (it now gets 13, which age out as CTL:0010) |
+| CTL:000E (messages discarded at a peer restart) | messages for the peer waiting in bcf_ctl, or received from it and not yet handed on, at the restart | `make tb-system-reset-rtl` (outside CI, full load) |
+| EGR:000B (cells freed at a peer restart) | cells of the peer waiting in our reorder window behind a missing cell at the restart | `make tb-system-restarts-rtl` with a cell of node 1 toward the DUT dropped just before the first reset (a `seqdrop` fault) |
 
 ## Tools
 
