@@ -81,8 +81,8 @@ the fabric model by the C++ harness.
 | `make tb-system-restarts`, `make tb-system-restart-same`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, or four times, back at the incarnation its peers hold, on the model (three in `make test`, four a known-issue check), and three times on the RTL top (in `make test`: 3,482 packets offered, 79 lost to the reset and each tied to it, 0 mismatches, the restart taken by 3 of 3 peers) |
 | `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT must count no malformed message (CTL:000B 0), count the grant once (ING:0201 1) and grant the class 5 flow, which fails on CTL:000B on the RTL of this tree (see Known issues) |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
-| `make tb-errors-rtl` | the error program on the RTL top (`--inject=errors`, beside light traffic from the DUT to one node): packets the ingress must drop, malformed, misdirected and wrong-incarnation control and data cells, CRC, framing and RX FIFO errors on the links, duplicate, stale and beyond-window cells, the store and the multicast share filled, a reassembly gap, a bad first_seg and an idle packet, an excess return, a lost grant, two backstop write-offs, and cells received while ENABLE is 0, with each counter checked against the count the specification gives (a known-issue check) |
-| `make tb-flush-rtl` | a link leaving the mask and a change to 4 classes, both flushed after a DRAIN_TIMEOUT of 16 cycles (`--drain-timeout`), on the RTL top with link 8 of the DUT's two links held under XOFF (a known-issue check) |
+| `make tb-errors-rtl` | the error program on the RTL top (`--inject=errors`, beside light traffic from the DUT to one node): packets the ingress must drop, malformed, misdirected and wrong-incarnation control and data cells, CRC, framing and RX FIFO errors on the links, duplicate, stale and beyond-window cells, the store and the multicast share filled, a reassembly gap, a bad first_seg and an idle packet, an excess return, a lost grant, two backstop write-offs, and cells received while ENABLE is 0, with each counter checked against the count the specification gives from a base read once first contact with every node is over (in `make test`) |
+| `make tb-flush-rtl` | a link leaving the mask and a change to 4 classes, both flushed after a DRAIN_TIMEOUT of 16 cycles (`--drain-timeout`), on the RTL top with both of the DUT's links (8 and 9) held under XOFF from 1,000 cycles before link 8 leaves the mask, so that cells wait in link 8's queue at the change (in `make test`) |
 | `make tb-small-128 tb-small-128-2down tb-small-64 tb-small-64-2down tb-incast-remote tb-incast-dut` | 128-byte and 64-byte packets over every VOQ with 12 and 10 links, and status incasts beside 128-byte load, outside CI (`-rtl` for the RTL top where listed in `dv/tb/tb.mk`) |
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
 | `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, fabric to mesh and back, multicast groups (in `make test`) |
@@ -263,15 +263,13 @@ bound with path delays of two cycles of the receiving clock.
 | Multicast budget beside unicast | Every copy is read from the buffer again, so beside 95% unicast only a few percent of the buffer reads are left for copies. `make tb-mcast-uniform` uses MCAST_RATE 1,024 (2 bytes per cycle) for that reason. |
 | Copies before first contact | Copies to a node whose incarnation the source does not know yet are dropped and counted (ING:0302), and copies that reach a destination before it knows the source's incarnation are dropped there. |
 | One-copy multicast packets of one class | bcf_ing_buf starts the next packet of a class in the second cycle after the last row of the packet ahead, and each one-copy packet costs the class's pointer bank an enqueue and a close. One class whose packets each have one copy of one row therefore gets at most half a copy per cycle (34 bytes a cycle with 64-byte packets, MCAST_RATE 17,408), not one copy per cycle as the engine alone can (`make test-ing_buf` measures 0.500). Packets with several copies are not limited this way. |
-| The error program on the RTL top (`make tb-errors-rtl`, a known-issue check) | Every counter it checks reads the change the specification gives except CTL:0008 (control cells of a wrong incarnation), which reads 31 against the 1 cell with a wrong dst_inc that the program sends. Whether the other 30 are cells that the harness builds for the quiet nodes without answer while the DUT announces toward them, or a fault of the RTL, was not found. The run is left out of the coverage data until it passes. |
-| The flush run (`make tb-flush-rtl`, a known-issue check) | No cell waited in link 8's queue through its XOFF when the link left the mask, so the case it was written for did not happen, and the run fails on that check. It is left out of the coverage data. |
 | Multicast inside bcf_ing_sched's unit test | `make test-ing_sched` sends copies through the packer but does not drive the engine inside bcf_ing_sched. |
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
 | A port share equal to the reserve (`make test-egr_credit-share`, a known-issue check) | With PORT_SHARE at 73 cells the headroom is 0, so bcf_egr_credit offers no class of the port to its scheduler. No flow is refused, none becomes the waiting flow, and the reserve that the specification lets the waiting flow take is never used, so the port never grants. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
-| Coverage (`make coverage`, a known-issue check) | In the latest full run the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,887 of 1,914 (98.6%), against 90%. The harness now inserts the error-counter cover points before it sets their counts (Verilator clears a point at insertion, so every counter point read 0 before), but 42 plan points are still not hit, nearly all error counters, because the runs that make those errors (`make tb-errors-rtl`, `make tb-flush-rtl`) fail and are left out of the coverage data. ING:0009 (buffer cut) is made by no run. The list is in build/coverage/uncovered.txt after `make coverage`. |
+| Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,888 of 1,914 (98.6%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) reached its timeout of 900 s at step 17 of 18 on yices in the latest two full runs, so `make formal` failed there. It now runs on bitwuzla, which passed it in 831 s on a loaded machine where yices ran past 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). The bound is shown by `make test-ctl` and the restart model only. A four-adapter run on the RTL, with a reference model that is not in the repository, saw one node send no filler to one peer: node 1's announcing toward node 3 ended at about cycle 15,539, and node 1 sent node 3 no cell without announce before its first reset at 17,399. The cause was not found. |
 | Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | The RTL top drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages, where the specification takes it as a late cell. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 13 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives (126 s of CPU on a loaded machine). A copy of the RTL with late cells and the filler in bcf_ctl passes the run with CTL:0007 0, EGR:0201 0 and 2 fillers sent, one to the peer and one to the DUT itself (70 s of CPU). |
@@ -295,6 +293,19 @@ bound with path delays of two cycles of the receiving clock.
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest full run took 2,977 s of wall time against the half-hour aim and 16,444 s of CPU against about three core-hours. It had 4 slots and the earlier build settings, and its scheduler proof was stopped by the timeout, so that proof's solver time is missing from its CPU figure. No full run has been made with the settings now in the tree, whose pieces were measured one at a time (see CI time under Measured results). By those pieces the CPU total should fall by roughly 2,000 s, nearly all in the mutants (unmutated copies and rebuilds served from ccache), which still leaves it near 14,500 s, above three core-hours. The harness build still spends about 6 minutes on its coverage setup file at -O1, past the five-minute aim for one build. Most of what remains is simulation that the checks need: about 2,800 s of runs on the RTL top, 2,250 s for the four SV top builds and 1,200 s for their runs, and the mutants' test runs. |
 | No layout | `make pnr` does not exist yet. |
+
+These error counters are counted by no run in the coverage data. The runs named here were not tried for
+this, so each entry says what the run would have to produce.
+
+| Counter | What it takes | Run that could make it |
+| --- | --- | --- |
+| ING:0009 (buffer cut) | a packet admitted at its first beat that finds no free buffer for a later beat | the error program, with GUARANTEED and SHARED_THRESHOLD raised past the free buffers while ENABLE at 0 holds the queues, and a 9,216-byte packet offered last |
+| ING:0203 (balance cleared at a peer restart) | our VOQs toward the restarted peer holding unspent credit when we take the restart | `make tb-system-reset-rtl` (outside CI, full load), where `make tb-system-restarts-rtl` at half load counted none |
+| LINK:0C00, LINK:0C01 (no spray candidate) | data or control cells on their way to spray when the last link toward their destination falls | `make tb-mcast-down-rtl` (a known-issue check), or the error program cutting off node 1 while the DUT sends to it |
+| LINK:0C0C, LINK:0C0D (TX queues dropped at link down) | cells waiting in a link's queues when it goes down | `make tb-hotspot TB_DUT=rtl` (outside CI), which cuts link 3 at full load, where `make tb-link-break-rtl` at half load counted none |
+| CTL:000C (gather buffer full) | more than 60 messages for one node waiting in bcf_ctl, for example toward an unreachable node | the error program with node 15's normal report raised so that more than 60 grants follow it once the node is cut off (it now gets 13, which age out as CTL:0010) |
+| CTL:000E (messages discarded at a peer restart) | messages for the peer waiting in bcf_ctl, or received from it and not yet handed on, at the restart | `make tb-system-reset-rtl` (outside CI, full load) |
+| EGR:000B (cells freed at a peer restart) | cells of the peer waiting in our reorder window behind a missing cell at the restart | `make tb-system-restarts-rtl` with a cell of node 1 toward the DUT dropped just before the first reset (a `seqdrop` fault) |
 
 ## Tools
 
