@@ -1161,8 +1161,7 @@ A return can therefore be lost without harm as long as a later one arrives. To m
 source repeats the latest return of every VOQ that has returned credit since its last status vector
 toward that node, with the next vector it sends there. The repeat is a return with cells 0 and the VOQ's
 current total. A lost return is so repaired within REFRESH_PERIOD plus one walk lap plus the control
-delivery bound,
-before the backstop. For example, a VOQ returns 5 cells with total 17 and the control cell is lost. At
+delivery bound, before the backstop. For example, a VOQ returns 5 cells with total 17 and the control cell is lost. At
 the next refresh the source sends a vector and a repeat with total 17, the egress finds d = 5 and takes
 the 5 cells off the outstanding. The totals are cleared at both ends with the received counts when the
 incarnation of either end changes (see Incarnations and restart).
