@@ -298,8 +298,10 @@ tb-small-128-2down tb-small-64-2down: tb-small-%-2down: $(TB_BIN)
 # The same cases on the RTL top, and mode changes in mid-traffic through the registers, which only the RTL top
 # makes: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout,
 # and mesh mode to fabric and back. In tb-mode-xoff the DUT sends on links 8 and 9 only (the remote adapters
-# on all 12) at 95% load, so both queues hold cells. Both are held under XOFF from just before the request
-# for 30,000 cycles, so their cells wait, and the drain of link 8, which leaves the mask, must wait for them.
+# on all 12) at 95% load. Both links are held under XOFF for 30,000 cycles from 1,000 cycles before the
+# request, so cells wait in both queues, and the drain of link 8, which leaves the mask, must wait for them.
+# The DUT sends in bursts as its grants arrive, so a hold that starts just before the request can find
+# link 8's queue empty.
 # A cell queued before the XOFF reached the DUT can leave after a later cell of its stream that went out on
 # the other link, and it is then skipped on timeout. The harness ties the packets of such cells to the hold.
 ifeq ($(TB_RTL),1)
@@ -383,7 +385,7 @@ tb-mode-reorder-rtl: obj/bcf_tb
 
 tb-mode-xoff-rtl: obj/bcf_tb
 	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --nodes=16 --dut-links=0x300 --traffic=uniform,load=0.95 --warmup=5000 --cycles=40000 --seed=3 \
-		--fault=xoff:8@14900,xoff:9@14900 --mode-change=links:0x200@15000 --log=$(TB_BUILD)/$@.log
+		--fault=xoff:8@14000,xoff:9@14000 --mode-change=links:0x200@15000 --log=$(TB_BUILD)/$@.log
 
 tb-mode-mesh-rtl: obj/bcf_tb
 	BCF_COVERAGE_FILE=$(COVERAGE_DIR)/$@.dat obj/bcf_tb --dut=rtl --mode=mesh --peers=2 --tcs=4 --traffic=mix:64-9216 --seed=4 --warmup=5000 --cycles=30000 \
