@@ -127,10 +127,10 @@ its own testbench against a model written from the specification.
 | bcf_ctl | `make test-ctl`, `make test-ctl-rate` | a grant and two bcf_voq_ctl messages taken per cycle and two grants and two other messages per cycle handed on at receive (2.200 of 2.2 per cycle both ways, none lost), the age limits of the receive lanes and the 64-cycle wait for a full node dropping and counting exactly what is past them, gathering per node, parsing, incarnation rules, zero in unused header fields, messages unsent after 512 cycles dropped and counted, a grant and a bcf_voq_ctl message taken in the same cycle (1.901 messages per cycle taken of 1.9 offered to 63 nodes for 100,000 cycles, none lost or reordered), two non-grant messages per cycle on receive, messages of every class handed on with 4 classes, no message of a peer's older incarnation handed on after its restart notice (each counted in CTL:000E), restarts two, three and four incarnations ahead taken, repeated announcing cells while an answer is lost, cells of another incarnation delayed across a restart dropped in the hold, an announcing cell overtaken by the peer's first cell without announce kept in the hold with its 8 grants, a filler cell without announce sent 608 cycles after our first answer (hold 400, GATHER_WAIT 200) with no message waiting, a peer's filler neither handed on nor counted as malformed, a peer's restart four times over after a quiet spell taken, and a cell toward a peer whose restart notice arrives while it is read dropped and counted |
 | bcf_egr_reord | `make test-egr_reord` | in-order release at one cell per cycle, two losses skipped within one timeout, sequence wrap with a missing cell, segment maps of padded packets, a link cut at full load with every skip within the timeout plus 64 cycles while the release is busy |
 | bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit at lengths 65, 66, 67, 1,499 and 9,215, a packet ending on a cell boundary next to a 39-cell packet, discards, one egress beat per cycle, multicast contexts beside unicast flows (whole, stopped, idle and emptied copies, the port of each copy, no packet events, frees marked multicast), cells without a segment header freed as they arrive after a lost cell, at an unsynchronized context and after an empty copy entry, with the store empty again at the reset value of IDLE_LIMIT |
-| bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), status vectors in control cells of 60 and 4 messages every 400 cycles beside about one consumed cell per cycle with no message reaching the 32-cycle lane age, one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.992 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, five stale returns of one flow combined in its bank's event queue and each counted, a status taken in one cycle beside a return of its flow still counting as the flow's report, the resynchronization, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
+| bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), status vectors in control cells of 60 and 4 messages every 400 cycles beside about one consumed cell per cycle with no message reaching the 32-cycle lane age, one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.992 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, five stale returns of one flow combined in its bank's event queue and each counted, a status taken in one cycle beside a return of its flow still counting as the flow's report, the resynchronization, a 600-cell-old status of a busy flow not taken as a report ahead, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
 | bcf_regs, bcf_top | `make test-top-map`, `test-top-reset`, `test-top-irq`, `test-top-mode-*` | four small SV tops over shared drivers and monitors: reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, each mode change in mid-traffic, credit for a VOQ flushed by a mode change or a restart, the reorder timeout under traffic, multicast groups |
 | wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
-| reference model | `make test-model`, `make test-model-restart-same` | per-packet verdicts through a 12-plane fabric stand-in, a peer's messages without answer dropped while we announce to it (until CONTROL_BOUND after its first answer, at once with CONTROL_BOUND 0) and its data cells dropped until that answer, a restart held off by the answer's hold, a peer restarting two and three times before any of its cells gets out, or four times and back at the incarnation we hold, a control cell of an incarnation in between delayed past the restart and dropped in the hold, and a restarted peer announcing on while the answers to it are lost |
+| reference model | `make test-model`, `make test-model-restart-same` | per-packet verdicts through a 12-plane fabric stand-in, a peer's messages without answer dropped while we announce to it (until CONTROL_BOUND after its first answer, at once with CONTROL_BOUND 0) and its data cells dropped until that answer, a restart held off by the answer's hold, a peer restarting two and three times before any of its cells gets out, or four times and back at the incarnation we hold, a control cell of an incarnation in between delayed past the restart and dropped in the hold, and a restarted peer announcing on while the answers to it are lost, an announcing cell of the held incarnation kept as a late cell in the hold, a filler when announcing ends, and a report far behind a busy flow not taken as ahead |
 | harness | `make tb-link-break` and the other directed cases | a link cut mid-cell, lost control cells, lost returns, all 8,192 VOQs at once, cell boundaries next to 39-cell packets, sequence wrap with a lost cell, a partial packet behind a strict class, mode changes in mid-traffic, each with every loss tied to a fault |
 | bcf_egr_window | `make formal` | in-order release, each cell released under its own sequence number and at most once, and skips only for a cell beyond the window or after REORDER_TIMEOUT (7 in the proofs), bounded at depth 9 with cells beyond the window (`make formal-egr_window`, 23 s) and at depth 19 with cells arriving in the first 8 cycles and within the window (`make formal-egr_window_timeout`, 323 s), where a cover reaches a timeout skip at step 18 (`make formal-egr_window_cover`); the same properties run as SVA in every simulation |
 
