@@ -339,6 +339,7 @@ module tb_voq_ctl;
   int      same_lane_percent;
   longint  grants_taken;
   longint  grant_waits;
+  bit      check_restart_grants;
   direct_t direct_queue      [      $];
 
   // Small-packet mode: one-packet jobs on idle VOQs, each granted one cell a fixed time later
@@ -926,6 +927,21 @@ module tb_voq_ctl;
 
       elig_ready    <= chance(elig_ready_rate);
       for (int l = 0; l < MSG_LANES; l++) msg_out_ready[l] <= chance(msg_ready_rate);
+    end
+  end
+
+  // Longest wait of an offered grant, for the restart case. bcf_ctl drops a received message
+  // that waits RX_AGE_LIMIT cycles behind the lane output, so a longer stall loses grants.
+  localparam int RX_AGE_LIMIT = 32;
+  int grant_stall;
+  int grant_stall_longest;
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_dut.init_done || grant_valid == '0 || grant_ready != '0) begin
+      grant_stall = 0;
+    end else begin
+      grant_stall++;
+      if (grant_stall > grant_stall_longest) grant_stall_longest = grant_stall;
     end
   end
 
@@ -1732,6 +1748,7 @@ module tb_voq_ctl;
     quiet_node(node);
     @(posedge clk);
     cleared_count0 = counter_value(COUNTER_CLEARED_CELLS);
+    grant_stall_longest = 0;
     restart_notice(node, 2'd1, cleared_total, totals_before);
     @(posedge clk);
     restart_valid <= 1'b0;
@@ -1747,6 +1764,11 @@ module tb_voq_ctl;
            u_dut.u_restart.stale_bank,
            u_dut.u_restart.stale_out
            ));
+    end
+    $display("peer restart: grants toward other peers waited up to %0d cycles", grant_stall_longest);
+    if (check_restart_grants && grant_stall_longest >= RX_AGE_LIMIT) begin
+      fail($sformatf("a grant for another peer waited %0d cycles during the restart, bcf_ctl drops it at %0d",
+                     grant_stall_longest, RX_AGE_LIMIT));
     end
     if (counter_value(COUNTER_CLEARED_CELLS) - cleared_count0 != cleared_total) begin
       fail($sformatf(
@@ -2295,6 +2317,7 @@ module tb_voq_ctl;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("trace");
+    check_restart_grants = $test$plusargs("restart_grants");
     if (!$value$plusargs("debug_voq=%d", debug_voq)) debug_voq = -1;
     void'($urandom(seed));
     cycle           = 0;
@@ -2349,6 +2372,13 @@ module tb_voq_ctl;
     #0.3;
     rst_n = 1'b1;
     wait_init();
+
+    // Grants toward other peers during a restart, alone
+    if (check_restart_grants) begin
+      test_restart(5);
+      $display("PASS");
+      $finish;
+    end
 
     test_header_bytes();
     test_same_row();

@@ -15,4 +15,11 @@ $(VOQ_CTL_BUILD)/Vtb_voq_ctl: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(VOQ_C
 test-voq_ctl: $(VOQ_CTL_BUILD)/Vtb_voq_ctl
 	$(VOQ_CTL_BUILD)/Vtb_voq_ctl $(RUN_FLAGS) +verilator+seed+11 +seed=11 $(call cover_file,voq_ctl)
 COVERAGE_RUNS += voq_ctl
+
+# Grants toward other peers held while a peer's restart steps run, a known issue: they wait longer
+# than bcf_ctl's receive age limit, so a grant that arrives then is dropped and written off as lost
+.PHONY: test-voq_ctl-restart-grants
+KNOWN_ISSUE_TESTS += test-voq_ctl-restart-grants
+test-voq_ctl-restart-grants: $(VOQ_CTL_BUILD)/Vtb_voq_ctl
+	$(VOQ_CTL_BUILD)/Vtb_voq_ctl $(RUN_FLAGS) +verilator+seed+11 +seed=11 +restart_grants
 MUTANT_UNITS += voq_ctl
