@@ -273,7 +273,7 @@ bound with path delays of two cycles of the receiving clock.
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) reached its timeout of 900 s at step 17 of 18 on yices in the latest two full runs, so `make formal` failed there. It now runs on bitwuzla, which passed it in 831 s on a loaded machine where yices ran past 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). The bound is shown by `make test-ctl` and the restart model only. A four-adapter run on the RTL, with a reference model that is not in the repository, saw one node send no filler to one peer: node 1's announcing toward node 3 ended at about cycle 15,539, and node 1 sent node 3 no cell without announce before its first reset at 17,399. The cause was not found. |
 | Late announcing cells on the RTL (`make tb-late-announce-rtl`, a known-issue check) | The RTL top drops an announcing cell of the incarnation it holds that arrives in the hold after the sender's first cell without announce, with all its messages, where the specification takes it as a late cell. At first contact with one peer the DUT counts CTL:0007 18 and EGR:0201 13 and raises IRQ_CREDIT_LOST, and the peer writes off 8 grants. Every packet still arrives (126 s of CPU on a loaded machine). A copy of the RTL with late cells and the filler in bcf_ctl passes the run with CTL:0007 0, EGR:0201 0 and 2 fillers sent, one to the peer and one to the DUT itself (70 s of CPU). |
-| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | Every peer takes node 1's restart once (nodes 2, 0 and 3 at about cycles 27,185, 27,241 and 27,619) and all 155 packets to or from node 1 offered after it is back arrive, but node 0 writes off one lost grant (EGR:0201 1) and raises IRQ_CREDIT_LOST. The grant is not one of node 1's. At cycle 51,025 a vector entry from node 3 for its VOQ toward port 7, class 1 of node 0 reported a received count of 136 against an old copy of 152, with 16 cells outstanding, and node 0 wrote the 16 cells off. Node 3 is the only node that dropped received messages by age in the run (CTL:0012 7). We think the grants were held in bcf_voq_ctl during node 3's restart steps for node 1, because bcf_voq_ctl blocks both grant lanes (for every peer) from the restart notice until the peer's 16 row steps, the land wait and the queued offers are done, and bcf_ctl drops a received message that waits 32 cycles in its lane queue. The specification gives the receiving unit no such stall (Control delivery bound), so a grant of any peer that arrives during a restart can be lost in a run without faults. `make test-voq_ctl-restart-grants` (a known-issue check) measures the longest wait of a grant toward other peers during a restart. Not mended. |
+| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | Every peer takes node 1's restart once (nodes 2, 0 and 3 at about cycles 27,185, 27,241 and 27,619) and all 155 packets to or from node 1 offered after it is back arrive, but node 0 writes off one lost grant (EGR:0201 1) and raises IRQ_CREDIT_LOST. The grant is not one of node 1's. bcf_voq_ctl holds both grant lanes, for every peer, from a peer's restart notice until its restart steps are done, and node 3 held them from cycle 27,620 to 27,671 for node 1's restart. Two grants of node 0 for node 3's VOQ toward port 7, class 1 (8 cells each) waited behind them and reached bcf_ctl's receive age limit of 32 cycles, so node 3 dropped them (CTL:0012). Five credit messages aged out in node 3's other lanes at the same time, while bcf_egr_credit's restart sweep held its intake. At cycle 51,025 node 3's vector reported a received count of 136 against node 0's old copy of 152, and node 0 wrote the 16 cells off. The specification does not let a receiving unit stall this long (Control delivery bound), so a grant from any peer that arrives during a restart can be lost in a run without faults. This was seen with debug prints on a copy of the RTL. `make test-voq_ctl-restart-grants` (a known-issue check) fails because a grant toward another peer waits 59 cycles during a restart in the unit testbench. Not mended. |
 | A peer's filler counted as malformed on the RTL (`make tb-late-class-rtl`) | The remote adapters send the DUT a filler when their announcing ends, and the RTL top counts it in CTL:000B, where the specification has a filler neither handed on nor counted. The run checks that the class 5 status and class 6 grant count no malformed message, so it fails with CTL:000B 1 (it still counts the grant once and grants the class 5 flow). On the copy of the RTL with late cells and the filler it passes with CTL:000B 0. It stays in `make test`. |
 | The four-adapter late-announce run on the RTL (`make tb-system-late-announce-rtl`, outside CI) | On the RTL top node 3's bcf_egr_credit stopped the run on its `no_resync` assertion at cycle 35,629 (232 s of CPU), before the counters were read. On the copy of the RTL with late cells and the filler the run has no mismatch, no control cell counted stale and no write-off at any node, and all 3 peers take node 1's restart once, but the three other nodes deliver 0.9794 of their offered load against 0.99, and the run exits with a missed target (403 s of CPU). On the model the same figure is 1.0216. |
 | A report far behind a busy flow looks ahead (`make tb-seq-wrap-rtl` on the copy of the RTL with late cells and the filler) | The specification takes a report as ahead of the grant count when (r - grant count) modulo 1,024 is 1 to 511 and that difference plus the outstanding is below 1,024, because a report is taken to be never further behind than the outstanding. It can be further behind, since the flow goes on being granted and consuming cells while the report is on its way, and reports can overtake each other. On the copy of the RTL, a report of node 1 for its VOQ toward port 3, class 0 of the DUT with received count 64, sent at cycle 33,053 and overtaken by one with 80, reached the DUT at about cycle 34,043, when the DUT had sent 4,688 grant cells to the flow (592 modulo 1,024). It was 528 cells behind, which reads as 496 ahead, and bcf_egr_credit's `no_resync` assertion stopped the run at cycle 34,076. The RTL's outstanding for the flow at that moment was not seen. The model as DUT shows the same in `make tb-seq-wrap`, where it takes one resynchronization with no grant written off before it (a received count of 80 against a grant count of 8 with 915 cells outstanding, 952 behind) and has no assertion to stop on. On the RTL of this tree the run passes. Found by a probe of the harness, not mended. |
