@@ -272,7 +272,7 @@ bound with path delays of two cycles of the receiving clock.
 | Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,888 of 1,914 (98.6%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) reached its timeout of 900 s at step 17 of 18 on yices in the latest two full runs, so `make formal` failed there. It now runs on bitwuzla, which passed it in 831 s on a loaded machine where yices ran past 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). On the RTL top, a peer that goes quiet right after its first-contact announcing and is then reset four times is taken as restarted by every peer (`make tb-system-restart-quiet-rtl`). |
-| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | Every peer takes node 1's restart once, and all 155 packets to or from node 1 offered after it is back (cycle 26,777) arrive, with no loss between the other nodes. Node 0 still counts one lost-grant write-off (EGR:0201 1) and raises IRQ_CREDIT_LOST, where the run allows none, and the three other nodes count none. The same run on the reference model passes. The cause was not looked for. |
+| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | Every peer takes node 1's restart once (nodes 2, 0 and 3 at about cycles 27,185, 27,241 and 27,619) and all 155 packets to or from node 1 offered after it is back arrive, but node 0 writes off one lost grant (EGR:0201 1) and raises IRQ_CREDIT_LOST. The grant is not one of node 1's. bcf_voq_ctl holds both grant lanes, for every peer, from a peer's restart notice until its restart steps are done, and node 3 held them from cycle 27,620 to 27,671 for node 1's restart. Two grants of node 0 for node 3's VOQ toward port 7, class 1 (8 cells each) waited behind them and reached bcf_ctl's receive age limit of 32 cycles, so node 3 dropped them (CTL:0012). Five credit messages aged out in node 3's other lanes at the same time, while bcf_egr_credit's restart sweep held its intake. At cycle 51,025 node 3's vector reported a received count of 136 against node 0's old copy of 152, and node 0 wrote the 16 cells off. The specification does not let a receiving unit stall this long (Control delivery bound), so a grant from any peer that arrives during a restart can be lost in a run without faults. This was seen with debug prints on a copy of the RTL. `make test-voq_ctl-restart-grants` (a known-issue check) fails because a grant toward another peer waits 59 cycles during a restart in the unit testbench. Not mended. |
 | Late announcing cells after a restart on the RTL (`make tb-system-late-announce-rtl`, outside CI) | No mismatch, nothing written off at any node, IRQ_CREDIT_LOST clear, and every peer takes node 1's restart once, with 56 announcing cells overtaken by a later cell without announce (39 of them with grants or returns). The other nodes keep 0.9787 of their offered load against 0.99, so the run reports a missed target. Not investigated. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
 | bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
