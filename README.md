@@ -53,7 +53,7 @@ protocol models are described in `doc/models.rst`.
 | `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run). A test's rows start as soon as its own unmutated run has passed, the tests with the most rows first, on `MUTANT_WORKERS` workers (half the cores) |
 | `make model` | the rumur models of the credit protocol, one checker per run (outside CI) |
 | `make obj/bcf_tb` | the C++ harness, with the Verilated top when `rtl/top/bcf_top.sv` is present |
-| `.ci/run` | what CI runs; it ends with `N passed, N failed`. The checks share a pool of three slots for every four cores (6 on 8 cores), at most two of them Verilated top builds or the mutant runner, in the order of `make -s checks`, which lists the proofs and the builds that other checks wait for first. The latest full run, in a clean clone with an empty HOME on 8 cores, was made with 4 slots and the earlier build settings (see CI time in the known issues). It took 2,977 s and 16,444 s of CPU, with 71 checks passed, `make formal` failing and the known-issue checks failing as listed |
+| `.ci/run` | what CI runs; it ends with `N passed, N failed`. The checks share a pool of three slots for every four cores (6 on 8 cores), at most two of them Verilated top builds or the mutant runner, in the order of `make -s checks`, which lists the proofs and the builds that other checks wait for first. The latest full run, in a clean clone with an empty HOME on 8 cores with these settings, took 2,628 s and 15,097 s of CPU, with 79 checks passed, 0 failed and the known-issue checks failing as listed |
 
 `obj/bcf_tb` takes the options of the requirements' command lines, including multicast traffic
 (`--traffic=mcast,...` and `mcast=` beside uniform traffic), mesh mode (`--mode=mesh --peers=1|2`, links wired
@@ -269,7 +269,7 @@ bound with path delays of two cycles of the receiving clock.
 | A port share equal to the reserve (`make test-egr_credit-share`, a known-issue check) | With PORT_SHARE at 73 cells the headroom is 0, so bcf_egr_credit offers no class of the port to its scheduler. No flow is refused, none becomes the waiting flow, and the reserve that the specification lets the waiting flow take is never used, so the port never grants. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
-| Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,217 of 1,232 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,888 of 1,914 (98.6%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
+| Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,234 of 1,249 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,897 of 1,924 (98.6%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) reached its timeout of 900 s at step 17 of 18 on yices in the latest two full runs, so `make formal` failed there. It now runs on bitwuzla, which passed it in 831 s on a loaded machine where yices ran past 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). On the RTL top, a peer that goes quiet right after its first-contact announcing and is then reset four times is taken as restarted by every peer (`make tb-system-restart-quiet-rtl`). |
 | A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | Every peer takes node 1's restart once (nodes 2, 0 and 3 at about cycles 27,185, 27,241 and 27,619) and all 155 packets to or from node 1 offered after it is back arrive, but node 0 writes off one lost grant (EGR:0201 1) and raises IRQ_CREDIT_LOST. The grant is not one of node 1's. bcf_voq_ctl holds both grant lanes, for every peer, from a peer's restart notice until its restart steps are done, and node 3 held them from cycle 27,620 to 27,671 for node 1's restart. Two grants of node 0 for node 3's VOQ toward port 7, class 1 (8 cells each) waited behind them and reached bcf_ctl's receive age limit of 32 cycles, so node 3 dropped them (CTL:0012). Five credit messages aged out in node 3's other lanes at the same time, while bcf_egr_credit's restart sweep held its intake. At cycle 51,025 node 3's vector reported a received count of 136 against node 0's old copy of 152, and node 0 wrote the 16 cells off. The specification does not let a receiving unit stall this long (Control delivery bound), so a grant from any peer that arrives during a restart can be lost in a run without faults. This was seen with debug prints on a copy of the RTL. `make test-voq_ctl-restart-grants` (a known-issue check) fails because a grant toward another peer waits 59 cycles during a restart in the unit testbench. Not mended. |
@@ -288,7 +288,7 @@ bound with path delays of two cycles of the receiving clock.
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
-| CI time | The latest full run took 2,977 s of wall time against the half-hour aim and 16,444 s of CPU against about three core-hours. It had 4 slots and the earlier build settings, and its scheduler proof was stopped by the timeout, so that proof's solver time is missing from its CPU figure. No full run has been made with the settings now in the tree, whose pieces were measured one at a time (see CI time under Measured results). By those pieces the CPU total should fall by roughly 2,000 s, nearly all in the mutants (unmutated copies and rebuilds served from ccache), which still leaves it near 14,500 s, above three core-hours. The harness build still spends about 6 minutes on its coverage setup file at -O1, past the five-minute aim for one build. Most of what remains is simulation that the checks need: about 2,800 s of runs on the RTL top, 2,250 s for the four SV top builds and 1,200 s for their runs, and the mutants' test runs. |
+| CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 2,628 s of wall time against the half-hour aim and 15,097 s of CPU against about three core-hours. The largest parts were `make mutants` (766 s wall, 3,956 s CPU), `make formal` (1,986 s wall, 1,133 s CPU), the harness build (1,379 s wall, 971 s CPU, past the five-minute aim for one build because of its coverage setup file), `make test-egr_credit` (873 s CPU), `make elab` (566 s CPU) and the four SV top builds (477 to 563 s CPU each). Most of the rest is simulation that the checks need. |
 | No layout | `make pnr` does not exist yet. |
 
 These error counters are counted by no run in the coverage data. The runs named here were not tried for
@@ -298,7 +298,8 @@ this, so each entry says what the run would have to produce.
 | --- | --- | --- |
 | ING:0009 (buffer cut) | a packet admitted at its first beat that finds no free buffer for a later beat | the error program, with GUARANTEED and SHARED_THRESHOLD raised past the free buffers while ENABLE at 0 holds the queues, and a 9,216-byte packet offered last |
 | ING:0203 (balance cleared at a peer restart) | our VOQs toward the restarted peer holding unspent credit when we take the restart | `make tb-system-reset-rtl` (outside CI, full load), where `make tb-system-restarts-rtl` at half load counted none |
-| LINK:0C00, LINK:0C01 (no spray candidate) | data or control cells on their way to spray when the last link toward their destination falls | `make tb-mcast-down-rtl` (a known-issue check), or the error program cutting off node 1 while the DUT sends to it |
+| CTL:0007 (stale control cell in the hold) | a control cell of an incarnation other than the recorded one arriving in the hold after a restart (announcing cells of the held incarnation are now kept as late cells, which is what counted here before) | `make tb-system-restarts-rtl` with a control cell of node 1 held in the fabric past its reset |
+| LINK:0C01 (no spray candidate) | data or control cells on their way to spray when the last link toward their destination falls | `make tb-mcast-down-rtl` (a known-issue check), or the error program cutting off node 1 while the DUT sends to it |
 | LINK:0C0C, LINK:0C0D (TX queues dropped at link down) | cells waiting in a link's queues when it goes down | `make tb-hotspot TB_DUT=rtl` (outside CI), which cuts link 3 at full load, where `make tb-link-break-rtl` at half load counted none |
 | CTL:000C (gather buffer full) | more than 60 messages for one node waiting in bcf_ctl, for example toward an unreachable node | the error program with node 15's normal report raised so that more than 60 grants follow it once the node is cut off (it now gets 13, which age out as CTL:0010) |
 | CTL:000E (messages discarded at a peer restart) | messages for the peer waiting in bcf_ctl, or received from it and not yet handed on, at the restart | `make tb-system-reset-rtl` (outside CI, full load) |
