@@ -442,6 +442,7 @@ module bcf_egr_credit_bank
     logic          [      GCOUNT_W-1:0] behind;
     logic          [      GCOUNT_W-1:0] ahead;
     logic          [        GCOUNT_W:0] ahead_sum;
+    logic                               quiet_report;
     logic                               resync;
     logic                               was_open;
     logic          [ACTIVE_STAMP_W-1:0] idle;
@@ -468,11 +469,11 @@ module bcf_egr_credit_bank
     // all. Its count is taken over, so the flow is granted as usual. A busy flow can have a report
     // behind by more than half the range, with its cells already consumed, so we wait for a
     // quieter report there. The sum with the outstanding cells covers flows with more outstanding.
+    quiet_report = s2.op.kind == OP_ITEM && s2.op.item.report
+        && state.busy_old < BUSY_W'(BUSY_LIMIT);
     ahead = s2.op.item.received - state.issued;
     ahead_sum = {1'b0, ahead} + {1'b0, state.outstanding};
-    resync = s2.op.kind == OP_ITEM && s2.op.item.report && ahead != '0
-        && ahead < GCOUNT_W'(LOST_MAX + 1) && !ahead_sum[GCOUNT_W]
-        && state.busy_old < BUSY_W'(BUSY_LIMIT);
+    resync = quiet_report && ahead != '0 && ahead < GCOUNT_W'(LOST_MAX + 1) && !ahead_sum[GCOUNT_W];
     if (resync) begin
       state.issued     = s2.op.item.received;
       state.copy_old   = s2.op.item.received;
@@ -482,9 +483,8 @@ module bcf_egr_credit_bank
 
     // A report behind the old copy of the grant count shows cells that were lost
     behind = state.copy_old - s2.op.item.received;
-    if (s2.op.kind == OP_ITEM && s2.op.item.report && !resync && behind != '0
-        && behind <= GCOUNT_W'(LOST_MAX) && OUT_W'(behind) <= state.outstanding
-        && state.busy_old < BUSY_W'(BUSY_LIMIT)) begin
+    if (quiet_report && !resync && behind != '0 && behind <= GCOUNT_W'(LOST_MAX)
+        && OUT_W'(behind) <= state.outstanding) begin
       state.outstanding = state.outstanding - OUT_W'(behind);
       state.issued      = state.issued - behind;
       state.copy_old    = state.copy_old - behind;

@@ -286,6 +286,10 @@ module bcf_ing_deq
   bcf_ing_head_t [CLASSES-1:0]            fwd_head;
   logic          [CLASSES-1:0][BUF_W-1:0] fwd_tail;
   logic          [CLASS_W-1:0]            next_tc;
+  logic          [CLASSES-1:0]            fwd_load;
+  logic          [CLASSES-1:0]            fwd_answer;
+  bcf_ing_head_t [CLASSES-1:0]            answer_head;
+  logic          [CLASSES-1:0][BUF_W-1:0] answer_tail;
   logic                                   reopen;
   logic                                   chain_ready;
 
@@ -293,6 +297,15 @@ module bcf_ing_deq
   assign next_tc = next_job.queue_number[CLASS_W-1:0];
   assign reopen = walk_mcast && mcast_chained[walk_tc];
   assign chain_ready = next_job.chained && fwd_valid[next_tc];
+
+  for (genvar tc = 0; tc < CLASSES; tc++) begin : g_fwd
+    localparam logic [PTR_BANK_W-1:0] BANK = ptr_bank(QINDEX_W'(CFG.voqs) + QINDEX_W'(tc));
+
+    assign fwd_load[tc]    = close_now && reopen && walk_tc == CLASS_W'(tc);
+    assign fwd_answer[tc]  = fwd_wait[tc] && reopened_valid[BANK];
+    assign answer_head[tc] = opened[BANK].head;
+    assign answer_tail[tc] = opened[BANK].tail;
+  end
 
   // Room downstream
   logic [PTR_BANK_W-1:0] walk_bank;
@@ -597,12 +610,10 @@ module bcf_ing_deq
       fwd_wait  <= '0;
     end else begin
       for (int unsigned tc = 0; tc < CLASSES; tc++) begin
-        if (close_now && reopen && walk_tc == CLASS_W'(tc)) begin
+        if (fwd_load[tc]) begin
           fwd_valid[tc] <= !close_op.at_tail;
           fwd_wait[tc]  <= close_op.at_tail;
-        end else if (fwd_wait[tc] && reopened_valid[ptr_bank(
-                QINDEX_W'(CFG.voqs)+QINDEX_W'(tc)
-            )]) begin
+        end else if (fwd_answer[tc]) begin
           fwd_valid[tc] <= 1'b1;
           fwd_wait[tc]  <= 1'b0;
         end else if (sel == SEL_HEAD && next_job.chained && next_tc == CLASS_W'(tc)) begin
@@ -614,14 +625,12 @@ module bcf_ing_deq
 
   always_ff @(posedge clk) begin
     for (int unsigned tc = 0; tc < CLASSES; tc++) begin
-      if (close_now && reopen && walk_tc == CLASS_W'(tc)) begin
+      if (fwd_load[tc]) begin
         fwd_head[tc] <= close_op.head;
         fwd_tail[tc] <= walk_tail;
-      end else if (fwd_wait[tc] && reopened_valid[ptr_bank(
-              QINDEX_W'(CFG.voqs)+QINDEX_W'(tc)
-          )]) begin
-        fwd_head[tc] <= opened[ptr_bank(QINDEX_W'(CFG.voqs)+QINDEX_W'(tc))].head;
-        fwd_tail[tc] <= opened[ptr_bank(QINDEX_W'(CFG.voqs)+QINDEX_W'(tc))].tail;
+      end else if (fwd_answer[tc]) begin
+        fwd_head[tc] <= answer_head[tc];
+        fwd_tail[tc] <= answer_tail[tc];
       end
     end
   end

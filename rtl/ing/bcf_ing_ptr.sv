@@ -159,6 +159,7 @@ module bcf_ing_ptr
   bcf_ing_ptr_row_t                 ram_row;
   bcf_ing_ptr_row_t                 current;
   bcf_ing_ptr_row_t                 updated;
+  bcf_ing_head_t                    succ_head;
   logic                             filled;
   logic                             filled_next;
   logic             [     ROWS-1:0] nonempty;
@@ -219,6 +220,12 @@ module bcf_ing_ptr
   assign current  = forward_hit ? forward_row : ram_row;
   assign filled   = nonempty[ADDR_W'(write_row)];
   assign owed_row = owed[ADDR_W'(write_row)];
+  assign succ_head = '{
+          buffer: current.succ.next,
+          len: current.succ.len,
+          dp: current.succ.dp,
+          cont: 1'b0
+      };
 
   always_comb begin
     updated     = current;
@@ -272,12 +279,7 @@ module bcf_ing_ptr
         if (!write_at_tail) begin
           updated.head = write_head;
         end else if (current.moved) begin
-          updated.head = '{
-              buffer: current.succ.next,
-              len: current.succ.len,
-              dp: current.succ.dp,
-              cont: 1'b0
-          };
+          updated.head  = succ_head;
           updated.moved = !write_reopen;
         end else begin
           filled_next = 1'b0;
@@ -410,16 +412,7 @@ module bcf_ing_ptr
   always_ff @(posedge clk) begin
     opened.tag   <= write_tag;
     opened.empty <= !filled;
-    if (write_kind == OP_OPEN) begin
-      opened.head <= current.head;
-    end else begin
-      opened.head <= '{
-          buffer: current.succ.next,
-          len: current.succ.len,
-          dp: current.succ.dp,
-          cont: 1'b0
-      };
-    end
+    opened.head <= write_kind == OP_OPEN ? current.head : succ_head;
     opened.tail <= current.tail;
     closed_tag <= write_tag;
     flushed <= '{
