@@ -118,12 +118,12 @@ CI_HARNESS_RUNS := tb-%-rtl
 endif
 
 # List of CI checks, one make target a line, the longest chains first: the proofs, then the builds
-# that many runs wait for. The mutant runner comes after the first top build, so that the unit tests,
-# which start meanwhile, have left their objects in ccache for its unmutated copies. A check written
-# name@other starts after the other check and reuses what it built; known issues are written
-# known:name. Runs on the RTL top wait for the harness build, and a variant of a test (test-x-name) for
-# that test's build. A unit makefile lists its build checks in CI_BUILDS and names the build of a test
-# in CI_AFTER_<test>.
+# that many runs wait for. The mutant runner comes after the first top build. It takes a test's
+# unmutated verdict from that test's own check and starts the test's rows once the check has passed, so
+# their copies find the check's objects in ccache. A check written name@other starts after the other
+# check and reuses what it built; known issues are written known:name. Runs on the RTL top wait for the
+# harness build, and a variant of a test (test-x-name) for that test's build. A unit makefile lists its
+# build checks in CI_BUILDS and names the build of a test in CI_AFTER_<test>.
 ci_after = $(firstword $(CI_AFTER_$(1)) $(if $(filter $(CI_HARNESS_RUNS),$(1)),tb-build-rtl) \
   $(foreach test,$(TESTS) $(KNOWN_ISSUE_TESTS),$(if $(filter $(test)-%,$(1)),$(test))))
 ci_check = $(1)$(if $(call ci_after,$(1)),@$(call ci_after,$(1)))

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Run each test once unmutated, then apply each mutant of the given units to a copy of the tree and run
-its test; a survivor fails."""
+"""Run each test once unmutated (or take its CI check's verdict), then apply each mutant of the given
+units to a copy of the tree and run its test; a survivor fails."""
 import csv
 import pathlib
 import re
@@ -19,7 +19,11 @@ KILLED = re.compile(r"^FAIL|Assertion failed|\$fatal|watchdog", re.MULTILINE | r
 BUILD_ERROR = re.compile(r"^%Error(-[A-Z]+)?: [^\[]*:\d+:\d+:", re.MULTILINE)
 # Wall-clock limit of one mutant's build and run, longer on a loaded machine (MUTANT_TIMEOUT)
 TIMEOUT_SECONDS = int(os.environ.get("MUTANT_TIMEOUT", 900))
+# Folder of the CI checks' results (.ci/run sets it), and how long a baseline waits there for one
+CI_RESULTS = os.environ.get("MUTANT_CI_RESULTS")
+CI_WAIT_SECONDS = int(os.environ.get("MUTANT_CI_WAIT", 3600))
 MAX_WAIVERS = 2
+CI_CHECKS = set()
 
 
 def copy_tree(target):
@@ -63,8 +67,31 @@ def run_target(work, target):
     return process.returncode, log
 
 
+def ci_checks():
+    """The targets that .ci/run also runs as checks of their own on this tree"""
+    listing = subprocess.run(["make", "-s", "checks"], cwd=ROOT, capture_output=True, text=True).stdout
+    return {check.removeprefix("known:").split("@")[0] for check in listing.split()}
+
+
+def ci_verdict(target):
+    """The verdict of the CI check of the same name, once its result is written"""
+    result = pathlib.Path(CI_RESULTS) / f"{target}.result"
+    waited = 0
+    while waited < CI_WAIT_SECONDS:
+        words = result.read_text().split() if result.exists() else []
+        if words:
+            log = pathlib.Path(CI_RESULTS) / f"{target}.log"
+            return ("passed" if words[0] == "pass" else "failed"), log.read_text() if log.exists() else ""
+        time.sleep(5)
+        waited += 5
+    return "timeout", ""
+
+
 def baseline(target):
-    """The target on an unmutated copy, which must pass before any of its mutants is scored"""
+    """The target on an unmutated copy, which must pass before any of its mutants is scored. Under CI a
+    target that is also a check of its own is not run a second time, and its check's verdict is taken."""
+    if target in CI_CHECKS:
+        return ci_verdict(target)
     work = ROOT / "build/mutants" / ("base-" + target)
     copy_tree(work)
     status, log = run_target(work, target)
@@ -102,17 +129,25 @@ def schedule(targets, rows, workers, broken, outcomes):
     for row in rows:
         by_target.setdefault(row["target"], []).append(row)
     order = sorted(targets, key=lambda target: -len(by_target.get(target, [])))
-    waiting = [("baseline", target) for target in order]
+    (ROOT / "build/mutants").mkdir(parents=True, exist_ok=True)
+    waiting = [("baseline", target) for target in order if target not in CI_CHECKS]
     running = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+    # Baselines taken from CI checks only wait for a file, so they hold no worker
+    watched = [target for target in order if target in CI_CHECKS]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(watched))) as watch:
+        for target in watched:
+            running[watch.submit(baseline, target)] = ("baseline", target, time.monotonic())
         while waiting or running:
-            while waiting and len(running) < workers:
+            while waiting and len(running) - len(watched) < workers:
                 kind, item = waiting.pop(0)
                 task = baseline if kind == "baseline" else run
                 running[pool.submit(task, item)] = (kind, item, time.monotonic())
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, item, start = running.pop(future)
+                if kind == "baseline" and item in watched:
+                    watched.remove(item)
                 took = f"{time.monotonic() - start:.0f} s"
                 if kind == "baseline":
                     verdict, log = future.result()
@@ -157,6 +192,8 @@ def main():
         print(f"{len(lost)} rows of the table no longer match the RTL: update their path or drop and redraw them")
         return 2
     bad = 0
+    global CI_CHECKS
+    CI_CHECKS = ci_checks() if CI_RESULTS else set()
     workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
 
     # Each test runs once unmutated. A test that fails there would kill every mutant, so its rows

@@ -50,7 +50,7 @@ protocol models are described in `doc/models.rst`.
 | `make test` | every unit testbench, the model self-test, the top-level SV tests, the harness smoke runs on the model and on the RTL top, and the directed top-level cases |
 | `make coverage` | merges the line and user coverage data that every simulation run of `make test` writes, reports line and branch points per module, and fails under 90% or when a cover point of `dv/coverage/plan.tsv` is not hit |
 | `make formal` | the SymbiYosys proofs that pass, two at a time (`FORMAL_JOBS`), the two long ones first (`make formal-<name>` runs one, see `dv/formal/unit.mk`) |
-| `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run). A test's rows start as soon as its own unmutated run has passed, the tests with the most rows first, on `MUTANT_WORKERS` workers (half the cores) |
+| `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run). A test's rows start as soon as its own unmutated run has passed, the tests with the most rows first, on `MUTANT_WORKERS` workers (half the cores). Under `.ci/run` a test that is also a check of its own is not run a second time unmutated, and the runner takes that check's verdict instead (`MUTANT_CI_RESULTS`) |
 | `make model` | the rumur models of the credit protocol, one checker per run (outside CI) |
 | `make obj/bcf_tb` | the C++ harness, with the Verilated top when `rtl/top/bcf_top.sv` is present |
 | `.ci/run` | what CI runs; it ends with `N passed, N failed`. The checks share a pool of three slots for every four cores (6 on 8 cores), at most two of them Verilated top builds or the mutant runner, in the order of `make -s checks`, which lists the proofs and the builds that other checks wait for first. The latest full run, in a clean clone with an empty HOME on 8 cores with these settings, took 2,628 s and 15,097 s of CPU, with 79 checks passed, 0 failed and the known-issue checks failing as listed |
