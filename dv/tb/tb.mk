@@ -21,18 +21,19 @@ TB_VLIBS := $(TB_VDIR)/libVbcf_top.a $(TB_VDIR)/libverilated.a
 TB_RTL_LISTS := -f rtl/common.f -f rtl/ing.f -f rtl/fab.f -f rtl/egr.f -f rtl/top.f
 TB_RTL_SRCS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
 TB_COVERAGE_FLAGS ?= $(COVERAGE_FLAGS)
-# The cold code stays at -O1, although its coverage setup file (about 6 MB) takes minutes to compile.
-# At -O0 the harness built in 732 s of CPU instead of 1,025 s, but a short run took about 15% more CPU,
-# which costs more over the runs on the RTL top than the build saves.
-TB_VFLAGS ?= --cc --build -j 0 --assert --x-assign unique --x-initial unique -O3 -Wno-fatal -Wno-lint -Wno-style \
-	--output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
-	$(TB_COVERAGE_FLAGS)
+# cover_setup.mk builds the group of files that holds the coverage setup at -O0, while the rest of the
+# cold code stays at -O1 for a short start-up
+TB_VFLAGS ?= --cc -j 0 --assert --x-assign unique --x-initial unique -O3 -Wno-fatal -Wno-lint -Wno-style \
+	--output-split 20000 --output-split-cfuncs 2000 $(TB_COVERAGE_FLAGS)
+TB_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+TB_BUILD_JOBS ?= $(shell nproc)
 TB_RTL_CXXFLAGS := -DBCF_TB_RTL -I$(TB_VDIR) -isystem $(TB_VERILATOR_ROOT)/include \
 	-isystem $(TB_VERILATOR_ROOT)/include/vltstd -Iinclude $(if $(TB_COVERAGE_FLAGS),-DBCF_TB_COVERAGE)
 
 $(TB_VDIR)/Vbcf_top.h $(TB_VLIBS) &: $(TB_RTL_SRCS)
 	@mkdir -p $(TB_VDIR)
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_VDIR) --prefix Vbcf_top --top-module bcf_top $(TB_RTL_LISTS)
+	$(MAKE) -C $(TB_VDIR) -f Vbcf_top.mk -f $(CURDIR)/dv/tb/cover_setup.mk -j $(TB_BUILD_JOBS) $(TB_OPT)
 
 $(TB_BUILD)/obj/tb_dut_rtl.o: $(TB_VDIR)/Vbcf_top.h
 endif

@@ -217,6 +217,11 @@ rather than runs.
 | Mutant runner, rows started as their own test passes | 854 s against the 1,175 s of the latest full run | replay of that run's job times on 4 workers |
 | Mutants of bcf_link and bcf_spray through the new runner | every verdict as in the latest full run (m16, m22, m24, m30 and m31 killed, m32 survives and is waived), 166 s with 2 workers | `dv/mutants/run_mutants.py link spray` (what `make mutants-<unit>` runs), `MUTANT_WORKERS=2` and `-j 1` |
 | Mutants of bcf_egr_credit through the new runner, unmutated copy from a warm ccache | every verdict as in the latest full run (9 killed, m23 by the cycle watchdog, m17 survives and is waived), 1,092 s and 1,849 s of CPU with 2 workers, of which m03 (a package line, so a full rebuild on one core) took 863 s | `dv/mutants/run_mutants.py egr_credit`, `MUTANT_WORKERS=2` and `-j 1` |
+| Harness build with the group of files that holds the coverage setup at -O0 and the other cold code at -O1 (`dv/tb/cover_setup.mk`), private cold ccache | 525 s of CPU and 308 s of wall time with `-j 2` for the Verilated top, plus 54 s for the harness's own files, against 858 s of CPU for `tb-build-rtl` in the latest full run | `make obj/bcf_tb TB_BUILD_JOBS=2` |
+| Short runs on that harness and on the harness of the latest full run, side by side | 61.4 s against 60.6 s of CPU for the short run of the row above, and 90.0 s against 81.1 s for the `tb-smoke-rtl` run, where only the new harness wrote coverage data | `obj/bcf_tb --dut=rtl --nodes=16 --traffic=uniform,load=0.5 --warmup=100 --cycles=1000 --seed=1`, `make tb-smoke-rtl` |
+| The same harness with every split file compiled alone (not kept) | 612 s of CPU for the Verilated top, but the short run took 102.3 s of CPU against 46.3 s, side by side, because code that was grouped is no longer inlined | `--output-groups 0` in `TB_VFLAGS` |
+| Reorder proof egr_window_timeout on other engines (not kept) | abc bmc3 took 626 s of CPU to reach step 15 of 19, boolector and yices were still at step 9 after 5 and 2 minutes where bitwuzla needs 39 s, and abc pdr in prove mode had not converged after 20 minutes | sby with the engine changed |
+| Unmutated runs that the mutant runner no longer repeats under CI | 927 s of the runner's worker time in the run before the latest (test-link, test-ing_sched, test-spray, test-ing_buf, test-ctl, test-egr_reord, test-voq_ctl), and 1,979 s in the latest. Their CPU time was not recorded | the runner's log in that run |
 | Pool of 6 slots with at most two heavy checks, in the order of `make -s checks` | about 1,900 s, against 2,951 s for 4 slots (the run itself took 2,977 s) | replay of that run's check times, with the proofs at 1,314 s and the mutants at 700 to 854 s |
 
 ## Synthesis
@@ -288,7 +293,7 @@ bound with path delays of two cycles of the receiving clock.
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
-| CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 2,628 s of wall time against the half-hour aim and 15,097 s of CPU against about three core-hours. The largest parts were `make mutants` (766 s wall, 3,956 s CPU), `make formal` (1,986 s wall, 1,133 s CPU), the harness build (1,379 s wall, 971 s CPU, past the five-minute aim for one build because of its coverage setup file), `make test-egr_credit` (873 s CPU), `make elab` (566 s CPU) and the four SV top builds (477 to 563 s CPU each). Most of the rest is simulation that the checks need. |
+| CI time | A full run on the tree before the latest CI changes, at a load average of about 40, took 3,473 s and 12,800 s of CPU and failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof and m03), which are now longer. The run before it (fresh clone, empty HOME and ccache, 8 cores) took 2,628 s of wall time against the half-hour aim and 15,097 s of CPU against about three core-hours. The largest parts were `make mutants` (766 s wall, 3,956 s CPU), `make formal` (1,986 s wall, 1,133 s CPU), the harness build (1,379 s wall, 971 s CPU, past the five-minute aim for one build because of its coverage setup file), `make test-egr_credit` (873 s CPU), `make elab` (566 s CPU) and the four SV top builds (477 to 563 s CPU each). Most of the rest is simulation that the checks need. |
 | No layout | `make pnr` does not exist yet. |
 
 These error counters are counted by no run in the coverage data. The runs named here were not tried for
