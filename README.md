@@ -221,7 +221,7 @@ rather than runs.
 | Short runs on that harness and on the harness of the latest full run, side by side | 61.4 s against 60.6 s of CPU for the short run of the row above, and 90.0 s against 81.1 s for the `tb-smoke-rtl` run, where only the new harness wrote coverage data | `obj/bcf_tb --dut=rtl --nodes=16 --traffic=uniform,load=0.5 --warmup=100 --cycles=1000 --seed=1`, `make tb-smoke-rtl` |
 | The same harness with every split file compiled alone (not kept) | 612 s of CPU for the Verilated top, but the short run took 102.3 s of CPU against 46.3 s, side by side, because code that was grouped is no longer inlined | `--output-groups 0` in `TB_VFLAGS` |
 | Reorder proof egr_window_timeout on other engines (not kept) | abc bmc3 took 626 s of CPU to reach step 15 of 19, boolector and yices were still at step 9 after 5 and 2 minutes where bitwuzla needs 39 s, and abc pdr in prove mode had not converged after 20 minutes | sby with the engine changed |
-| Unmutated runs that the mutant runner no longer repeats under CI | 927 s of the runner's worker time in the run before the latest (test-link, test-ing_sched, test-spray, test-ing_buf, test-ctl, test-egr_reord, test-voq_ctl), and 1,979 s in the latest. Their CPU time was not recorded | the runner's log in that run |
+| Unmutated runs that the mutant runner no longer repeats under CI | 927 s of the runner's worker time in the run before the latest (test-link, test-ing_sched, test-spray, test-ing_buf, test-ctl, test-egr_reord, test-voq_ctl), and 1,913 s in the latest. Their CPU time was not recorded | the runner's log in that run |
 | Pool of 6 slots with at most two heavy checks, in the order of `make -s checks` | about 1,900 s, against 2,951 s for 4 slots (the run itself took 2,977 s) | replay of that run's check times, with the proofs at 1,314 s and the mutants at 700 to 854 s |
 
 ## Synthesis
