@@ -1362,3 +1362,16 @@ model of the Protocol models.
      - Announcing ends CONTROL_BOUND cycles after the take of the first answer, counted apart from the
        hold, so a later start of the hold does not move it.
      - ``make test-ctl`` (announce_end case), ``make tb-system-restart-quiet-rtl``
+   * - VG-1
+     - Node 3 takes node 1's restart at cycle 27,620, and bcf_voq_ctl holds both grant lanes, for every
+       peer, until node 1's restart steps are done at 27,671. Two grants of node 0 for node 3's VOQ toward
+       port 7, class 1 (8 cells each) wait behind them, reach bcf_ctl's receive age of 32 cycles and are
+       dropped (CTL:0012). At cycle 51,025 node 3's vector reports 16 cells fewer than node 0 granted, and
+       node 0 writes them off (EGR:0201) in a run without faults (four-adapter run, node 1 quiet and then
+       reset four times).
+     - Serious
+     - bcf_voq_ctl holds only the restarting peer's grants, from its notice until its restart steps are
+       done, and takes its two grant lanes independently. Before the first step it waits only for the
+       grants of that peer already taken. Grants toward other peers wait at most the notice cycle.
+     - ``make test-voq_ctl-restart-grants`` (longest wait of a grant toward another peer, no grant of the
+       restarting peer taken before the steps are done), ``make tb-system-restart-quiet-rtl``

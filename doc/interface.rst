@@ -731,8 +731,10 @@ after each core reset, one per node with the node's own included, which is far b
 stage.
 
 bcf_voq_ctl applies two grants per cycle and bcf_egr_credit takes two other messages per cycle, so neither
-end of a lane waits on the unit behind it while the demand stays below capacity. In bcf_egr_credit a message
-becomes events on its flows' rows, which wait in an event queue of 32 entries in each of the eight banks.
+end of a lane waits on the unit behind it while the demand stays below capacity. bcf_voq_ctl holds a
+grant lane for a restart only while the grant at its output is toward the restarting peer (see Status at
+the source). In bcf_egr_credit a message becomes events on its flows' rows, which wait in an event queue
+of 32 entries in each of the eight banks.
 ``credit_msg_ready`` falls on both lanes only while a bank holds more than 18 events, because up to 14 more
 can still arrive before the stop takes effect. The gather rings of
 bcf_ctl take the grant and both bcf_voq_ctl lanes in the same cycle. The 60-message limit and the send
@@ -829,6 +831,18 @@ VOQs that the discarded messages described are reported again by the restart's o
 if a vector pass has read a peer's first three rows when the notice arrives and their twelve messages
 still wait in bcf_voq_ctl, all twelve are discarded, and those rows are reported by the vector that their
 restart steps send.
+
+Grants must land on the right side of the clearing too. Every grant of the peer that bcf_voq_ctl took
+before the notice is applied before its row's restart step, and no grant toward the peer is taken from
+the notice until the peer's restart steps are done (``restart_done_valid``). A grant taken then belongs to
+the new incarnation and is applied after the clearing. A peer whose restart waits behind another peer's
+is held in the same way from its own notice. Grants toward every other peer are taken as usual, and the
+two grant lanes are taken independently, so a held grant stops only its own lane while the other lane
+goes on. A grant of the peer's new incarnation needs a status or vector entry that we sent after the
+notice, so it comes back only after two crossings of the fabric. With the fabric delay of 200 cycles or
+more that the targets assume, none arrives before the steps are done. In ``make
+test-voq_ctl-restart-grants`` a restart took 59 cycles from the notice to ``restart_done_valid``, and
+grants toward other peers waited at most the notice cycle.
 
 The count has two bits, so the rule holds while fewer than four restarts of one peer are taken during
 the time a message waits in bcf_voq_ctl or a row waits for its restart step. The hold after each
@@ -2634,6 +2648,9 @@ Protocol and recovery
        the discarded ones are counted in ING:020F.
    * - A peer's restart while bcf_ctl reads a cell toward it
      - The cell does not leave with the peer's new dst_inc, and its messages are counted in CTL:000E.
+   * - Grants toward other peers during a peer's restart
+     - None waits for the restart beyond the notice cycle, so none is dropped by age in bcf_ctl. No grant
+       toward the restarting peer is taken from its notice until ``restart_done_valid``.
    * - Messages of classes 4 to 7 received while classes8 is 0
      - They are handed on like those of other classes. A grant for a disabled VOQ is counted in ING:0201.
    * - Restarts of a peer that we never saw

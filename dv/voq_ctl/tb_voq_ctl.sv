@@ -930,26 +930,48 @@ module tb_voq_ctl;
     end
   end
 
-  // Longest wait of an offered grant, for the restart case. bcf_ctl drops a received message
-  // that waits RX_AGE_LIMIT cycles behind the lane output, so a longer stall loses grants.
+  // Peers whose grants bcf_voq_ctl may hold, from the cycle after the restart notice until the
+  // restart is reported done. A grant toward such a peer taken meanwhile fails the run.
+  bit     restart_held[NODES];
+  longint restart_notice_cycle;
+  longint restart_length;
+
+  // Longest wait of an offered grant toward a peer that is not restarting. bcf_ctl drops a
+  // received message that waits RX_AGE_LIMIT cycles behind the lane output, so a longer stall
+  // loses grants.
   localparam int RX_AGE_LIMIT = 32;
-  int grant_stall;
+  int grant_stall[MSG_LANES];
   int grant_stall_longest;
 
   always @(posedge clk) begin
-    if (!rst_n || !u_dut.init_done || grant_valid == '0 || grant_ready != '0) begin
-      grant_stall = 0;
+    if (!rst_n) begin
+      for (int n = 0; n < NODES; n++) restart_held[n] = 1'b0;
+      for (int l = 0; l < MSG_LANES; l++) grant_stall[l] = 0;
     end else begin
-      grant_stall++;
-      if (grant_stall > grant_stall_longest) grant_stall_longest = grant_stall;
-    end
-  end
-
-  // Cycles in which a grant lane waits for reasons other than init and a peer restart
-  always @(posedge clk) begin
-    if (rst_n && u_dut.init_done && !restart_valid && !u_dut.grant_block) begin
+      if (restart_done_valid && restart_held[restart_done.node]) begin
+        restart_held[restart_done.node] = 1'b0;
+        restart_length = cycle - restart_notice_cycle;
+      end
       for (int l = 0; l < MSG_LANES; l++) begin
-        if (grant_valid[l] && !grant_ready[l]) grant_waits++;
+        if (grant_valid[l] && grant_ready[l] && restart_held[grant[l].node]) begin
+          fail($sformatf("grant toward node %0d taken before its restart was done", grant[l].node));
+        end
+        if (!u_dut.init_done || !grant_valid[l] || grant_ready[l] || restart_held[grant[l].node])
+        begin
+          grant_stall[l] = 0;
+        end else begin
+          grant_stall[l]++;
+          if (grant_stall[l] > grant_stall_longest) grant_stall_longest = grant_stall[l];
+        end
+        // Lane waits for reasons other than init and a peer restart
+        if (u_dut.init_done && !restart_valid && grant_valid[l] && !grant_ready[l]
+            && !restart_held[grant[l].node]) begin
+          grant_waits++;
+        end
+      end
+      if (restart_valid) begin
+        restart_held[restart.node] = 1'b1;
+        restart_notice_cycle = cycle;
       end
     end
   end
@@ -1731,6 +1753,14 @@ module tb_voq_ctl;
     if (counter_value(COUNTER_RESTARTED_MSG) == restarted0) begin
       fail("no message read before the restart was discarded");
     end
+    // The pass above ran beside traffic, so a vector entry read just before an event can leave
+    // after that event's status message, and the egress keeps the older status until its next
+    // vector. One more pass with traffic stopped stands in for that vector.
+    settle(200);
+    link_down_event <= 1'b1;
+    @(posedge clk);
+    link_down_event <= 1'b0;
+    wait_cycles(LAP + 200);
     checkpoint("restart in a vector pass", 1'b1, 1'b1);
   endtask
 
@@ -1765,7 +1795,8 @@ module tb_voq_ctl;
            u_dut.u_restart.stale_out
            ));
     end
-    $display("peer restart: grants toward other peers waited up to %0d cycles", grant_stall_longest);
+    $display("peer restart: done %0d cycles after the notice, grants toward other peers waited up to %0d cycles",
+             restart_length, grant_stall_longest);
     if (check_restart_grants && grant_stall_longest >= RX_AGE_LIMIT) begin
       fail($sformatf("a grant for another peer waited %0d cycles during the restart, bcf_ctl drops it at %0d",
                      grant_stall_longest, RX_AGE_LIMIT));

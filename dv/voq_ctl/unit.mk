@@ -16,10 +16,10 @@ test-voq_ctl: $(VOQ_CTL_BUILD)/Vtb_voq_ctl
 	$(VOQ_CTL_BUILD)/Vtb_voq_ctl $(RUN_FLAGS) +verilator+seed+11 +seed=11 $(call cover_file,voq_ctl)
 COVERAGE_RUNS += voq_ctl
 
-# Grants toward other peers held while a peer's restart steps run, a known issue: they wait longer
-# than bcf_ctl's receive age limit, so a grant that arrives then is dropped and written off as lost
+# A peer's restart alone, where grants toward the other peers must not wait long enough to reach
+# bcf_ctl's receive age limit, and no grant toward the restarting peer may be taken before it is done
 .PHONY: test-voq_ctl-restart-grants
-KNOWN_ISSUE_TESTS += test-voq_ctl-restart-grants
+TESTS += test-voq_ctl-restart-grants
 test-voq_ctl-restart-grants: $(VOQ_CTL_BUILD)/Vtb_voq_ctl
 	$(VOQ_CTL_BUILD)/Vtb_voq_ctl $(RUN_FLAGS) +verilator+seed+11 +seed=11 +restart_grants
 MUTANT_UNITS += voq_ctl

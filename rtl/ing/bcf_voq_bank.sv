@@ -25,6 +25,7 @@ module bcf_voq_bank
     input  logic          [ITEM_SLOTS-1:0] item_valid,
     input  bcf_voq_item_t [ITEM_SLOTS-1:0] item,
     output logic                           accept_grant,
+    input  logic          [    NODE_W-1:0] grant_node,
     output logic                           grant_queued,
     output logic                           overflow,
 
@@ -169,7 +170,9 @@ module bcf_voq_bank
           double_report   = double_report || queue_entry[i].report && item[s].report;
         end
       end
-      if (i < 32'(count) && queue_entry[i].grant) begin
+      // Grants toward the node whose restart waits for them to land
+      if (i < 32'(count) && queue_entry[i].grant
+          && queue_entry[i].row[ROW_W-1-:NODE_W] == grant_node) begin
         grant_queued = 1'b1;
       end
     end

@@ -163,7 +163,7 @@ module bcf_voq_ctl
   logic           [    BANKS-1:0]                   bank_underflow;
   logic           [    BANKS-1:0]                   bank_overdraw;
   logic           [    BANKS-1:0][   BALANCE_W-1:0] bank_cleared;
-  logic                                             grant_block;
+  logic           [    NODES-1:0]                   grant_hold;
 
   // Intake decode
   logic                                             enq_unicast;
@@ -205,15 +205,20 @@ module bcf_voq_ctl
   assign release_take = release_valid && release_ready && in_table(release_voq);
   assign release_dropped = release_valid && release_ready && !in_table(release_voq);
 
-  // Both grant lanes are taken together. A grant in the cycle of a restart event belongs to the
-  // new incarnation.
-  assign grant_accept = init_done && !grant_block && !restart_valid && &bank_accept;
-  assign grant_ready = {MSG_LANES{grant_accept}};
+  // A grant in the cycle of a restart event belongs to the new incarnation. A grant toward a
+  // peer whose restart runs waits in its own lane, and the other lane goes on.
+  assign grant_accept = init_done && !restart_valid && &bank_accept;
+
+  always_comb begin
+    for (int l = 0; l < MSG_LANES; l++) begin
+      grant_ready[l] = grant_accept && !grant_hold[grant[l].node];
+    end
+  end
 
   always_comb begin
     grant_cells_sum = '0;
     for (int l = 0; l < MSG_LANES; l++) begin
-      grant_take[l] = grant_valid[l] && grant_accept;
+      grant_take[l] = grant_valid[l] && grant_ready[l];
       grant_body[l] = bcf_msg_grant_t'(grant[l].msg);
       grant_voq[l] = {grant[l].node, grant_body[l].port, grant_body[l].tc};
       grant_known[l] = !grant_body[l].vector && grant_body[l].kind == MSG_GRANT &&
@@ -294,12 +299,15 @@ module bcf_voq_ctl
     end
   end
 
-  logic slot_grant_pending;
+  // Grants toward the restarting peer still on their way to the banks
+  logic [NODE_W-1:0] drain_node;
+  logic              slot_grant_pending;
 
   always_comb begin
     slot_grant_pending = 1'b0;
     for (int s = 0; s < ITEM_SLOTS; s++) begin
-      if (slot_valid_q[s] && slot_item_q[s].grant) begin
+      if (slot_valid_q[s] && slot_item_q[s].grant
+          && slot_item_q[s].row[ROW_W-1-:NODE_W] == drain_node) begin
         slot_grant_pending = 1'b1;
       end
     end
@@ -357,30 +365,32 @@ module bcf_voq_ctl
       .FIFO_DEPTH(BANK_FIFO_DEPTH),
       .restart_t (restart_t)
   ) u_restart (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .init_done         (init_done),
-      .restart_valid     (restart_valid),
-      .restart           (restart),
-      .reach_vec         (reach_vec),
-      .peer_known        (peer_known),
-      .grants_drained    (!slot_grant_pending && !(|bank_grant_queued)),
-      .step_request      (step_request),
-      .step_kind         (step_kind),
-      .step_row          (step_row),
-      .step_taken        (step_taken),
-      .bank_elig_count   (bank_elig_count),
-      .bank_elig_valid   (bank_elig_valid),
-      .bank_elig_ready   (bank_elig_ready),
-      .elig_out_count    (elig_out_count),
-      .elig_valid        (elig_valid),
-      .elig_ready        (elig_ready),
-      .grant_block       (grant_block),
-      .peer_restarts     (peer_restarts),
-      .step_restarts     (step_restarts),
-      .restart_done_valid(restart_done_valid),
-      .restart_done      (restart_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (init_done),
+      .restart_valid      (restart_valid),
+      .restart            (restart),
+      .reach_vec          (reach_vec),
+      .peer_known         (peer_known),
+      .peer_grants_drained(!slot_grant_pending && !(|bank_grant_queued)),
+      .step_request       (step_request),
+      .step_kind          (step_kind),
+      .step_row           (step_row),
+      .step_taken         (step_taken),
+      .bank_elig_count    (bank_elig_count),
+      .bank_elig_valid    (bank_elig_valid),
+      .bank_elig_ready    (bank_elig_ready),
+      .elig_out_count     (elig_out_count),
+      .elig_valid         (elig_valid),
+      .elig_ready         (elig_ready),
+      .grant_hold         (grant_hold),
+      .peer_restarts      (peer_restarts),
+      .step_restarts      (step_restarts),
+      .restart_done_valid (restart_done_valid),
+      .restart_done       (restart_done)
   );
+
+  assign drain_node = step_row[ROW_W-1-:NODE_W];
 
   // Flushed flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -434,6 +444,7 @@ module bcf_voq_ctl
         .item_valid     (item_valid),
         .item           (slot_item_q),
         .accept_grant   (bank_accept[b]),
+        .grant_node     (drain_node),
         .grant_queued   (bank_grant_queued[b]),
         .overflow       (bank_overflow[b]),
         .scan_valid     (scan_valid),
@@ -747,6 +758,9 @@ module bcf_voq_ctl
     ) || restart_valid && restart.node == $past(
         msg_out[l].node
     ));
+    held_peer_not_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid[l] && grant_hold[grant[l].node] |-> !grant_ready[l]);
     // bcf_ctl_rx withdraws a held grant of a peer's older incarnation at the peer's restart notice
     grant_held :
     assume property (@(posedge clk) disable iff (!rst_n)

@@ -1,8 +1,9 @@
-// Peer sequencer of bcf_voq_ctl. A restart of a peer waits for the grants already taken to
-// land, steps the peer's 16 rows with restart ops that clear them and send the vector, then
-// lets every offer queued before the last op leave before it reports done. A node whose reach
-// bit rises, or that becomes known while reachable, gets the same 16 row steps as plain vector
-// ops, because statuses toward it were held back or dropped for want of its incarnation.
+// Peer sequencer of bcf_voq_ctl. A restart of a peer holds that peer's grants, waits for the
+// ones already taken to land, steps the peer's 16 rows with restart ops that clear them and send
+// the vector, then lets every offer queued before the last op leave before it reports done.
+// Grants of the other peers keep flowing. A node whose reach bit rises, or that becomes known
+// while reachable, gets the same 16 row steps as plain vector ops, because statuses toward it
+// were held back or dropped for want of its incarnation.
 module bcf_voq_restart
   import bcf_pkg::*;
   import bcf_voq_pkg::*;
@@ -24,7 +25,7 @@ module bcf_voq_restart
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     [NODES-1:0] reach_vec,
     input logic     [NODES-1:0] peer_known,
-    input logic                 grants_drained,
+    input logic                 peer_grants_drained,
 
     output logic                    step_request,
     output bcf_voq_op_e             step_kind,
@@ -38,7 +39,7 @@ module bcf_voq_restart
     input logic                               elig_valid,
     input logic                               elig_ready,
 
-    output logic                                      grant_block,
+    output logic     [     NODES-1:0]                 grant_hold,
     output logic     [     NODES-1:0][RESTARTS_W-1:0] peer_restarts,
     output logic     [RESTARTS_W-1:0]                 step_restarts,
     output logic                                      restart_done_valid,
@@ -82,6 +83,7 @@ module bcf_voq_restart
   logic           [PORT_W-1:0] step_port;
   logic                        step_restart;
   logic                        step_held;
+  logic           [ NODES-1:0] peer_in_restart;
 
   always_comb begin
     for (int n = 0; n < NODES; n++) begin
@@ -94,7 +96,7 @@ module bcf_voq_restart
   assign restart_first = first_set(restart_pending);
   assign vector_first  = first_set(vector_owed);
   assign step_held     = 32'(step_node) < TABLE_NODES;
-  assign grant_block   = restart_state != RESTART_IDLE && step_restart || restart_any;
+  assign grant_hold    = restart_pending | peer_in_restart;
 
   assign step_request  = restart_state == RESTART_STEP;
   assign step_kind     = step_restart ? OP_RESTART : OP_VECTOR;
@@ -163,6 +165,7 @@ module bcf_voq_restart
       stale_out          <= '0;
       restart_done_valid <= 1'b0;
       restart_done       <= '0;
+      peer_in_restart    <= '0;
     end else begin
       restart_done_valid <= 1'b0;
       for (int b = 0; b < BANKS; b++) begin
@@ -181,6 +184,7 @@ module bcf_voq_restart
             step_port                      <= '0;
             step_restart                   <= 1'b1;
             restart_pending[restart_first] <= 1'b0;
+            peer_in_restart[restart_first] <= 1'b1;
           end else if (vector_any && init_done) begin
             restart_state <= RESTART_STEP;
             step_node     <= vector_first;
@@ -189,7 +193,7 @@ module bcf_voq_restart
           end
         end
         RESTART_DRAIN: begin
-          if (grants_drained) begin
+          if (peer_grants_drained) begin
             restart_state <= step_held ? RESTART_STEP : RESTART_LAND;
           end
           land_count <= 4'(PIPE_DEPTH);
@@ -221,6 +225,7 @@ module bcf_voq_restart
         RESTART_OUT: begin
           if (stale_out == '0) begin
             restart_state            <= RESTART_IDLE;
+            peer_in_restart          <= '0;
             restart_done_valid       <= 1'b1;
             restart_done.node        <= step_node;
             restart_done.incarnation <= '0;
@@ -242,7 +247,12 @@ module bcf_voq_restart
   /* verilator lint_off SYNCASYNCNET */
   no_grant_during_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    restart_state == RESTART_STEP && step_restart |-> grants_drained);
+    restart_state == RESTART_STEP && step_restart |-> peer_grants_drained);
+  restarting_peer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart_state != RESTART_IDLE && step_restart |-> grant_hold[step_node]);
+  one_peer_in_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(peer_in_restart));
   vector_steps_in_table :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart_state == RESTART_STEP && !step_restart |-> step_held);

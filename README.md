@@ -119,7 +119,7 @@ its own testbench against a model written from the specification.
 | Unit | Test | Shown there |
 | --- | --- | --- |
 | bcf_ing_seg, bcf_ing_buf | `make test-ing_buf` | one beat per cycle accepted at 16 sizes from 64 to 9,216 bytes, one buffer read per cycle through queue changes, every bank pattern with no conflict, every unicast row read once, the mode-change flush with every flushed packet counted in ING:0100 and every buffer freed once (a pick released after the first pass, and one stalled through the whole flush whose remaining packets are flushed when the pick closes), admission closed per class, class occupancy, multicast descriptors with `mcast_full` admission, multicast copy and release jobs beside unicast picks, with stops, one-copy multicast packets of one class at one every two cycles |
-| bcf_voq_ctl | `make test-voq_ctl` | two message lanes out (2.000 messages per cycle when offered two) and two grant lanes in (2.000 grants applied per cycle), grant bursts at 0.3 per cycle never held back, the 4 bytes of each packet in the backlog, the buffers held and over-cap flag in VOQ_STATE, returned totals with a lost return repaired by its repeat, discarded returns repaired, totals cleared at a peer restart, no message read before a peer's restart step sent after the notice (a restart in a vector pass with its messages held in the lanes, counted in ING:020F), events on one VOQ in every order and spacing with per-VOQ credit conservation, 2.99 events per cycle without loss, one offer per one-packet job, status delay within the specification's bound, nothing sent to unready nodes, all 8,192 VOQs at once, a normal VOQ reporting again once its grants cover its last report or SLOW_THRESHOLD cells after a vector, a vector to a peer at first contact, a pick held open for four laps through a flush and through aging with nothing returned before its report and the rest returned after it (24 cells granted, 8 sent, 16 returned) |
+| bcf_voq_ctl | `make test-voq_ctl` | two message lanes out (2.000 messages per cycle when offered two) and two grant lanes in (2.000 grants applied per cycle), grant bursts at 0.3 per cycle never held back, the 4 bytes of each packet in the backlog, the buffers held and over-cap flag in VOQ_STATE, returned totals with a lost return repaired by its repeat, discarded returns repaired, totals cleared at a peer restart, no message read before a peer's restart step sent after the notice (a restart in a vector pass with its messages held in the lanes, counted in ING:020F), grants toward the other peers taken throughout a peer's restart and none toward the restarting peer taken before its steps are done (`make test-voq_ctl-restart-grants`, other peers' grants waiting at most 1 cycle against bcf_ctl's 32-cycle receive age), events on one VOQ in every order and spacing with per-VOQ credit conservation, 2.99 events per cycle without loss, one offer per one-packet job, status delay within the specification's bound, nothing sent to unready nodes, all 8,192 VOQs at once, a normal VOQ reporting again once its grants cover its last report or SLOW_THRESHOLD cells after a vector, a vector to a peer at first contact, a pick held open for four laps through a flush and through aging with nothing returned before its report and the rest returned after it (24 cells granted, 8 sent, 16 returned) |
 | bcf_ing_sched | `make test-ing_sched` | cell packing checked cell by cell, 446.6 Gb/s from a single VOQ of 9,216-byte packets, jobs ended when the destination falls unready, counters at ING 0x0300, the group table written and read back, 400 multicast copies through the packer with every cell checked (node, sequence numbers, vcounts, copies cut by ready falls); the engine inside bcf_ing_sched is instantiated but not driven by this test |
 | bcf_ing_mcast | `make test-ing_mcast` | the multicast replication engine alone: class token buckets, one group read per packet, one copy or counted drop per cycle in node order, exactly one freeing job per packet, the burst of one class within a full bucket, the rate and one packet's copies, one class alone at its rate up to one copy per cycle, multicast stream vcounts, copies only to ready nodes whose incarnation is known |
 | bcf_spray | `make test-spray` | control cells dropped and counted at the 96-cycle age limit, the link queues' empty flag held low under XOFF, bytes level within two cells, the input never waits, XOFF for 20,000 cycles on one node's only link leaves the other nodes' rate unchanged, rejoin at the smallest deficit, mesh groups kept level by themselves, each mesh peer's control cells in turn over its own group (also after a link moves to the other peer), control cells alone from reset with uneven reach, 129-cell data queues in the RAM wrapper with room for the late cells of every destination that falls at once, the queue flush of a mode change, a mesh peer kept ready through one job's burst |
@@ -272,9 +272,10 @@ bound with path delays of two cycles of the receiving clock.
 | Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,234 of 1,249 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,897 of 1,924 (98.6%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) reached its timeout of 900 s at step 17 of 18 on yices in the latest two full runs, so `make formal` failed there. It now runs on bitwuzla, which passed it in 831 s on a loaded machine where yices ran past 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). On the RTL top, a peer that goes quiet right after its first-contact announcing and is then reset four times is taken as restarted by every peer (`make tb-system-restart-quiet-rtl`). |
-| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | Every peer takes node 1's restart once (nodes 2, 0 and 3 at about cycles 27,185, 27,241 and 27,619) and all 155 packets to or from node 1 offered after it is back arrive, but node 0 writes off one lost grant (EGR:0201 1) and raises IRQ_CREDIT_LOST. The grant is not one of node 1's. bcf_voq_ctl holds both grant lanes, for every peer, from a peer's restart notice until its restart steps are done, and node 3 held them from cycle 27,620 to 27,671 for node 1's restart. Two grants of node 0 for node 3's VOQ toward port 7, class 1 (8 cells each) waited behind them and reached bcf_ctl's receive age limit of 32 cycles, so node 3 dropped them (CTL:0012). Five credit messages aged out in node 3's other lanes at the same time, while bcf_egr_credit's restart sweep held its intake. At cycle 51,025 node 3's vector reported a received count of 136 against node 0's old copy of 152, and node 0 wrote the 16 cells off. The specification does not let a receiving unit stall this long (Control delivery bound), so a grant from any peer that arrives during a restart can be lost in a run without faults. This was seen with debug prints on a copy of the RTL. `make test-voq_ctl-restart-grants` (a known-issue check) fails because a grant toward another peer waits 59 cycles during a restart in the unit testbench. Not mended. |
+| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | Every peer takes node 1's restart once (nodes 2, 0 and 3 at about cycles 27,185, 27,241 and 27,619) and all 155 packets to or from node 1 offered after it is back arrive, but node 0 writes off one lost grant (EGR:0201 1) and raises IRQ_CREDIT_LOST. The grant is not one of node 1's. bcf_voq_ctl holds both grant lanes, for every peer, from a peer's restart notice until its restart steps are done, and node 3 held them from cycle 27,620 to 27,671 for node 1's restart. Two grants of node 0 for node 3's VOQ toward port 7, class 1 (8 cells each) waited behind them and reached bcf_ctl's receive age limit of 32 cycles, so node 3 dropped them (CTL:0012). Five credit messages aged out in node 3's other lanes at the same time, while bcf_egr_credit's restart sweep held its intake. At cycle 51,025 node 3's vector reported a received count of 136 against node 0's old copy of 152, and node 0 wrote the 16 cells off. This was seen with debug prints on a copy of the RTL. bcf_voq_ctl now holds only the restarting peer's grants (`make test-voq_ctl-restart-grants` passes, other peers' grants wait at most 1 cycle), but the quiet run was not made again on that RTL, so it stays a known-issue check. |
 | Late announcing cells after a restart on the RTL (`make tb-system-late-announce-rtl`, outside CI) | No mismatch, nothing written off at any node, IRQ_CREDIT_LOST clear, and every peer takes node 1's restart once, with 56 announcing cells overtaken by a later cell without announce (39 of them with grants or returns). The other nodes keep 0.9787 of their offered load against 0.99, so the run reports a missed target. Not investigated. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
+| A vector entry overtaking a status message | The walk can read a row for a vector just before an event changes the row's status, and the vector entry can then leave after that event's status message. The egress keeps the older status until the VOQ's next vector, at most REFRESH_PERIOD plus one walk lap later as the specification allows, and with REFRESH_PERIOD 0 only at the next link-down, reach or restart vector. `make test-voq_ctl` met it at seed 11 in its restart in a vector pass, which runs its pass beside traffic, and that case now sends one more pass with traffic stopped before it checks the egress view. |
 | bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
 | Mutant m17 survives, waived (`make mutants-egr_credit`) | Its fault in bcf_egr_credit's reserve draw differs only when a port's headroom is exactly 0 while an open packet draws on the reserve, and no passing test reaches that state. It is not equivalent, and the case written for it (`make test-egr_credit-share`) fails on the unmutated RTL. |
 | bcf_egr_credit's testbench source | A vector entry that reports a VOQ normal does not reset the testbench source's accepted count to a report of SLOW_THRESHOLD, as the specification says the source does. The lane-age case runs refresh vectors while it drains to get round this. |
