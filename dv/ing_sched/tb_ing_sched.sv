@@ -144,6 +144,7 @@ module tb_ing_sched;
   bit traffic_on = 1'b0;
   int restart_request = -1;
   bit credit_unlimited = 1'b0;
+  bit restart_clears = 1'b0;
 
   // Packet store shared by the buffer model and the packing model
   typedef struct {
@@ -182,6 +183,18 @@ module tb_ing_sched;
     if (cells > balance[voq]) cells = balance[voq];
     if (cells > 255) cells = 255;
     return cells;
+  endfunction
+
+  // Credit from the egress. After a restart of its node we count what the new incarnation granted,
+  // so that no cell under that incarnation can go out without it.
+  bit grants_held   [NODES];
+  bit fresh_counting[NODES];
+  int fresh_credit  [ VOQS];
+  int fresh_cells   [ VOQS];
+
+  function automatic void grant(int voq, int cells);
+    balance[voq] += cells;
+    if (fresh_counting[voq_node(voq)]) fresh_credit[voq] += cells;
   endfunction
 
   // Eligibility events to the DUT, in order, each released at its time
@@ -417,6 +430,17 @@ module tb_ing_sched;
   longint restarts_seen = 0;
   longint since_reset          [    6];
 
+  longint stale_cells = 0;
+
+  function automatic void count_fresh_cell(int voq);
+    if (!fresh_counting[voq_node(voq)]) return;
+    fresh_cells[voq]++;
+    if (fresh_cells[voq] > fresh_credit[voq]) begin
+      fail($sformatf("voq %0d sent %0d cells to the restarted peer, which granted %0d", voq,
+                     fresh_cells[voq], fresh_credit[voq]));
+    end
+  endfunction
+
   function automatic void check_cell(bcf_cell_t taken);
     expected_cell_t expected;
     bcf_cell_hdr_t  header;
@@ -473,19 +497,25 @@ module tb_ing_sched;
       end
     end
 
-    // Sequence and incarnation, with a restart taking effect at the first cell of a later job. A job
-    // already running keeps the incarnation and sequence numbers it started with.
-    if (restart_due[dst] && header.seq == '0 && int'(header.dst_inc) == restart_inc[dst]) begin
+    // Sequence and incarnation, with a restart taking effect at the first cell of a later job. A
+    // cell of a pick cut by the restart carries an incarnation two on from the new one, which the
+    // peer drops, and it takes no sequence number.
+    if (restart_due[dst] && int'(header.dst_inc) == (restart_inc[dst] + 2) % 4) begin
+      stale_cells++;
+    end else if (restart_due[dst] && header.seq == '0 && int'(header.dst_inc) == restart_inc[dst])
+    begin
       if (!expected.job_first) fail($sformatf("dst %0d: restart taken inside a job", dst));
       restart_due[dst]  = 1'b0;
       current_inc[dst]  = restart_inc[dst];
       expected_seq[dst] = 1;
+      count_fresh_cell(expected.voq);
     end else begin
       if (int'(header.seq) != expected_seq[dst]) begin
         fail($sformatf("dst %0d seq %0d, expected %0d", dst, header.seq, expected_seq[dst]));
       end
       if (int'(header.dst_inc) != current_inc[dst]) fail("cell dst_inc wrong");
       expected_seq[dst] = (expected_seq[dst] + 1) % (1 << SEQ_W);
+      if (!restart_due[dst]) count_fresh_cell(expected.voq);
     end
 
     if (counting[dst]) begin
@@ -509,7 +539,31 @@ module tb_ing_sched;
   bit               last_row_stops = 1'b0;
   bit               row_gap;
   bit               restart_roll;
+  bit               done_sent;
   int               size_class;
+
+  // bcf_voq_ctl's side of a peer restart. The balances toward the peer are cleared a few cycles
+  // after the notice, once the reports of picks ended before it are in, grants to the peer wait,
+  // and restart done follows the last event queued before the clear.
+  longint       clear_at           [NODES];
+  longint       done_after         [NODES];
+  longint       events_popped = 0;
+  logic         restart_done_valid;
+  bcf_restart_t restart_done;
+
+  function automatic void clear_peer(int node);
+    for (int index = 0; index < 128; index++) begin
+      int voq;
+      voq = node * 128 + index;
+      if (voq < VOQS) begin
+        balance[voq] = 0;
+        fresh_credit[voq] = 0;
+        fresh_cells[voq] = 0;
+      end
+    end
+    fresh_counting[node] = 1'b1;
+    done_after[node] = events_popped + event_fifo.size();
+  endfunction
 
   function automatic void reset_models();
     event_fifo.delete();
@@ -531,8 +585,14 @@ module tb_ing_sched;
       balance[voq] = 0;
       pick_stopped[voq] = 1'b0;
       vcount_next[voq] = 0;
+      fresh_credit[voq] = 0;
+      fresh_cells[voq] = 0;
     end
     for (int node = 0; node < NODES; node++) begin
+      grants_held[node] = 1'b0;
+      fresh_counting[node] = 1'b0;
+      clear_at[node] = -1;
+      done_after[node] = -1;
       expected_seq[node] = 0;
       current_inc[node] = peer_state[node];
       restart_due[node] = 1'b0;
@@ -554,6 +614,8 @@ module tb_ing_sched;
       row             <= '0;
       restart_valid   <= 1'b0;
       restart         <= '0;
+      restart_done_valid <= 1'b0;
+      restart_done    <= '0;
       data_cell_ready <= 1'b0;
       ready_vec       <= '0;
       for (int node = 0; node < NODES; node++) peer_inc[node] <= INC_W'(peer_state[node]);
@@ -563,7 +625,36 @@ module tb_ing_sched;
       if (irq_event != '0) fail("interrupt cause raised");
 
       // Eligibility handshake
-      if (elig_valid && elig_ready) void'(event_fifo.pop_front());
+      if (elig_valid && elig_ready) begin
+        void'(event_fifo.pop_front());
+        events_popped++;
+      end
+
+      // Restart steps of the model
+      restart_done_valid <= 1'b0;
+      done_sent = 1'b0;
+      for (int node = 0; node < NODES; node++) begin
+        if (clear_at[node] == cycle) begin
+          clear_at[node] = -1;
+          clear_peer(node);
+        end
+        if (done_after[node] >= 0 && events_popped >= done_after[node] && !done_sent) begin
+          done_sent = 1'b1;
+          done_after[node] = -1;
+          grants_held[node] = 1'b0;
+          restart_done_valid <= 1'b1;
+          restart_done.node <= NODE_W'(node);
+          restart_done.incarnation <= '0;
+          if (credit_unlimited) begin
+            foreach (active_voqs[index]) begin
+              if (voq_node(active_voqs[index]) == node) begin
+                grant(active_voqs[index], 1 << 20);
+                send_event(active_voqs[index], 1'b0, 0);
+              end
+            end
+          end
+        end
+      end
 
       // Jobs: readiness at issue, then the buffer model takes them
       if (job_valid && !last_pending && job.cells != 0
@@ -629,6 +720,10 @@ module tb_ing_sched;
           fail("report with none expected");
         end else begin
           expected = expected_reports.pop_front();
+          // A pick cut by a restart of its node reports no cells, because its credit was cleared
+          if (restart_due[voq_node(int'(job_report.voq))] && job_report.cells == '0) begin
+            expected.cells = '0;
+          end
           if (job_report !== expected) begin
             fail($sformatf("report %p, expected %p", job_report, expected));
           end
@@ -638,7 +733,7 @@ module tb_ing_sched;
         if (!credit_unlimited) begin
           balance[voq] -= int'(job_report.cells);
           if (balance[voq] < 0) fail($sformatf("voq %0d spent credit it did not have", voq));
-          if (backlog_bytes[voq] != 0) balance[voq] += regrant_cells;
+          if (backlog_bytes[voq] != 0 && !grants_held[voq_node(voq)]) grant(voq, regrant_cells);
         end
         send_event(voq, 1'b1, $urandom_range(0, settle_delay_max));
       end
@@ -676,7 +771,9 @@ module tb_ing_sched;
         if ($urandom_range(0, 99) < grant_percent) begin
           int voq;
           voq = active_voqs[$urandom_range(0, active_voqs.size()-1)];
-          if (balance[voq] < 400) balance[voq] += $urandom_range(1, grant_max);
+          if (balance[voq] < 400 && !grants_held[voq_node(voq)]) begin
+            grant(voq, $urandom_range(1, grant_max));
+          end
           send_event(voq, 1'b0, $urandom_range(0, 6));
         end
         if ($urandom_range(0, 99) < noise_percent) begin
@@ -719,6 +816,10 @@ module tb_ing_sched;
           peer_inc[node] <= INC_W'(restart_inc[node]);
           restart_valid  <= 1'b1;
           restarts_seen++;
+          if (restart_clears) begin
+            clear_at[node]    = cycle + 3;
+            grants_held[node] = 1'b1;
+          end
           restart.node        <= NODE_W'(node);
           restart.incarnation <= INC_W'(restart_inc[node]);
         end
@@ -797,7 +898,7 @@ module tb_ing_sched;
         if (stored[voq].size() != 0) begin
           owed++;
           if (cycle - last_activity[voq] > 2000) begin
-            if (allowance_of(voq) == 0) balance[voq] += 64;
+            if (allowance_of(voq) == 0 && !grants_held[voq_node(voq)]) grant(voq, 64);
             send_event(voq, 1'b0, 0);
             last_activity[voq] = cycle;
           end
@@ -881,7 +982,8 @@ module tb_ing_sched;
       for (int count = 0; count < packets; count++) begin
         enqueue_packet(voqs[index], len > 0 ? len : $urandom_range(PKT_MIN, 2 * PKT_MIN));
       end
-      balance[voqs[index]] = regrant_cells;
+      balance[voqs[index]] = 0;
+      grant(voqs[index], regrant_cells);
       send_event(voqs[index], 1'b0, 0);
     end
     rows_before = rows_taken;
@@ -928,7 +1030,60 @@ module tb_ing_sched;
     end
   endtask
 
+  // A peer restarts while we hold allowances toward it and while a long pick toward it is held up by
+  // spray. Nothing may reach the new incarnation beyond what it granted, and the picks of the old
+  // credit must report no cells once that credit is cleared.
+  task automatic restart_case();
+    localparam int PEER = 3;
+    int     voqs[$];
+    int     long_voq;
+    longint notice_at;
+    quiet_traffic();
+    restart_clears = 1'b1;
+    ready_fall_per_million = 0;
+    restart_per_million = 0;
+    for (int index = 0; index < 4; index++) voqs.push_back(PEER * 128 + index * 9);
+    long_voq = PEER * 128 + 77;
+
+    // Allowances offered while the peer is not ready, then its restart
+    ready_hold[PEER]  = 0;
+    ready_state[PEER] = 1'b0;
+    wait_cycles(20);
+    foreach (voqs[index]) begin
+      for (int count = 0; count < 6; count++) enqueue_packet(voqs[index], 1000);
+      grant(voqs[index], 12);
+      send_event(voqs[index], 1'b0, 0);
+    end
+    wait_cycles(50);
+    restart_request = PEER;
+    wait_cycles(10);
+    while (grants_held[PEER]) @(posedge clk);
+    ready_state[PEER] = 1'b1;
+    wait_cycles(300);
+    grant(voqs[0], 4);
+    send_event(voqs[0], 1'b0, 0);
+    wait_cycles(5000);
+
+    // A pick of 200 cells held up by spray a few cells in
+    for (int count = 0; count < 8; count++) enqueue_packet(long_voq, PKT_MAX);
+    grant(long_voq, 200);
+    send_event(long_voq, 1'b0, 0);
+    while (vcount_next[long_voq] < 3) @(posedge clk);
+    cell_hold = 400;
+    wait_cycles(100);
+    restart_request = PEER;
+    notice_at = cycle;
+    wait_cycles(10);
+    if (restarts_seen != 2) fail("the second restart was not made");
+    drain("restart");
+    $display("restart case: %0d cells of cut picks, restart made at cycle %0d", stale_cells,
+             notice_at);
+    check_counters();
+  endtask
+
   // Test sequence
+  string only_test = "";
+
   initial begin
     real gbps_large;
     real rows_large;
@@ -955,86 +1110,100 @@ module tb_ing_sched;
     for (int node = 0; node < NODE_SLOTS; node++) ready_state[node] = 1'b1;
 
     wait (rst_n);
-
-    // Random traffic over many VOQs, with stalls, ready falls and restarts
-    choose_voqs(48);
-    traffic_on = 1'b1;
-    wait_init();
-    wait_cycles(150000);
-
-    // Reset under traffic, at an odd time within the cycle
-    reset_at = cycle + 1;
-    wait_cycles(4);
-    if (elig_ready) fail("events accepted before the buffer sweep finished");
-    wait_init();
-    $display("[%0d] reset under traffic done", cycle);
-
-    // Small grants and fast ready changes, so picks are short and often stopped or cancelled
-    choose_voqs(32);
-    grant_max = 3;
-    noise_percent = 8;
-    ready_fall_per_million = 3000;
-    restart_per_million = 100;
-    traffic_on = 1'b1;
-    wait_cycles(150000);
-    drain("random");
-    check_counters();
-
-    // Every VOQ turns on at once with one cell of credit
-    quiet_traffic();
-    grant_max = 16;
-    regrant_cells = 1;
-    for (int voq = 0; voq < VOQS; voq++) every_voq.push_back(voq);
-    burst(every_voq, 1, 0, "every VOQ", rows_all);
-
-    // One destination, all of its VOQs, one cell a pick
-    for (int index = 0; index < 128; index++) one_node.push_back(5 * 128 % VOQS + index);
-    burst(one_node, 12, 2 * PKT_MIN, "hotspot", rows_hotspot);
-
-    // Four destinations with 32 VOQs each
-    for (int node = 0; node < 4; node++) begin
-      for (int index = 0; index < 32; index++) begin
-        four_nodes.push_back((node * 3 + 1) * 128 % VOQS + index * 4);
+    void'($value$plusargs("test=%s", only_test));
+    if (only_test == "restart") begin
+      wait_init();
+      restart_case();
+      wait (copy_test_done);
+      if (errors == 0) begin
+        $display("PASS");
+        clock_on = 1'b0;
+      end else begin
+        $fatal(1, "FAIL %0d errors, the first is reported above", errors);
       end
-    end
-    burst(four_nodes, 8, 2 * PKT_MIN, "four destinations", rows_four);
-
-    // Reset in the middle of a burst, then a burst again
-    reset_at = cycle + VOQS / 3;
-    burst(every_voq, 1, 0, "every VOQ, reset", rows_lost);
-    wait_init();
-    burst(one_node, 12, 2 * PKT_MIN, "hotspot after reset", rows_hotspot);
-    check_counters();
-    regrant_cells = 0;
-
-    // Single-VOQ throughput
-    choose_voqs(1);
-    stream(PKT_MAX, 40000, gbps_large, rows_large);
-    stream(PKT_MIN, 40000, gbps_small, rows_small);
-
-    $display("single VOQ, %0d-byte packets: %0.1f Gb/s, %0.3f rows a cycle", PKT_MAX, gbps_large,
-             rows_large);
-    $display("single VOQ, %0d-byte packets: %0.1f Gb/s, %0.3f rows a cycle", PKT_MIN, gbps_small,
-             rows_small);
-    $display("every VOQ at once, one cell each: %0.3f rows a cycle", rows_all);
-    $display("128 VOQs of one destination, one cell a pick: %0.3f rows a cycle", rows_hotspot);
-    $display("32 VOQs each of four destinations, one cell a pick: %0.3f rows a cycle", rows_four);
-    $display("cells %0d, jobs %0d, picks %0d, cancels %0d, stops %0d, restarts %0d", cells_seen,
-             jobs_seen, picks_seen, cancels_seen, stops_seen, restarts_seen);
-    $display("worst cells to one destination after its ready fell: %0d (bound %0d)",
-             worst_after_fall, K_BOUND);
-    if (gbps_large < TARGET_GBPS) fail("single VOQ with large packets below 400 Gb/s");
-    if (rows_small < 0.95) fail("single VOQ with small packets below 0.95 rows a cycle");
-    if (stops_seen == 0 || cancels_seen == 0 || restarts_seen == 0) begin
-      fail("no stop, cancel or restart was exercised");
-    end
-
-    wait (copy_test_done);
-    if (errors == 0) begin
-      $display("PASS");
-      clock_on = 1'b0;
+    end else if (only_test != "") begin
+      $fatal(1, "FAIL unknown test %s", only_test);
     end else begin
-      $fatal(1, "FAIL %0d errors, the first is reported above", errors);
+      // Random traffic over many VOQs, with stalls, ready falls and restarts
+      choose_voqs(48);
+      traffic_on = 1'b1;
+      wait_init();
+      wait_cycles(150000);
+
+      // Reset under traffic, at an odd time within the cycle
+      reset_at = cycle + 1;
+      wait_cycles(4);
+      if (elig_ready) fail("events accepted before the buffer sweep finished");
+      wait_init();
+      $display("[%0d] reset under traffic done", cycle);
+
+      // Small grants and fast ready changes, so picks are short and often stopped or cancelled
+      choose_voqs(32);
+      grant_max = 3;
+      noise_percent = 8;
+      ready_fall_per_million = 3000;
+      restart_per_million = 100;
+      traffic_on = 1'b1;
+      wait_cycles(150000);
+      drain("random");
+      check_counters();
+
+      // Every VOQ turns on at once with one cell of credit
+      quiet_traffic();
+      grant_max = 16;
+      regrant_cells = 1;
+      for (int voq = 0; voq < VOQS; voq++) every_voq.push_back(voq);
+      burst(every_voq, 1, 0, "every VOQ", rows_all);
+
+      // One destination, all of its VOQs, one cell a pick
+      for (int index = 0; index < 128; index++) one_node.push_back(5 * 128 % VOQS + index);
+      burst(one_node, 12, 2 * PKT_MIN, "hotspot", rows_hotspot);
+
+      // Four destinations with 32 VOQs each
+      for (int node = 0; node < 4; node++) begin
+        for (int index = 0; index < 32; index++) begin
+          four_nodes.push_back((node * 3 + 1) * 128 % VOQS + index * 4);
+        end
+      end
+      burst(four_nodes, 8, 2 * PKT_MIN, "four destinations", rows_four);
+
+      // Reset in the middle of a burst, then a burst again
+      reset_at = cycle + VOQS / 3;
+      burst(every_voq, 1, 0, "every VOQ, reset", rows_lost);
+      wait_init();
+      burst(one_node, 12, 2 * PKT_MIN, "hotspot after reset", rows_hotspot);
+      check_counters();
+      regrant_cells = 0;
+
+      // Single-VOQ throughput
+      choose_voqs(1);
+      stream(PKT_MAX, 40000, gbps_large, rows_large);
+      stream(PKT_MIN, 40000, gbps_small, rows_small);
+
+      $display("single VOQ, %0d-byte packets: %0.1f Gb/s, %0.3f rows a cycle", PKT_MAX, gbps_large,
+               rows_large);
+      $display("single VOQ, %0d-byte packets: %0.1f Gb/s, %0.3f rows a cycle", PKT_MIN, gbps_small,
+               rows_small);
+      $display("every VOQ at once, one cell each: %0.3f rows a cycle", rows_all);
+      $display("128 VOQs of one destination, one cell a pick: %0.3f rows a cycle", rows_hotspot);
+      $display("32 VOQs each of four destinations, one cell a pick: %0.3f rows a cycle", rows_four);
+      $display("cells %0d, jobs %0d, picks %0d, cancels %0d, stops %0d, restarts %0d", cells_seen,
+               jobs_seen, picks_seen, cancels_seen, stops_seen, restarts_seen);
+      $display("worst cells to one destination after its ready fell: %0d (bound %0d)",
+               worst_after_fall, K_BOUND);
+      if (gbps_large < TARGET_GBPS) fail("single VOQ with large packets below 400 Gb/s");
+      if (rows_small < 0.95) fail("single VOQ with small packets below 0.95 rows a cycle");
+      if (stops_seen == 0 || cancels_seen == 0 || restarts_seen == 0) begin
+        fail("no stop, cancel or restart was exercised");
+      end
+
+      wait (copy_test_done);
+      if (errors == 0) begin
+        $display("PASS");
+        clock_on = 1'b0;
+      end else begin
+        $fatal(1, "FAIL %0d errors, the first is reported above", errors);
+      end
     end
   end
 

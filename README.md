@@ -281,7 +281,7 @@ bound with path delays of two cycles of the receiving clock.
 | `make tb-mode-reorder-rtl` can report a packet as never delivered | With REORDER_TIMEOUT at 1,024 and fabric delay of 200 to 1,200 cycles plus queueing, a cell can reach the DUT more than 1,024 cycles after the oldest waiting cell of its source. The specified timeout skip then loses its packet (counted in EGR:0007, EGR:0004 and EGR:0103), but the harness does not expect that loss, and its replay of the skip rule keeps the reset timeout of 2,048 after the change. The run passes on the current model and RTL, and failed once on an intermediate reference model whose timing put one cell 1,260 cycles through the fabric. |
 | `make tb-mode-xoff-rtl` once lost a packet at the end of its window | On an intermediate reference model, a packet from the DUT offered in the last cycles of the window (one link left, 95% load) never left the DUT within the drain. The run passes on the current model and RTL. The cause was not investigated. |
 | The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. The restart model (`bcf_restart`) finishes with its liveness pass in 179 s at a load average of about 30 (3.4 million states, 3 minutes 5 seconds for the whole target), which is within the five-minute limit but not by much. The C++ reference model keeps late announcing cells and sends the filler as the specification states. |
-| The picker keeps its allowances toward a restarted peer | A peer restart clears the peer's VOQ rows in bcf_voq_ctl and takes their offers back without an eligibility event, because bcf_voq_bank expects the picker to forget its allowances toward that peer. bcf_ing_pick has no restart input, so a VOQ that it still holds as eligible can be picked after the restart with the old allowance and send cells on credit that was cleared. A job that runs through the restart also takes its cells off credit that the new incarnation grants. Found by reading the RTL, no test covers it. |
+| The picker keeps its allowances toward a restarted peer | A peer restart clears the peer's VOQ rows in bcf_voq_ctl and takes their offers back without an eligibility event, because bcf_voq_bank expects the picker to forget its allowances toward that peer. bcf_ing_pick has no restart input, so a VOQ that it still holds as eligible can be picked after the restart with the old allowance and send cells on credit that was cleared. A job that runs through the restart also takes its cells off credit that the new incarnation grants. `make test-ing_sched-restart` (a known-issue check) shows it: node 3 restarts while the picker holds allowances of 12 cells for four of its VOQs, and once the node is ready again VOQ 384 sends 11 cells under the new incarnation, which has granted none. |
 | Restart count in bcf_voq_ctl | Messages and rows of a peer carry its restart count modulo 4, so a message read before the peer's restart step would pass again after four more restarts of that peer while it waits in bcf_voq_ctl. The restart hold keeps restarts of a peer CONTROL_BOUND apart, and nothing bounds it with CONTROL_BOUND 0. Found by reasoning, no test covers it. |
 | Grants queued in bcf_egr_credit at a peer's restart | bcf_egr_credit's grant queue (16 entries) appears to keep grants issued to a peer before its restart notice, and bcf_ctl drops only the one offered in the notice cycle, so the others can reach the peer under its new incarnation after our egress wrote their credit off. Found by reading the RTL, no test covers it. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
