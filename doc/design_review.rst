@@ -1362,3 +1362,18 @@ model of the Protocol models.
      - Announcing ends CONTROL_BOUND cycles after the take of the first answer, counted apart from the
        hold, so a later start of the hold does not move it.
      - ``make test-ctl`` (announce_end case), ``make tb-system-restart-quiet-rtl``
+   * - PR-1
+     - N holds offers of 12 cells for four VOQs toward node 3 while node 3 is not ready, and node 3
+       restarts. bcf_voq_ctl clears the balances and takes the offers back without an eligibility event,
+       but the picker has no restart input. Once node 3 is ready, VOQ 384 is picked with its old offer
+       and sends 11 cells under the new incarnation, which has granted none. A pick that runs through
+       the restart likewise sends its later jobs under the new incarnation, and its report takes their
+       cells off the new credit.
+     - Serious
+     - The picker drops the peer's offers at the notice, takes events toward the peer as allowance 0
+       until bcf_voq_ctl's restart is done, and cuts the picks toward the peer made up to the notice,
+       whose later cells carry the peer's incarnation plus 2 and no sequence number and whose report
+       carries 0 cells. The peer is not picked again until every cut pick has reported (Picks toward a
+       restarted peer).
+     - ``make test-ing_sched-restart``, ``make test-ing_sched`` (random restarts with the balances
+       cleared)

@@ -1380,7 +1380,9 @@ When node N sees a restart of peer P:
 
 * N's sequence numbers toward P start again at 0 with the next job toward P, and N's received counts toward
   P return to 0.
-* The balances of N's VOQs toward P are cleared and counted. Their data stays queued and asks again.
+* The balances of N's VOQs toward P are cleared and counted. Their data stays queued and asks again. N's
+  picker drops its offers toward P and cuts the picks toward P that it has already made, as described
+  below.
 * Every message waiting in N's gather buffer for P is discarded and counted, and N sends P a status vector.
   A cell toward P that bcf_ctl is reading from the gather buffer at the notice is dropped, and its
   messages are counted in CTL:000E with the others. Every message that bcf_voq_ctl read from a row of P
@@ -1394,8 +1396,42 @@ When node N sees a restart of peer P:
   or bcf_egr_credit are dropped and counted in CTL:000E, or in CTL:0012 when they reach the age limit
   first. Those handed on before the notice are applied before the clearing above.
 
-A job toward P that is already running when the restart is seen finishes with the incarnation and sequence
-numbers it started with. P drops those cells as wrong incarnation.
+Picks toward a restarted peer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When N takes P's restart, bcf_ing_sched may hold offers of P's VOQs that bcf_voq_ctl no longer backs, and
+picks toward P that were made from them. bcf_voq_ctl clears the balances without an eligibility event, so
+the picker must forget these offers by itself. We cut every pick toward P that was made up to the cycle
+of the restart notice, and no cell of such a pick may reach P's new incarnation or spend its credit.
+
+* At the notice the picker drops every offer toward P. Until bcf_voq_ctl reports that P's restart steps
+  are done, and every eligibility event queued before them has left, an event toward P is taken with an
+  allowance of 0. A settling event still ends the VOQ's pick, and a withdrawal that finds no pick is
+  still answered with a release.
+* A cut pick is closed as if P were not ready. A job of the pick that has not started is issued with 0
+  cells, and a job that runs stops after the row being read (ING:0033 and ING:0034 count these with the
+  unready ones). The packets that the cut leaves in the queue are sent later under new credit, and a
+  packet cut in the middle is discarded at P as a partial packet.
+* The cells of a cut pick that are built after the notice carry P's new incarnation plus 2 as dst_inc
+  and take no sequence number. P drops them as wrong incarnation without consuming credit, also when P
+  came back at the incarnation we held.
+* The job report of a cut pick carries 0 cells, with its bytes as usual. The pick spent credit of P's
+  earlier incarnation, which the restart clears in any case, so the report takes nothing off the credit
+  that P's new incarnation grants.
+* P is not picked again until every cut pick has sent its job report. Picks toward P therefore never mix
+  with cut ones, and P's sequence numbers start at 0 with the first cell of a pick made after the notice
+  or of a multicast copy.
+
+For example, N holds offers of 12 cells for four of P's VOQs while P is not ready, and P restarts. The
+offers are dropped at the notice, and events with the old allowances that arrive before the restart is
+done set nothing. When P is ready again N sends it nothing until P's egress grants 4 cells to one VOQ,
+and that VOQ then sends 4 cells. Had a pick of 200 cells been running toward P, held up by spray three
+cells in, its rows after the notice would have left with P's incarnation plus 2 and its report would
+carry 0 cells.
+
+Multicast copies are not cut. A copy toward P that is running at the notice finishes with the
+incarnation and sequence numbers it started with, and P drops its cells as wrong incarnation unless it
+came back at the value we held.
 
 Reordering
 ----------
@@ -2028,8 +2064,10 @@ Where two events meet on one address or resource, the outcome is as follows.
      - The packet is queued and sent later, in order. Nothing is lost.
    * - Enqueue, grant and job report on one VOQ in one cycle
      - Applied in some order, one at a time. The result does not depend on the order.
-   * - A restart of P while a job toward P runs
-     - The job finishes with its old incarnation and sequence numbers. P drops its cells.
+   * - A restart of P while a pick toward P runs or waits
+     - The pick is cut (see Picks toward a restarted peer). Its cells after the notice carry P's
+       incarnation plus 2 and no sequence number, and its report carries 0 cells. A multicast copy
+       finishes with its old incarnation and sequence numbers.
    * - A restart of P and a data cell from P in one cycle
      - The order is free. The cell is accepted only if it matches the incarnation in force when it is
        checked.
@@ -2319,8 +2357,8 @@ Index    Owner           Content
 0x0030   bcf_ing_sched   Data cells sent, unicast and multicast
 0x0031   bcf_ing_sched   VOQ picks
 0x0032   bcf_ing_sched   Dequeue jobs started
-0x0033   bcf_ing_sched   Jobs stopped early: destination unready
-0x0034   bcf_ing_sched   Picks dropped before their first job: destination unready
+0x0033   bcf_ing_sched   Jobs stopped early: destination unready or restarted
+0x0034   bcf_ing_sched   Picks dropped before their first job: destination unready or restarted
 0x0035   bcf_ing_sched   Job reports sent to bcf_voq_ctl
 0x0100   bcf_ing_buf     Packets flushed by a mode change
 0x0101   bcf_ing_buf     Gauge: free buffers in [15:0], used buffers in [47:32], same cycle
@@ -2634,6 +2672,9 @@ Protocol and recovery
        the discarded ones are counted in ING:020F.
    * - A peer's restart while bcf_ctl reads a cell toward it
      - The cell does not leave with the peer's new dst_inc, and its messages are counted in CTL:000E.
+   * - A peer's restart while we hold offers toward it and while a long pick toward it waits on spray
+     - No cell reaches the new incarnation beyond what it granted, events with the old allowances set
+       nothing, and the cut pick reports 0 cells.
    * - Messages of classes 4 to 7 received while classes8 is 0
      - They are handed on like those of other classes. A grant for a disabled VOQ is counted in ING:0201.
    * - Restarts of a peer that we never saw

@@ -52,6 +52,8 @@ module tb_ing_sched;
   bcf_cell_t                                  data_cell;
   logic                                       restart_valid;
   bcf_restart_t                               restart;
+  logic                                       restart_done_valid;
+  bcf_restart_t                               restart_done;
   logic            [    NODES-1:0][INC_W-1:0] peer_inc;
   logic            [  CLASSES-1:0]            mcast_full;
   logic                                       mcast_job_valid;
@@ -101,6 +103,8 @@ module tb_ing_sched;
       .restart_valid   (restart_valid),
       .restart         (restart),
       .peer_inc        (peer_inc),
+      .restart_done_valid(restart_done_valid),
+      .restart_done    (restart_done),
       .tbl_req_valid   (tbl_req_valid),
       .tbl_req         (tbl_req),
       .tbl_rsp_valid   (tbl_rsp_valid),
@@ -144,7 +148,6 @@ module tb_ing_sched;
   bit traffic_on = 1'b0;
   int restart_request = -1;
   bit credit_unlimited = 1'b0;
-  bit restart_clears = 1'b0;
 
   // Packet store shared by the buffer model and the packing model
   typedef struct {
@@ -548,8 +551,6 @@ module tb_ing_sched;
   longint       clear_at           [NODES];
   longint       done_after         [NODES];
   longint       events_popped = 0;
-  logic         restart_done_valid;
-  bcf_restart_t restart_done;
 
   function automatic void clear_peer(int node);
     for (int index = 0; index < 128; index++) begin
@@ -682,10 +683,12 @@ module tb_ing_sched;
       end
       last_pending = job_valid && !job_ready;
 
-      // A stop must follow a row, not the last of its job, whose destination was not ready
+      // A stop must follow a row, not the last of its job, whose destination was not ready or
+      // has restarted
       if (job_stop && !last_row_stops) fail("job_stop without an unready row before it");
       last_row_stops = row_valid && row_ready && !row.job_last
-                     && !ready_vec[row.queue[VOQ_W-1-:NODE_W]];
+                     && (!ready_vec[row.queue[VOQ_W-1-:NODE_W]]
+                     || restart_due[row.queue[VOQ_W-1-:NODE_W]]);
 
       // Rows
       if (row_valid && row_ready) begin
@@ -816,10 +819,8 @@ module tb_ing_sched;
           peer_inc[node] <= INC_W'(restart_inc[node]);
           restart_valid  <= 1'b1;
           restarts_seen++;
-          if (restart_clears) begin
-            clear_at[node]    = cycle + 3;
-            grants_held[node] = 1'b1;
-          end
+          clear_at[node]    = cycle + 3;
+          grants_held[node] = 1'b1;
           restart.node        <= NODE_W'(node);
           restart.incarnation <= INC_W'(restart_inc[node]);
         end
@@ -1039,7 +1040,6 @@ module tb_ing_sched;
     int     long_voq;
     longint notice_at;
     quiet_traffic();
-    restart_clears = 1'b1;
     ready_fall_per_million = 0;
     restart_per_million = 0;
     for (int index = 0; index < 4; index++) voqs.push_back(PEER * 128 + index * 9);
@@ -1055,6 +1055,9 @@ module tb_ing_sched;
       send_event(voqs[index], 1'b0, 0);
     end
     wait_cycles(50);
+
+    // The old allowances again, as events still on their way when the notice comes
+    foreach (voqs[index]) send_event(voqs[index], 1'b0, 6);
     restart_request = PEER;
     wait_cycles(10);
     while (grants_held[PEER]) @(posedge clk);
@@ -1189,6 +1192,7 @@ module tb_ing_sched;
       $display("32 VOQs each of four destinations, one cell a pick: %0.3f rows a cycle", rows_four);
       $display("cells %0d, jobs %0d, picks %0d, cancels %0d, stops %0d, restarts %0d", cells_seen,
                jobs_seen, picks_seen, cancels_seen, stops_seen, restarts_seen);
+      $display("cells of picks cut by a restart: %0d", stale_cells);
       $display("worst cells to one destination after its ready fell: %0d (bound %0d)",
                worst_after_fall, K_BOUND);
       if (gbps_large < TARGET_GBPS) fail("single VOQ with large packets below 400 Gb/s");

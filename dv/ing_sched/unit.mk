@@ -20,6 +20,8 @@ MUTANT_UNITS += ing_sched
 
 # A peer restart while we hold allowances toward it and while a long pick toward it waits on spray
 .PHONY: test-ing_sched-restart
-KNOWN_ISSUE_TESTS += test-ing_sched-restart
+TESTS += test-ing_sched-restart
 test-ing_sched-restart: $(ING_SCHED_BUILD)/Vtb_ing_sched
-	$(ING_SCHED_BUILD)/Vtb_ing_sched $(RUN_FLAGS) +verilator+seed+7 +verilator+quiet +test=restart
+	$(ING_SCHED_BUILD)/Vtb_ing_sched $(RUN_FLAGS) +verilator+seed+7 +verilator+quiet +test=restart \
+	  $(call cover_file,ing_sched-restart)
+COVERAGE_RUNS += ing_sched-restart

@@ -59,7 +59,10 @@ module bcf_ing_pack
     /* verilator lint_off UNUSEDSIGNAL */
     input restart_t                        restart,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [NODES-1:0][INC_W-1:0] peer_inc
+    input logic     [NODES-1:0][INC_W-1:0] peer_inc,
+
+    // Unicast picks toward a node whose bit is set were made before its restart notice
+    input logic [NODES-1:0] cut_vec = '0
 );
 
   localparam int unsigned VOQS = CFG.voqs;
@@ -218,7 +221,8 @@ module bcf_ing_pack
   // Readiness check on every row
   // Stopping ends the job at bcf_ing_buf after the row it is reading, and the pick's later jobs
   // come back empty. The close also tells the issue stage to send no more jobs for the pick.
-  assign stop_now = accept && !row.job_last && !ready_vec[row_node] && !job_stopped;
+  assign stop_now = accept && !row.job_last && !job_stopped
+      && (!ready_vec[row_node] || !row_mcast && cut_vec[row_node]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,7 +410,8 @@ module bcf_ing_pack
   // A job keeps the destination incarnation and the sequence numbers it started with. A restart of
   // its destination seen while its rows are still coming is held until its last row, and only then
   // are the destination's sequence numbers set back to 0, so the rest of the job goes to the old
-  // incarnation and is dropped there.
+  // incarnation and is dropped there. Cells of a cut pick take no sequence number and carry the
+  // peer's incarnation plus 2, which the peer drops even when it came back at the value we held.
   logic [   NODES-1:0][SEQ_W-1:0] seq;
   logic [  NODE_W-1:0]            dst;
   logic [   SEQ_W-1:0]            seq_first;
@@ -420,14 +425,16 @@ module bcf_ing_pack
   logic                           job_first;
   logic                           row_restart;
   logic                           restart_held;
+  logic                           stale;
   logic [   INC_W-1:0]            dst_inc;
 
   assign dst = stage3.voq[VOQ_W-1-:NODE_W];
+  assign stale = !stage3.mcast && cut_vec[dst];
   assign job_first = !job_running;
   assign row_restart = restart_q_valid && restart_q_node == dst;
   assign restart_held = !job_first && (job_restarted || row_restart);
   assign seq_first = job_first && row_restart ? '0 : seq[dst];
-  assign dst_inc = job_first ? peer_inc_q[dst] : job_inc;
+  assign dst_inc = stale ? peer_inc_q[dst] + INC_W'(2) : job_first ? peer_inc_q[dst] : job_inc;
   assign vcount_first = stage3.pick_start ? stage3_vcount : vcount_run;
   assign stage3_cells = 2'(stage3.emit_first) + 2'(stage3.emit_second);
   assign vcount_end = vcount_first + VCOUNT_W'(stage3_cells);
@@ -445,7 +452,7 @@ module bcf_ing_pack
         if (stage3_valid && dst == NODE_W'(peer)) begin
           if (stage3.job_last && restart_held) begin
             seq[peer] <= '0;
-          end else if (stage3_cells != '0) begin
+          end else if (stage3_cells != '0 && !stale) begin
             seq[peer] <= seq_first + SEQ_W'(stage3_cells);
           end else if (row_restart && job_first) begin
             seq[peer] <= '0;
@@ -592,7 +599,7 @@ module bcf_ing_pack
   always_comb begin
     report_next       = '0;
     report_next.voq   = stage3.voq;
-    report_next.cells = stage3.pick_cells;
+    report_next.cells = stale ? '0 : stage3.pick_cells;
     report_next.bytes = stage3.pick_bytes;
     report_next.last  = stage3.queue_empty;
   end

@@ -5,6 +5,8 @@
 // are one more slot), a fetch of that slot's 128 eligible bits, a round robin within them, and the
 // allowance read, in which the picked VOQ's bits and pointer are written. Bits that changed after
 // the fetch are patched in before the second round robin, so a new pick can start every cycle.
+// A peer restart drops the peer's eligible bits and cuts the picks already made toward it, and the
+// peer is not picked again until those picks have ended.
 module bcf_ing_pick
   import bcf_pkg::*;
 #(
@@ -31,7 +33,16 @@ module bcf_ing_pick
     output logic [CELLS_W-1:0] pick_allowance,
 
     output logic             release_valid,
-    output logic [VOQ_W-1:0] release_voq
+    output logic [VOQ_W-1:0] release_voq,
+
+    input logic              restart_valid,
+    input logic [NODE_W-1:0] restart_node,
+    input logic              restart_done_valid,
+    input logic [NODE_W-1:0] restart_done_node,
+
+    input  logic              pick_end_valid,
+    input  logic [NODE_W-1:0] pick_end_node,
+    output logic [ NODES-1:0] cut_vec
 );
 
   localparam int unsigned VOQS = CFG.voqs;
@@ -44,6 +55,8 @@ module bcf_ing_pick
   localparam int unsigned COUNT_W = $clog2(PICK_DEPTH + 1);
   localparam int unsigned STAGES = 4;
   localparam int unsigned NODE_INDEX_W = $clog2(NODE_SLOTS);
+  localparam int unsigned OPEN_LIMIT = 32;
+  localparam int unsigned OPEN_W = $clog2(OPEN_LIMIT + 1);
 
   if (VOQS % ROW_VOQS != 0 || NODE_SLOTS < 2 || NODE_SLOTS > NODES) begin : g_bad_voqs
     $error("bcf_ing_pick: CFG.voqs %0d is not 2 to 64 nodes of 128 VOQs", VOQS);
@@ -75,12 +88,40 @@ module bcf_ing_pick
     return index;
   endfunction
 
+  // Peer restarts
+  // From a peer's restart notice until bcf_voq_ctl reports the restart done, an event toward the
+  // peer may still carry an allowance of the cleared balance, so its allowance is taken as 0.
+  logic [NODE_SLOTS-1:0] restart_hit;
+  logic [NODE_SLOTS-1:0] restart_wait;
+  logic [NODE_SLOTS-1:0] cut;
+
+  always_comb begin
+    for (int node = 0; node < NODE_SLOTS; node++) begin
+      restart_hit[node] = restart_valid && restart_node == NODE_W'(node);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_wait <= '0;
+    end else begin
+      for (int node = 0; node < NODE_SLOTS; node++) begin
+        if (restart_hit[node]) begin
+          restart_wait[node] <= 1'b1;
+        end else if (restart_done_valid && restart_done_node == NODE_W'(node)) begin
+          restart_wait[node] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Eligibility events
   logic               event_valid;
   elig_t              event_q;
   logic  [SLOT_W-1:0] event_slot;
   row_t               event_row;
   logic               event_set;
+  logic               event_offer;
   logic               event_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,8 +139,10 @@ module bcf_ing_pick
   end
 
   assign event_slot = SLOT_W'(event_q.voq[VOQ_W-1-:NODE_W]);
-  assign event_row  = row_t'(1) << event_q.voq[LOCAL_VOQ_W-1:0];
-  assign event_set  = event_q.allowance != '0;
+  assign event_row = row_t'(1) << event_q.voq[LOCAL_VOQ_W-1:0];
+  assign event_set = event_q.allowance != '0;
+  assign event_offer = event_set && !restart_wait[NODE_INDEX_W'(event_slot)]
+      && !restart_hit[NODE_INDEX_W'(event_slot)];
 
   // Pick made last cycle, applied to the bits and pointers this cycle
   logic                                take_valid;
@@ -108,7 +151,7 @@ module bcf_ing_pick
 
   // Eligible and in-flight bits
   // An event and a pick of the same VOQ in one cycle resolve as if the event came first, and its
-  // allowance is in the RAM before the pick reads it.
+  // allowance is in the RAM before the pick reads it. A restart clears the row after both.
   logic [NODE_SLOTS-1:0][ROW_VOQS-1:0] eligible;
   logic [NODE_SLOTS-1:0][ROW_VOQS-1:0] busy;
   logic [NODE_SLOTS-1:0][ROW_VOQS-1:0] eligible_next;
@@ -122,7 +165,10 @@ module bcf_ing_pick
       hit = event_valid && event_slot == SLOT_W'(node) ? event_row : '0;
       applied = hit & (event_q.settle ? '1 : ~busy[node]);
       taken = take_valid && take_slot == SLOT_W'(node) ? take_grant : '0;
-      eligible_next[node] = (eligible[node] & ~applied | (event_set ? applied : '0)) & ~taken;
+      eligible_next[node] = (eligible[node] & ~applied | (event_offer ? applied : '0)) & ~taken;
+      if (restart_hit[node]) begin
+        eligible_next[node] = '0;
+      end
       busy_next[node] = busy[node] & ~(event_q.settle ? hit : '0) | taken;
     end
   end
@@ -170,7 +216,7 @@ module bcf_ing_pick
   logic [SLOTS-1:0] slot_req;
   logic [SLOTS-1:0] slot_grant;
 
-  assign slot_req = start_ok ? {mcast_summary, summary & ready_vec[NODE_SLOTS-1:0]} : '0;
+  assign slot_req = start_ok ? {mcast_summary, summary & ready_vec[NODE_SLOTS-1:0] & ~cut} : '0;
 
   bcf_rr_arb #(
       .N(SLOTS)
@@ -206,21 +252,25 @@ module bcf_ing_pick
   logic                               event_match;
   logic                               read_match;
   logic                               take_match;
+  logic                               restart_match;
   logic                               take_now;
   row_t                               event_patch;
   logic                               event_patch_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_valid <= 1'b0;
-      event_match <= 1'b0;
-      read_match  <= 1'b0;
-      take_match  <= 1'b0;
+      fetch_valid   <= 1'b0;
+      event_match   <= 1'b0;
+      read_match    <= 1'b0;
+      take_match    <= 1'b0;
+      restart_match <= 1'b0;
     end else begin
       fetch_valid <= slot_valid;
       event_match <= event_valid && (event_q.settle || !event_busy) && event_slot == slot_q;
-      read_match  <= take_valid && take_slot == slot_q;
-      take_match  <= take_now && fetch_slot == slot_q;
+      read_match <= take_valid && take_slot == slot_q;
+      take_match <= take_now && fetch_slot == slot_q;
+      restart_match <= restart_valid && 32'(restart_node) < NODE_SLOTS
+          && SLOT_W'(restart_node) == slot_q;
     end
   end
 
@@ -230,7 +280,7 @@ module bcf_ing_pick
                                                : eligible[NODE_INDEX_W'(slot_q)];
     fetch_above <= row_t'('1) << pointer[slot_q];
     event_patch <= event_row;
-    event_patch_set <= event_set;
+    event_patch_set <= event_offer;
   end
 
   // Stage 3: patch the fetched bits, then round robin within the slot
@@ -256,6 +306,9 @@ module bcf_ing_pick
     end
     if (take_match) begin
       candidates = candidates & ~take_grant;
+    end
+    if (restart_match) begin
+      candidates = '0;
     end
     if (take_match) begin
       above = take_above;
@@ -291,6 +344,35 @@ module bcf_ing_pick
     take_grant <= take_next;
     take_above <= take_next_above;
   end
+
+  // Open picks per node, from the take until the packer reports the pick
+  // A restart cuts every pick toward the peer that was taken up to the notice cycle. The stage 3
+  // patch keeps the peer's bits out of later takes, and the slot mask keeps the peer out until the
+  // count of its open picks, all of them cut, is back to 0. A take of the notice cycle is counted a
+  // cycle late, so the cut also waits for it.
+  logic [NODE_SLOTS-1:0][OPEN_W-1:0] open_picks;
+  logic [NODE_SLOTS-1:0]             take_hit;
+
+  always_comb begin
+    for (int node = 0; node < NODE_SLOTS; node++) begin
+      take_hit[node] = take_valid && take_slot == SLOT_W'(node);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_picks <= '0;
+      cut        <= '0;
+    end else begin
+      for (int node = 0; node < NODE_SLOTS; node++) begin
+        open_picks[node] <= open_picks[node] + OPEN_W'(take_hit[node])
+            - OPEN_W'(pick_end_valid && pick_end_node == NODE_W'(node));
+        cut[node] <= restart_hit[node] || cut[node] && (open_picks[node] != '0 || take_hit[node]);
+      end
+    end
+  end
+
+  assign cut_vec = NODES'(cut);
 
   // Stage 4: advance the pointer and read the allowance
   logic [LOCAL_VOQ_W-1:0] take_index;
@@ -415,6 +497,17 @@ module bcf_ing_pick
   assert property (@(posedge clk) disable iff (!rst_n)
     release_valid
     |-> !busy[NODE_INDEX_W'(release_voq[VOQ_W-1-:NODE_W])][release_voq[LOCAL_VOQ_W-1:0]]);
+  no_pick_toward_cut_peer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_now && fetch_slot != SLOT_W'(MCAST_SLOT) |-> !cut[NODE_INDEX_W'(fetch_slot)]);
+  pick_end_was_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_end_valid
+    |-> 32'(pick_end_node) < NODE_SLOTS && open_picks[NODE_INDEX_W'(pick_end_node)] != '0);
+  open_picks_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_valid && take_slot != SLOT_W'(MCAST_SLOT)
+    |-> 32'(open_picks[NODE_INDEX_W'(take_slot)]) < OPEN_LIMIT);
   picked_voq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_valid && !read_queue[VOQ_W]

@@ -70,6 +70,11 @@ module bcf_ing_sched
     input logic                            restart_valid,
     input restart_t                        restart,
     input logic     [NODES-1:0][INC_W-1:0] peer_inc,
+    input logic                            restart_done_valid,
+    // Only the node of a finished restart is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input restart_t                        restart_done,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic                     tbl_req_valid,
     input  tbl_req_t                 tbl_req,
@@ -91,6 +96,11 @@ module bcf_ing_sched
   logic               pick_ready;
   logic [QUEUE_W-1:0] pick_queue;
   logic [CELLS_W-1:0] pick_allowance;
+  logic [  NODES-1:0] cut_vec;
+  logic [  NODES-1:0] issue_ready;
+
+  // Picks cut by a peer restart are closed like picks toward an unready node
+  assign issue_ready = ready_vec & ~cut_vec;
 
   // Releases wait here while bcf_voq_ctl has no free event slot. An elig reaches the queue as a
   // release three cycles after it is taken, so eligs are held while fewer than four places are free.
@@ -110,19 +120,26 @@ module bcf_ing_sched
       .CFG   (CFG),
       .elig_t(elig_t)
   ) u_pick (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enable        (csr.enable),
-      .elig_valid    (elig_valid && elig_ready),
-      .elig          (elig),
-      .ready_vec     (ready_vec),
-      .mcast_req     ('0),
-      .pick_valid    (pick_valid),
-      .pick_ready    (pick_ready),
-      .pick_queue    (pick_queue),
-      .pick_allowance(pick_allowance),
-      .release_valid (pick_release_valid),
-      .release_voq   (pick_release_voq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enable            (csr.enable),
+      .elig_valid        (elig_valid && elig_ready),
+      .elig              (elig),
+      .ready_vec         (ready_vec),
+      .mcast_req         ('0),
+      .pick_valid        (pick_valid),
+      .pick_ready        (pick_ready),
+      .pick_queue        (pick_queue),
+      .pick_allowance    (pick_allowance),
+      .release_valid     (pick_release_valid),
+      .release_voq       (pick_release_voq),
+      .restart_valid     (restart_valid),
+      .restart_node      (restart.node),
+      .restart_done_valid(restart_done_valid),
+      .restart_done_node (restart_done.node),
+      .pick_end_valid    (job_report_valid),
+      .pick_end_node     (job_report.voq[VOQ_W-1-:NODE_W]),
+      .cut_vec           (cut_vec)
   );
 
   bcf_fifo #(
@@ -162,7 +179,7 @@ module bcf_ing_sched
       .pick_ready    (pick_ready),
       .pick_queue    (pick_queue),
       .pick_allowance(pick_allowance),
-      .ready_vec     (ready_vec),
+      .ready_vec     (issue_ready),
       .close_valid   (close_valid),
       .close_queue   (close_queue),
       .job_valid     (job_valid),
@@ -260,6 +277,7 @@ module bcf_ing_sched
       .restart_valid   (restart_valid),
       .restart         (restart),
       .peer_inc        (peer_inc),
+      .cut_vec         (cut_vec),
       .copy_valid      (copy_valid),
       .copy            (copy)
   );

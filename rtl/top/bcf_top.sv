@@ -209,6 +209,8 @@ module bcf_top
   bcf_cell_t                                        ctl_cell;
   logic                                             restart_valid;
   bcf_restart_t                                     restart;
+  logic                                             restart_done_valid;
+  bcf_restart_t                                     restart_done;
   logic            [         NODES-1:0][ INC_W-1:0] peer_inc;
   logic            [         NODES-1:0]             peer_known;
   logic            [         NODES-1:0]             awaiting_answer;
@@ -441,8 +443,8 @@ module bcf_top
       .grant             (grant),
       .restart_valid     (restart_valid),
       .restart           (restart),
-      .restart_done_valid(),
-      .restart_done      (),
+      .restart_done_valid(restart_done_valid),
+      .restart_done      (restart_done),
       .link_down_event   (link_down_event),
       .reach_vec         (reach_vec),
       .peer_known        (peer_known),
@@ -496,6 +498,8 @@ module bcf_top
       .restart_valid    (restart_valid),
       .restart          (restart),
       .peer_inc         (peer_inc),
+      .restart_done_valid(restart_done_valid),
+      .restart_done     (restart_done),
       .tbl_req_valid    (tbl_req_valid),
       .tbl_req          (tbl_req),
       .tbl_rsp_valid    (unit_rsp_valid[UNIT_SCHED]),

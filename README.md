@@ -120,7 +120,7 @@ its own testbench against a model written from the specification.
 | --- | --- | --- |
 | bcf_ing_seg, bcf_ing_buf | `make test-ing_buf` | one beat per cycle accepted at 16 sizes from 64 to 9,216 bytes, one buffer read per cycle through queue changes, every bank pattern with no conflict, every unicast row read once, the mode-change flush with every flushed packet counted in ING:0100 and every buffer freed once (a pick released after the first pass, and one stalled through the whole flush whose remaining packets are flushed when the pick closes), admission closed per class, class occupancy, multicast descriptors with `mcast_full` admission, multicast copy and release jobs beside unicast picks, with stops, one-copy multicast packets of one class at one every two cycles |
 | bcf_voq_ctl | `make test-voq_ctl` | two message lanes out (2.000 messages per cycle when offered two) and two grant lanes in (2.000 grants applied per cycle), grant bursts at 0.3 per cycle never held back, the 4 bytes of each packet in the backlog, the buffers held and over-cap flag in VOQ_STATE, returned totals with a lost return repaired by its repeat, discarded returns repaired, totals cleared at a peer restart, no message read before a peer's restart step sent after the notice (a restart in a vector pass with its messages held in the lanes, counted in ING:020F), events on one VOQ in every order and spacing with per-VOQ credit conservation, 2.99 events per cycle without loss, one offer per one-packet job, status delay within the specification's bound, nothing sent to unready nodes, all 8,192 VOQs at once, a normal VOQ reporting again once its grants cover its last report or SLOW_THRESHOLD cells after a vector, a vector to a peer at first contact, a pick held open for four laps through a flush and through aging with nothing returned before its report and the rest returned after it (24 cells granted, 8 sent, 16 returned) |
-| bcf_ing_sched | `make test-ing_sched` | cell packing checked cell by cell, 446.6 Gb/s from a single VOQ of 9,216-byte packets, jobs ended when the destination falls unready, counters at ING 0x0300, the group table written and read back, 400 multicast copies through the packer with every cell checked (node, sequence numbers, vcounts, copies cut by ready falls); the engine inside bcf_ing_sched is instantiated but not driven by this test |
+| bcf_ing_sched | `make test-ing_sched`, `make test-ing_sched-restart` | cell packing checked cell by cell, 445.6 Gb/s from a single VOQ of 9,216-byte packets, jobs ended when the destination falls unready, picks toward a restarted peer cut with their later cells under its incarnation plus 2 and their reports at 0 cells, no cell under a peer's new incarnation beyond what it granted (offers held while the peer was unready and events with the old allowances after the notice set nothing, and a pick of 200 cells held up by spray is cut), counters at ING 0x0300, the group table written and read back, 400 multicast copies through the packer with every cell checked (node, sequence numbers, vcounts, copies cut by ready falls); the engine inside bcf_ing_sched is instantiated but not driven by this test |
 | bcf_ing_mcast | `make test-ing_mcast` | the multicast replication engine alone: class token buckets, one group read per packet, one copy or counted drop per cycle in node order, exactly one freeing job per packet, the burst of one class within a full bucket, the rate and one packet's copies, one class alone at its rate up to one copy per cycle, multicast stream vcounts, copies only to ready nodes whose incarnation is known |
 | bcf_spray | `make test-spray` | control cells dropped and counted at the 96-cycle age limit, the link queues' empty flag held low under XOFF, bytes level within two cells, the input never waits, XOFF for 20,000 cycles on one node's only link leaves the other nodes' rate unchanged, rejoin at the smallest deficit, mesh groups kept level by themselves, each mesh peer's control cells in turn over its own group (also after a link moves to the other peer), control cells alone from reset with uneven reach, 129-cell data queues in the RAM wrapper with room for the late cells of every destination that falls at once, the queue flush of a mode change, a mesh peer kept ready through one job's burst |
 | bcf_link | `make test-link` | no control XOFF from the receiver, aged control cells dropped within 64 to 68 cycles and counted, back-to-back cells of every length at one word per cycle, CRC against zlib, XOFF both ways, cut cells, one framing error and one IRQ_CRC_ERROR per run of words without start, keepalive loss and return, nothing sent or taken before NODE_CFG, no cell started while ENABLE is 0 |
@@ -281,7 +281,6 @@ bound with path delays of two cycles of the receiving clock.
 | `make tb-mode-reorder-rtl` can report a packet as never delivered | With REORDER_TIMEOUT at 1,024 and fabric delay of 200 to 1,200 cycles plus queueing, a cell can reach the DUT more than 1,024 cycles after the oldest waiting cell of its source. The specified timeout skip then loses its packet (counted in EGR:0007, EGR:0004 and EGR:0103), but the harness does not expect that loss, and its replay of the skip rule keeps the reset timeout of 2,048 after the change. The run passes on the current model and RTL, and failed once on an intermediate reference model whose timing put one cell 1,260 cycles through the fabric. |
 | `make tb-mode-xoff-rtl` once lost a packet at the end of its window | On an intermediate reference model, a packet from the DUT offered in the last cycles of the window (one link left, 95% load) never left the DUT within the drain. The run passes on the current model and RTL. The cause was not investigated. |
 | The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. The restart model (`bcf_restart`) finishes with its liveness pass in 179 s at a load average of about 30 (3.4 million states, 3 minutes 5 seconds for the whole target), which is within the five-minute limit but not by much. The C++ reference model keeps late announcing cells and sends the filler as the specification states. |
-| The picker keeps its allowances toward a restarted peer | A peer restart clears the peer's VOQ rows in bcf_voq_ctl and takes their offers back without an eligibility event, because bcf_voq_bank expects the picker to forget its allowances toward that peer. bcf_ing_pick has no restart input, so a VOQ that it still holds as eligible can be picked after the restart with the old allowance and send cells on credit that was cleared. A job that runs through the restart also takes its cells off credit that the new incarnation grants. `make test-ing_sched-restart` (a known-issue check) shows it: node 3 restarts while the picker holds allowances of 12 cells for four of its VOQs, and once the node is ready again VOQ 384 sends 11 cells under the new incarnation, which has granted none. |
 | Restart count in bcf_voq_ctl | Messages and rows of a peer carry its restart count modulo 4, so a message read before the peer's restart step would pass again after four more restarts of that peer while it waits in bcf_voq_ctl. The restart hold keeps restarts of a peer CONTROL_BOUND apart, and nothing bounds it with CONTROL_BOUND 0. Found by reasoning, no test covers it. |
 | Grants queued in bcf_egr_credit at a peer's restart | bcf_egr_credit's grant queue (16 entries) appears to keep grants issued to a peer before its restart notice, and bcf_ctl drops only the one offered in the notice cycle, so the others can reach the peer under its new incarnation after our egress wrote their credit off. Found by reading the RTL, no test covers it. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
