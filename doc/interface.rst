@@ -1420,7 +1420,7 @@ of the restart notice, and no cell of such a pick may reach P's new incarnation 
   that P's new incarnation grants.
 * P is not picked again until every cut pick has sent its job report. Picks toward P therefore never mix
   with cut ones, and P's sequence numbers start at 0 with the first cell of a pick made after the notice
-  or of a multicast copy.
+  or of a multicast copy started after it.
 
 For example, N holds offers of 12 cells for four of P's VOQs while P is not ready, and P restarts. The
 offers are dropped at the notice, and events with the old allowances that arrive before the restart is
