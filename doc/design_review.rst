@@ -1362,3 +1362,26 @@ model of the Protocol models.
      - Announcing ends CONTROL_BOUND cycles after the take of the first answer, counted apart from the
        hold, so a later start of the hold does not move it.
      - ``make test-ctl`` (announce_end case), ``make tb-system-restart-quiet-rtl``
+   * - ER-1
+     - Node 3 takes node 1's restart. bcf_egr_credit stops its intake from the notice until its 16
+       clearing steps and a 72-cycle drain are over, about 90 cycles. Messages of nodes 0 and 2 wait at
+       the heads of bcf_ctl's receive lanes, the messages behind them pass the 32-cycle receive age, and
+       five are dropped (CTL:0012) in a run without faults (four-adapter run with node 1 quiet).
+     - Serious
+     - The clearing runs beside the intake. Messages of other peers are taken as usual, and a message of
+       the restarted peer is taken in the cycle that clears its row or later, with the row's step brought
+       forward for it. Only the notice cycle and a second row of the peer in the same cycle stop the
+       intake, at most two cycles in a row. Picks stay off until the drain is over.
+     - ``make test-egr_credit`` (restart_intake case), ``make test-egr_credit-restart-order`` (a
+       known-issue check)
+   * - ER-2
+     - bcf_ctl takes no grant for 60 cycles while the 16 flows of node 6 are granted, so
+       bcf_egr_credit's grant queue fills, and then node 6 restarts. bcf_ctl drops the grant it is
+       offered in the notice cycle, but a grant of 8 cells to node 6 leaves 4 cycles after the notice,
+       with node 6's new incarnation, after our egress wrote its credit off. Node 6 can spend it, and its
+       cells then arrive as late cells beyond the store gate.
+     - Serious
+     - Each queued grant carries its peer's restart count modulo 4 and is dropped at the head when the
+       count has moved on. A grant that leaves the banks while its peer's restart is under way is not
+       queued. Their cells are part of the restart write-off.
+     - ``make test-egr_credit`` (restart_grants case)

@@ -1082,7 +1082,9 @@ bcf_voq_ctl or bcf_egr_credit, offer to application (1)                   64
 ========================================================================  ==========  ==============
 
 (1) A budget for the unit that applies or hands over the message, which takes a message in the cycle it is
-offered as long as the demand stays below the capacity of its lane (see Credit protocol).
+offered as long as the demand stays below the capacity of its lane (see Credit protocol). At a peer's
+restart bcf_egr_credit stops for at most two cycles in a row, and for longer only when two peers restart
+within 16 cycles of each other (see Incarnations and restart).
 
 (2) A report enters its bank's status queue with at most 7 statuses ahead of it, and the banks are served
 in turn, so at most 64 statuses leave up to and including it. Statuses take every other message of a lane
@@ -1389,13 +1391,34 @@ When node N sees a restart of peer P:
 * N's reorder window for P returns to 0. The cells waiting in it are freed and counted.
 * P's partial packets at N are discarded and counted. Complete packets still leave.
 * The outstanding credit of P's flows at N is written off, their grant counts return to 0 and their status
-  becomes off.
+  becomes off. Grants that N's egress issued to P before the notice and has not yet handed to bcf_ctl are
+  dropped, whether they wait in bcf_egr_credit's grant queue or are still on their way out of its banks,
+  and bcf_ctl drops the one it is offered in the notice cycle. Their cells are part of the write-off, so
+  no grant of P's older incarnation reaches the new one.
 * Messages that N received in P's cells of the older incarnation and has not yet handed on to bcf_voq_ctl
   or bcf_egr_credit are dropped and counted in CTL:000E, or in CTL:0012 when they reach the age limit
   first. Those handed on before the notice are applied before the clearing above.
 
 A job toward P that is already running when the restart is seen finishes with the incarnation and sequence
 numbers it started with. P drops those cells as wrong incarnation.
+
+bcf_egr_credit clears P's flows in 16 steps, one per port of P, each clearing the flows of that port in
+all eight classes. It takes one step per cycle while its banks have room, starting in the cycle after the
+notice. It takes no message in the notice cycle, and from the next cycle it takes the messages of other
+peers as usual while the steps run. A message of P is taken in the cycle that clears its flows' row or
+later, so it always applies to the cleared state. A message for a row not yet cleared brings that row's
+step forward, and when both lanes offer messages of P for two different rows not yet cleared, the first
+row is cleared and both lanes wait one cycle. A restart therefore stops the intake for at most two cycles
+in a row and nine cycles in all, besides the stops of a full bank event queue (see Credit protocol). For
+example, if P's new status vector reaches the lanes right behind the notice, two of its messages for ports
+3 and 7 are offered together, port 3 is cleared and both lanes wait, and in the next cycle port 7 is
+cleared and both messages are taken.
+
+A second notice that arrives while another peer's flows are being cleared waits until that clearing
+ends, and the messages of its peer wait with it at the head of their lanes. Both lanes then stop for up to
+16 cycles for each clearing ahead. This needs restarts of two peers within 16 cycles of each other. No
+grant is picked from the notice until 73 cycles after the last step of the last clearing, so that every
+pick reads cleared rows.
 
 Reordering
 ----------
@@ -2634,6 +2657,11 @@ Protocol and recovery
        the discarded ones are counted in ING:020F.
    * - A peer's restart while bcf_ctl reads a cell toward it
      - The cell does not leave with the peer's new dst_inc, and its messages are counted in CTL:000E.
+   * - A peer's restart while control cells of other peers walk into the receive lanes
+     - bcf_egr_credit stops taking messages for at most two cycles in a row, and none is dropped by age.
+       The peer's new statuses that arrive while its flows are cleared are applied after the clearing.
+   * - Grants to a peer waiting for bcf_ctl at the peer's restart
+     - None of them is handed to bcf_ctl after the notice cycle, and conservation holds.
    * - Messages of classes 4 to 7 received while classes8 is 0
      - They are handed on like those of other classes. A grant for a disabled VOQ is counted in ING:0201.
    * - Restarts of a peer that we never saw

@@ -33,6 +33,9 @@ module tb_egr_credit;
   localparam int LANE_AGE = 32;
   // The DUT applies a message within this many cycles of taking it
   localparam int APPLY_LIMIT = 64;
+  // Grants that the DUT may still hold for a peer at its restart: its grant queue and the picks
+  // on their way to it
+  localparam int RESTART_UNSEEN = 16;
 
   typedef enum int {
     UP_STATUS,
@@ -265,6 +268,8 @@ module tb_egr_credit;
   int            refresh;
   int            tx_gap           [PORTS];
   int            max_open_allowed;
+  // Longest run of cycles that the intake may hold a waiting message after a restart notice
+  int            stall_limit;
 
   // Model state
   flow_c         flows            [int];
@@ -293,6 +298,8 @@ module tb_egr_credit;
   int            make_at;
   int            up_delays        [    $];
   int            restart_request;
+  longint        notice_cycle     [NODES];
+  bit            heard_since      [NODES];
   bit            traffic_on;
 
   // Messages in control cells, walked two a cycle into the lanes, when lane_cells is set
@@ -310,6 +317,9 @@ module tb_egr_credit;
   longint        last_grant_any;
   longint        msg_stalls;
   longint        msg_offered;
+  longint        stall_run;
+  longint        stall_run_max;
+  longint        restarts_seen;
   longint        max_up;
   longint        grants_seen;
   longint        grant_cells;
@@ -559,6 +569,7 @@ module tb_egr_credit;
     m = up_fifo[at];
     up_fifo.delete(at);
     msg_taken++;
+    heard_since[m.node] = 1'b1;
     if (lane_cells) begin
       longint age;
       age = cycle - up_taken[at];
@@ -666,6 +677,13 @@ module tb_egr_credit;
     fl.issued += n;
     fl.grants++;
     if (fl.dut_status == 1) fl.slow_grants++;
+
+    // bcf_ctl drops only the grant offered in the notice cycle, so a later grant to the peer
+    // before the DUT has taken any message of its new incarnation was made for the old one
+    if (cycle > notice_cycle[fl.src] && !heard_since[fl.src]) begin
+      fail($sformatf("grant of %0d cells to flow %0d left %0d cycles after its source's restart notice",
+                     n, f, cycle - notice_cycle[fl.src]));
+    end
 
     // Grants still on their way out when the source restarted went to the old incarnation
     if (cycle < node_restart[fl.src] + ctl_min) begin
@@ -1025,7 +1043,9 @@ module tb_egr_credit;
       restart_request = -1;
     end
 
-    grant_msg_ready = rst_n && $urandom_range(999) < ready_pm;
+    // bcf_ctl drops a grant toward the peer that it is offered in the notice cycle
+    grant_msg_ready = rst_n && $urandom_range(999) < ready_pm
+        || restart_valid && grant_msg_valid && grant_msg.node == restart.node;
 
     tbl_req_valid = 1'b0;
     tbl_req = '0;
@@ -1087,7 +1107,22 @@ module tb_egr_credit;
       end else if (credit_msg_valid[1] && credit_msg_ready[1]) begin
         on_accept(1);
       end
-      if (credit_msg_valid[0] && !credit_msg_ready[0]) msg_stalls++;
+      if (credit_msg_valid[0] && !credit_msg_ready[0]) begin
+        msg_stalls++;
+        stall_run++;
+      end else begin
+        stall_run = 0;
+      end
+      if (stall_run > stall_run_max) stall_run_max = stall_run;
+      if (stall_limit > 0 && stall_run > stall_limit) begin
+        fail($sformatf("the intake held a waiting message for %0d cycles in a row, limit %0d",
+                       stall_run, stall_limit));
+      end
+      if (restart_valid) begin
+        notice_cycle[restart.node] = cycle;
+        heard_since[restart.node] = 1'b0;
+        restarts_seen++;
+      end
       if (credit_msg_valid[0]) msg_offered++;
       if (up_fifo.size() > max_up) max_up = up_fifo.size();
       if (tbl_rsp_valid) begin
@@ -1174,6 +1209,7 @@ module tb_egr_credit;
     refresh = 4096;
     max_open_allowed = 60000;
     lane_cells = 1'b0;
+    stall_limit = 0;
   endfunction
 
   function automatic void clear_model();
@@ -1209,6 +1245,8 @@ module tb_egr_credit;
     for (int n = 0; n < NODES; n++) begin
       node_gen[n]++;
       node_restart[n] = -100000;
+      notice_cycle[n] = -100000;
+      heard_since[n] = 1'b1;
     end
     send_at = 0;
     make_at = 0;
@@ -1226,6 +1264,9 @@ module tb_egr_credit;
     cut_seen = 0;
     msg_stalls = 0;
     msg_offered = 0;
+    stall_run = 0;
+    stall_run_max = 0;
+    restarts_seen = 0;
     msg_taken = 0;
     expect_resyncs = 0;
     two_taken = 0;
@@ -1341,7 +1382,9 @@ module tb_egr_credit;
     longint        expect_excess;
     longint        expect_stale;
     longint        stale_doubt;
+    longint        unseen_cells;
 
+    unseen_cells = 0;
     table_access(TABLE_PORT_CREDIT, 'hffff, 1'b1, error, data);
     if (error) fail("snapshot write refused");
     for (int p = 0; p < PORTS; p++) begin
@@ -1415,10 +1458,12 @@ module tb_egr_credit;
       if (value[p][0] != (value[p][1] + value[p][2] + value[p][3] + value[p][4]) % (64'd1 << 32)) begin
         fail($sformatf("port %0d snapshot breaks conservation", p));
       end
-      if (value[p][0] != expect_issued[p]) begin
+      // Grants that the DUT still held for a restarted peer are issued and written off unseen
+      if (value[p][0] < expect_issued[p] || !port_restarted[p] && value[p][0] != expect_issued[p]) begin
         fail($sformatf("port %0d issued %0d, grants carried %0d", p, value[p][0], expect_issued[p]
              ));
       end
+      unseen_cells += value[p][0] - expect_issued[p];
       if (value[p][1] + value[p][5] != expect_consumed[p]) begin
         fail($sformatf(
              "port %0d consumed %0d and late %0d, cells %0d",
@@ -1452,7 +1497,11 @@ module tb_egr_credit;
         fail($sformatf("port %0d reserve %0d", p, value[p][7]));
       end
     end
-    if (egr[0] != grants_seen) fail($sformatf("EGR grants %0d, seen %0d", egr[0], grants_seen));
+    if (egr[0] < grants_seen || egr[0] - grants_seen > restarts_seen * RESTART_UNSEEN
+        || unseen_cells > restarts_seen * RESTART_UNSEEN * 16) begin
+      fail($sformatf("EGR grants %0d, seen %0d, %0d cells unseen after %0d restarts", egr[0],
+                     grants_seen, unseen_cells, restarts_seen));
+    end
     if (egr[4] != expect_excess) fail($sformatf("EGR excess returns %0d, expected %0d", egr[4],
                                                 expect_excess));
     if (egr[7] > expect_stale || egr[7] + stale_doubt < expect_stale) begin
@@ -2528,6 +2577,10 @@ module tb_egr_credit;
     // The message on the port goes first, so nothing of the old incarnation follows the restart
     while (up_fifo.size() > 0 && (up_fifo[0].node == node
            || up_fifo.size() > 1 && up_fifo[1].node == node)) wait_cycles(1);
+    if (lane_cells) begin
+      foreach (gather[i]) if (gather[i].node == node) fail("restart with a message of the peer in a cell");
+      foreach (cell_fifo[i]) if (cell_fifo[i].node == node) fail("restart with a message of the peer in a cell");
+    end
     node_gen[node]++;
     node_restart[node] = cycle;
     restart_request = node;
@@ -2536,6 +2589,7 @@ module tb_egr_credit;
         if (up_fifo[i].kind == UP_RETURN)
           returning[flows[up_fifo[i].flow].port] -= up_fifo[i].cells;
         up_fifo.delete(i);
+        if (lane_cells) up_taken.delete(i);
       end
     end
     for (int i = arrive_fifo.size() - 1; i >= 0; i--) begin
@@ -2592,6 +2646,152 @@ module tb_egr_credit;
         fl.made = fl.delivered;
       end
     end
+  endtask
+
+  function automatic bit source_quiet(int node);
+    foreach (active[i]) begin
+      flow_c fl;
+      fl = flows[active[i]];
+      if (fl.src == node && (fl.to_make > 0 || fl.pkts.size() > 0 || fl.balance > 0
+          || fl.grant_flight > 0 || fl.data_flight > 0)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A peer restarts while a control cell of other sources walks into the lanes. The intake may
+  // stop in the notice cycle and one more cycle in a row while the peer's rows are cleared, and
+  // the peer's new statuses are served afterwards.
+  task automatic test_restart_intake();
+    localparam int PEER = 9;
+    longint start;
+    default_settings();
+    csr.control_bound = 16'd4096;
+    refresh = 0;
+    lane_cells = 1'b1;
+    // No vector repairs a status overtaken by an older one, so control messages keep their order
+    ctl_min = 200;
+    ctl_max = 200;
+    begin_test("restart intake");
+    for (int i = 0; i < 64; i++) begin
+      flow_c fl;
+      fl = add_flow(i % 8, (i / 8 + 4 * (i % 2)) % PORTS, i % CLASSES, 400, 4);
+      fl.size_hi = 8;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      flow_c fl;
+      fl = add_flow(PEER, p, p % CLASSES, 20, 2);
+      fl.size_hi = 4;
+    end
+
+    // The peer finishes and goes quiet, so none of its messages waits in a cell at the restart
+    start = cycle;
+    while (!source_quiet(PEER)) begin
+      wait_cycles(64);
+      if (cycle - start > 100000) fail("the peer did not go quiet");
+    end
+    wait_cycles(ctl_max + 4 * GATHER_WAIT);
+    foreach (gather[i]) if (gather[i].node == PEER) fail("peer message left in a cell");
+
+    for (int round = 0; round < 12; round++) begin
+      for (int k = 0; k < 2 * CELL_MESSAGES; k++) up_delays.push_back(1);
+      vectors_for(round % 8);
+      up_delays.delete();
+      if (round == 4) begin
+        // The cell of 60 vector messages is half walked
+        wait_cycles(16);
+        stall_limit = 2;
+        restart_node(PEER);
+        foreach (active[i]) begin
+          if (flows[active[i]].src == PEER) flows[active[i]].to_make = 20;
+        end
+      end
+      wait_cycles(200);
+    end
+    $display("  restart intake: longest hold %0d cycles, oldest message %0d cycles after its cell",
+             stall_run_max, lane_age_max);
+    stall_limit = 0;
+    foreach (active[i]) flows[active[i]].to_make = 0;
+    refresh = 6400;
+    settle(400000, 1000);
+    check_end(1'b1);
+  endtask
+
+  // The restarted peer's new statuses reach the intake while its rows are still being cleared,
+  // two a cycle on different ports. Each must be applied after its row's clearing, or its flow
+  // stays off at the DUT and, with no vector to repair it, never finishes.
+  task automatic test_restart_order();
+    localparam int PEER = 5;
+    default_settings();
+    refresh = 0;
+    ctl_min = 200;
+    ctl_max = 200;
+    begin_test("restart order");
+    for (int i = 0; i < 32; i++) begin
+      flow_c fl;
+      fl = add_flow(i % 4, i % PORTS, i % CLASSES, 60, 4);
+      fl.size_hi = 39;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      flow_c fl;
+      fl = add_flow(PEER, p, (p + 3) % CLASSES, 30, 4);
+      fl.size_hi = 39;
+    end
+    wait_cycles(4000);
+    stall_limit = 2;
+    restart_node(PEER);
+    wait_cycles(1);
+    for (int k = 0; k < PORTS; k++) up_delays.push_back(1);
+    foreach (active[i]) begin
+      flow_c fl;
+      fl = flows[active[i]];
+      if (fl.src == PEER) begin
+        fl.pkts.push_back(20);
+        fl.made++;
+        fl.to_make = 10;
+        source_update(fl);
+      end
+    end
+    up_delays.delete();
+    wait_cycles(400);
+    $display("  restart order: longest hold %0d cycles", stall_run_max);
+    stall_limit = 0;
+    settle(400000, 1000);
+    check_end(1'b1);
+  endtask
+
+  // Grants to a peer wait in the DUT's grant queue while bcf_ctl takes none, and the peer
+  // restarts. bcf_ctl drops the grant offered in the notice cycle, and none of the others may
+  // follow it to the peer's new incarnation.
+  task automatic test_restart_grants();
+    localparam int PEER = 6;
+    default_settings();
+    refresh = 0;
+    ctl_min = 200;
+    ctl_max = 200;
+    begin_test("restart grants");
+    for (int p = 0; p < PORTS; p++) begin
+      flow_c fl;
+      fl = add_flow(PEER, p, p % CLASSES, 200, 4);
+      fl.size_lo = 8;
+      fl.size_hi = 39;
+    end
+    for (int i = 0; i < 8; i++) begin
+      flow_c fl;
+      fl = add_flow(1, 2 * i, i, 100, 4);
+      fl.size_hi = 39;
+    end
+    wait_cycles(3000);
+    ready_pm = 0;
+    wait_cycles(60);
+    restart_node(PEER);
+    wait_cycles(3);
+    ready_pm = 1000;
+    wait_cycles(400);
+    if (notice_cycle[PEER] < 0) fail("no restart notice");
+    settle(400000, 1000);
+    check_end(1'b1);
   endtask
 
   task automatic test_random(int seed_round);
@@ -2691,6 +2891,9 @@ module tb_egr_credit;
     if (only == "" || only == "random") test_random(0);
     if (only == "" || only == "lane_age") test_lane_age();
     if (only == "" || only == "report_pair") test_report_pair();
+    if (only == "" || only == "restart_intake") test_restart_intake();
+    if (only == "restart_order") test_restart_order();
+    if (only == "" || only == "restart_grants") test_restart_grants();
     if (only == "share_reserve") test_share_reserve();
     $display("PASS tb_egr_credit, %0d cycles", cycle);
     $finish;

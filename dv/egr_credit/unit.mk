@@ -45,4 +45,11 @@ KNOWN_ISSUE_TESTS += test-egr_credit-share
 test-egr_credit-share: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
 	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +test=share_reserve
 
+# A restarted peer's statuses taken while its flows are cleared, a known issue: some of its normal
+# flows are left with packets queued and are not granted again
+.PHONY: test-egr_credit-restart-order
+KNOWN_ISSUE_TESTS += test-egr_credit-restart-order
+test-egr_credit-restart-order: $(EGR_CREDIT_BUILD)/Vtb_egr_credit
+	$(EGR_CREDIT_BUILD)/Vtb_egr_credit $(RUN_FLAGS) +verilator+seed+13 +test=restart_order
+
 MUTANT_UNITS += egr_credit

@@ -67,6 +67,7 @@ module bcf_egr_credit
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = 4;
+  localparam int unsigned RESTART_COUNT_W = 2;
 
   typedef enum logic [1:0] {
     RESTART_IDLE  = 2'd0,
@@ -78,6 +79,11 @@ module bcf_egr_credit
     logic [FLOW_W-1:0] flow;
     logic [GRANT_STAMP_W-1:0] stamp;
   } wake_t;
+
+  typedef struct packed {
+    msg_t msg;
+    logic [RESTART_COUNT_W-1:0] restarts;
+  } queued_grant_t;
 
   function automatic logic in_table(logic [FLOW_W-1:0] flow);
     return 32'(flow) < CFG.flows;
@@ -138,19 +144,32 @@ module bcf_egr_credit
     end
   end
 
-  // Peer restarts: one control item per bank and cycle, for rows {node, port}
-  restart_state_e               restart_state;
-  logic           [  NODES-1:0] restart_pending;
-  logic           [ NODE_W-1:0] restart_node;
-  logic           [ PORT_W-1:0] restart_port;
-  logic           [DRAIN_W-1:0] restart_wait;
-  logic                         restart_busy;
-  logic                         sweep_step;
-  logic           [ NODE_W-1:0] restart_first;
-  logic                         restart_any;
+  // Peer restarts: one control item per bank and cycle, for rows {node, port}. Messages of other
+  // peers keep coming in meanwhile, and a message for a row not yet cleared brings that row's
+  // step forward. Picks stay off until the last step has left the bank pipelines.
+  restart_state_e                             restart_state;
+  logic           [    NODES-1:0]             restart_pending;
+  logic           [   NODE_W-1:0]             restart_node;
+  logic           [    PORTS-1:0]             restart_swept;
+  logic           [  DRAIN_W-1:0]             restart_wait;
+  logic                                       restart_busy;
+  logic           [   NODE_W-1:0]             restart_first;
+  logic                                       restart_any;
+  logic                                       restart_begin;
+  logic           [   NODE_W-1:0]             restart_begin_node;
+  logic                                       restart_notice;
+  logic                                       sweep_step;
+  logic                                       sweep_last;
+  logic           [   PORT_W-1:0]             sweep_port;
+  logic           [   PORT_W-1:0]             sweep_next;
+  logic           [MSG_LANES-1:0]             lane_unswept;
+  logic           [MSG_LANES-1:0]             lane_pending;
+  logic           [MSG_LANES-1:0][PORT_W-1:0] lane_port;
+  logic                                       lane_demand;
+  logic                                       lane_hold;
 
-  assign restart_busy = restart_state != RESTART_IDLE || |restart_pending;
-  assign sweep_step   = restart_state == RESTART_SWEEP && &bank_room;
+  assign restart_notice = restart_valid && 32'(restart.node) < SOURCES;
+  assign restart_busy   = restart_state != RESTART_IDLE || |restart_pending;
 
   always_comb begin
     restart_first = '0;
@@ -163,27 +182,55 @@ module bcf_egr_credit
     end
   end
 
+  // A waiting restart goes first, and a notice with none waiting starts in the next cycle
+  assign restart_begin = (restart_state != RESTART_SWEEP || sweep_last) && init_done
+      && (restart_any || restart_notice);
+  assign restart_begin_node = restart_any ? restart_first : restart.node;
+
+  // Lanes that carry a message of the peer being cleared, or of one waiting for its turn
+  always_comb begin
+    for (int l = 0; l < MSG_LANES; l++) begin
+      bcf_msg_status_t as_status;
+      bcf_msg_vector_t as_vector;
+      as_status = bcf_msg_status_t'(credit_msg[l].msg);
+      as_vector = bcf_msg_vector_t'(credit_msg[l].msg);
+      lane_port[l] = as_vector.vector ? as_vector.index[CLASS_W-1+:PORT_W] : as_status.port;
+      lane_unswept[l] = credit_msg_valid[l] && restart_state == RESTART_SWEEP
+          && credit_msg[l].node == restart_node && !restart_swept[lane_port[l]];
+      lane_pending[l] = credit_msg_valid[l] && restart_pending[credit_msg[l].node];
+    end
+  end
+
+  // Only one row can be cleared a cycle, so a second uncleared row waits for the next cycle
+  assign lane_demand = |lane_unswept;
+  assign lane_hold   = |lane_pending || &lane_unswept && lane_port[0] != lane_port[1];
+
+  always_comb begin
+    sweep_next = '0;
+    for (int p = PORTS - 1; p >= 0; p--) begin
+      if (!restart_swept[p]) begin
+        sweep_next = PORT_W'(p);
+      end
+    end
+  end
+
+  assign sweep_step = restart_state == RESTART_SWEEP && &bank_room;
+  assign sweep_port = !lane_demand ? sweep_next : lane_unswept[0] ? lane_port[0] : lane_port[1];
+  assign sweep_last = sweep_step && (restart_swept | (PORTS'(1) << sweep_port)) == '1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_state   <= RESTART_IDLE;
       restart_pending <= '0;
       restart_node    <= '0;
-      restart_port    <= '0;
+      restart_swept   <= '0;
       restart_wait    <= '0;
     end else begin
       case (restart_state)
-        RESTART_IDLE: begin
-          if (restart_any && init_done) begin
-            restart_state                  <= RESTART_SWEEP;
-            restart_node                   <= restart_first;
-            restart_port                   <= '0;
-            restart_pending[restart_first] <= 1'b0;
-          end
-        end
         RESTART_SWEEP: begin
           if (sweep_step) begin
-            restart_port <= restart_port + 1'b1;
-            if (restart_port == PORT_W'(PORTS - 1)) begin
+            restart_swept[sweep_port] <= 1'b1;
+            if (sweep_last) begin
               restart_state <= RESTART_DRAIN;
               restart_wait  <= DRAIN_W'(DRAIN_CYCLES);
             end
@@ -197,7 +244,16 @@ module bcf_egr_credit
         end
         default: restart_state <= RESTART_IDLE;
       endcase
-      if (restart_valid && 32'(restart.node) < SOURCES) begin
+
+      if (restart_begin) begin
+        restart_state                       <= RESTART_SWEEP;
+        restart_node                        <= restart_begin_node;
+        restart_swept                       <= '0;
+        restart_pending[restart_begin_node] <= 1'b0;
+      end
+
+      // A notice that cannot start now waits, and so does a second one for the peer just started
+      if (restart_notice && (!restart_begin || restart_any)) begin
         restart_pending[restart.node] <= 1'b1;
       end
     end
@@ -238,12 +294,12 @@ module bcf_egr_credit
   assign wake_take = wake_valid && wake_due && !restart_busy && bank_room[wake_bank];
 
   // Intake of messages, two lanes of up to two flow entries each
-  logic                                     msg_ready;
+  logic                                       msg_ready;
   logic             [ENTRIES-1:0]             entry_valid;
   logic             [ENTRIES-1:0][FLOW_W-1:0] entry_flow;
   bcf_credit_item_t [ENTRIES-1:0]             entry_item;
 
-  assign msg_ready = init_done && !restart_busy && !restart_valid && &bank_room;
+  assign msg_ready = init_done && !restart_valid && &bank_room && !lane_hold;
   assign credit_msg_ready = {MSG_LANES{msg_ready}};
 
   always_comb begin
@@ -288,8 +344,8 @@ module bcf_egr_credit
         entry_item[even].ret_cells = RETURN_TOTAL_W'(as_return.cells);
       end
       for (int e = 0; e < 2; e++) begin
-        entry_valid[2*l+e] = entry_valid[2*l+e] && credit_msg_valid[l] && msg_ready
-            && in_table(entry_flow[2*l+e]);
+        entry_valid[2*l+e] = entry_valid[2*l+e] && credit_msg_valid[l] && msg_ready &&
+            in_table(entry_flow[2*l+e]);
         entry_item[2*l+e].row = entry_flow[2*l+e][FLOW_W-1:BANK_W];
       end
     end
@@ -356,40 +412,39 @@ module bcf_egr_credit
     slot_bank_q[SLOT_PACKET] <= bank_of(packet_flow);
     slot_item_q[SLOT_PACKET] <= packet_item;
     control_item_q <= '0;
-    control_item_q.row         <= sweep_step ? {restart_node, restart_port} :
-        wake_head.flow[FLOW_W-1:BANK_W];
+    control_item_q.row <= sweep_step ? {restart_node, sweep_port} : wake_head.flow[FLOW_W-1:BANK_W];
     control_item_q.restart <= sweep_step;
   end
 
   // Scheduler picks toward the banks
-  logic                                                     sched_enable;
-  logic                                                     pick_fire;
-  logic               [   PORT_W-1:0]                       pick_port;
-  logic               [   FLOW_W-1:0]                       pick_flow;
-  logic               [PENDING_W-1:0]                       pick_held;
-  logic               [  GRANT_W-1:0]                       pick_drawn;
-  logic                                                     pick_reserve;
-  logic                                                     pick_valid;
-  bcf_credit_pick_t                                         pick;
+  logic                                                       sched_enable;
+  logic                                                       pick_fire;
+  logic               [   PORT_W-1:0]                         pick_port;
+  logic               [   FLOW_W-1:0]                         pick_flow;
+  logic               [PENDING_W-1:0]                         pick_held;
+  logic               [  GRANT_W-1:0]                         pick_drawn;
+  logic                                                       pick_reserve;
+  logic                                                       pick_valid;
+  bcf_credit_pick_t                                           pick;
 
   // Bank outputs
-  logic               [    BANKS-1:0]                       bank_mirror_valid;
-  logic               [    BANKS-1:0][ROW_W-1:0]            bank_mirror_row;
-  bcf_credit_mirror_t [    BANKS-1:0]                       bank_mirror;
-  logic               [    BANKS-1:0]                       bank_result_valid;
-  bcf_credit_result_t [    BANKS-1:0]                       bank_result;
-  logic               [    BANKS-1:0][STALE_W-1:0]          bank_stale;
-  logic               [    BANKS-1:0][      1:0]            bank_busy_valid;
-  logic               [    BANKS-1:0][      1:0][ROW_W-1:0] bank_busy_row;
+  logic               [    BANKS-1:0]                         bank_mirror_valid;
+  logic               [    BANKS-1:0][  ROW_W-1:0]            bank_mirror_row;
+  bcf_credit_mirror_t [    BANKS-1:0]                         bank_mirror;
+  logic               [    BANKS-1:0]                         bank_result_valid;
+  bcf_credit_result_t [    BANKS-1:0]                         bank_result;
+  logic               [    BANKS-1:0][STALE_W-1:0]            bank_stale;
+  logic               [    BANKS-1:0][        1:0]            bank_busy_valid;
+  logic               [    BANKS-1:0][        1:0][ROW_W-1:0] bank_busy_row;
 
   // Table peeks
-  logic                                                     peek_pending;
-  logic                                                     peek_issued;
-  logic               [   BANK_W-1:0]                       peek_bank;
-  logic               [   ADDR_W-1:0]                       peek_row;
-  logic               [    BANKS-1:0]                       bank_peek_taken;
-  logic               [    BANKS-1:0]                       bank_peek_done;
-  bcf_flow_row_t                                            bank_peek_data    [BANKS];
+  logic                                                       peek_pending;
+  logic                                                       peek_issued;
+  logic               [   BANK_W-1:0]                         peek_bank;
+  logic               [   ADDR_W-1:0]                         peek_row;
+  logic               [    BANKS-1:0]                         bank_peek_taken;
+  logic               [    BANKS-1:0]                         bank_peek_done;
+  bcf_flow_row_t                                              bank_peek_data    [BANKS];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic             [SLOTS-1:0] item_valid;
@@ -527,21 +582,64 @@ module bcf_egr_credit
     grant_in.msg = body;
   end
 
+  // Restarts taken per peer. A grant is queued with its peer's count and dropped at the head if
+  // the peer has restarted since, because bcf_ctl drops only the grant it is offered in the notice
+  // cycle. Its cells are part of the flow's restart write-off. A grant that comes back from the
+  // banks while its peer's restart is under way was picked before the notice, so it is not queued.
+  logic          [NODES-1:0][RESTART_COUNT_W-1:0] restart_count;
+  logic                                           grant_restarting;
+  logic                                           queue_in_valid;
+  queued_grant_t                                  queue_in;
+  logic                                           queue_out_valid;
+  logic                                           queue_out_ready;
+  queued_grant_t                                  queue_out;
+  logic                                           head_stale;
+  logic                                           head_offered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_count <= '0;
+    end else if (restart_notice) begin
+      restart_count[restart.node] <= restart_count[restart.node] + 1'b1;
+    end
+  end
+
+  assign grant_restarting = restart_pending[grant_in.node]
+      || restart_state == RESTART_SWEEP && restart_node == grant_in.node
+      || restart_notice && restart.node == grant_in.node;
+  assign queue_in_valid = grant_in_valid && !grant_restarting;
+  assign queue_in.msg = grant_in;
+  assign queue_in.restarts = restart_count[grant_in.node];
+
   bcf_fifo #(
-      .data_t(msg_t),
+      .data_t(queued_grant_t),
       .DEPTH (OUT_DEPTH)
   ) u_grants (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (grant_in_valid),
+      .in_valid   (queue_in_valid),
       .in_ready   (grant_in_ready),
-      .in         (grant_in),
-      .out_valid  (grant_msg_valid),
-      .out_ready  (grant_msg_ready),
-      .out        (grant_msg),
+      .in         (queue_in),
+      .out_valid  (queue_out_valid),
+      .out_ready  (queue_out_ready),
+      .out        (queue_out),
       .count      (grant_count),
       .almost_full()
   );
+
+  // A grant once offered stays offered until bcf_ctl takes it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_offered <= 1'b0;
+    end else begin
+      head_offered <= grant_msg_valid && !grant_msg_ready;
+    end
+  end
+
+  assign head_stale = queue_out.restarts != restart_count[queue_out.msg.node];
+  assign grant_msg_valid = queue_out_valid && (head_offered || !head_stale);
+  assign grant_msg = queue_out.msg;
+  assign queue_out_ready = grant_msg_ready || queue_out_valid && !head_offered && head_stale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -608,29 +706,29 @@ module bcf_egr_credit
       .tbl_req_t(tbl_req_t),
       .tbl_rsp_t(tbl_rsp_t)
   ) u_table (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_done        (init_done),
-      .tbl_req_valid    (tbl_req_valid),
-      .tbl_req          (tbl_req),
-      .tbl_rsp_valid    (tbl_rsp_valid),
-      .tbl_rsp          (tbl_rsp),
-      .irq_event        (irq_event),
-      .result_valid     (bank_result_valid),
-      .result           (bank_result),
-      .stale            (bank_stale),
-      .snapshot         (snapshot),
-      .read_snapshot    (read_snapshot),
-      .read_port        (read_port),
-      .read_index       (read_index),
-      .read_value       (read_value),
-      .peek_pending     (peek_pending),
-      .peek_issued      (peek_issued),
-      .peek_bank        (peek_bank),
-      .peek_row         (peek_row),
-      .bank_peek_taken  (bank_peek_taken),
-      .bank_peek_done   (bank_peek_done),
-      .bank_peek_data   (bank_peek_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .tbl_req_valid  (tbl_req_valid),
+      .tbl_req        (tbl_req),
+      .tbl_rsp_valid  (tbl_rsp_valid),
+      .tbl_rsp        (tbl_rsp),
+      .irq_event      (irq_event),
+      .result_valid   (bank_result_valid),
+      .result         (bank_result),
+      .stale          (bank_stale),
+      .snapshot       (snapshot),
+      .read_snapshot  (read_snapshot),
+      .read_port      (read_port),
+      .read_index     (read_index),
+      .read_value     (read_value),
+      .peek_pending   (peek_pending),
+      .peek_issued    (peek_issued),
+      .peek_bank      (peek_bank),
+      .peek_row       (peek_row),
+      .bank_peek_taken(bank_peek_taken),
+      .bank_peek_done (bank_peek_done),
+      .bank_peek_data (bank_peek_data)
   );
 
   // Assertions
@@ -651,7 +749,17 @@ module bcf_egr_credit
       grant_msg
   ));
   grant_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_in_valid |-> grant_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_in_valid |-> grant_in_ready);
+  grant_of_current_incarnation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_msg_valid && !head_offered |-> !head_stale);
+  for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_restart
+    // A message of a restarted peer is applied only behind its row's clearing
+    message_after_clearing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      credit_msg_valid[l] && credit_msg_ready[l] |-> !restart_pending[credit_msg[l].node]
+      && (!lane_unswept[l] || sweep_step && sweep_port == lane_port[l]));
+  end
   logic [BANKS-1:0] grant_results;
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin

@@ -127,7 +127,7 @@ its own testbench against a model written from the specification.
 | bcf_ctl | `make test-ctl`, `make test-ctl-rate` | a grant and two bcf_voq_ctl messages taken per cycle and two grants and two other messages per cycle handed on at receive (2.200 of 2.2 per cycle both ways, none lost), the age limits of the receive lanes and the 64-cycle wait for a full node dropping and counting exactly what is past them, gathering per node, parsing, incarnation rules, zero in unused header fields, messages unsent after 512 cycles dropped and counted, a grant and a bcf_voq_ctl message taken in the same cycle (1.901 messages per cycle taken of 1.9 offered to 63 nodes for 100,000 cycles, none lost or reordered), two non-grant messages per cycle on receive, messages of every class handed on with 4 classes, no message of a peer's older incarnation handed on after its restart notice (each counted in CTL:000E), restarts two, three and four incarnations ahead taken, repeated announcing cells while an answer is lost, cells of another incarnation delayed across a restart dropped in the hold, an announcing cell overtaken by the peer's first cell without announce kept in the hold with its 8 grants, a filler cell without announce sent 608 cycles after our first answer (hold 400, GATHER_WAIT 200) with no message waiting, a peer's filler neither handed on nor counted as malformed, a peer's restart four times over after a quiet spell taken, and a cell toward a peer whose restart notice arrives while it is read dropped and counted |
 | bcf_egr_reord | `make test-egr_reord` | in-order release at one cell per cycle, two losses skipped within one timeout, sequence wrap with a missing cell, segment maps of padded packets, a link cut at full load with every skip within the timeout plus 64 cycles while the release is busy |
 | bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit at lengths 65, 66, 67, 1,499 and 9,215, a packet ending on a cell boundary next to a 39-cell packet, discards, one egress beat per cycle, multicast contexts beside unicast flows (whole, stopped, idle and emptied copies, the port of each copy, no packet events, frees marked multicast), cells without a segment header freed as they arrive after a lost cell, at an unsynchronized context and after an empty copy entry, with the store empty again at the reset value of IDLE_LIMIT |
-| bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), status vectors in control cells of 60 and 4 messages every 400 cycles beside about one consumed cell per cycle with no message reaching the 32-cycle lane age, one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.992 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, five stale returns of one flow combined in its bank's event queue and each counted, a status taken in one cycle beside a return of its flow still counting as the flow's report, the resynchronization, a 600-cell-old status of a busy flow not taken as a report ahead, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used |
+| bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), status vectors in control cells of 60 and 4 messages every 400 cycles beside about one consumed cell per cycle with no message reaching the 32-cycle lane age, one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.992 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, five stale returns of one flow combined in its bank's event queue and each counted, a status taken in one cycle beside a return of its flow still counting as the flow's report, the resynchronization, a 600-cell-old status of a busy flow not taken as a report ahead, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used, a peer's restart while other peers' control cells walk into the lanes with the intake stopped for at most two cycles in a row and no message reaching the lane age, and grants queued for a restarted peer dropped instead of reaching its new incarnation |
 | bcf_regs, bcf_top | `make test-top-map`, `test-top-reset`, `test-top-irq`, `test-top-mode-*` | four small SV tops over shared drivers and monitors: reset values after power-up and after a core reset, every PSTRB lane, unmapped and read-only addresses, `include/bcf_regs.h` against the register map, table access, interrupts through IRQ_ENABLE to irq and W1C, each reset alone in mid-traffic during a core read and write, an access in the first cycle after each reset, TREADY gated by INIT_DONE, CONFIGURED and ENABLE, each mode change in mid-traffic, credit for a VOQ flushed by a mode change or a restart, the reorder timeout under traffic, multicast groups |
 | wrappers | `make test-common` | FIFO against a queue model, cell CRC against zlib, the ASAP7 macro tiling of the RAM wrappers against the behavioral wrappers |
 | reference model | `make test-model`, `make test-model-restart-same` | per-packet verdicts through a 12-plane fabric stand-in, a peer's messages without answer dropped while we announce to it (until CONTROL_BOUND after its first answer, at once with CONTROL_BOUND 0) and its data cells dropped until that answer, a restart held off by the answer's hold, a peer restarting two and three times before any of its cells gets out, or four times and back at the incarnation we hold, a control cell of an incarnation in between delayed past the restart and dropped in the hold, and a restarted peer announcing on while the answers to it are lost, an announcing cell of the held incarnation kept as a late cell in the hold, a filler when announcing ends, and a report far behind a busy flow not taken as ahead |
@@ -147,6 +147,7 @@ its own testbench against a model written from the specification.
 | Messages through bcf_ctl per cycle, each way (unit) | 2.2 | 2.200 | `make test-ctl-rate` |
 | Messages taken by bcf_egr_credit per cycle on two lanes (unit) | 2 | 2.000 | `make test-egr_credit` |
 | One-cell grants to one-packet VOQs over every source, port and class (unit) | 0.98 per cycle | 0.992 | `make test-egr_credit` |
+| Longest intake stop at a peer's restart, beside other peers' control cells (unit) | at most 2 cycles in a row | 1 cycle, oldest message 30 cycles after its cell | `make test-egr_credit` (restart_intake) |
 | Oldest message in bcf_ctl's receive lanes, control cells beside about one consumed cell per cycle (unit) | under 32 cycles after its cell | 29 cycles | `make test-egr_credit` |
 | Reorder release per cycle (unit) | 1 cell | 1.000 | `make test-egr_reord` |
 | Reorder wait added by the reorder path, 99.9th percentile (unit) | at most 64 cycles | 44 cycles | `make test-egr_reord` |
@@ -283,7 +284,8 @@ bound with path delays of two cycles of the receiving clock.
 | The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. The restart model (`bcf_restart`) finishes with its liveness pass in 179 s at a load average of about 30 (3.4 million states, 3 minutes 5 seconds for the whole target), which is within the five-minute limit but not by much. The C++ reference model keeps late announcing cells and sends the filler as the specification states. |
 | The picker keeps its allowances toward a restarted peer | A peer restart clears the peer's VOQ rows in bcf_voq_ctl and takes their offers back without an eligibility event, because bcf_voq_bank expects the picker to forget its allowances toward that peer. bcf_ing_pick has no restart input, so a VOQ that it still holds as eligible can be picked after the restart with the old allowance and send cells on credit that was cleared. A job that runs through the restart also takes its cells off credit that the new incarnation grants. Found by reading the RTL, no test covers it. |
 | Restart count in bcf_voq_ctl | Messages and rows of a peer carry its restart count modulo 4, so a message read before the peer's restart step would pass again after four more restarts of that peer while it waits in bcf_voq_ctl. The restart hold keeps restarts of a peer CONTROL_BOUND apart, and nothing bounds it with CONTROL_BOUND 0. Found by reasoning, no test covers it. |
-| Grants queued in bcf_egr_credit at a peer's restart | bcf_egr_credit's grant queue (16 entries) appears to keep grants issued to a peer before its restart notice, and bcf_ctl drops only the one offered in the notice cycle, so the others can reach the peer under its new incarnation after our egress wrote their credit off. Found by reading the RTL, no test covers it. |
+| A restarted peer's statuses during its clearing (`make test-egr_credit-restart-order`, a known-issue check) | Node 5 restarts and its 16 new statuses (one per port, 20 cells each) reach bcf_egr_credit in pairs right behind the notice, so each pair waits one cycle while the first row's clearing step is brought forward (longest hold 1 cycle). Some of node 5's flows then end with 4 packets queued, nothing outstanding and a normal status, and are not granted again, so the case stops with "traffic did not finish" at cycle 405,498. Whether the DUT or the testbench source is at fault was not found. |
+| Two peers restarting within 16 cycles | bcf_egr_credit clears one restarted peer at a time. A message of a peer whose restart notice arrives while another peer's flows are being cleared waits at the head of its lane until that clearing ends, up to 16 cycles, and both lanes stop meanwhile. With three or more such restarts the messages behind it in bcf_ctl's receive lanes can pass the 32-cycle age and be dropped (CTL:0012). Found by reasoning, no test covers it. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
