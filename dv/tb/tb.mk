@@ -243,11 +243,11 @@ tb-system-late-announce: $(TB_BIN)
 tb-system-restart-quiet: $(TB_BIN)
 	$(TB_RUN) $(TB_RESTART_QUIET_RUN) --log=$(TB_BUILD)/$@-$(TB_DUT).log
 
-# The same runs on the RTL top. The quiet run counts one lost grant at node 0, a known issue, and the
-# four-adapter late-announce run takes several minutes there, so it stays outside CI.
+# The same runs on the RTL top. The four-adapter late-announce run takes several minutes there, so it
+# stays outside CI.
 ifeq ($(TB_RTL),1)
-TB_RESTART_HANDSHAKE_RTL := tb-late-announce-rtl
-TB_RESTART_HANDSHAKE_RTL_ISSUES := tb-system-restart-quiet-rtl
+TB_RESTART_HANDSHAKE_RTL := tb-late-announce-rtl tb-system-restart-quiet-rtl
+TB_RESTART_HANDSHAKE_RTL_ISSUES :=
 TESTS += $(TB_RESTART_HANDSHAKE_RTL)
 COVERAGE_RUNS += $(TB_RESTART_HANDSHAKE_RTL)
 KNOWN_ISSUE_TESTS += $(TB_RESTART_HANDSHAKE_RTL_ISSUES)

@@ -77,7 +77,7 @@ the fabric model by the C++ harness.
 | `make tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down` | multicast groups of one node, of all 64 nodes, of nodes including the DUT, and toward a node whose links go down, on the model (in `make test`); one and self also run on the RTL top in `make test`, and `make tb-mcast-all-rtl` (about 20 minutes, outside CI) passed on the RTL before the control-path changes and was not run again |
 | `make tb-mesh-short` | a short mesh run with two peers, on the model and on the RTL top (in `make test`) |
 | `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`); on the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
-| `make tb-late-announce tb-system-late-announce tb-system-restart-quiet` | the restart handshake on the model (in `make test`): late announcing cells at first contact between the DUT, one peer and the DUT itself, and after node 1's restart in the four-adapter system, where nothing may be written off (EGR:0201 and EGR:0202 stay 0 at every node, IRQ_CREDIT_LOST stays clear on the RTL) and every packet must arrive; and node 1 going quiet during its first-contact announcing and then reset four times, where node 1 must send every peer a cell without announce (its filler or a waiting message) before the first reset, every peer must take the restart once and every packet to or from node 1 offered after it is back must arrive. In all three runs each DUT's last control cell toward every node must lack announce, and every harness run fails when a DUT sends one node two fillers after a core reset or a filler in a cell with announce set. On the RTL top `make tb-late-announce-rtl` is in `make test`, `make tb-system-restart-quiet-rtl` is a known-issue check and `make tb-system-late-announce-rtl` runs outside CI |
+| `make tb-late-announce tb-system-late-announce tb-system-restart-quiet` | the restart handshake on the model (in `make test`): late announcing cells at first contact between the DUT, one peer and the DUT itself, and after node 1's restart in the four-adapter system, where nothing may be written off (EGR:0201 and EGR:0202 stay 0 at every node, IRQ_CREDIT_LOST stays clear on the RTL) and every packet must arrive; and node 1 going quiet during its first-contact announcing and then reset four times, where node 1 must send every peer a cell without announce (its filler or a waiting message) before the first reset, every peer must take the restart once and every packet to or from node 1 offered after it is back must arrive. In all three runs each DUT's last control cell toward every node must lack announce, and every harness run fails when a DUT sends one node two fillers after a core reset or a filler in a cell with announce set. On the RTL top `make tb-late-announce-rtl` and `make tb-system-restart-quiet-rtl` are in `make test` and `make tb-system-late-announce-rtl` runs outside CI |
 | `make tb-system-restarts`, `make tb-system-restart-same`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, or four times, back at the incarnation its peers hold, on the model (three in `make test`, four a known-issue check), and three times on the RTL top (in `make test`: 3,482 packets offered, 79 lost to the reset and each tied to it, 0 mismatches, the restart taken by 3 of 3 peers) |
 | `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT must count no malformed message (CTL:000B 0), count the grant once (ING:0201 1) and grant the class 5 flow |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
@@ -230,7 +230,7 @@ rather than runs.
 `make synth` synthesizes each unit alone with Yosys for ASAP7, every RAM mapped through its wrapper to
 fakeram or fakeregfile macros, and times it in OpenROAD at the slow corner at 450 MHz (2,222 ps), the APB ports of bcf_regs at the
 fastest pclk (200 MHz, 5,000 ps), inputs arriving and outputs due a third of the period from the clock edges. The
-bcf_regs row was made on the current RTL. The other figures come from the unit RTL of an earlier release and
+bcf_regs and bcf_ctl rows were made on the current RTL. The other figures come from the unit RTL of an earlier release and
 were not made again after the control-path changes.
 
 | Unit | Cells | Area (µm²) | RAM macros | Worst setup slack (ps) |
@@ -240,7 +240,7 @@ were not made again after the control-path changes.
 | bcf_ing_sched | 229,477 | 76,060 | 160 fakeregfile_128x64 | +237 |
 | bcf_regs | 10,683 | 1,496 | none | +963 (hold +6, crossings +3,505 and +9,675; `make build/syn/full/sta-misc.done`) |
 | bcf_egr_reord | 335,265 | 1,218,166 | 2,048 fakeram7_256x32, 1,728 fakeregfile_128x64 | −349 |
-| bcf_ctl | 60,662 | 26,417 | 64 fakeregfile_128x64 | −1,539 |
+| bcf_ctl | 142,279 | 72,607 | 192 fakeregfile_128x64 | −1,187 after repair_design (hold +5; `make build/syn/full/sta-ctl.done`) |
 | bcf_spray | 697,987 | 220,313 | 396 fakeregfile_128x64 | −206 |
 | bcf_voq_ctl | 263,776 | 105,072 | 256 fakeregfile_128x64 | not timed |
 | bcf_egr_reasm | 592,906 | 410,362 | 1,232 fakeregfile_128x64 | not timed |
@@ -259,7 +259,8 @@ bound with path delays of two cycles of the receiving clock.
 | Control bytes on the links | At 2.2 messages per cycle bcf_ctl's cells take 12.2% of the 12 links' bytes (`make test-ctl-rate`, unit), and the 128-byte run gives about 9.9% into the DUT and 8.7% out of it (13% with the model as DUT, `make tb-small`). Cells now leave as soon as they can, so they carry fewer messages. With 63 destinations and the 512-cycle age limit, one header word per cell keeps the share above about 5.6% whatever the gather rule, so meeting 5% needs a denser cell format. At the throughput target's load the share is 2.15% into and 2.28% out of the DUT (`make tb-uniform TB_DUT=rtl`), within the target. |
 | A return overtaken by 512 or more returned cells | The 10-bit returned total cannot tell such a return from a new one, so it takes live credit off the outstanding, and a lost return followed by 512 cells of returns before the next vector is left to the backstop. It needs a flow granted and returning over 512 unused cells within one return's delivery time. Found by the credit model (design review, Control-path rules). |
 | Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce. Node 1 drops a peer's data cells only until it takes the peer's first answer, so a data cell that the peer sent to the earlier incarnation and that arrives after the answer carries the same dst_inc and is taken. This is the second open case of Incarnations and restart in the specification. Such a cell moves node 1's window for node 2 far ahead, and node 2's new cells then arrive behind the window and are dropped as stale (EGR:0004 1,430 at node 1, with 1,008 timeout and 406 beyond-window skips). The run on the model ends with 80 mismatches, all packets from node 2 to node 1. `make test-model-restart-same` and `make tb-system-restarts` pass. |
-| Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. |
+| Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. A later run of the same command at 0.95 load on the RTL of the start of this release, with the harness failing any write-off in a run without faults, had no mismatch and kept 1.0005 of the others' load with no loss between them, but nodes 0 and 3 each wrote off one grant (EGR:0201 1) and raised IRQ_CREDIT_LOST. That RTL still held every peer's grants during a restart in bcf_voq_ctl and bcf_egr_credit, which no longer happens, and the run was not made again. |
+| Status vectors of several adapters in step | When the adapters refresh in step, three or four vector cells of 60 messages can reach one node together. The receive side takes about 30 cycles for each, so the last can pass the control receive FIFO's 64-cycle limit, and its grants are written off in a run without faults (one grant at nodes 1 and 2 at seed 7, five at node 3 at seed 2, four adapters on the model, with a harness option that refreshes them in step, which is not in the tree). The rate table of the credit protocol counts averages and not such bursts. Not mended. |
 | Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
 | Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window. On the model (`make tb-isolation`) the worst window is 6.7% off. |
 | Recovery on the RTL (`make tb-hotspot TB_DUT=rtl`) | Every VOQ resumes only after 5,286 cycles against REORDER_TIMEOUT plus 1,000 (3,048), the slowest pair from node 21 to node 0 with a reorder stall of 2,140 cycles. Most of it is the time the remote adapters keep sending on the cut link before the cut is seen, plus the fabric delay, before the timeout starts. |
@@ -275,10 +276,9 @@ bound with path delays of two cycles of the receiving clock.
 | A port share equal to the reserve (`make test-egr_credit-share`, a known-issue check) | With PORT_SHARE at 73 cells the headroom is 0, so bcf_egr_credit offers no class of the port to its scheduler. No flow is refused, none becomes the waiting flow, and the reserve that the specification lets the waiting flow take is never used, so the port never grants. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
-| Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,234 of 1,249 (98.8%) and its branch points (both arms of every `if` and `?:`) 1,897 of 1,924 (98.6%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
-| Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) reached its timeout of 900 s at step 17 of 18 on yices in the latest two full runs, so `make formal` failed there. It now runs on bitwuzla, which passed it in 831 s on a loaded machine where yices ran past 1,500 s, and no full run has been made with it. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
-| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). On the RTL top, a peer that goes quiet right after its first-contact announcing and is then reset four times is taken as restarted by every peer (`make tb-system-restart-quiet-rtl`). |
-| A quiet peer's four restarts on the RTL (`make tb-system-restart-quiet-rtl`, a known-issue check) | Every peer takes node 1's restart once (nodes 2, 0 and 3 at about cycles 27,185, 27,241 and 27,619) and all 155 packets to or from node 1 offered after it is back arrive, but node 0 writes off one lost grant (EGR:0201 1) and raises IRQ_CREDIT_LOST. The grant is not one of node 1's. bcf_voq_ctl holds both grant lanes, for every peer, from a peer's restart notice until its restart steps are done, and node 3 held them from cycle 27,620 to 27,671 for node 1's restart. Two grants of node 0 for node 3's VOQ toward port 7, class 1 (8 cells each) waited behind them and reached bcf_ctl's receive age limit of 32 cycles, so node 3 dropped them (CTL:0012). Five credit messages aged out in node 3's other lanes at the same time, while bcf_egr_credit's restart sweep held its intake. At cycle 51,025 node 3's vector reported a received count of 136 against node 0's old copy of 152, and node 0 wrote the 16 cells off. This was seen with debug prints on a copy of the RTL. bcf_voq_ctl now holds only the restarting peer's grants (`make test-voq_ctl-restart-grants` passes, other peers' grants wait at most 1 cycle), but the quiet run was not made again on that RTL, so it stays a known-issue check. |
+| Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,254 of 1,267 (99.0%) and its branch points (both arms of every `if` and `?:`) 1,923 of 1,952 (98.5%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
+| Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) runs on bitwuzla and passed in 480 s in the latest full run. Its wall time swings with the load, and it ran past a 1,500 s timeout in a run at a load average of about 40, so the timeout is now 3,000 s. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
+| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). On the RTL top, a peer that goes quiet right after its first-contact announcing and is then reset four times is taken as restarted by every peer, with nothing written off (`make tb-system-restart-quiet-rtl`, in `make test`). |
 | Late announcing cells after a restart on the RTL (`make tb-system-late-announce-rtl`, outside CI) | No mismatch, nothing written off at any node, IRQ_CREDIT_LOST clear, and every peer takes node 1's restart once, with 56 announcing cells overtaken by a later cell without announce (39 of them with grants or returns). The other nodes keep 0.9787 of their offered load against 0.99, so the run reports a missed target. Not investigated. |
 | Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
 | A vector entry overtaking a status message | The walk can read a row for a vector just before an event changes the row's status, and the vector entry can then leave after that event's status message. The egress keeps the older status until the VOQ's next vector, at most REFRESH_PERIOD plus one walk lap later as the specification allows, and with REFRESH_PERIOD 0 only at the next link-down, reach or restart vector. `make test-voq_ctl` met it at seed 11 in its restart in a vector pass, which runs its pass beside traffic, and that case now sends one more pass with traffic stopped before it checks the egress view. |
@@ -292,10 +292,10 @@ bound with path delays of two cycles of the receiving clock.
 | A restarted peer's statuses during its clearing (`make test-egr_credit-restart-order`, a known-issue check) | Node 5 restarts and its 16 new statuses (one per port, 20 cells each) reach bcf_egr_credit in pairs right behind the notice, so each pair waits one cycle while the first row's clearing step is brought forward (longest hold 1 cycle). Some of node 5's flows then end with 4 packets queued, nothing outstanding and a normal status, and are not granted again, so the case stops with "traffic did not finish" at cycle 405,498. Whether the DUT or the testbench source is at fault was not found. |
 | Two peers restarting within 16 cycles | bcf_egr_credit clears one restarted peer at a time. A message of a peer whose restart notice arrives while another peer's flows are being cleared waits at the head of its lane until that clearing ends, up to 16 cycles, and both lanes stop meanwhile. With three or more such restarts the messages behind it in bcf_ctl's receive lanes can pass the 32-cycle age and be dropped (CTL:0012). Found by reasoning, no test covers it. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
-| Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and nothing was synthesized again after the control-path changes, so bcf_ctl's registered reach vector and pick are not timed. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
-| Timing at 450 MHz | In the last synthesis bcf_ctl failed by 1,539 ps (from the reach vector port through 50 to 65 levels, and 570 ps from the transmit pick to the lane RAM addresses), bcf_egr_reord by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
+| Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and apart from bcf_ctl nothing was synthesized again after the control-path changes. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
+| Timing at 450 MHz | bcf_ctl fails by 1,187 ps after repair_design: the status inputs through the node selection and the discard flags to the 32-bit counters (64 levels), rx_ctl_valid through the link choice to the counters, the hold and announcing state and irq_event (1,126 ps), the ready outputs rx_ctl_ready and status_msg_ready (276 and 344 ps), and the aged-node pick, which maps to a ripple chain of 32 cells, to the lane RAM write addresses (408 ps). In the last synthesis of the other units, bcf_egr_reord failed by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
-| CI time | A full run on the tree before the latest CI changes, at a load average of about 40, took 3,473 s and 12,800 s of CPU and failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof and m03), which are now longer. The run before it (fresh clone, empty HOME and ccache, 8 cores) took 2,628 s of wall time against the half-hour aim and 15,097 s of CPU against about three core-hours. The largest parts were `make mutants` (766 s wall, 3,956 s CPU), `make formal` (1,986 s wall, 1,133 s CPU), the harness build (1,379 s wall, 971 s CPU, past the five-minute aim for one build because of its coverage setup file), `make test-egr_credit` (873 s CPU), `make elab` (566 s CPU) and the four SV top builds (477 to 563 s CPU each). Most of the rest is simulation that the checks need. |
+| CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,957 s of wall time against the half-hour aim and 13,134 s of CPU against about three core-hours. The largest parts were `make mutants` (1,001 s wall, 2,568 s CPU), `make formal` (1,204 s wall, 892 s CPU, set by egr_window_timeout at 1,203 s), `make test-egr_credit` (772 s wall, 852 s CPU), the harness build (408 s wall, 663 s CPU), `make elab` (503 s CPU) and the four SV top builds (416 to 484 s CPU each). The run before it, at a load average of about 40, failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
 | No layout | `make pnr` does not exist yet. |
 
 These error counters are counted by no run in the coverage data. The runs named here were not tried for
