@@ -46,24 +46,26 @@ module tb_ctl;
     return message;
   endfunction
 
+  // A status of 3 is malformed, so random statuses are folded onto 0 to 2 and only the bad status
+  // case sends it
   function automatic logic [MSG_W-1:0] random_vector();
     bcf_msg_vector_t vector;
     vector = bcf_msg_vector_t'($urandom);
     vector.vector = 1'b1;
+    vector.odd.status = bcf_status_e'(vector.odd.status % 3);
+    vector.even.status = bcf_status_e'(vector.even.status % 3);
     return vector;
   endfunction
 
   function automatic logic [MSG_W-1:0] random_credit();
     bcf_msg_status_t message;
-    bcf_msg_vector_t vector;
     if ($urandom_range(3) == 0) begin
-      vector = bcf_msg_vector_t'($urandom);
-      vector.vector = 1'b1;
-      return vector;
+      return random_vector();
     end
     message = bcf_msg_status_t'($urandom);
     message.vector = 1'b0;
     message.kind = $urandom_range(1) ? MSG_STATUS : MSG_RETURN;
+    if (message.kind == MSG_STATUS) message.status = bcf_status_e'(message.status % 3);
     return message;
   endfunction
 
@@ -422,6 +424,7 @@ module tb_ctl;
   // waiting one of the same content
   int unsigned rx_handed = 0;
   int unsigned rx_handed_stale = 0;
+  int unsigned rx_unexpected = 0;
 
   task automatic take_expected(ref expected_t queue[$], input bcf_msg_t seen, input string kind);
     int stale_match;
@@ -445,6 +448,7 @@ module tb_ctl;
       return;
     end
     fail($sformatf("unexpected %s %h from %0d", kind, seen.msg, seen.node));
+    rx_unexpected++;
   endtask
 
   // The restart cell itself and the cells taken after it keep their messages
@@ -1010,6 +1014,143 @@ module tb_ctl;
     end
   endtask
 
+  // A status of 3 is malformed, both in a status message and in either entry of a vector message.
+  // After a settled handshake the peer sends a bad status alone, then a cell with a bad even entry, a
+  // bad odd entry, a good vector and a good status among fillers. Only the two good ones may be handed
+  // on, and each bad message is counted in CTL:000B.
+  localparam logic [NODE_W-1:0] STATUS_PEER = 6'd14;
+  localparam logic [INC_W-1:0] STATUS_PEER_INC = 2'd1;
+
+  int unsigned drop_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && irq_event[IRQ_DROP]) drop_events++;
+  end
+
+  function automatic bcf_cell_t peer_cell(input logic [NODE_W-1:0] source,
+                                          input logic [INC_W-1:0] inc,
+                                          input logic [MSG_W-1:0] messages[$]);
+    bcf_cell_hdr_t header;
+    bcf_cell_t     built;
+    header = '0;
+    header.kind = KIND_CONTROL;
+    header.src = source;
+    header.dst = OWN_NODE;
+    header.src_inc = inc;
+    header.dst_inc = OWN_INC;
+    header.answer = 1'b1;
+    header.len = PAYLOAD_W'(messages.size() * 4);
+    built = '0;
+    built.words = WORDS_W'(1 + (messages.size() * 4 + 15) / 16);
+    built.data[WORD_W-1:0] = header;
+    foreach (messages[index]) built.data[WORD_W+MSG_W*index+:MSG_W] = messages[index];
+    return built;
+  endfunction
+
+  task automatic bad_status_case();
+    bcf_msg_status_t             bad_status;
+    bcf_msg_status_t             good_status;
+    bcf_msg_vector_t             bad_even;
+    bcf_msg_vector_t             bad_odd;
+    bcf_msg_vector_t             good_vector;
+    logic            [MSG_W-1:0] alone             [$];
+    logic            [MSG_W-1:0] mixed             [$];
+    logic            [     63:0] malformed_before;
+    logic            [     63:0] statuses_before;
+    logic            [     63:0] vectors_before;
+    logic            [     63:0] malformed_after;
+    logic            [     63:0] statuses_after;
+    logic            [     63:0] vectors_after;
+    int unsigned                 handed_before;
+    int unsigned                 unexpected_before;
+    int unsigned                 drops_before;
+    csr.control_bound = 16'(RESTART_BOUND);
+
+    // First contact answering our announce, then its first cell without announce, each past its hold
+    repeat (10) @(negedge clk);
+    send_rx_cell(6, STATUS_PEER, STATUS_PEER_INC, 2, 0, 1'b1, 1'b1);
+    repeat (RESTART_BOUND + 50) @(negedge clk);
+    send_rx_cell(7, STATUS_PEER, STATUS_PEER_INC, 2, 0, 1'b0, 1'b1);
+    repeat (RESTART_BOUND + 50) @(negedge clk);
+    check_handshake_gauge(STATUS_PEER);
+    if (model_announcing[STATUS_PEER] || model_answering[STATUS_PEER]) begin
+      fail("bad status: the handshake with the peer did not settle");
+    end
+    if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
+      fail("bad status: the handshake cells' messages were not handed on");
+    end
+    expect_grants.delete();
+    expect_credit.delete();
+
+    bad_status = '0;
+    bad_status.kind = MSG_STATUS;
+    bad_status.port = PORT_W'(6);
+    bad_status.tc = CLASS_W'(2);
+    bad_status.status = bcf_status_e'(2'd3);
+    bad_status.received = GCOUNT_W'(17);
+    bad_status.backlog = BACKLOG_W'(9);
+    good_status = bad_status;
+    good_status.status = STATUS_SLOW;
+    good_vector = '0;
+    good_vector.vector = 1'b1;
+    good_vector.index = 6'd20;
+    good_vector.odd.status = STATUS_NORMAL;
+    good_vector.odd.received = GCOUNT_W'(5);
+    good_vector.even.status = STATUS_OFF;
+    good_vector.even.received = GCOUNT_W'(300);
+    bad_even = good_vector;
+    bad_even.index = 6'd21;
+    bad_even.even.status = bcf_status_e'(2'd3);
+    bad_odd = good_vector;
+    bad_odd.index = 6'd22;
+    bad_odd.odd.status = bcf_status_e'(2'd3);
+    alone.push_back(bad_status);
+    mixed.push_back(good_vector);
+    mixed.push_back('0);
+    mixed.push_back(bad_even);
+    mixed.push_back(good_status);
+    mixed.push_back('0);
+    mixed.push_back(bad_odd);
+    mixed.push_back('0);
+
+    read_counter('hB, malformed_before);
+    read_counter('h5, statuses_before);
+    read_counter('h6, vectors_before);
+    handed_before = rx_handed;
+    unexpected_before = rx_unexpected;
+    drops_before = drop_events;
+    expect_credit.push_back('{good_vector, STATUS_PEER, STATUS_PEER_INC, rx_cells + 1, 1'b0});
+    expect_credit.push_back('{good_status, STATUS_PEER, STATUS_PEER_INC, rx_cells + 1, 1'b0});
+    @(negedge clk);
+    present_cell(8, peer_cell(STATUS_PEER, STATUS_PEER_INC, alone));
+    repeat (2) @(negedge clk);
+    present_cell(9, peer_cell(STATUS_PEER, STATUS_PEER_INC, mixed));
+    repeat (40) @(negedge clk);
+    read_counter('hB, malformed_after);
+    read_counter('h5, statuses_after);
+    read_counter('h6, vectors_after);
+    $display(
+        "bad status: %0d of 3 counted malformed, %0d of 2 good and %0d bad handed on, %0d statuses and %0d vectors counted, %0d drop events",
+        malformed_after - malformed_before, rx_handed - handed_before,
+        rx_unexpected - unexpected_before, statuses_after - statuses_before,
+        vectors_after - vectors_before, drop_events - drops_before);
+    if (malformed_after - malformed_before != 64'd3) begin
+      fail($sformatf(
+           "bad status: %0d messages counted malformed, expected 3",
+           malformed_after - malformed_before
+           ));
+    end
+    if (rx_unexpected != unexpected_before) begin
+      fail($sformatf("bad status: %0d bad messages handed on", rx_unexpected - unexpected_before));
+    end
+    if (rx_handed - handed_before != 2 || expect_credit.size() != 0 || expect_grants.size() != 0) begin
+      fail("bad status: the good vector and the good status were not both handed on");
+    end
+    if (drop_events == drops_before) fail("bad status: IRQ_DROP did not rise");
+    expect_grants.delete();
+    expect_credit.delete();
+  endtask
+
   task automatic restart_cases();
     int unsigned restarts_before;
     int unsigned stale_before;
@@ -1100,6 +1241,7 @@ module tb_ctl;
         "quiet_end": quiet_end_case();
         "announce_end": announce_end_case();
         "restart_cell": restart_during_cell();
+        "bad_status": bad_status_case();
         default: fail($sformatf("no case %s", only_case));
       endcase
       finish_run();
@@ -1149,6 +1291,7 @@ module tb_ctl;
     late_announce_case();
     quiet_end_case();
     restart_during_cell();
+    bad_status_case();
 
     // Messages dropped after the last delivery to their node are still queued in the model
     foreach (first_wait[node]) begin
