@@ -207,12 +207,17 @@ module tb_ctl_rate;
     built.words = WORDS_W'(1 + (4 * messages + 15) / 16);
     built.data[WORD_W-1:0] = header;
     for (int index = 0; index < int'(messages); index++) begin
-      logic [MSG_W-1:0] message;
+      logic            [MSG_W-1:0] message;
+      bcf_msg_vector_t             vector;
       if ($urandom_range(grant_rate + other_rate - 1) < grant_rate) begin
         message = new_grant();
         message[16:0] = '0;
       end else begin
-        message = {1'b1, 31'($urandom)};
+        // A status of 3 in either entry is malformed, so the random ones are folded onto 0 to 2
+        vector = bcf_msg_vector_t'({1'b1, 31'($urandom)});
+        vector.odd.status = bcf_status_e'(vector.odd.status % 3);
+        vector.even.status = bcf_status_e'(vector.even.status % 3);
+        message = vector;
       end
       built.data[WORD_W+MSG_W*index+:MSG_W] = message;
       rx_wanted[{header.src, message}]++;
