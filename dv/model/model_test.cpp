@@ -104,6 +104,10 @@ void test_formats() {
                   vector.even.received == 5 && vector.odd.status == bcf::Status::off && vector.odd.received == 1023,
               "vector round trip");
   expect_true(bcf::parse_message(0x30180000u).kind == bcf::MsgKind::malformed, "status value 3 is malformed");
+  expect_true(bcf::parse_message(0xCA001800u).kind == bcf::MsgKind::malformed,
+              "status value 3 in an even vector entry is malformed");
+  expect_true(bcf::parse_message(0xCB800000u).kind == bcf::MsgKind::malformed,
+              "status value 3 in an odd vector entry is malformed");
   expect_true(bcf::parse_message(0x50000000u).kind == bcf::MsgKind::malformed, "kind 5 is malformed");
   expect_true(bcf::parse_message(0u).kind == bcf::MsgKind::none, "an all-zero message is a filler");
   expect_true(bcf::parse_message(0x00200000u).kind == bcf::MsgKind::malformed, "kind 0 with a field set is malformed");

@@ -66,6 +66,12 @@ constexpr int kRefusedPrecedence = 3;
 constexpr int kStoreCells = 8192;
 constexpr int kMcastShare = 1024;
 
+// Status value 3 in status and vector messages of node 2. They name its flows on port 12, which nothing else
+// reports or grants, so that the good messages sent beside them change nothing at the DUT.
+constexpr auto kStatusThree = static_cast<bcf::Status>(3);
+constexpr int kStatusPort = 12;
+constexpr int kStatusPair = kStatusPort * bcf::kClasses / 2;
+
 // A node's control cells built before it took the DUT's announce lack answer and carry dst_inc 0, so the DUT
 // drops their messages and counts them in CTL:0008, the DUT's own returned cells included. Each of them
 // reaches the DUT within 202 + F cycles of being built, so within that time of the node's first cell with
@@ -178,6 +184,21 @@ void ErrorProgram::fixed_errors(uint64_t cycle) {
   bcf::seal(odd);
   fabric_->inject(0, kWindowSource, odd, cycle);
   fabric_->inject(1, kWindowSource, control_cell(kWindowSource, {bcf::make_return(4, 1, kReturnCells, kReturnCells)}),
+                  cycle);
+
+  // Status value 3 in a status message and in the even and the odd entry of a vector, each beside a good one
+  const bcf::Status off = bcf::Status::off;
+  fabric_->inject(6, kWindowSource,
+                  control_cell(kWindowSource, {bcf::make_status(kStatusPort, 1, off, 0, 0),
+                                               bcf::make_status(kStatusPort, 0, kStatusThree, 0, 1)}),
+                  cycle);
+  fabric_->inject(7, kWindowSource,
+                  control_cell(kWindowSource, {bcf::make_vector(kStatusPair, {kStatusThree, 0}, {off, 0}),
+                                               bcf::make_vector(kStatusPair + 1, {off, 0}, {off, 0})}),
+                  cycle);
+  fabric_->inject(8, kWindowSource,
+                  control_cell(kWindowSource, {bcf::make_vector(kStatusPair, {off, 0}, {off, 0}),
+                                               bcf::make_vector(kStatusPair + 1, {off, 0}, {kStatusThree, 0})}),
                   cycle);
 
   // Data cells with the wrong incarnation and for another node
@@ -398,7 +419,7 @@ void ErrorProgram::check(bcf::Scoreboard* scoreboard, std::ostream& console) con
       {"CTL:0008", 1, false, "control cell with a wrong dst_inc"},
       {"CTL:0009", 1, false, "control cell for node 3"},
       {"CTL:000A", 1, false, "control cell with len 6"},
-      {"CTL:000B", 1, false, "message of kind 5"},
+      {"CTL:000B", 4, false, "message of kind 5, and status 3 in a status, an even and an odd vector entry"},
       {"CTL:000F", 1, true, "control cells while ENABLE is 0"},
       {"CTL:000C+0010", grants, true, "grants for node 15 after it was cut off, beside messages already on their way"},
       {"EGR:0001", 1, false, "data cell with a wrong src_inc"},
