@@ -1,4 +1,5 @@
-// Top-level tests of mode changes under traffic, late credit, restarts and multicast, one per run
+// Top-level tests of mode changes under traffic, late credit, restarts, malformed messages and
+// multicast, one per run
 module tb_top_mode;
   `include "tb_top_bench.svh"
 
@@ -955,6 +956,198 @@ module tb_top_mode;
              $realtime, remote.restarts, REMOTE_NODE, remote.reports_ahead);
   endtask
 
+  // Messages of the remote adapter toward our egress, built field by field
+  function automatic logic [MSG_W-1:0] status_message(
+      input int unsigned local_voq, input logic [1:0] status, input logic [GCOUNT_W-1:0] received,
+      input int unsigned backlog);
+    bcf_msg_status_t message;
+    message = '0;
+    message.kind = MSG_STATUS;
+    message.port = PORT_W'(local_voq / CLASSES);
+    message.tc = CLASS_W'(local_voq % CLASSES);
+    message.status = bcf_status_e'(status);
+    message.received = received;
+    message.backlog = $bits(message.backlog)'(backlog);
+    return message;
+  endfunction
+
+  function automatic logic [MSG_W-1:0] vector_message(
+      input int unsigned index, input logic [1:0] even_status,
+      input logic [GCOUNT_W-1:0] even_received, input logic [1:0] odd_status,
+      input logic [GCOUNT_W-1:0] odd_received);
+    bcf_msg_vector_t message;
+    message = '0;
+    message.vector = 1'b1;
+    message.index = $bits(message.index)'(index);
+    message.even.status = bcf_status_e'(even_status);
+    message.even.received = even_received;
+    message.odd.status = bcf_status_e'(odd_status);
+    message.odd.received = odd_received;
+    return message;
+  endfunction
+
+  // The messages leave together in the remote adapter's next cell
+  task automatic send_remote_cell(input logic [MSG_W-1:0] messages[$]);
+    foreach (messages[index]) remote.outgoing.push_back(messages[index]);
+    while (remote.outgoing.size() != 0) @(core_cb);
+  endtask
+
+  // FLOW_STATE of a flow from the remote adapter, with the grant count in [21:12]
+  task automatic read_remote_flow(input int unsigned local_voq, output logic [63:0] data);
+    regs.table_read(TABLE_FLOW_STATE, 16'(int'(REMOTE_NODE) * (1 << LOCAL_VOQ_W) + local_voq),
+                    data);
+  endtask
+
+  task automatic expect_malformed(input string step_text, input longint unsigned start,
+                                  input longint unsigned added);
+    longint unsigned value;
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h000B, value);
+    check(value == start + added, $sformatf(
+          "%s: CTL:000B went from %0d to %0d, expected %0d more", step_text, start, value, added));
+  endtask
+
+  // A remote adapter sends messages of kinds 4 to 7 and messages with a status value of 3, a cell
+  // at a time. Each is dropped and counted in CTL:000B, which raises IRQ_DROP, and leaves its flow
+  // as it was. A vector message with one bad entry goes whole, while a legal status message in the
+  // same cell as a bad one is taken.
+  task automatic test_malformed_status();
+    localparam int unsigned STATUS_VOQ = 3 * CLASSES + 3;
+    localparam int unsigned EVEN_INDEX = 20;
+    localparam int unsigned ODD_INDEX = 21;
+    localparam int unsigned BAD_VOQ = 3 * CLASSES + 4;
+    localparam int unsigned GOOD_VOQ = 3 * CLASSES + 5;
+    localparam int unsigned BACKLOG = 5;
+    localparam logic [1:0] SLOW = 2'd1;
+    localparam logic [1:0] NORMAL = 2'd2;
+    localparam logic [1:0] INVALID = 2'd3;
+    logic [MSG_W-1:0] messages[$];
+    logic [63:0] flow_before[4];
+    logic [63:0] flow_after;
+    logic [31:0] value;
+    longint unsigned malformed_start;
+    longint unsigned stale_start;
+    longint unsigned wrong_inc_start;
+    longint unsigned stale;
+    longint unsigned wrong_inc;
+    longint unsigned sent;
+    $display("[%0t] malformed messages from node %0d", $realtime, REMOTE_NODE);
+    stream.run = 1'b0;
+    finish_drain();
+    remote_nodes  = NODES'(1) << REMOTE_NODE;
+    remote.active = 1'b1;
+    wait_remote_settled("first contact");
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h000B, malformed_start);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0007, stale_start);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0008, wrong_inc_start);
+    regs.set_register(REG_IRQ_ENABLE, 32'(1) << IRQ_DROP);
+    regs.write(REG_IRQ_CAUSE, 32'h1FF);
+
+    // Kinds 4 to 7 and a filler
+    messages.delete();
+    for (int kind = 4; kind < 8; kind++) messages.push_back({1'b0, 3'(kind), 28'h0});
+    messages.push_back('0);
+    send_remote_cell(messages);
+    core_wait(2000);
+    expect_malformed("kinds 4 to 7 and a filler", malformed_start, 4);
+    regs.read(REG_IRQ_CAUSE, value);
+    check(value[IRQ_DROP], $sformatf("IRQ_CAUSE 0x%03h after messages of kinds 4 to 7", value));
+    regs.write(REG_IRQ_CAUSE, 32'(1) << IRQ_DROP);
+    regs.read(REG_IRQ_CAUSE, value);
+    check(!value[IRQ_DROP], $sformatf(
+          "IRQ_CAUSE 0x%03h after the W1C of IRQ_DROP, with no message of node %0d since",
+          value,
+          REMOTE_NODE
+          ));
+
+    // One status message with status 3 and the received count we granted
+    read_remote_flow(STATUS_VOQ, flow_before[0]);
+    messages = '{status_message(STATUS_VOQ, INVALID, flow_before[0][21:12], BACKLOG)};
+    send_remote_cell(messages);
+    core_wait(2000);
+    expect_malformed("then a status message with status 3", malformed_start, 5);
+    regs.read(REG_IRQ_STATUS, value);
+    check(value[IRQ_DROP], $sformatf(
+          "IRQ_STATUS 0x%03h after a status message with status 3, IRQ_DROP enabled", value));
+    check(irq == 1'b1, "irq low after a status message with status 3, IRQ_DROP enabled");
+    read_remote_flow(STATUS_VOQ, flow_after);
+    check(flow_after[11:0] == flow_before[0][11:0], $sformatf(
+          "flow of local VOQ %0d: status, known and backlog went from 0x%03h to 0x%03h after a status message with status 3",
+          STATUS_VOQ,
+          flow_before[0][11:0],
+          flow_after[11:0]
+          ));
+    regs.write(REG_IRQ_CAUSE, 32'(1) << IRQ_DROP);
+
+    // Two vector messages, each with one entry at status 3 and the other normal
+    foreach (flow_before[entry]) read_remote_flow(2 * EVEN_INDEX + entry, flow_before[entry]);
+    messages = '{
+        vector_message(EVEN_INDEX, INVALID, flow_before[0][21:12], NORMAL, flow_before[1][21:12]),
+        vector_message(ODD_INDEX, NORMAL, flow_before[2][21:12], INVALID, flow_before[3][21:12])
+    };
+    send_remote_cell(messages);
+    core_wait(2000);
+    expect_malformed("then two vector messages with an entry at status 3", malformed_start, 7);
+    foreach (flow_before[entry]) begin
+      read_remote_flow(2 * EVEN_INDEX + entry, flow_after);
+      check(flow_after[2:0] == flow_before[entry][2:0], $sformatf(
+            "flow of local VOQ %0d: status and known went from 0x%0h to 0x%0h after a vector message with an entry at status 3",
+            2 * EVEN_INDEX + entry,
+            flow_before[entry][2:0],
+            flow_after[2:0]
+            ));
+    end
+
+    // A bad status message beside a slow one, which must be taken. Its first grant covers the
+    // backlog, and the timeout rule adds another every REORDER_TIMEOUT, so the count is polled.
+    read_remote_flow(BAD_VOQ, flow_before[0]);
+    read_remote_flow(GOOD_VOQ, flow_before[1]);
+    messages = '{
+        status_message(BAD_VOQ, INVALID, flow_before[0][21:12], BACKLOG),
+        status_message(GOOD_VOQ, SLOW, flow_before[1][21:12], BACKLOG)
+    };
+    send_remote_cell(messages);
+    sent = core.cycle;
+    do begin
+      read_remote_flow(GOOD_VOQ, flow_after);
+    end while (flow_after[21:12] == flow_before[1][21:12] && core.cycle - sent < 2000);
+    check(flow_after[11:0] == {9'(BACKLOG), 1'b1, SLOW}, $sformatf(
+          "flow of local VOQ %0d: status, known and backlog 0x%03h after a slow status message with backlog %0d beside a bad one",
+          GOOD_VOQ,
+          flow_after[11:0],
+          BACKLOG
+          ));
+    check(flow_after[21:12] == flow_before[1][21:12] + 10'(BACKLOG), $sformatf(
+          "flow of local VOQ %0d: grant count went from %0d to %0d after a slow status message with backlog %0d",
+          GOOD_VOQ,
+          flow_before[1][21:12],
+          flow_after[21:12],
+          BACKLOG
+          ));
+    while (core.cycle - sent < 2000) @(core_cb);
+    expect_malformed("then a status message with status 3 beside a slow one", malformed_start, 8);
+    read_remote_flow(BAD_VOQ, flow_after);
+    check(flow_after[11:0] == flow_before[0][11:0], $sformatf(
+          "flow of local VOQ %0d: status, known and backlog went from 0x%03h to 0x%03h after a status message with status 3",
+          BAD_VOQ,
+          flow_before[0][11:0],
+          flow_after[11:0]
+          ));
+
+    // None of the cells may have been lost to the incarnation checks
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0007, stale);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0008, wrong_inc);
+    check(stale == stale_start && wrong_inc == wrong_inc_start, $sformatf(
+          "CTL:0007 went from %0d to %0d and CTL:0008 from %0d to %0d while node %0d was settled",
+          stale_start,
+          stale,
+          wrong_inc_start,
+          wrong_inc,
+          REMOTE_NODE
+          ));
+    regs.write(REG_IRQ_CAUSE, 32'(1) << IRQ_DROP);
+    regs.set_register(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
   // Picks held open by ENABLE while a flush takes their VOQs. No VOQ may send and return more
   // cells than it was granted, and the egress must see no excess return and no late cell.
   task automatic credit_faults(output longint unsigned excess, output longint unsigned late);
@@ -1233,6 +1426,7 @@ module tb_top_mode;
       "restart_credit": test_restart_credit();
       "mcast": test_mcast();
       "restart_counts": test_restart_counts();
+      "malformed_status": test_malformed_status();
       "flush_job_credit": test_flush_job_credit();
       "mcast_class_rate": test_mcast_class_rate();
       default: check(1'b0, $sformatf("no case named '%s'", test_name));
