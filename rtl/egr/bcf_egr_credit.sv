@@ -320,8 +320,8 @@ module bcf_egr_credit
       entry_flow[odd] = {credit_msg[l].node, as_vector.index, 1'b1};
       if (as_vector.vector) begin
         entry_flow[even] = {credit_msg[l].node, as_vector.index, 1'b0};
-        entry_valid[even] = as_vector.even.status != bcf_status_e'(2'd3);
-        entry_valid[odd] = as_vector.odd.status != bcf_status_e'(2'd3);
+        entry_valid[even] = 1'b1;
+        entry_valid[odd] = 1'b1;
         entry_item[even].vec_valid = 1'b1;
         entry_item[even].vec_status = as_vector.even.status;
         entry_item[even].report = 1'b1;
@@ -331,7 +331,7 @@ module bcf_egr_credit
         entry_item[odd].report = 1'b1;
         entry_item[odd].received = as_vector.odd.received;
       end else if (as_status.kind == MSG_STATUS) begin
-        entry_valid[even] = as_status.status != bcf_status_e'(2'd3);
+        entry_valid[even] = 1'b1;
         entry_item[even].msg_valid = 1'b1;
         entry_item[even].msg_status = as_status.status;
         entry_item[even].msg_backlog = as_status.status == STATUS_OFF ? '0 : as_status.backlog;
@@ -743,6 +743,25 @@ module bcf_egr_credit
         credit_msg[l].node
     ));
   end
+  // bcf_ctl drops and counts a status of 3 as malformed, so none reaches the intake
+  logic [MSG_LANES-1:0] status_three;
+  always_comb begin
+    for (int l = 0; l < MSG_LANES; l++) begin
+      bcf_msg_status_t as_status;
+      bcf_msg_vector_t as_vector;
+      as_status = bcf_msg_status_t'(credit_msg[l].msg);
+      as_vector = bcf_msg_vector_t'(credit_msg[l].msg);
+      if (as_vector.vector) begin
+        status_three[l] = as_vector.even.status == bcf_status_e'(2'd3)
+            || as_vector.odd.status == bcf_status_e'(2'd3);
+      end else begin
+        status_three[l] = as_status.kind == MSG_STATUS && as_status.status == bcf_status_e'(2'd3);
+      end
+    end
+  end
+  credit_status_defined :
+  assume property (@(posedge clk) disable iff (!rst_n)
+    (credit_msg_valid & credit_msg_ready & status_three) == '0);
   grant_msg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     grant_msg_valid && !grant_msg_ready |=> grant_msg_valid && $stable(
