@@ -16,8 +16,8 @@ TOP_SINGLE := map reset irq
 
 # Cases of the mode top (test-top-<case> runs +test=<case> with dashes for underscores)
 TOP_MODE_PASS := mode-flush mode-link-mask mode-classes mode-credit reorder-timeout restart-credit mcast \
-	flushed-credit mode-mesh restart-counts flush-job-credit mcast-class-rate
-TOP_MODE_KNOWN := malformed-status
+	flushed-credit mode-mesh restart-counts flush-job-credit mcast-class-rate malformed-status
+TOP_MODE_KNOWN :=
 TOP_MODE_CASES := $(TOP_MODE_PASS) $(TOP_MODE_KNOWN)
 
 # Split functions and lighter optimization keep the C++ compile short, since the runs are short.
