@@ -1,4 +1,5 @@
-// Top-level tests of mode changes under traffic, late credit, restarts and multicast, one per run
+// Top-level tests of mode changes under traffic, late credit, restarts, multicast and received
+// control message forms, one per run
 module tb_top_mode;
   `include "tb_top_bench.svh"
 
@@ -1205,6 +1206,296 @@ module tb_top_mode;
     stream.load_percent = 30;
   endtask
 
+  // Counters that a received control message can move
+  typedef enum int unsigned {
+    FORM_GRANTS,
+    FORM_RETURNS,
+    FORM_STATUSES,
+    FORM_MALFORMED,
+    FORM_LANES_FULL,
+    FORM_LANE_AGE,
+    FORM_GRANT_CELLS,
+    FORM_GRANTS_DISABLED,
+    FORM_GRANTS_UNKNOWN,
+    FORM_EXCESS,
+    FORM_STALE,
+    FORM_COUNTERS
+  } form_counter_e;
+
+  localparam int unsigned FORM_WORDS = 4;
+  // Cycles from a form's cell to its counts, well past the 32-cycle receive lane age
+  localparam int unsigned FORM_WAIT = 400;
+
+  typedef struct {
+    string name;
+    logic [MSG_W-1:0] words[FORM_WORDS];
+    int unsigned count;
+    int expected[FORM_COUNTERS];
+    bit drop;
+  } message_form_t;
+
+  function automatic string form_counter_name(input form_counter_e counter);
+    case (counter)
+      FORM_GRANTS: return "CTL:0003";
+      FORM_RETURNS: return "CTL:0004";
+      FORM_STATUSES: return "CTL:0005";
+      FORM_MALFORMED: return "CTL:000B";
+      FORM_LANES_FULL: return "CTL:0011";
+      FORM_LANE_AGE: return "CTL:0012";
+      FORM_GRANT_CELLS: return "ING:0200";
+      FORM_GRANTS_DISABLED: return "ING:0201";
+      FORM_GRANTS_UNKNOWN: return "ING:0206";
+      FORM_EXCESS: return "EGR:0204";
+      default: return "EGR:0207";
+    endcase
+  endfunction
+
+  task automatic read_form_counters(output longint unsigned values[FORM_COUNTERS]);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0003, values[FORM_GRANTS]);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0004, values[FORM_RETURNS]);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0005, values[FORM_STATUSES]);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h000B, values[FORM_MALFORMED]);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0011, values[FORM_LANES_FULL]);
+    regs.read_counter(TABLE_CTL_COUNTERS, 16'h0012, values[FORM_LANE_AGE]);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0200, values[FORM_GRANT_CELLS]);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0201, values[FORM_GRANTS_DISABLED]);
+    regs.read_counter(TABLE_ING_COUNTERS, 16'h0206, values[FORM_GRANTS_UNKNOWN]);
+    regs.read_counter(TABLE_EGR_COUNTERS, 16'h0204, values[FORM_EXCESS]);
+    regs.read_counter(TABLE_EGR_COUNTERS, 16'h0207, values[FORM_STALE]);
+  endtask
+
+  function automatic logic [MSG_W-1:0] message_word(input int unsigned kind,
+                                                    input int unsigned port, input int unsigned tc,
+                                                    input logic [20:0] rest);
+    return {1'b0, 3'(kind), 4'(port), 3'(tc), rest};
+  endfunction
+
+  function automatic logic [MSG_W-1:0] grant_word(input int unsigned port, input int unsigned tc,
+                                                  input int unsigned cells,
+                                                  input logic [16:0] reserved = '0);
+    return message_word(int'(MSG_GRANT), port, tc, {4'(cells - 1), reserved});
+  endfunction
+
+  function automatic logic [MSG_W-1:0] return_word(
+      input int unsigned port, input int unsigned tc, input int unsigned cells,
+      input int unsigned total, input logic [1:0] reserved = '0);
+    return message_word(int'(MSG_RETURN), port, tc, {9'(cells), 10'(total), reserved});
+  endfunction
+
+  // Counts of a form, every other counter unchanged
+  function automatic message_form_t make_form(
+      input string name, input int grants = 0, input int returns = 0, input int statuses = 0,
+      input int malformed = 0, input int grant_cells = 0, input int disabled = 0,
+      input int excess = 0, input int stale = 0);
+    message_form_t form;
+    form.name  = name;
+    form.count = 0;
+    foreach (form.expected[counter]) form.expected[counter] = 0;
+    form.expected[FORM_GRANTS] = grants;
+    form.expected[FORM_RETURNS] = returns;
+    form.expected[FORM_STATUSES] = statuses;
+    form.expected[FORM_MALFORMED] = malformed;
+    form.expected[FORM_GRANT_CELLS] = grant_cells;
+    form.expected[FORM_GRANTS_DISABLED] = disabled;
+    form.expected[FORM_EXCESS] = excess;
+    form.expected[FORM_STALE] = stale;
+    form.drop = malformed != 0 || disabled != 0;
+    return form;
+  endfunction
+
+  function automatic void add_word(inout message_form_t form, input logic [MSG_W-1:0] word);
+    form.words[form.count] = word;
+    form.count++;
+  endfunction
+
+  // One form in a cell of its own from the remote adapter. Grants also count as sent to the
+  // remote's report check, which ignores a report that lags.
+  task automatic send_form(input message_form_t form);
+    longint unsigned counts_before[FORM_COUNTERS];
+    longint unsigned counts_after[FORM_COUNTERS];
+    longint unsigned delta;
+    logic [31:0] cause;
+    bit matched;
+    string name;
+    string seen_text;
+    string expected_text;
+    bcf_msg_grant_t grant;
+    read_form_counters(counts_before);
+    regs.write(REG_IRQ_CAUSE, 32'h1FF);
+    for (int index = 0; index < int'(form.count); index++) begin
+      grant = form.words[index];
+      if (!grant.vector && grant.kind == MSG_GRANT) begin
+        remote.granted[{grant.port, grant.tc}] += int'(grant.cells_m1) + 1;
+      end
+      remote.outgoing.push_back(form.words[index]);
+    end
+    core_wait(FORM_WAIT);
+    read_form_counters(counts_after);
+    regs.read(REG_IRQ_CAUSE, cause);
+
+    matched = cause[IRQ_DROP] == form.drop;
+    seen_text = $sformatf("IRQ_DROP %0d", cause[IRQ_DROP]);
+    expected_text = $sformatf("IRQ_DROP %0d", form.drop);
+    for (int counter = 0; counter < FORM_COUNTERS; counter++) begin
+      name  = form_counter_name(form_counter_e'(counter));
+      delta = counts_after[counter] - counts_before[counter];
+      if (delta != longint'(form.expected[counter])) matched = 1'b0;
+      if (delta != 0) seen_text = {seen_text, $sformatf(", %s +%0d", name, delta)};
+      if (form.expected[counter] != 0) begin
+        expected_text = {expected_text, $sformatf(", %s +%0d", name, form.expected[counter])};
+      end
+    end
+    $display("[%0t] form '%s': expected %s, seen %s", $realtime, form.name, expected_text,
+             seen_text);
+    check(matched, $sformatf(
+          "%s from node %0d: expected %s, seen %s", form.name, REMOTE_NODE, expected_text, seen_text
+          ));
+  endtask
+
+  // Received count of our VOQ toward the remote adapter
+  task automatic remote_voq_received(input int unsigned port, input int unsigned tc,
+                                     output int unsigned received);
+    logic [63:0] data;
+    regs.table_read(TABLE_VOQ_STATE, 16'(REMOTE_NODE * 128 + port * 8 + tc), data);
+    received = int'(data[45:36]);
+  endtask
+
+  // The remote adapter settles with our own traffic stopped. A low AGE_LIMIT lets our VOQs return
+  // their unused balances to ourselves first, and the forms start once the counters have been still
+  // for more than a walk lap, so that no return of ours lands among the counts of a form.
+  task automatic start_forms();
+    localparam int unsigned QUIET_CYCLES = 2500;
+    longint unsigned counts[FORM_COUNTERS];
+    longint unsigned last[FORM_COUNTERS];
+    int unsigned polls;
+    stream.run = 1'b0;
+    finish_drain();
+    regs.set_register(REG_AGE_LIMIT, 32'd2048);
+    regs.set_register(REG_CONTROL_BOUND, 32'd2048);
+    remote.control_bound = 2048;
+    remote_nodes = NODES'(1) << REMOTE_NODE;
+    remote.active = 1'b1;
+    wait_remote_settled("first contact");
+    read_form_counters(last);
+    polls = 0;
+    do begin
+      core_wait(QUIET_CYCLES);
+      counts = last;
+      read_form_counters(last);
+      polls++;
+    end while (counts != last && polls < 8);
+    check(counts == last, $sformatf(
+          "control counters still moving %0d cycles after first contact", polls * QUIET_CYCLES));
+  endtask
+
+  task automatic fewer_classes();
+    longint unsigned busy_cycles;
+    bit first_busy;
+    bit flushed;
+    mode_change("classes 8 to 4", with_classes8(regs.shadow[REG_MODE_SHADOW], 1'b0),
+                regs.shadow[REG_LINK_MASK_SHADOW], 20000, busy_cycles, flushed, first_busy);
+  endtask
+
+  // Malformed, repeated and filler messages from a settled peer, then a status of class 5 after a
+  // change to 4 classes
+  task automatic test_message_forms();
+    message_form_t form;
+    int unsigned received;
+    longint unsigned grants_before;
+    longint unsigned grants_after;
+    $display("[%0t] message forms from a settled remote adapter", $realtime);
+    start_forms();
+    form = make_form("grant of 2 cells", 1, 0, 0, 0, 2);
+    add_word(form, grant_word(0, 0, 2));
+    send_form(form);
+
+    // Malformed kinds
+    form = make_form("three kind 0 messages that are not zero", 0, 0, 0, 3);
+    add_word(form, 32'h0000_0001);
+    add_word(form, 32'h0A40_0000);
+    add_word(form, 32'h0FFF_FFFF);
+    send_form(form);
+    for (int kind = 4; kind < 8; kind++) begin
+      form = make_form($sformatf("kind %0d", kind), 0, 0, 0, 1);
+      add_word(form, message_word(kind, 2, 3, 21'h01_2345));
+      send_form(form);
+    end
+
+    // Returns and repeats of one flow with nothing outstanding at our egress
+    form = make_form("return of 2 cells, total 2", 0, 1, 0, 0, 0, 0, 2);
+    add_word(form, return_word(3, 0, 2, 2));
+    send_form(form);
+    form = make_form("return of 2 cells, total 2, reserved bits 3", 0, 1, 0, 0, 0, 0, 2);
+    add_word(form, return_word(3, 1, 2, 2, 2'b11));
+    send_form(form);
+    form = make_form("repeat (0 cells) at the flow's total 2", 0, 1);
+    add_word(form, return_word(3, 0, 0, 2));
+    send_form(form);
+    form = make_form("repeat (0 cells) with total 5 against the flow's 2", 0, 1, 0, 0, 0, 0, 3);
+    add_word(form, return_word(3, 0, 0, 5));
+    send_form(form);
+    form = make_form("repeat (0 cells) with total 1 against the flow's 5", 0, 1, 0, 0, 0, 0, 0, 1);
+    add_word(form, return_word(3, 0, 0, 1));
+    send_form(form);
+
+    // Fillers among messages
+    form = make_form("filler between two grants", 2, 0, 0, 0, 2);
+    add_word(form, grant_word(0, 2, 1));
+    add_word(form, '0);
+    add_word(form, grant_word(0, 3, 1));
+    send_form(form);
+    form = make_form("grant after a filler, fillers after it", 1, 0, 0, 0, 4);
+    add_word(form, '0);
+    add_word(form, grant_word(1, 0, 4));
+    add_word(form, '0);
+    add_word(form, '0);
+    send_form(form);
+    remote_voq_received(1, 0, received);
+    check(received == 4, $sformatf(
+          "received count %0d after a grant of 4 cells behind a filler", received));
+
+    // Class 5 with 4 classes
+    fewer_classes();
+    regs.read_counter(TABLE_EGR_COUNTERS, 16'h0200, grants_before);
+    form = make_form("slow status of class 5 with 4 classes", 0, 0, 1);
+    add_word(form, message_word(int'(MSG_STATUS), 1, 5, {2'd1, 10'd0, 9'd4}));
+    send_form(form);
+    regs.read_counter(TABLE_EGR_COUNTERS, 16'h0200, grants_after);
+    check(grants_after > grants_before, $sformatf(
+          "no grant %0d cycles after a slow status of class 5 with a backlog of 4", FORM_WAIT));
+  endtask
+
+  // Grants whose reserved bits are set, which the receiver must ignore like every reserved field
+  task automatic test_grant_reserved();
+    message_form_t form;
+    int unsigned   received;
+    $display("[%0t] grants with reserved bits from a settled remote adapter", $realtime);
+    start_forms();
+    form = make_form("grant of 3 cells with reserved bit 0 set", 1, 0, 0, 0, 3);
+    add_word(form, grant_word(0, 1, 3, 17'h0_0001));
+    send_form(form);
+    remote_voq_received(0, 1, received);
+    check(received == 3, $sformatf(
+          "received count %0d after a grant of 3 cells with reserved bit 0 set", received));
+    form = make_form("grant of 5 cells with reserved bit 16 set", 1, 0, 0, 0, 5);
+    add_word(form, grant_word(0, 2, 5, 17'h1_0000));
+    send_form(form);
+    remote_voq_received(0, 2, received);
+    check(received == 5, $sformatf(
+          "received count %0d after a grant of 5 cells with reserved bit 16 set", received));
+  endtask
+
+  // A grant for a disabled VOQ is dropped and counted, and raises IRQ_DROP
+  task automatic test_disabled_grant();
+    message_form_t form;
+    $display("[%0t] a grant of class 6 after a change to 4 classes", $realtime);
+    start_forms();
+    fewer_classes();
+    form = make_form("grant of class 6 with 4 classes", 1, 0, 0, 0, 0, 1);
+    add_word(form, grant_word(1, 6, 2));
+    send_form(form);
+  endtask
+
   // One case after power-up and NODE_CFG, chosen by +test=
   // The flush case keeps no account of its own, so the run's account covers it
   initial begin
@@ -1235,6 +1526,9 @@ module tb_top_mode;
       "restart_counts": test_restart_counts();
       "flush_job_credit": test_flush_job_credit();
       "mcast_class_rate": test_mcast_class_rate();
+      "message_forms": test_message_forms();
+      "grant_reserved": test_grant_reserved();
+      "disabled_grant": test_disabled_grant();
       default: check(1'b0, $sformatf("no case named '%s'", test_name));
     endcase
     stream.loss_allowed = 1'b0;

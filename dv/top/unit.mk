@@ -9,15 +9,17 @@ TOP_DEPS := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f) $(TOP_BENCH) $(TOP_CPP) dv/t
 	include/bcf_regs.h
 
 # map: the register map, the header and table access. reset: each reset alone under traffic. irq:
-# interrupt causes and the pin. mode: mode changes, late credit, restarts of a remote adapter and
-# multicast, one case per run.
+# interrupt causes and the pin. mode: mode changes, late credit, restarts of a remote adapter,
+# multicast and the received control message forms, one case per run.
 TOP_NAMES := map reset irq mode
 TOP_SINGLE := map reset irq
 
 # Cases of the mode top (test-top-<case> runs +test=<case> with dashes for underscores)
 TOP_MODE_PASS := mode-flush mode-link-mask mode-classes mode-credit reorder-timeout restart-credit mcast \
-	flushed-credit mode-mesh restart-counts flush-job-credit mcast-class-rate
-TOP_MODE_KNOWN :=
+	flushed-credit mode-mesh restart-counts flush-job-credit mcast-class-rate message-forms
+# Known issues: a grant with a reserved bit set is counted as malformed and dropped instead of taken,
+# and a grant for a disabled VOQ counts in ING:0201 without raising IRQ_DROP
+TOP_MODE_KNOWN := grant-reserved disabled-grant
 TOP_MODE_CASES := $(TOP_MODE_PASS) $(TOP_MODE_KNOWN)
 
 # Split functions and lighter optimization keep the C++ compile short, since the runs are short.
