@@ -87,6 +87,7 @@ the fabric model by the C++ harness.
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
 | `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, fabric to mesh and back, multicast groups (in `make test`) |
 | `make test-top-restart-counts test-top-flush-job-credit test-top-mcast-class-rate` | restarts of a remote adapter (node 1, played by the testbench) while our vector pass reads our VOQs toward it, ENABLE cleared while jobs run and their classes flushed, and one multicast class alone at MCAST_RATE 8,192 with 64-byte packets to our own node, against its rate and the burst bound (all three in `make test`) |
+| `make test-top-malformed-status test-top-message-forms` | control messages from a settled remote adapter (node 1): kinds 4 to 7 and a status of 3 in a status message and in either entry of a vector message each counted once in CTL:000B with IRQ_DROP raised and the flow's state unchanged, a good slow status beside a bad one still taken and granted; non-zero kind 0 messages, returns with reserved bits, repeats at, ahead of and behind the flow's total, fillers between and after messages, and a class 5 status after a change to 4 classes, each against the counters the specification gives (both in `make test`; `make test-top-grant-reserved test-top-disabled-grant` are known-issue checks, below) |
 | `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
 | `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build |
 
@@ -124,7 +125,7 @@ its own testbench against a model written from the specification.
 | bcf_ing_mcast | `make test-ing_mcast` | the multicast replication engine alone: class token buckets, one group read per packet, one copy or counted drop per cycle in node order, exactly one freeing job per packet, the burst of one class within a full bucket, the rate and one packet's copies, one class alone at its rate up to one copy per cycle, multicast stream vcounts, copies only to ready nodes whose incarnation is known |
 | bcf_spray | `make test-spray` | control cells dropped and counted at the 96-cycle age limit, the link queues' empty flag held low under XOFF, bytes level within two cells, the input never waits, XOFF for 20,000 cycles on one node's only link leaves the other nodes' rate unchanged, rejoin at the smallest deficit, mesh groups kept level by themselves, each mesh peer's control cells in turn over its own group (also after a link moves to the other peer), control cells alone from reset with uneven reach, 129-cell data queues in the RAM wrapper with room for the late cells of every destination that falls at once, the queue flush of a mode change, a mesh peer kept ready through one job's burst |
 | bcf_link | `make test-link` | no control XOFF from the receiver, aged control cells dropped within 64 to 68 cycles and counted, back-to-back cells of every length at one word per cycle, CRC against zlib, XOFF both ways, cut cells, one framing error and one IRQ_CRC_ERROR per run of words without start, keepalive loss and return, nothing sent or taken before NODE_CFG, no cell started while ENABLE is 0 |
-| bcf_ctl | `make test-ctl`, `make test-ctl-rate` | a grant and two bcf_voq_ctl messages taken per cycle and two grants and two other messages per cycle handed on at receive (2.200 of 2.2 per cycle both ways, none lost), the age limits of the receive lanes and the 64-cycle wait for a full node dropping and counting exactly what is past them, gathering per node, parsing, incarnation rules, zero in unused header fields, messages unsent after 512 cycles dropped and counted, a grant and a bcf_voq_ctl message taken in the same cycle (1.901 messages per cycle taken of 1.9 offered to 63 nodes for 100,000 cycles, none lost or reordered), two non-grant messages per cycle on receive, messages of every class handed on with 4 classes, no message of a peer's older incarnation handed on after its restart notice (each counted in CTL:000E), restarts two, three and four incarnations ahead taken, repeated announcing cells while an answer is lost, cells of another incarnation delayed across a restart dropped in the hold, an announcing cell overtaken by the peer's first cell without announce kept in the hold with its 8 grants, a filler cell without announce sent 608 cycles after our first answer (hold 400, GATHER_WAIT 200) with no message waiting, a peer's filler neither handed on nor counted as malformed, a peer's restart four times over after a quiet spell taken, a received status of 3, in a status message or in either entry of a vector message, dropped and counted as malformed while the good messages beside it are handed on, and a cell toward a peer whose restart notice arrives while it is read dropped and counted |
+| bcf_ctl | `make test-ctl`, `make test-ctl-rate` | a grant and two bcf_voq_ctl messages taken per cycle and two grants and two other messages per cycle handed on at receive (2.198 taken of 2.2 offered and 2.200 handed on at receive, none lost), the age limits of the receive lanes and the 64-cycle wait for a full node dropping and counting exactly what is past them, gathering per node, parsing, incarnation rules, zero in unused header fields, messages unsent after 512 cycles dropped and counted, a grant and a bcf_voq_ctl message taken in the same cycle (1.899 messages per cycle taken of 1.9 offered to 63 nodes for 100,000 cycles, none lost or reordered), two non-grant messages per cycle on receive, messages of every class handed on with 4 classes, no message of a peer's older incarnation handed on after its restart notice (each counted in CTL:000E), restarts two, three and four incarnations ahead taken, repeated announcing cells while an answer is lost, cells of another incarnation delayed across a restart dropped in the hold, an announcing cell overtaken by the peer's first cell without announce kept in the hold with its 8 grants, a filler cell without announce sent 608 cycles after our first answer (hold 400, GATHER_WAIT 200) with no message waiting, a peer's filler neither handed on nor counted as malformed, a peer's restart four times over after a quiet spell taken, a received status of 3, in a status message or in either entry of a vector message, dropped and counted as malformed while the good messages beside it are handed on, and a cell toward a peer whose restart notice arrives while it is read dropped and counted |
 | bcf_egr_reord | `make test-egr_reord` | in-order release at one cell per cycle, two losses skipped within one timeout, sequence wrap with a missing cell, segment maps of padded packets, a link cut at full load with every skip within the timeout plus 64 cycles while the release is busy |
 | bcf_egr_reasm | `make test-egr_reasm` | packets rebuilt behind the real reorder unit at lengths 65, 66, 67, 1,499 and 9,215, a packet ending on a cell boundary next to a 39-cell packet, discards, one egress beat per cycle, multicast contexts beside unicast flows (whole, stopped, idle and emptied copies, the port of each copy, no packet events, frees marked multicast), cells without a segment header freed as they arrive after a lost cell, at an unsynchronized context and after an empty copy entry, with the store empty again at the reset value of IDLE_LIMIT |
 | bcf_egr_credit | `make test-egr_credit` | two messages per cycle on two lanes (2.000), status vectors in control cells of 60 and 4 messages every 400 cycles beside about one consumed cell per cycle with no message reaching the 32-cycle lane age, one-cell grants to 1,024 one-packet VOQs over every source, port and class (0.992 per cycle), returned totals with a lost return repaired by its repeat, a repeat after the backstop and a stale return, five stale returns of one flow combined in its bank's event queue and each counted, a status taken in one cycle beside a return of its flow still counting as the flow's report, the resynchronization, a 600-cell-old status of a busy flow not taken as a report ahead, per-port conservation checked every 500 cycles, a class whose flows are busy giving up its turn, the DR-1 and second-review store cases, one-cell grants to one-packet VOQs, 8 sources sharing a 100 Gb/s port evenly, a lower class starved by a strict class without counting idle time, a busy flow's lost grant found, late cells, per-flow deficits with the cells of grants made while a flow was served alone paid back, the waiting flow's claim and the reserve passed on when its packet completes, a covered slow flow turned off at the egress once its credit is used, a peer's restart while other peers' control cells walk into the lanes with the intake stopped for at most two cycles in a row and no message reaching the lane age, and grants queued for a restarted peer dropped instead of reaching its new incarnation |
@@ -144,7 +145,7 @@ its own testbench against a model written from the specification.
 | Offers to the picker per cycle, one-packet jobs (unit) | 0.98 | 1.000 | `make test-voq_ctl` |
 | Messages out of bcf_voq_ctl per cycle, offered two (unit) | 1.9 | 2.000 | `make test-voq_ctl` |
 | Grants applied by bcf_voq_ctl per cycle, offered two (unit) | 2 | 2.000 | `make test-voq_ctl` |
-| Messages through bcf_ctl per cycle, each way (unit) | 2.2 | 2.200 | `make test-ctl-rate` |
+| Messages through bcf_ctl per cycle, each way (unit) | 2.2 | 2.198 taken, 2.200 handed on | `make test-ctl-rate` |
 | Messages taken by bcf_egr_credit per cycle on two lanes (unit) | 2 | 2.000 | `make test-egr_credit` |
 | One-cell grants to one-packet VOQs over every source, port and class (unit) | 0.98 per cycle | 0.992 | `make test-egr_credit` |
 | Longest intake stop at a peer's restart, beside other peers' control cells (unit) | at most 2 cycles in a row | 1 cycle, oldest message 30 cycles after its cell | `make test-egr_credit` (restart_intake) |
@@ -152,7 +153,7 @@ its own testbench against a model written from the specification.
 | Reorder release per cycle (unit) | 1 cell | 1.000 | `make test-egr_reord` |
 | Reorder wait added by the reorder path, 99.9th percentile (unit) | at most 64 cycles | 44 cycles | `make test-egr_reord` |
 | Spray byte spread over 12 links (unit) | within two cells (512 bytes) | 240 bytes | `make test-spray` |
-| Control bytes on the links at 2.2 messages per cycle, GATHER_WAIT 64 (unit) | under 5% | 12.2%, missed | `make test-ctl-rate` |
+| Control bytes on the links at 2.2 messages per cycle, GATHER_WAIT 64 (unit) | under 5% | 12.1%, missed | `make test-ctl-rate` |
 | Per-source share of a 100 Gb/s port, 8 sources, every 50,000-cycle window (unit) | within 3% of one eighth | 0.988 to 1.011 | `make test-egr_credit` |
 | Multicast class rate against MCAST_RATE (unit) | within 2% | within 0.13% | `make test-ing_mcast` |
 | Multicast copies per cycle, 64-byte packets to one node, every class / one class (unit) | none set / at least 0.99 | 1.000 / 1.000 | `make test-ing_mcast` |
@@ -256,7 +257,7 @@ bound with path delays of two cycles of the receiving clock.
 | Issue | Reason |
 | --- | --- |
 | Small packets over all VOQs miss the throughput target | 128-byte uniform traffic at 95% load now delivers every accepted packet with no mismatch on the RTL top (`make tb-small-rtl`, a known-issue check, 60,000 cycles after warm-up), but only 0.7117 of offered enters the DUT (0.9953 leaves it) against 0.99, and the control cells take 9.9% of the links' bytes into the DUT and 8.7% out of it. Remote flows into the DUT wait a mean of about 22,000 cycles for their grants, and the cause has not been found. 64-byte packets in the same run length deliver every packet too, with 0.8316 in and 0.9963 out. The runs with links 0x3ff (`make tb-small-128-2down tb-small-64-2down TB_DUT=rtl`) and the 200,000-cycle runs were not made on the RTL. |
-| Control bytes on the links | At 2.2 messages per cycle bcf_ctl's cells take 12.2% of the 12 links' bytes (`make test-ctl-rate`, unit), and the 128-byte run gives about 9.9% into the DUT and 8.7% out of it (13% with the model as DUT, `make tb-small`). Cells now leave as soon as they can, so they carry fewer messages. With 63 destinations and the 512-cycle age limit, one header word per cell keeps the share above about 5.6% whatever the gather rule, so meeting 5% needs a denser cell format. At the throughput target's load the share is 2.15% into and 2.28% out of the DUT (`make tb-uniform TB_DUT=rtl`), within the target. |
+| Control bytes on the links | At 2.2 messages per cycle bcf_ctl's cells take 12.1% of the 12 links' bytes (`make test-ctl-rate`, unit), and the 128-byte run gives about 9.9% into the DUT and 8.7% out of it (13% with the model as DUT, `make tb-small`). Cells now leave as soon as they can, so they carry fewer messages. With 63 destinations and the 512-cycle age limit, one header word per cell keeps the share above about 5.6% whatever the gather rule, so meeting 5% needs a denser cell format. At the throughput target's load the share is 2.15% into and 2.28% out of the DUT (`make tb-uniform TB_DUT=rtl`), within the target. |
 | A return overtaken by 512 or more returned cells | The 10-bit returned total cannot tell such a return from a new one, so it takes live credit off the outstanding, and a lost return followed by 512 cells of returns before the next vector is left to the backstop. It needs a flow granted and returning over 512 unused cells within one return's delivery time. Found by the credit model (design review, Control-path rules). |
 | Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce. Node 1 drops a peer's data cells only until it takes the peer's first answer, so a data cell that the peer sent to the earlier incarnation and that arrives after the answer carries the same dst_inc and is taken. This is the second open case of Incarnations and restart in the specification. Such a cell moves node 1's window for node 2 far ahead, and node 2's new cells then arrive behind the window and are dropped as stale (EGR:0004 1,430 at node 1, with 1,008 timeout and 406 beyond-window skips). The run on the model ends with 80 mismatches, all packets from node 2 to node 1. `make test-model-restart-same` and `make tb-system-restarts` pass. |
 | Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. A later run of the same command at 0.95 load on the RTL of the start of this release, with the harness failing any write-off in a run without faults, had no mismatch and kept 1.0005 of the others' load with no loss between them, but nodes 0 and 3 each wrote off one grant (EGR:0201 1) and raised IRQ_CREDIT_LOST. That RTL still held every peer's grants during a restart in bcf_voq_ctl and bcf_egr_credit, which no longer happens, and the run was not made again. |
@@ -291,6 +292,10 @@ bound with path delays of two cycles of the receiving clock.
 | Restart count in bcf_voq_ctl | Messages and rows of a peer carry its restart count modulo 4, so a message read before the peer's restart step would pass again after four more restarts of that peer while it waits in bcf_voq_ctl. The restart hold keeps restarts of a peer CONTROL_BOUND apart, and nothing bounds it with CONTROL_BOUND 0. Found by reasoning, no test covers it. |
 | A restarted peer's statuses during its clearing (`make test-egr_credit-restart-order`, a known-issue check) | Node 5 restarts and its 16 new statuses (one per port, 20 cells each) reach bcf_egr_credit in pairs right behind the notice, so each pair waits one cycle while the first row's clearing step is brought forward (longest hold 1 cycle). Some of node 5's flows then end with 4 packets queued, nothing outstanding and a normal status, and are not granted again, so the case stops with "traffic did not finish" at cycle 405,498. Whether the DUT or the testbench source is at fault was not found. |
 | Two peers restarting within 16 cycles | bcf_egr_credit clears one restarted peer at a time. A message of a peer whose restart notice arrives while another peer's flows are being cleared waits at the head of its lane until that clearing ends, up to 16 cycles, and both lanes stop meanwhile. With three or more such restarts the messages behind it in bcf_ctl's receive lanes can pass the 32-cycle age and be dropped (CTL:0012). Found by reasoning, no test covers it. |
+| A grant with a reserved bit set (`make test-top-grant-reserved`, a known-issue check) | The specification ignores reserved fields on receive, and the reference model takes such a grant. bcf_ctl counts it as malformed in CTL:000B instead, raises IRQ_DROP and drops it, so the VOQ's received count stays 0 (seen with bit 0 and with bit 16 set). Returns with reserved bits set are taken, as specified. |
+| A grant for a disabled VOQ (`make test-top-disabled-grant`, a known-issue check) | A class 6 grant after a change to 4 classes is counted once in ING:0201, as the errors table gives, but IRQ_DROP stays clear 400 cycles later, where the table gives IRQ_DROP. |
+| Messages from a node outside the reduced build | Status, return and vector messages from nodes 4 and up reach bcf_egr_credit, whose table has no flow for them, and are dropped with no count and no interrupt (the reference model drops them alike). The specification gives no row for them. Found by reading the RTL; no test sends them. |
+| A grant for a VOQ outside the build, in the reference model | The RTL counts it in ING:0206, as the register map gives, and the reference model counts it in ING:0201. Found by reading; no run compares the two. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and apart from bcf_ctl nothing was synthesized again after the control-path changes. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
 | Timing at 450 MHz | bcf_ctl fails by 1,187 ps after repair_design: the status inputs through the node selection and the discard flags to the 32-bit counters (64 levels), rx_ctl_valid through the link choice to the counters, the hold and announcing state and irq_event (1,126 ps), the ready outputs rx_ctl_ready and status_msg_ready (276 and 344 ps), and the aged-node pick, which maps to a ripple chain of 32 cells, to the lane RAM write addresses (408 ps). In the last synthesis of the other units, bcf_egr_reord failed by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
