@@ -245,6 +245,18 @@ package bcf_pkg;
 
   localparam int unsigned VECTOR_MSGS = (1 << LOCAL_VOQ_W) / 2;
 
+  // A status of 3 in a status message or in either entry of a vector message makes it malformed
+  function automatic logic msg_status_legal(logic [MSG_W-1:0] msg);
+    bcf_msg_status_t as_status;
+    bcf_msg_vector_t as_vector;
+    as_status = msg;
+    as_vector = msg;
+    if (as_vector.vector) begin
+      return as_vector.odd.status <= STATUS_NORMAL && as_vector.even.status <= STATUS_NORMAL;
+    end
+    return as_status.kind != MSG_STATUS || as_status.status <= STATUS_NORMAL;
+  endfunction
+
   // Run-time settings, driven by bcf_regs in the core domain
   typedef enum logic {
     MODE_FABRIC = 1'b0,

@@ -7,6 +7,7 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*signal are not used: 'csr'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*signal are not used: '*header'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*signal are not used: 'tbl_req'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*signal are not used: 'as_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*variable are not used: 'as_*'*"
 // FIFO status outputs that a user does not need are left open on purpose
 lint_off -rule PINCONNECTEMPTY
 // Every unit takes the build configuration, and some use no depth from it

@@ -733,7 +733,7 @@ module bcf_egr_credit
 
   // Assertions
 `ifndef SYNTHESIS
-  for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_held
+  for (genvar l = 0; l < MSG_LANES; l++) begin : g_lane_input
     // bcf_ctl_rx withdraws a held message of a peer's older incarnation at the peer's restart notice
     credit_msg_held :
     assume property (@(posedge clk) disable iff (!rst_n)
@@ -742,26 +742,11 @@ module bcf_egr_credit
     ) || restart_valid && restart.node == $past(
         credit_msg[l].node
     ));
+    // bcf_ctl drops and counts a status of 3 as malformed, so none reaches the intake
+    credit_status_defined :
+    assume property (@(posedge clk) disable iff (!rst_n)
+      credit_msg_valid[l] && credit_msg_ready[l] |-> msg_status_legal(credit_msg[l].msg));
   end
-  // bcf_ctl drops and counts a status of 3 as malformed, so none reaches the intake
-  logic [MSG_LANES-1:0] status_three;
-  always_comb begin
-    for (int l = 0; l < MSG_LANES; l++) begin
-      bcf_msg_status_t as_status;
-      bcf_msg_vector_t as_vector;
-      as_status = bcf_msg_status_t'(credit_msg[l].msg);
-      as_vector = bcf_msg_vector_t'(credit_msg[l].msg);
-      if (as_vector.vector) begin
-        status_three[l] = as_vector.even.status == bcf_status_e'(2'd3)
-            || as_vector.odd.status == bcf_status_e'(2'd3);
-      end else begin
-        status_three[l] = as_status.kind == MSG_STATUS && as_status.status == bcf_status_e'(2'd3);
-      end
-    end
-  end
-  credit_status_defined :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    (credit_msg_valid & credit_msg_ready & status_three) == '0);
   grant_msg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     grant_msg_valid && !grant_msg_ready |=> grant_msg_valid && $stable(

@@ -291,21 +291,13 @@ module bcf_ctl_rx
   // admits, so grants of classes 4 to 7 go on to bcf_voq_ctl, which drops and counts them. A status
   // of 3 makes a status message malformed, and a vector message too when either entry holds it.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_classify
-    bcf_msg_grant_t  as_grant;
-    bcf_msg_status_t as_status;
-    bcf_msg_vector_t as_vector;
-    logic            status_good;
-    logic            entries_good;
+    bcf_msg_grant_t as_grant;
 
     assign as_grant = lanes[lane];
-    assign as_status = lanes[lane];
-    assign as_vector = lanes[lane];
-    assign status_good = as_status.kind == MSG_STATUS && as_status.status <= STATUS_NORMAL;
-    assign entries_good = as_vector.odd.status <= STATUS_NORMAL
-        && as_vector.even.status <= STATUS_NORMAL;
     assign is_grant[lane] = !as_grant.vector && as_grant.kind == MSG_GRANT && as_grant.rsvd == '0;
-    assign is_credit[lane] = as_grant.vector ? entries_good
-        : as_grant.kind == MSG_RETURN || status_good;
+    assign is_credit[lane] = msg_status_legal(
+        lanes[lane]
+    ) && (as_grant.vector || as_grant.kind == MSG_RETURN || as_grant.kind == MSG_STATUS);
     assign is_filler[lane] = lanes[lane] == '0;
     assign is_bad[lane] = !is_grant[lane] && !is_credit[lane] && !is_filler[lane];
   end
@@ -616,17 +608,11 @@ module bcf_ctl_rx
     ));
 
     // No status of 3 is handed on
-    bcf_msg_status_t as_status_out;
-    bcf_msg_vector_t as_vector_out;
-
-    assign as_status_out = credit_msg[lane].msg;
-    assign as_vector_out = credit_msg[lane].msg;
-
     credit_status_good :
     assert property (@(posedge clk) disable iff (!rst_n)
-      credit_msg_valid[lane] |-> (as_vector_out.vector
-        ? as_vector_out.odd.status <= STATUS_NORMAL && as_vector_out.even.status <= STATUS_NORMAL
-        : as_status_out.kind != MSG_STATUS || as_status_out.status <= STATUS_NORMAL));
+      credit_msg_valid[lane] |-> msg_status_legal(
+        credit_msg[lane].msg
+    ));
   end
   // A cell's walk takes at most four cycles a word, so no stamp wraps before its message leaves
   for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue_check
