@@ -390,6 +390,27 @@ module tb_ctl;
     rx_cells++;
   endtask
 
+  // A peer's control cell that answers us, holding the given messages
+  function automatic bcf_cell_t peer_cell(input logic [NODE_W-1:0] source,
+                                          input logic [INC_W-1:0] inc,
+                                          input logic [MSG_W-1:0] messages[$]);
+    bcf_cell_hdr_t header;
+    bcf_cell_t     built;
+    header = '0;
+    header.kind = KIND_CONTROL;
+    header.src = source;
+    header.dst = OWN_NODE;
+    header.src_inc = inc;
+    header.dst_inc = OWN_INC;
+    header.answer = 1'b1;
+    header.len = PAYLOAD_W'(messages.size() * 4);
+    built = '0;
+    built.words = WORDS_W'(1 + (messages.size() * 4 + 15) / 16);
+    built.data[WORD_W-1:0] = header;
+    foreach (messages[index]) built.data[WORD_W+MSG_W*index+:MSG_W] = messages[index];
+    return built;
+  endfunction
+
   // Called on a falling edge, returns on the falling edge after the take
   task automatic present_cell(input int link, input bcf_cell_t built);
     offer_cell(link, built);
@@ -588,8 +609,6 @@ module tb_ctl;
   // A status of class 5 and a grant of class 6 with classes8 0 are handed on like any other, because
   // the class count only concerns the ingress
   task automatic high_classes_in_four_class_mode();
-    bcf_cell_t                   built;
-    bcf_cell_hdr_t               header;
     bcf_msg_grant_t              high_grant;
     bcf_msg_status_t             high_status;
     logic            [     63:0] malformed_before;
@@ -598,6 +617,7 @@ module tb_ctl;
     logic            [     63:0] value;
     int unsigned                 handed_before;
     logic            [INC_W-1:0] inc;
+    logic            [MSG_W-1:0] messages         [$];
     csr.classes8 = 1'b0;
     read_counter('hB, malformed_before);
     read_counter('h3, grants_before);
@@ -625,21 +645,10 @@ module tb_ctl;
     high_status.backlog = BACKLOG_W'(40);
     expect_grants.push_back('{high_grant, NODE_W'(3), inc, rx_cells, 1'b0});
     expect_credit.push_back('{high_status, NODE_W'(3), inc, rx_cells, 1'b0});
-    header = '0;
-    header.kind = KIND_CONTROL;
-    header.src = NODE_W'(3);
-    header.dst = OWN_NODE;
-    header.src_inc = inc;
-    header.dst_inc = OWN_INC;
-    header.answer = 1'b1;
-    header.len = PAYLOAD_W'(8);
-    built = '0;
-    built.words = WORDS_W'(2);
-    built.data[WORD_W-1:0] = header;
-    built.data[WORD_W+:MSG_W] = high_status;
-    built.data[WORD_W+MSG_W+:MSG_W] = high_grant;
+    messages.push_back(high_status);
+    messages.push_back(high_grant);
     @(negedge clk);
-    present_cell(5, built);
+    present_cell(5, peer_cell(NODE_W'(3), inc, messages));
     repeat (20) @(negedge clk);
     read_counter('hB, value);
     if (value != malformed_before)
@@ -1026,26 +1035,6 @@ module tb_ctl;
   always @(posedge clk) begin
     if (rst_n && irq_event[IRQ_DROP]) drop_events++;
   end
-
-  function automatic bcf_cell_t peer_cell(input logic [NODE_W-1:0] source,
-                                          input logic [INC_W-1:0] inc,
-                                          input logic [MSG_W-1:0] messages[$]);
-    bcf_cell_hdr_t header;
-    bcf_cell_t     built;
-    header = '0;
-    header.kind = KIND_CONTROL;
-    header.src = source;
-    header.dst = OWN_NODE;
-    header.src_inc = inc;
-    header.dst_inc = OWN_INC;
-    header.answer = 1'b1;
-    header.len = PAYLOAD_W'(messages.size() * 4);
-    built = '0;
-    built.words = WORDS_W'(1 + (messages.size() * 4 + 15) / 16);
-    built.data[WORD_W-1:0] = header;
-    foreach (messages[index]) built.data[WORD_W+MSG_W*index+:MSG_W] = messages[index];
-    return built;
-  endfunction
 
   task automatic bad_status_case();
     bcf_msg_status_t             bad_status;

@@ -1650,7 +1650,7 @@ module tb_top_mode;
     fewer_classes();
     regs.read_counter(TABLE_EGR_COUNTERS, 16'h0200, grants_before);
     form = make_form("slow status of class 5 with 4 classes", 0, 0, 1);
-    add_word(form, message_word(int'(MSG_STATUS), 1, 5, {2'd1, 10'd0, 9'd4}));
+    add_word(form, status_message(1 * CLASSES + 5, 2'd1, '0, 4));
     send_form(form);
     regs.read_counter(TABLE_EGR_COUNTERS, 16'h0200, grants_after);
     check(grants_after > grants_before, $sformatf(
