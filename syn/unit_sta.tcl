@@ -10,7 +10,8 @@ foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(SYN_NETLIST)
-link_design $::env(SYN_MODULE)
+# Yosys names a unit after its first instance, and STA reads the brackets of that name as a bus index
+link_design [string map {\[ \\[ \] \\]} $::env(SYN_MODULE)]
 
 # Every unit runs on clk. Its inputs arrive and its outputs are needed at a third of the period, which
 # leaves the rest for the wires and glue between units. The APB ports of bcf_regs run on pclk, at the
