@@ -34,19 +34,22 @@ package bcf_ram_pkg;
     return (value + step - 1) / step;
   endfunction
 
-  // Macro that covers the array in the least area, the first one on a tie
+  // Macro that covers the array in the least area. Shapes within 1% of each other count as a tie,
+  // which goes to the fewer tiles, because the two fakeram shapes cost the same per bit and a few
+  // large macros place and route far better than many small ones.
   function automatic bcf_sp_macro_e sp_macro(int unsigned width, int unsigned depth);
     bcf_sp_macro_e   best = SP_256X256;
-    longint unsigned best_area = '1;
+    longint unsigned best_area = 0;
+    longint unsigned best_tiles = 0;
     for (int unsigned shape = 0; shape < SP_MACROS; shape++) begin
-      longint unsigned area = longint'(ceil_div(
-          depth, SP_DEPTH[shape]
-      )) * longint'(ceil_div(
+      longint unsigned tiles = longint'(ceil_div(depth, SP_DEPTH[shape])) * longint'(ceil_div(
           width, SP_WIDTH[shape]
-      )) * longint'(SP_AREA[shape]);
-      if (area < best_area) begin
+      ));
+      longint unsigned area = tiles * longint'(SP_AREA[shape]);
+      if (shape == 0 || area * 100 < best_area * 99 || (area * 99 <= best_area * 100 && tiles < best_tiles)) begin
         best = bcf_sp_macro_e'(shape);
         best_area = area;
+        best_tiles = tiles;
       end
     end
     return best;
