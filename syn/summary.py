@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print cells, area, RAM macros and worst setup paths by unit from the Yosys and OpenSTA reports."""
+"""Print cells, area, RAM macros and worst setup paths by unit, and fail on any negative slack."""
 import json
 import re
 import sys
@@ -231,6 +231,22 @@ def main():
     print(f"\nArrays left in flops: {len(memories)}, {len(large)} over 4,096 bits")
     for line in large:
         print(f"  {line[1]} {line[2]} {line[3]} x {line[4]}")
+
+    # Any negative slack fails the run, after the whole report is printed
+    misses = []
+    for name in sorted(timing):
+        entry = timing[name]
+        if min(entry["slack"]) < 0:
+            misses.append(f"{name} setup {min(entry['slack']):.0f} ps")
+        if min(entry["hold"]) < 0:
+            misses.append(f"{name} hold {min(entry['hold']):.0f} ps")
+        misses += [f"{name} {loop[5:]} loop {path['slack']:.0f} ps" for loop, path in entry["loops"].items()
+                   if path["slack"] < 0]
+    misses += [f"crossing {line[1]} to {line[2]} at {line[3]} {line[4]} ps" for line in crossings
+               if float(line[4]) < 0]
+    if misses:
+        fail(f"{len(misses)} timing misses: " + "; ".join(misses))
+    print("\nPASS: every unit meets setup and hold at the slow corner")
 
 
 if __name__ == "__main__":

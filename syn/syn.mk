@@ -31,9 +31,12 @@ $(SYN_LIB_DIR)/%.lib: $(SYN_PLATFORM)/lib/NLDM/%.lib.gz
 	@mkdir -p $(@D)
 	gunzip -c $< > $@
 
-# Units are synthesized in groups, each run holding the others as black boxes. A run takes 1 to 2.5 GB,
-# so they go one at a time unless the machine is free.
-SYN_JOBS ?= 1
+# Units are synthesized in groups, each run holding the others as black boxes. A run takes up to about
+# 3 GB, so the groups run side by side, one per core and per 3 GB of the memory free at the start.
+ifeq ($(origin SYN_JOBS),undefined)
+SYN_JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable/ { jobs = int($$2 / 3145728); \
+  if (jobs > cores) jobs = cores; print (jobs < 1 ? 1 : jobs) }' /proc/meminfo)
+endif
 SYN_GROUPS := ing_buf voq_ctl ing_sched spray link ctl egr_reord egr_reasm egr_credit misc
 SYN_UNITS_misc := regs ing_seg top
 
