@@ -31,10 +31,11 @@ $(SYN_LIB_DIR)/%.lib: $(SYN_PLATFORM)/lib/NLDM/%.lib.gz
 	@mkdir -p $(@D)
 	gunzip -c $< > $@
 
-# Units are synthesized in groups, each run holding the others as black boxes. A run takes up to about
-# 3 GB, so the groups run side by side, one per core and per 3 GB of the memory free at the start.
+# Units are synthesized in groups, each run holding the others as black boxes. Most runs take 2 to 3 GB
+# and bcf_egr_credit at full size over 5.6 GB, so the groups run side by side, one per core and per
+# 5 GB of the memory free at the start.
 ifeq ($(origin SYN_JOBS),undefined)
-SYN_JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable/ { jobs = int($$2 / 3145728); \
+SYN_JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable/ { jobs = int($$2 / 5242880); \
   if (jobs > cores) jobs = cores; print (jobs < 1 ? 1 : jobs) }' /proc/meminfo)
 endif
 SYN_GROUPS := ing_buf voq_ctl ing_sched spray link ctl egr_reord egr_reasm egr_credit misc
