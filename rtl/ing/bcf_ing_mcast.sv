@@ -588,9 +588,14 @@ module bcf_ing_mcast
       empty_count   <= '0;
       irq_drop      <= 1'b0;
     end else begin
-      dropped_count <= dropped_count + 32'(drop);
-      empty_count   <= empty_count + 32'(release_job && group_empty);
-      irq_drop      <= drop || release_job && group_empty;
+      // The events select the incremented count, which keeps ready_vec off the carry chain
+      if (drop) begin
+        dropped_count <= dropped_count + 1'b1;
+      end
+      if (release_job && group_empty) begin
+        empty_count <= empty_count + 1'b1;
+      end
+      irq_drop <= drop || release_job && group_empty;
     end
   end
 

@@ -319,11 +319,19 @@ module bcf_ing_sched
       unicast_cells <= '0;
       mcast_cells   <= '0;
     end else begin
+      // Each event selects the incremented count instead of entering the carry chain, because
+      // several events come late from the ports
       for (int index = 0; index < COUNT_TOTAL; index++) begin
-        counter[index] <= counter[index] + 32'(count_event[index]);
+        if (count_event[index]) begin
+          counter[index] <= counter[index] + 1'b1;
+        end
       end
-      unicast_cells <= unicast_cells + 32'(cell_sent && !cell_header.mcast);
-      mcast_cells   <= mcast_cells + 32'(cell_sent && cell_header.mcast);
+      if (cell_sent && !cell_header.mcast) begin
+        unicast_cells <= unicast_cells + 1'b1;
+      end
+      if (cell_sent && cell_header.mcast) begin
+        mcast_cells <= mcast_cells + 1'b1;
+      end
     end
   end
 
