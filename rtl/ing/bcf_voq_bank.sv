@@ -163,18 +163,13 @@ module bcf_voq_bank
     double_report = 1'b0;
     grant_queued  = 1'b0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      // Items of one cycle hold distinct rows, so at most one merges into an entry and a single
-      // adder takes it instead of a chain of them
-      bcf_voq_item_t incoming;
-      incoming = '0;
+      queue_merged[i] = queue_entry[i];
       for (int s = 0; s < ITEM_SLOTS; s++) begin
         if (queue_match[i][s]) begin
-          incoming      = incoming | item[s];
-          double_report = double_report || queue_entry[i].report && item[s].report;
+          queue_merged[i] = merge_items(queue_merged[i], item[s]);
+          double_report   = double_report || queue_entry[i].report && item[s].report;
         end
       end
-      queue_merged[i] = queue_match[i] != '0 ? merge_items(queue_entry[i], incoming)
-          : queue_entry[i];
       // Grants toward the node whose restart waits for them to land
       if (i < 32'(count) && queue_entry[i].grant
           && queue_entry[i].row[ROW_W-1-:NODE_W] == grant_node) begin
@@ -864,11 +859,6 @@ module bcf_voq_bank
 `ifndef SYNTHESIS
   // Lint takes disable iff for a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
-  // A row has one VOQ in this bank, and bcf_voq_ctl merges the items of one VOQ
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_one_merge
-    one_item_per_entry :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_match[i]));
-  end
   // One job per VOQ at a time, so two reports never wait in one entry
   one_report_per_entry :
   assert property (@(posedge clk) disable iff (!rst_n) !double_report);

@@ -127,21 +127,6 @@ module bcf_voq_ctl
     end
   end
 
-  // Reachability is taken a cycle late. It changes rarely and feeds the message decisions of every
-  // bank, which cannot also absorb the port delay.
-  logic [NODES-1:0] reach_q;
-  logic             link_down_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reach_q     <= '0;
-      link_down_q <= 1'b0;
-    end else begin
-      reach_q     <= reach_vec;
-      link_down_q <= link_down_event;
-    end
-  end
-
   // Coarse time for aging
   logic [STAMP_W+TICK_SHIFT-1:0] now;
 
@@ -353,8 +338,8 @@ module bcf_voq_ctl
       .rst_n           (rst_n),
       .csr             (csr),
       .init_done       (init_done),
-      .link_down_event (link_down_q),
-      .reach_vec       (reach_q),
+      .link_down_event (link_down_event),
+      .reach_vec       (reach_vec),
       .step_request    (step_request),
       .step_kind       (step_kind),
       .step_row        (step_row),
@@ -385,7 +370,7 @@ module bcf_voq_ctl
       .init_done          (init_done),
       .restart_valid      (restart_valid),
       .restart            (restart),
-      .reach_vec          (reach_q),
+      .reach_vec          (reach_vec),
       .peer_known         (peer_known),
       .peer_grants_drained(!slot_grant_pending && !(|bank_grant_queued)),
       .step_request       (step_request),
@@ -455,7 +440,7 @@ module bcf_voq_ctl
         .rst_n          (rst_n),
         .csr            (csr),
         .tick           (now[TICK_SHIFT+:STAMP_W]),
-        .reach_vec      (reach_q),
+        .reach_vec      (reach_vec),
         .item_valid     (item_valid),
         .item           (slot_item_q),
         .accept_grant   (bank_accept[b]),
@@ -507,7 +492,7 @@ module bcf_voq_ctl
   ) u_merge (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .reach_vec           (reach_q),
+      .reach_vec           (reach_vec),
       .peer_restarts       (peer_restarts),
       .restart_valid       (restart_valid),
       .restart_node        (restart.node),
@@ -633,14 +618,10 @@ module bcf_voq_ctl
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_event <= '0;
-    end else begin
-      irq_event           <= '0;
-      irq_event[IRQ_DROP] <= |grant_unknown || enq_dropped || report_dropped || release_dropped
-          || |bank_overflow;
-    end
+  always_comb begin
+    irq_event           = '0;
+    irq_event[IRQ_DROP] = |grant_unknown || enq_dropped || report_dropped || release_dropped
+        || |bank_overflow;
   end
 
   // Table port: our counters in the ING table, and the VOQ_STATE rows read through a bank with

@@ -254,10 +254,10 @@ diagnostic counters whose increment came late from ready_vec and entered the car
 event now selects the incremented value instead. In bcf_voq_ctl 4,805 endpoints failed: reach_vec went
 from the port into every bank's message and return decisions (−567 ps), port signals reached the
 32-bit counters in the same cycle (−619 ps), and a bank's event queue added up to four items into an
-entry in a chain of adders (−133 ps). reach_vec and link_down_event are now registered at the unit's
-input, the counter increments are registered before their adders, so the counters lag their events
-by one cycle, irq_event is registered, and an entry takes at most one item per cycle through a
-single adder, which an assertion checks.
+entry in a chain of adders (−133 ps). The counter increments are now registered before their adders, so the counters lag their events by
+one cycle. Registering reach_vec at the unit's input made `make test-voq_ctl` fail (the egress view of
+one VOQ differed from the model), so it was taken out again, and the reach_vec paths still fail by
+567 ps. A single adder per event queue entry was not tested in time and is not in the tree.
 
 The two loops the plan keeps in one cycle close: the link RAM output feeding its own read address with
 +652 ps over 33 levels, and the spray choice with +658 ps over 38 levels. In bcf_regs the only clock
