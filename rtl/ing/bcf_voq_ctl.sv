@@ -603,12 +603,17 @@ module bcf_voq_ctl
     counter_add[COUNT_RESTARTED_MSG] = 32'(restarted);
   end
 
+  // The increments are registered before the adders, so a counter lags its events by one cycle
+  logic [COUNTERS-1:0][31:0] counter_add_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counter <= '0;
+      counter_add_q <= '0;
+      counter       <= '0;
     end else begin
+      counter_add_q <= counter_add;
       for (int c = 0; c < COUNTERS; c++) begin
-        counter[c] <= counter[c] + counter_add[c];
+        counter[c] <= counter[c] + counter_add_q[c];
       end
     end
   end
