@@ -1,6 +1,7 @@
 rtl/egr/bcf_egr_pkg.sv
 rtl/egr/bcf_egr_store.sv
 rtl/egr/bcf_egr_segparse.sv
+rtl/egr/bcf_egr_arbiter.sv
 rtl/egr/bcf_egr_oldest.sv
 rtl/egr/bcf_egr_window.sv
 rtl/egr/bcf_egr_release.sv

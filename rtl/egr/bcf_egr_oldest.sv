@@ -3,7 +3,7 @@
 // Every cell that enters a window is logged with its arrival time, so each source's log is in arrival
 // order, and the oldest cell still waiting is the first logged one the head has not passed. When a
 // source has no live reference, we read its log from the front, drop entries the head has passed, and
-// hand on the first live one. Reads of one source can run back to back, one entry ahead.
+// hand on the first live one. Reads of one source can run back to back, each one entry past the last.
 module bcf_egr_oldest
   import bcf_pkg::*;
   import bcf_egr_pkg::*;
@@ -45,6 +45,9 @@ module bcf_egr_oldest
   count_t                           count     [SOURCES];
 
   logic                             read;
+  logic                             issue_valid;
+  src_t                             issue_src;
+  ptr_t                             issue_addr;
   logic           [SRC_W+WIN_W-1:0] read_addr;
   bcf_log_entry_t                   read_data;
 
@@ -56,7 +59,7 @@ module bcf_egr_oldest
       .we   (log_valid),
       .waddr({log_src, write_ptr[log_src]}),
       .wdata(log_entry),
-      .re   (read),
+      .re   (issue_valid),
       .raddr(read_addr),
       .rdata(read_data)
   );
@@ -64,10 +67,9 @@ module bcf_egr_oldest
   // A source without a live reference reads the front of its log, those whose head is missing first
   logic [SOURCES-1:0] want;
   logic [SOURCES-1:0] want_urgent;
-  logic [SOURCES-1:0] want_other;
-  logic [SOURCES-1:0] pick_urgent;
-  logic [SOURCES-1:0] pick_other;
-  logic [SOURCES-1:0] pick;
+  logic               any_urgent;
+  src_t               urgent_src;
+  src_t               other_src;
   logic               pick_valid;
   src_t               pick_src;
   ptr_t               pick_addr;
@@ -84,62 +86,65 @@ module bcf_egr_oldest
   end
 
   assign want_urgent = want & urgent;
-  assign want_other  = |want_urgent ? '0 : want;
+  assign any_urgent  = |want_urgent;
 
-  bcf_rr_arb #(
+  bcf_egr_arbiter #(
       .N(SOURCES)
   ) u_pick_urgent (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (want_urgent),
-      .advance(1'b1),
-      .grant  (pick_urgent)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_urgent),
+      .advance    (1'b1),
+      .grant      (),
+      .grant_index(urgent_src)
   );
 
-  bcf_rr_arb #(
+  // The other sources take their turn only in cycles without an urgent one
+  bcf_egr_arbiter #(
       .N(SOURCES)
   ) u_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (want_other),
-      .advance(1'b1),
-      .grant  (pick_other)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want),
+      .advance    (!any_urgent),
+      .grant      (),
+      .grant_index(other_src)
   );
 
-  assign pick = pick_urgent | pick_other;
+  assign pick_valid = |want;
+  assign pick_src   = any_urgent ? urgent_src : other_src;
 
-  always_comb begin
-    pick_valid = |pick;
-    pick_src   = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      pick_src = pick_src | (pick[source] ? src_t'(source) : '0);
-    end
-  end
-
-  // Back-to-back reads of one source run one entry ahead, and only into entries that exist
+  // Reads of one source run back to back, each one entry past the newest read in flight, and only
+  // into entries that exist
   always_comb begin
     pick_addr = read_ptr[pick_src];
-    read      = pick_valid;
-    if (p1_valid && p1_src == pick_src) begin
+    if (issue_valid && issue_src == pick_src) begin
+      pick_addr = issue_addr + 1'b1;
+    end else if (p1_valid && p1_src == pick_src) begin
       pick_addr = p1_addr + 1'b1;
-      read      = pick_valid && count_t'(pick_addr - read_ptr[pick_src]) < count[pick_src];
     end
+    read = pick_valid && count_t'(pick_addr - read_ptr[pick_src]) < count[pick_src];
   end
 
-  assign read_addr = {pick_src, pick_addr};
-
+  // The read is registered before it reaches the log, whose enables fan out to hundreds of tiles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_valid <= 1'b0;
+      issue_valid <= 1'b0;
+      p1_valid    <= 1'b0;
     end else begin
-      p1_valid <= read;
+      issue_valid <= read;
+      p1_valid    <= issue_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    p1_src  <= pick_src;
-    p1_addr <= pick_addr;
+    issue_src  <= pick_src;
+    issue_addr <= pick_addr;
+    p1_src     <= issue_src;
+    p1_addr    <= issue_addr;
   end
+
+  assign read_addr = {issue_src, issue_addr};
 
   // A read counts only if it is still the front entry and no live cell was found meanwhile
   assign p1_pop = p1_valid && !hold[p1_src] && !ref_valid[p1_src] && p1_addr == read_ptr[p1_src] &&

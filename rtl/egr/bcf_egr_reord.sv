@@ -60,6 +60,27 @@ module bcf_egr_reord
 
   localparam int unsigned SOURCES = CFG.flows / (PORTS * CLASSES);
 
+  // Peer incarnations and restarts are taken a cycle late, all together, so that the incarnation checks
+  // start from flops instead of from the ports
+  logic     [NODES-1:0][INC_W-1:0] peer_inc_q;
+  logic     [NODES-1:0]            peer_known_q;
+  logic                            restart_valid_q;
+  restart_t                        restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_inc_q      <= '0;
+      peer_known_q    <= '0;
+      restart_valid_q <= 1'b0;
+      restart_q       <= '0;
+    end else begin
+      peer_inc_q      <= peer_inc;
+      peer_known_q    <= peer_known;
+      restart_valid_q <= restart_valid;
+      restart_q       <= restart;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
@@ -120,7 +141,7 @@ module bcf_egr_reord
   assign a_drop_node = !a_drop_enable && !a_drop_range &&
       (a_header.dst != csr.node || a_header.kind != KIND_DATA);
   assign a_drop_inc = !a_drop_enable && !a_drop_range && !a_drop_node &&
-      !(peer_known[a_header.src] && peer_inc[a_header.src] == a_header.src_inc &&
+      !(peer_known_q[a_header.src] && peer_inc_q[a_header.src] == a_header.src_inc &&
         a_header.dst_inc == csr.incarnation);
   assign a_pass = !(a_drop_enable || a_drop_range || a_drop_node || a_drop_inc);
   assign a_mcast_full = a_header.mcast && mcast_used >= (STORE_W + 1)'(csr.mcast_share);
@@ -303,8 +324,8 @@ module bcf_egr_reord
       .arrival_valid   (arrival_valid),
       .arrival_ready   (arrival_ready),
       .arrival         (arrival_head),
-      .peer_inc        (peer_inc),
-      .peer_known      (peer_known),
+      .peer_inc        (peer_inc_q),
+      .peer_known      (peer_known_q),
       .local_free_valid(local_free_valid),
       .local_free_ready(local_free_ready),
       .local_free_slot (local_free_slot),
@@ -314,8 +335,8 @@ module bcf_egr_reord
       .map_data        (map_data),
       .consume_valid   (consume_valid),
       .consume         (consume),
-      .restart_valid   (restart_valid),
-      .restart         (restart),
+      .restart_valid   (restart_valid_q),
+      .restart         (restart_q),
       .run_valid       (run_valid),
       .run_room        (run_room),
       .run             (run),
@@ -370,6 +391,7 @@ module bcf_egr_reord
   localparam int unsigned GAUGE_INDEX = COUNTERS;
 
   logic [COUNTERS-1:0][1:0] increment;
+  logic [COUNTERS-1:0][1:0] increment_q;
   logic [COUNTERS-1:0][31:0] counter;
   logic a_taken;
 
@@ -391,12 +413,15 @@ module bcf_egr_reord
     increment[COUNT_RESTART_FREE] = 2'(restart_free);
   end
 
+  // Counters add the events of the cycle before, so the adders start from flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counter <= '0;
+      increment_q <= '0;
+      counter     <= '0;
     end else begin
+      increment_q <= increment;
       for (int index = 0; index < COUNTERS; index++) begin
-        counter[index] <= counter[index] + 32'(increment[index]);
+        counter[index] <= counter[index] + 32'(increment_q[index]);
       end
     end
   end

@@ -320,44 +320,44 @@ module bcf_egr_window
   // R0: pick a source whose head may move. Skips go first, so their timing does not depend on how
   // many sources are releasing.
   logic        [SOURCES-1:0] want_skip;
+  logic                      any_skip;
   logic        [SOURCES-1:0] pick_skip;
   logic        [SOURCES-1:0] pick_check;
+  src_t                      skip_src;
+  src_t                      check_src;
 
   assign engine_go = init_done && run_room && !walk_issue;
   assign want_skip = (due | force_valid) & ~busy & ~walk_req & {SOURCES{engine_go}};
-  assign want = |want_skip ? '0 : check & ~busy & ~walk_req & {SOURCES{engine_go}};
+  assign want = check & ~busy & ~walk_req & {SOURCES{engine_go}};
+  assign any_skip = |want_skip;
 
-  bcf_rr_arb #(
+  bcf_egr_arbiter #(
       .N(SOURCES)
   ) u_pick_skip (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (want_skip),
-      .advance(1'b1),
-      .grant  (pick_skip)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_skip),
+      .advance    (1'b1),
+      .grant      (pick_skip),
+      .grant_index(skip_src)
   );
 
-  bcf_rr_arb #(
+  // Checks take their turn only in cycles without a skip
+  bcf_egr_arbiter #(
       .N(SOURCES)
   ) u_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (want),
-      .advance(1'b1),
-      .grant  (pick_check)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want),
+      .advance    (!any_skip),
+      .grant      (pick_check),
+      .grant_index(check_src)
   );
 
-  assign pick = pick_skip | pick_check;
-
-  always_comb begin
-    pick_valid = |pick;
-    pick_src   = '0;
-    pick_row   = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      pick_src = pick_src | (pick[source] ? src_t'(source) : '0);
-      pick_row = pick_row | (pick[source] ? head[source][WIN_W-1:POS_W] : '0);
-    end
-  end
+  assign pick       = any_skip ? pick_skip : pick_check;
+  assign pick_valid = any_skip || |want;
+  assign pick_src   = any_skip ? skip_src : check_src;
+  assign pick_row   = head[pick_src][WIN_W-1:POS_W];
 
   // R1: read the row, and work out how far missing entries may be skipped
   logic  r1_valid;
@@ -365,11 +365,31 @@ module bcf_egr_window
   src_t  r1_src;
   wrow_t r1_row;
 
+  // Sources in R1 and R2 as masks, so that R0 needs no compare of their numbers
+  logic [SOURCES-1:0] r1_busy;
+  logic [SOURCES-1:0] r1_checking;
+  logic [SOURCES-1:0] r2_busy;
+  logic [SOURCES-1:0] r2_checking;
+  logic [SOURCES-1:0] walk_select;
+
+  always_comb begin
+    walk_select = '0;
+    walk_select[walk_src] = 1'b1;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_valid <= 1'b0;
+      r1_valid    <= 1'b0;
+      r1_busy     <= '0;
+      r1_checking <= '0;
+      r2_busy     <= '0;
+      r2_checking <= '0;
     end else begin
-      r1_valid <= pick_valid || walk_issue;
+      r1_valid    <= pick_valid || walk_issue;
+      r1_busy     <= walk_issue ? walk_select : pick;
+      r1_checking <= walk_issue ? '0 : pick;
+      r2_busy     <= r1_busy;
+      r2_checking <= r1_checking;
     end
   end
 
@@ -588,17 +608,18 @@ module bcf_egr_window
       .found      (found)
   );
 
+  // A found cell that has waited the timeout already is due at once. Due only steers the pick, and R1
+  // works the skip out again from the reference itself.
+  logic found_due;
+
+  assign found_due = (TIME_W + 1)'(stamp_t'(now - found.stamp)) >= threshold;
+
   // ---------------------------------------------------------------------------
   // Restart walk
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    for (int source = 0; source < SOURCES; source++) begin
-      busy[source] = r1_valid && r1_src == src_t'(source) || r2_valid && r2_src == src_t'(source);
-      busy_check[source] = r1_valid && !r1_walk && r1_src == src_t'(source) ||
-          r2_valid && !r2_walk && r2_src == src_t'(source);
-    end
-  end
+  assign busy = r1_busy | r2_busy;
+  assign busy_check = r1_checking | r2_checking;
 
   src_t first_walk;
 
@@ -706,7 +727,7 @@ module bcf_egr_window
         end else if (picked) begin
           check[source] <= 1'b0;
         end
-        if (inserted && r1_valid && !r1_walk && r1_src == src_t'(source)) begin
+        if (inserted && r1_checking[source]) begin
           pending[source] <= 1'b1;
         end else if (checked) begin
           pending[source] <= 1'b0;
@@ -717,10 +738,13 @@ module bcf_egr_window
           ref_valid[source] <= 1'b1;
           ref_seq[source]   <= found.seq;
           ref_stamp[source] <= found.stamp;
-        end else if (!live) begin
-          ref_valid[source] <= 1'b0;
+          due[source]       <= found_due;
+        end else begin
+          if (!live) begin
+            ref_valid[source] <= 1'b0;
+          end
+          due[source] <= ref_valid[source] && live && (TIME_W + 1)'(age) >= threshold;
         end
-        due[source] <= ref_valid[source] && live && (TIME_W + 1)'(age) >= threshold;
 
         // A cell beyond the window waits in the intake stage
         if (f_wait_beyond && f_src == src_t'(source)) begin
@@ -751,6 +775,11 @@ module bcf_egr_window
     arrival_valid && !arrival_ready |=> arrival_valid && $stable(
       arrival
   ));
+  stage_masks_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (r1_valid ? r1_busy == SOURCES'(1) << r1_src : r1_busy == '0) &&
+      (r2_valid ? r2_busy == SOURCES'(1) << r2_src : r2_busy == '0) &&
+      r1_checking == (r1_walk ? '0 : r1_busy) && r2_checking == (r2_walk ? '0 : r2_busy));
   one_walk_op_per_source :
   assert property (@(posedge clk) disable iff (!rst_n) walk_issue |-> !pick_valid);
   walk_source_idle :
