@@ -11,7 +11,7 @@ depth 9
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS bcf_pkg.sv bcf_rr_arb.sv bcf_egr_pkg.sv bcf_egr_oldest.sv bcf_egr_window.sv bcf_ram_1r1w.sv bcf_egr_window_proof.sv --top bcf_egr_window_proof
+read_slang -D SYNTHESIS bcf_pkg.sv bcf_egr_pkg.sv bcf_egr_arbiter.sv bcf_egr_oldest.sv bcf_egr_window.sv bcf_ram_1r1w.sv bcf_egr_window_proof.sv --top bcf_egr_window_proof
 prep -top bcf_egr_window_proof
 flatten
 select -assert-count 1 c:$driver$u_window.init_done
@@ -19,8 +19,8 @@ connect -port $driver$u_window.init_done AD 1'1
 
 [files]
 rtl/bcf_pkg.sv
-rtl/common/bcf_rr_arb.sv
 rtl/egr/bcf_egr_pkg.sv
+rtl/egr/bcf_egr_arbiter.sv
 rtl/egr/bcf_egr_oldest.sv
 rtl/egr/bcf_egr_window.sv
 dv/formal/bcf_ram_1r1w.sv
