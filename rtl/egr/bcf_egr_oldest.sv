@@ -40,9 +40,9 @@ module bcf_egr_oldest
   typedef logic [WIN_W:0] count_t;
 
   // One ring of WINDOW entries per source
-  ptr_t                             write_ptr [SOURCES];
-  ptr_t                             read_ptr  [SOURCES];
-  count_t                           count     [SOURCES];
+  ptr_t                             write_ptr   [SOURCES];
+  ptr_t                             read_ptr    [SOURCES];
+  count_t                           count       [SOURCES];
 
   logic                             read;
   logic                             issue_valid;

@@ -1,11 +1,12 @@
 // Descriptor queues per port and class, and the choice of the next packet to send
 //
-// Descriptors live in one RAM and each of the 128 queues is a linked list through a link RAM. A link
-// entry also carries the beat count of the descriptor it points to, so the scheduler knows the charge
-// of every queue head without reading the descriptor. Each cycle we pick a port in turn among those with
-// a queued descriptor and a bucket that is not negative, take its highest class, and charge the port
-// bucket with the packet's beats. Back-to-back picks of one queue take the new head straight from the
-// link RAM output.
+// Descriptors live in one RAM and each of the 128 queues is a pair of linked lists through a link RAM,
+// which take the queue's descriptors in turn. A link entry also carries the beat count of the
+// descriptor it points to, so the scheduler knows the charge of every list head without reading the
+// descriptor. Each cycle we pick a port in turn among those with a queued descriptor and a bucket that
+// is not negative, take its highest class, and charge the port bucket with the packet's beats.
+// Back-to-back picks of one queue come from its two lists, so a list head read from the link RAM has a
+// cycle to land in its flops.
 module bcf_egr_queues
   import bcf_pkg::*;
   import bcf_egr_pkg::*;
@@ -122,32 +123,44 @@ module bcf_egr_queues
       .almost_full()
   );
 
-  // Queue heads, tails and the head's beat count
-  index_t                       head          [OUT_QUEUES];
-  index_t                       tail          [OUT_QUEUES];
-  logic        [   BEATS_W-1:0] head_beats    [OUT_QUEUES];
-  logic        [OUT_QUEUES-1:0] filled;
+  // List heads, tails and the head's beat count. Descriptors of a queue go to its lists in turn, and
+  // leave from them in the same turn, so the queue stays in order.
+  typedef logic [1:0] pair_t;
 
-  // A pick whose queue keeps entries leaves the new head in the link RAM output for a cycle
-  logic                         pend_valid;
-  queue_t                       pend_queue;
+  index_t      [           1:0]              head          [OUT_QUEUES];
+  index_t      [           1:0]              tail          [OUT_QUEUES];
+  logic        [           1:0][BEATS_W-1:0] head_beats    [OUT_QUEUES];
+  pair_t                                     listed        [OUT_QUEUES];
+  logic        [OUT_QUEUES-1:0]              push_side;
+  logic        [OUT_QUEUES-1:0]              pop_side;
+  logic        [OUT_QUEUES-1:0]              filled;
+
+  // A pick whose list keeps entries leaves the list's new head in the link RAM output for a cycle
+  logic                                      pend_valid;
+  queue_t                                    pend_queue;
+  logic                                      pend_side;
 
   // Buckets
-  logic signed [  BUCKET_W-1:0] bucket        [     PORTS];
+  logic signed [  BUCKET_W-1:0]              bucket        [     PORTS];
 
   // Pick: a port in turn, then its highest class
-  logic        [     PORTS-1:0] port_ready;
-  logic        [     PORTS-1:0] port_pick;
-  logic                         pick;
-  logic        [    PORT_W-1:0] pick_port;
-  logic        [   CLASS_W-1:0] pick_class;
-  queue_t                       pick_queue;
-  index_t                       pick_head;
-  logic        [   BEATS_W-1:0] pick_beats;
-  logic                         pick_empties;
-  queue_t                       enqueue_queue;
+  logic        [     PORTS-1:0]              port_ready;
+  logic        [     PORTS-1:0]              port_pick;
+  logic                                      pick;
+  logic        [    PORT_W-1:0]              pick_port;
+  logic        [   CLASS_W-1:0]              pick_class;
+  queue_t                                    pick_queue;
+  logic                                      pick_side;
+  index_t                                    pick_head;
+  logic        [   BEATS_W-1:0]              pick_beats;
+  logic                                      pick_empties;
+  queue_t                                    enqueue_queue;
+  logic                                      enqueue_side;
 
   always_comb begin
+    for (int queue = 0; queue < OUT_QUEUES; queue++) begin
+      filled[queue] = listed[queue][pop_side[queue]];
+    end
     for (int port = 0; port < PORTS; port++) begin
       port_ready[port] = out_room && |filled[port*CLASSES+:CLASSES] && !bucket[port][BUCKET_W-1];
     end
@@ -179,60 +192,68 @@ module bcf_egr_queues
         pick_class = CLASS_W'(class_index);
       end
     end
-    pick_queue = {pick_port, pick_class};
-    if (pend_valid && pend_queue == pick_queue) begin
-      pick_head  = link_rdata.next;
-      pick_beats = link_rdata.beats;
-    end else begin
-      pick_head  = head[pick_queue];
-      pick_beats = head_beats[pick_queue];
-    end
-    pick_empties = pick_head == tail[pick_queue];
+    pick_queue   = {pick_port, pick_class};
+    pick_side    = pop_side[pick_queue];
+    pick_head    = head[pick_queue][pick_side];
+    pick_beats   = head_beats[pick_queue][pick_side];
+    pick_empties = pick_head == tail[pick_queue][pick_side];
   end
 
   assign desc_re = pick;
   assign desc_raddr = pick_head;
   assign enqueue_queue = {desc.port, desc.tc};
+  assign enqueue_side = push_side[enqueue_queue];
 
-  // Enqueue: a new head for an empty queue, else a link behind the tail
+  // Enqueue: a new head for an empty list, else a link behind its tail
   logic enqueue_as_head;
 
-  assign enqueue_as_head = !filled[enqueue_queue] || pick && pick_queue == enqueue_queue && pick_empties;
+  assign enqueue_as_head = !listed[enqueue_queue][enqueue_side] ||
+      pick && pick_queue == enqueue_queue && pick_side == enqueue_side && pick_empties;
   assign desc_we = enqueue;
   assign desc_waddr = alloc;
   assign link_we = enqueue && !enqueue_as_head;
-  assign link_waddr = tail[enqueue_queue];
+  assign link_waddr = tail[enqueue_queue][enqueue_side];
   assign link_wdata = '{next: alloc, beats: desc.beats};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      filled     <= '0;
+      for (int queue = 0; queue < OUT_QUEUES; queue++) begin
+        listed[queue] <= '0;
+      end
+      push_side  <= '0;
+      pop_side   <= '0;
       pend_valid <= 1'b0;
       pend_queue <= '0;
+      pend_side  <= 1'b0;
     end else begin
       pend_valid <= pick && !pick_empties;
       pend_queue <= pick_queue;
-      if (pick && pick_empties) begin
-        filled[pick_queue] <= 1'b0;
+      pend_side  <= pick_side;
+      if (pick) begin
+        pop_side[pick_queue] <= !pick_side;
+        if (pick_empties) begin
+          listed[pick_queue][pick_side] <= 1'b0;
+        end
       end
       if (enqueue) begin
-        filled[enqueue_queue] <= 1'b1;
+        push_side[enqueue_queue] <= !enqueue_side;
+        listed[enqueue_queue][enqueue_side] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    // The link RAM output is the new head of the queue picked last cycle
+    // The link RAM output is the new head of the list picked last cycle
     if (pend_valid) begin
-      head[pend_queue]       <= link_rdata.next;
-      head_beats[pend_queue] <= link_rdata.beats;
+      head[pend_queue][pend_side]       <= link_rdata.next;
+      head_beats[pend_queue][pend_side] <= link_rdata.beats;
     end
     if (enqueue && enqueue_as_head) begin
-      head[enqueue_queue]       <= alloc;
-      head_beats[enqueue_queue] <= desc.beats;
+      head[enqueue_queue][enqueue_side]       <= alloc;
+      head_beats[enqueue_queue][enqueue_side] <= desc.beats;
     end
     if (enqueue) begin
-      tail[enqueue_queue] <= alloc;
+      tail[enqueue_queue][enqueue_side] <= alloc;
     end
   end
 
@@ -286,8 +307,15 @@ module bcf_egr_queues
   assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> return_ready);
   pick_from_filled_queue :
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> filled[pick_queue]);
-  pending_head_in_a_filled_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_valid |-> filled[pend_queue]);
+  pending_head_in_a_listed_side :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_valid |-> listed[pend_queue][pend_side]);
+  pending_list_not_picked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pend_valid && pick && pick_queue == pend_queue |-> pick_side != pend_side);
+  for (genvar queue = 0; queue < OUT_QUEUES; queue++) begin : g_queue_checks
+    lists_in_turn :
+    assert property (@(posedge clk) disable iff (!rst_n) !filled[queue] |-> listed[queue] == '0);
+  end
 `endif
 
 endmodule

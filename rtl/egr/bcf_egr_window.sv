@@ -360,9 +360,9 @@ module bcf_egr_window
   assign pick_row   = head[pick_src][WIN_W-1:POS_W];
 
   // R1: read the row, and work out how far missing entries may be skipped
-  logic  r1_valid;
-  logic  r1_walk;
-  src_t  r1_src;
+  logic r1_valid;
+  logic r1_walk;
+  src_t r1_src;
   wrow_t r1_row;
 
   // Sources in R1 and R2 as masks, so that R0 needs no compare of their numbers
