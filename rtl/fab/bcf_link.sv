@@ -196,14 +196,26 @@ module bcf_link
   assign xoff_ctl = 1'b0;
 
   // Keepalive monitor
+  // The interval is registered before the compare, so a new interval applies one cycle late.
   logic [15:0] lcw_timer;
+  logic [15:0] keepalive_last;
+  logic        keepalive_set;
   logic [ 1:0] misses;
   logic        miss;
   logic        miss_counted;
   logic        go_down;
 
-  assign miss         = csr.configured && csr.keepalive_interval != '0 && !lcw_valid
-                      && lcw_timer >= csr.keepalive_interval - 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keepalive_last <= '0;
+      keepalive_set  <= 1'b0;
+    end else begin
+      keepalive_last <= csr.keepalive_interval - 1'b1;
+      keepalive_set  <= csr.keepalive_interval != '0;
+    end
+  end
+
+  assign miss = csr.configured && keepalive_set && !lcw_valid && lcw_timer >= keepalive_last;
   assign miss_counted = miss && 32'(misses) < MISSES_DOWN;
   assign go_down = up && miss && 32'(misses) == MISSES_DOWN - 1;
 
@@ -306,8 +318,10 @@ module bcf_link
   end
 
   // Counters
+  // Increments are registered ahead of the adders, so a count follows its event by one cycle.
   logic [COUNTERS-1:0][31:0] counter;
   logic [COUNTERS-1:0][ 4:0] increment;
+  logic [COUNTERS-1:0][ 4:0] counted;
 
   always_comb begin
     increment                         = '0;
@@ -330,10 +344,12 @@ module bcf_link
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      counted <= '0;
       counter <= '0;
     end else begin
+      counted <= increment;
       for (int index = 0; index < COUNTERS; index++) begin
-        counter[index] <= counter[index] + 32'(increment[index]);
+        counter[index] <= counter[index] + 32'(counted[index]);
       end
     end
   end
