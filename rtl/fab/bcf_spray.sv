@@ -114,23 +114,28 @@ module bcf_spray
 
   // Link view
   // A link counts as active two cycles after it comes up, once the pick has seen which links
-  // share a destination with it, so that it starts from the right deficit.
+  // share a destination with it, so that it starts from the right deficit. The link state and
+  // the mask arrive late in the cycle, so the rest of the condition is registered as settled and
+  // they only gate it.
   logic [LINKS-1:0]            active;
+  logic [LINKS-1:0]            settled;
   logic [LINKS-1:0]            flushing;
+  logic [LINKS-1:0]            flushing_next;
   logic [LINKS-1:0]            xoff_data;
   logic [LINKS-1:0]            xoff_ctl;
   logic [LINKS-1:0]            up;
   logic [LINKS-1:0]            up_before;
-  logic [LINKS-1:0]            up_settled;
   logic [LINKS-1:0][LINKS-1:0] related;
   logic [LINKS-1:0][NODES-1:0] reach_last;
   logic [LINKS-1:0]            moved;
+  logic                        mesh;
+
+  assign mesh = csr.mode == MODE_MESH;
 
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
       up[link]        = link_state[link].up;
-      active[link]    = csr.link_mask[link] && up[link] && up_before[link] && up_settled[link]
-                      && !flushing[link];
+      active[link]    = csr.link_mask[link] && up[link] && settled[link];
       xoff_data[link] = link_state[link].xoff_data;
       xoff_ctl[link]  = link_state[link].xoff_ctl;
     end
@@ -139,13 +144,13 @@ module bcf_spray
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       up_before  <= '0;
-      up_settled <= '0;
+      settled    <= '0;
       related    <= '0;
       reach_last <= '0;
       moved      <= '0;
     end else begin
       up_before  <= up;
-      up_settled <= up_before;
+      settled    <= up & up_before & ~flushing_next;
       for (int link = 0; link < LINKS; link++) begin
         reach_last[link] <= link_state[link].reach;
         moved[link]      <= link_state[link].reach != reach_last[link];
@@ -239,7 +244,6 @@ module bcf_spray
   logic [LINKS-1:0]                   ctl_room;
   logic [LINKS-1:0]                   data_allowed;
   logic [LINKS-1:0]                   data_open;
-  logic [LINKS-1:0]                   data_preferred;
   logic [LINKS-1:0]                   ctl_allowed;
   logic [LINKS-1:0]                   ctl_preferred;
   logic [LINKS-1:0]                   data_target;
@@ -249,17 +253,13 @@ module bcf_spray
   logic                               ctl_unreached;
 
   // A peer group in mesh mode drains slower than the buffer's row rate, so one job's burst would
-  // take its ready bit down at the fabric threshold. Mesh mode uses a higher one.
-  int unsigned ready_cells;
-  int unsigned fill_cells;
-
-  assign ready_cells = csr.mode == MODE_MESH ? READY_CELLS_MESH : READY_CELLS;
-  assign fill_cells  = csr.mode == MODE_MESH ? FILL_CELLS_MESH : FILL_CELLS;
-
+  // take its ready bit down at the fabric threshold. Mesh mode uses a higher one. The mode
+  // arrives late and picks between the two tests by AND-OR, which synthesis leaves unshared.
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
       data_room[link] = 32'(data_count[link]) < DATA_CELLS;
-      data_below_fill[link] = 32'(data_count[link]) < fill_cells;
+      data_below_fill[link] = mesh && 32'(data_count[link]) < FILL_CELLS_MESH
+                            || !mesh && 32'(data_count[link]) < FILL_CELLS;
       ctl_room[link]  = 32'(ctl_count[link]) < CTL_CELLS;
     end
   end
@@ -270,7 +270,6 @@ module bcf_spray
   // cells only when they have nowhere else to go.
   assign data_allowed   = data_pick_reach & active & data_room;
   assign data_open      = data_allowed & ~xoff_data & data_below_fill;
-  assign data_preferred = |data_open ? data_open : data_allowed & ~xoff_data;
   assign ctl_allowed    = ctl_pick_reach & active & ctl_room;
   assign ctl_preferred  = ctl_allowed & ~xoff_ctl;
   assign ctl_request    = ctl_pick_valid ? (|ctl_preferred ? ctl_preferred : ctl_allowed) : '0;
@@ -279,17 +278,17 @@ module bcf_spray
 
   bcf_spray_pick #(
       .N      (LINKS),
+      .TIERS  (3),
       .BYTES_W(BYTES_W)
   ) u_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .mesh      (csr.mode == MODE_MESH),
+      .mesh      (mesh),
       .active    (active),
       .related   (related),
       .moved     (moved),
       .valid     (data_pick_valid),
-      .preferred (data_preferred),
-      .allowed   (data_allowed),
+      .tiers     ({data_allowed, data_allowed & ~xoff_data, data_open}),
       .bytes     (BYTES_W'(data_pick_cell.words) << $clog2(WORD_BYTES)),
       .winner    (data_target),
       .ctl_target(ctl_target),
@@ -318,6 +317,11 @@ module bcf_spray
                                              : LINK_W'(32'(index) + 32'(offset));
   endfunction
 
+  function automatic logic [LINK_W-1:0] unturn(int unsigned link, logic [LINK_W-1:0] offset);
+    return 32'(link) >= 32'(offset) ? LINK_W'(32'(link) - 32'(offset))
+                                    : LINK_W'(32'(link) + LINKS - 32'(offset));
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_offset <= '0;
@@ -326,11 +330,12 @@ module bcf_spray
     end
   end
 
+  // Each link reads its grant through the inverse turn, which maps to one mux per link where
+  // writes through the turn would map to a chain
   always_comb begin
-    ctl_target = '0;
     for (int index = 0; index < LINKS; index++) begin
       ctl_request_turned[index] = ctl_request[turn(index, ctl_offset)];
-      ctl_target[turn(index, ctl_offset)] = ctl_target_turned[index];
+      ctl_target[index] = ctl_target_turned[unturn(index, ctl_offset)];
     end
   end
 
@@ -473,15 +478,31 @@ module bcf_spray
   end
 
   // Queue occupancy, counted from the pick so that a cell in the write stage holds its place
+  // The targets and pops come late in the cycle, so each count and each test of the next count is
+  // prepared from the registered one, and they only select the result.
   logic [LINKS-1:0][DATA_COUNT_W-1:0] data_count_next;
   logic [LINKS-1:0][ CTL_COUNT_W-1:0] ctl_count_next;
+  logic [LINKS-1:0]                   data_grows;
+  logic [LINKS-1:0]                   data_shrinks;
+  logic [LINKS-1:0]                   ctl_grows;
+  logic [LINKS-1:0]                   ctl_shrinks;
+  logic [LINKS-1:0]                   queued_next;
 
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
-      data_count_next[link] = data_count[link] + DATA_COUNT_W'(data_target[link])
-                            - DATA_COUNT_W'(data_pop[link]);
-      ctl_count_next[link]  = ctl_count[link] + CTL_COUNT_W'(ctl_target[link])
-                            - CTL_COUNT_W'(ctl_pop[link]);
+      data_grows[link]      = data_target[link] && !data_pop[link];
+      data_shrinks[link]    = data_pop[link] && !data_target[link];
+      ctl_grows[link]       = ctl_target[link] && !ctl_pop[link];
+      ctl_shrinks[link]     = ctl_pop[link] && !ctl_target[link];
+      data_count_next[link] = data_grows[link] ? data_count[link] + 1'b1
+                            : data_shrinks[link] ? data_count[link] - 1'b1 : data_count[link];
+      ctl_count_next[link]  = ctl_grows[link] ? ctl_count[link] + 1'b1
+                            : ctl_shrinks[link] ? ctl_count[link] - 1'b1 : ctl_count[link];
+      queued_next[link]     = data_grows[link] || ctl_grows[link]
+                            || (data_shrinks[link] ? 32'(data_count[link]) > 1
+                                                   : data_count[link] != '0)
+                            || (ctl_shrinks[link] ? 32'(ctl_count[link]) > 1
+                                                  : ctl_count[link] != '0);
     end
   end
 
@@ -523,24 +544,36 @@ module bcf_spray
   end
 
   // Mode flush, from the pulse until both queues are empty, cells in the write stage included
+  assign flushing_next = flush_links | flushing & queued_next;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flushing <= '0;
     end else begin
-      for (int link = 0; link < LINKS; link++) begin
-        flushing[link] <= flush_links[link]
-                        || flushing[link] && (data_count_next[link] != '0 || ctl_count_next[link] != '0);
-      end
+      flushing <= flushing_next;
     end
   end
 
   // Ready vector
   logic [LINKS-1:0] ready_link;
 
+  // Selected by AND-OR, so that synthesis does not share the compares behind the late selects
+  function automatic logic next_at_most(logic [DATA_COUNT_W-1:0] count, logic grows,
+                                        logic shrinks, int unsigned limit);
+    return grows && 32'(count) < limit || shrinks && 32'(count) <= limit + 1
+        || !grows && !shrinks && 32'(count) <= limit;
+  endfunction
+
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
+      logic fabric_room;
+      logic mesh_room;
+      fabric_room = next_at_most(data_count[link], data_grows[link], data_shrinks[link],
+                                 READY_CELLS);
+      mesh_room = next_at_most(data_count[link], data_grows[link], data_shrinks[link],
+                               READY_CELLS_MESH);
       ready_link[link] = active[link] && !xoff_data[link]
-                       && 32'(data_count_next[link]) <= ready_cells;
+                       && (mesh && mesh_room || !mesh && fabric_room);
     end
   end
 
@@ -582,15 +615,30 @@ module bcf_spray
   end
 
   // Counters
-  logic [31:0] down_data_count;
-  logic [31:0] down_ctl_count;
-  logic [31:0] unreached_data_count;
-  logic [31:0] unreached_ctl_count;
-  logic [31:0] mode_flushed_count;
-  logic [31:0] aged_ctl_count;
+  // Events are registered ahead of the adders, so a count follows its event by one cycle.
+  localparam int unsigned EVENTS_W = $clog2(2 * LINKS + 1);
+
+  logic [EVENTS_W-1:0] down_data_events;
+  logic [EVENTS_W-1:0] down_ctl_events;
+  logic [EVENTS_W-1:0] aged_ctl_events;
+  logic [EVENTS_W-1:0] mode_flushed_events;
+  logic                unreached_data_event;
+  logic                unreached_ctl_event;
+  logic [        31:0] down_data_count;
+  logic [        31:0] down_ctl_count;
+  logic [        31:0] unreached_data_count;
+  logic [        31:0] unreached_ctl_count;
+  logic [        31:0] mode_flushed_count;
+  logic [        31:0] aged_ctl_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      down_data_events     <= '0;
+      down_ctl_events      <= '0;
+      aged_ctl_events      <= '0;
+      mode_flushed_events  <= '0;
+      unreached_data_event <= 1'b0;
+      unreached_ctl_event  <= 1'b0;
       down_data_count      <= '0;
       down_ctl_count       <= '0;
       unreached_data_count <= '0;
@@ -598,13 +646,19 @@ module bcf_spray
       mode_flushed_count   <= '0;
       aged_ctl_count       <= '0;
     end else begin
-      down_data_count      <= down_data_count + 32'($countones(data_down));
-      down_ctl_count       <= down_ctl_count + 32'($countones(ctl_down));
-      aged_ctl_count       <= aged_ctl_count + 32'($countones(ctl_aged));
-      mode_flushed_count   <= mode_flushed_count + 32'($countones(data_purged))
-                            + 32'($countones(ctl_purged));
-      unreached_data_count <= unreached_data_count + 32'(data_unreached);
-      unreached_ctl_count  <= unreached_ctl_count + 32'(ctl_unreached);
+      down_data_events     <= EVENTS_W'($countones(data_down));
+      down_ctl_events      <= EVENTS_W'($countones(ctl_down));
+      aged_ctl_events      <= EVENTS_W'($countones(ctl_aged));
+      mode_flushed_events  <= EVENTS_W'($countones(data_purged))
+                            + EVENTS_W'($countones(ctl_purged));
+      unreached_data_event <= data_unreached;
+      unreached_ctl_event  <= ctl_unreached;
+      down_data_count      <= down_data_count + 32'(down_data_events);
+      down_ctl_count       <= down_ctl_count + 32'(down_ctl_events);
+      aged_ctl_count       <= aged_ctl_count + 32'(aged_ctl_events);
+      mode_flushed_count   <= mode_flushed_count + 32'(mode_flushed_events);
+      unreached_data_count <= unreached_data_count + 32'(unreached_data_event);
+      unreached_ctl_count  <= unreached_ctl_count + 32'(unreached_ctl_event);
     end
   end
 

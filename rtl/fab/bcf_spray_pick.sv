@@ -1,8 +1,9 @@
 // Byte-deficit choice of one link per data cell, closed in one cycle
 //
 // Each link keeps a running count of the bytes put on it, compared modulo 2**DEFICIT_W, and
-// the cell goes to the candidate with the smallest count (lowest index on a tie). We compare
-// all pairs at once so that the count update and the next choice meet in one cycle. A link that
+// the cell goes to the candidate with the smallest count (lowest index on a tie) in the first
+// tier of candidates that holds any. We compare all pairs at once and search every tier in
+// parallel, so that the count update and the next choice meet in one cycle. A link that
 // falls more than LAG bytes behind the last choice, because it could not take the recent cells,
 // is pulled up to that floor, and one more than LEAD ahead is held at that ceiling. In mesh mode
 // this applies only within the last choice's group, the links that reach its peer, so that each
@@ -14,6 +15,7 @@ module bcf_spray_pick
   import bcf_pkg::*;
 #(
     parameter int unsigned N = LINKS,
+    parameter int unsigned TIERS = 3,
     parameter int unsigned BYTES_W = 9,
     parameter int unsigned DEFICIT_W = 13,
     parameter int unsigned LAG = 512,
@@ -27,11 +29,10 @@ module bcf_spray_pick
     input logic [N-1:0][N-1:0] related,
     input logic [N-1:0]        moved,
 
-    input  logic               valid,
-    input  logic [      N-1:0] preferred,
-    input  logic [      N-1:0] allowed,
-    input  logic [BYTES_W-1:0] bytes,
-    output logic [      N-1:0] winner,
+    input  logic                      valid,
+    input  logic [  TIERS-1:0][N-1:0] tiers,
+    input  logic [BYTES_W-1:0]        bytes,
+    output logic [      N-1:0]        winner,
 
     input logic [      N-1:0] ctl_target,
     input logic [BYTES_W-1:0] ctl_bytes
@@ -46,16 +47,23 @@ module bcf_spray_pick
 
   typedef logic [DEFICIT_W-1:0] deficit_t;
 
+  // Lowest set bit, from a tree of ORs rather than the carry chain of an increment
+  function automatic logic [N-1:0] lowest_one(logic [N-1:0] bits);
+    logic [N-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < N; span *= 2) begin
+      below |= below << span;
+    end
+    return bits & ~below;
+  endfunction
+
   deficit_t [N-1:0]        deficit;
   deficit_t                last;
   deficit_t                floor;
   deficit_t                ceiling;
 
   // All-pair order
-  logic     [N-1:0]        candidates;
   logic     [N-1:0][N-1:0] beats;
-
-  assign candidates = |preferred ? preferred : allowed;
 
   always_comb begin
     beats = '1;
@@ -72,27 +80,71 @@ module bcf_spray_pick
   // Counts that drifted more than half the modulus apart, as links that shared no destination
   // can before they are grouped anew, may leave no candidate beating all others. The lowest
   // candidate then takes the cell, so that a cell is never left without a link.
-  logic [N-1:0] smallest;
+  logic [TIERS-1:0][N-1:0] smallest;
+  logic [TIERS-1:0][N-1:0] tier_winner;
+  logic [    N-1:0]        candidates;
 
   always_comb begin
-    for (int link = 0; link < N; link++) begin
-      smallest[link] = candidates[link] && &(beats[link] | ~candidates);
+    for (int tier = 0; tier < TIERS; tier++) begin
+      for (int link = 0; link < N; link++) begin
+        smallest[tier][link] = tiers[tier][link] && &(beats[link] | ~tiers[tier]);
+      end
+      tier_winner[tier] = |smallest[tier] ? lowest_one(smallest[tier]) : lowest_one(tiers[tier]);
     end
   end
 
-  assign winner = !valid ? '0 : |smallest ? smallest & (~smallest + 1'b1)
-                                          : candidates & (~candidates + 1'b1);
+  // First tier that holds a candidate
+  always_comb begin
+    candidates = '0;
+    winner     = '0;
+    for (int tier = TIERS - 1; tier >= 0; tier--) begin
+      if (tiers[tier] != '0) begin
+        candidates = tiers[tier];
+        winner     = tier_winner[tier];
+      end
+    end
+    if (!valid) begin
+      winner = '0;
+    end
+  end
 
   // Links that moved to another group
   logic [N-1:0] regroup;
 
   assign regroup = mesh ? moved : '0;
 
+  // Each count with the bytes that this cycle's cells can add to it: nothing, the control cell,
+  // the data cell, and both. The winner and the control target come late in the cycle and only
+  // select among these sums.
+  typedef deficit_t [3:0] sums_t;
+
+  function automatic sums_t sums_of(deficit_t count, logic [BYTES_W-1:0] data_bytes,
+                                    logic [BYTES_W-1:0] control_bytes);
+    return {
+      count + DEFICIT_W'(data_bytes) + DEFICIT_W'(control_bytes),
+      count + DEFICIT_W'(data_bytes),
+      count + DEFICIT_W'(control_bytes),
+      count
+    };
+  endfunction
+
+  sums_t [N-1:0] own_sums;
+  sums_t         floor_sums;
+  sums_t         ceiling_sums;
+
+  always_comb begin
+    for (int link = 0; link < N; link++) begin
+      own_sums[link] = sums_of(deficit[link], bytes, ctl_bytes);
+    end
+    floor_sums   = sums_of(floor, bytes, ctl_bytes);
+    ceiling_sums = sums_of(ceiling, bytes, ctl_bytes);
+  end
+
   // Smallest count in each link's scope, for the links that wait to rejoin or have moved
-  logic     [N-1:0][N-1:0] scope;
-  deficit_t [N-1:0]        rejoin;
-  logic     [N-1:0]        has_lowest;
-  logic     [N-1:0][N-1:0] lowest;
+  logic  [N-1:0][N-1:0] scope;
+  sums_t [N-1:0]        rejoin_sums;
+  logic  [N-1:0]        has_lowest;
+  logic  [N-1:0][N-1:0] lowest;
 
   always_comb begin
     for (int link = 0; link < N; link++) begin
@@ -102,20 +154,20 @@ module bcf_spray_pick
 
   always_comb begin
     for (int link = 0; link < N; link++) begin
-      logic     [N-1:0] peers;
-      logic     [N-1:0] below_all;
-      deficit_t         found;
+      logic  [N-1:0] peers;
+      logic  [N-1:0] below_all;
+      sums_t         found;
       peers = active & scope[link] & ~regroup;
       for (int other = 0; other < N; other++) begin
         below_all[other] = peers[other] && &(beats[other] | ~peers);
       end
-      lowest[link] = |below_all ? below_all & (~below_all + 1'b1) : peers & (~peers + 1'b1);
+      lowest[link] = |below_all ? lowest_one(below_all) : lowest_one(peers);
       found = '0;
       for (int other = 0; other < N; other++) begin
-        found |= lowest[link][other] ? deficit[other] : '0;
+        found |= lowest[link][other] ? own_sums[other] : '0;
       end
       has_lowest[link] = |peers;
-      rejoin[link] = has_lowest[link] ? found : deficit[link];
+      rejoin_sums[link] = has_lowest[link] ? found : own_sums[link];
     end
   end
 
@@ -132,12 +184,20 @@ module bcf_spray_pick
   end
 
   // Deficit update
+  // The floor and ceiling that each link would set as the choice are formed ahead of the winner
+  // in the same way as the sums.
   deficit_t chosen;
+  deficit_t floor_next;
+  deficit_t ceiling_next;
 
   always_comb begin
-    chosen = '0;
+    chosen       = '0;
+    floor_next   = '0;
+    ceiling_next = '0;
     for (int link = 0; link < N; link++) begin
       chosen |= winner[link] ? deficit[link] : '0;
+      floor_next |= winner[link] ? deficit[link] - DEFICIT_W'(LAG) : '0;
+      ceiling_next |= winner[link] ? deficit[link] + DEFICIT_W'(LEAD) : '0;
     end
   end
 
@@ -147,20 +207,24 @@ module bcf_spray_pick
     for (int link = 0; link < N; link++) begin
       deficit_t below;
       deficit_t above;
-      deficit_t base;
+      sums_t    sums;
       below = deficit[link] - floor;
       above = ceiling - deficit[link];
       if (!active[link] || regroup[link]) begin
-        base = rejoin[link];
+        sums = rejoin_sums[link];
       end else if (zone[link] && below[DEFICIT_W-1]) begin
-        base = floor;
+        sums = floor_sums;
       end else if (zone[link] && above[DEFICIT_W-1]) begin
-        base = ceiling;
+        sums = ceiling_sums;
       end else begin
-        base = deficit[link];
+        sums = own_sums[link];
       end
-      deficit_next[link] = base + DEFICIT_W'(winner[link] ? bytes : '0)
-                         + DEFICIT_W'(ctl_target[link] ? ctl_bytes : '0);
+      // Selected by AND-OR, because synthesis shares adders behind a mux and would put one adder
+      // after the late selects
+      deficit_next[link] = {DEFICIT_W{!winner[link] && !ctl_target[link]}} & sums[0]
+                         | {DEFICIT_W{!winner[link] && ctl_target[link]}} & sums[1]
+                         | {DEFICIT_W{winner[link] && !ctl_target[link]}} & sums[2]
+                         | {DEFICIT_W{winner[link] && ctl_target[link]}} & sums[3];
     end
   end
 
@@ -181,8 +245,8 @@ module bcf_spray_pick
     end else if (|winner) begin
       last        <= chosen;
       last_winner <= winner;
-      floor       <= chosen - DEFICIT_W'(LAG);
-      ceiling     <= chosen + DEFICIT_W'(LEAD);
+      floor       <= floor_next;
+      ceiling     <= ceiling_next;
     end
   end
 
@@ -192,12 +256,10 @@ module bcf_spray_pick
   /* verilator lint_off SYNCASYNCNET */
   winner_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(winner));
-  winner_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) (winner & ~allowed) == '0);
+  winner_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) (winner & ~candidates) == '0);
   winner_found :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && |allowed |-> |winner);
-  winner_preferred :
-  assert property (@(posedge clk) disable iff (!rst_n) |preferred |-> (winner & ~preferred) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) valid && |candidates |-> |winner);
   ctl_target_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctl_target));
   // The floor and ceiling act a cycle late, so in fabric mode an active link sits up to LAG + LEAD
@@ -214,6 +276,13 @@ module bcf_spray_pick
     end
   end
 
+  // Links within that bound compare consistently, so every tier has a smallest
+  for (genvar tier = 0; tier < TIERS; tier++) begin : g_tier
+    smallest_found :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !mesh && &fabric_before && valid && |tiers[tier] |-> |smallest[tier]);
+  end
+
   for (genvar link = 0; link < N; link++) begin : g_spread
     logic signed [DEFICIT_W-1:0] offset;
 
@@ -222,10 +291,6 @@ module bcf_spray_pick
     lowest_one_hot :
     assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0(lowest[link]) && has_lowest[link] == |lowest[link]);
-    // Links within that bound compare consistently, so one of them is the smallest
-    smallest_found :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !mesh && &fabric_before && valid && |candidates |-> |smallest);
     spread_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
       !mesh && &fabric_before && active[link] |-> int'(offset) >= -int'(LAG + LEAD + 2 * CELL_BYTES)

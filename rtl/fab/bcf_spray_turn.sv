@@ -19,10 +19,20 @@ module bcf_spray_turn #(
   logic [N-1:0] fresh;
   logic         round_over;
 
+  // Lowest set bit, from a tree of ORs rather than the carry chain of an increment
+  function automatic logic [N-1:0] lowest_one(logic [N-1:0] bits);
+    logic [N-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < N; span *= 2) begin
+      below |= below << span;
+    end
+    return bits & ~below;
+  endfunction
+
   // Lowest unmarked candidate, else the lowest candidate
   assign fresh      = req & ~taken;
   assign round_over = fresh == '0;
-  assign grant      = round_over ? req & (~req + N'(1)) : fresh & (~fresh + N'(1));
+  assign grant      = round_over ? lowest_one(req) : lowest_one(fresh);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
