@@ -384,12 +384,23 @@ module bcf_link
     end
   end
 
+  // Events leave registered, because go_up comes from the link-control word's CRC check
+  logic [IRQ_COUNT-1:0] irq_next;
+
   always_comb begin
-    irq_event                = '0;
-    irq_event[IRQ_LINK_DOWN] = go_down;
-    irq_event[IRQ_LINK_UP]   = go_up;
-    irq_event[IRQ_CRC_ERROR] = crc_error || framing_errors != '0;
-    irq_event[IRQ_DROP]      = overflow || |ctl_aged;
+    irq_next                = '0;
+    irq_next[IRQ_LINK_DOWN] = go_down;
+    irq_next[IRQ_LINK_UP]   = go_up;
+    irq_next[IRQ_CRC_ERROR] = crc_error || framing_errors != '0;
+    irq_next[IRQ_DROP]      = overflow || |ctl_aged;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_event <= '0;
+    end else begin
+      irq_event <= irq_next;
+    end
   end
 
   // Assertions
