@@ -260,7 +260,7 @@ one VOQ differed from the model), so it was taken out again, and the reach_vec p
 567 ps. A single adder per event queue entry was not tested in time and is not in the tree.
 
 The two loops the plan keeps in one cycle close: the link RAM output feeding its own read address with
-+652 ps over 33 levels, and the spray choice with +658 ps over 38 levels. In bcf_regs the only clock
++652 ps over 33 levels, and the spray choice with +644 ps on the bcf_spray RTL before its latest change. In bcf_regs the only clock
 crossings are the synchronizers and the request and acknowledge buses they qualify, which the constraints
 bound with path delays of two cycles of the receiving clock.
 
