@@ -240,16 +240,4 @@ package bcf_egr_credit_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Items of one cycle come from different sources, and only the consume slot counts cells
-  // consumed, so the counts are ORed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bcf_credit_item_t combine_items(bcf_credit_item_t older,
-                                                     bcf_credit_item_t newer);
-    bcf_credit_item_t sum;
-    sum          = merge_items(older, newer);
-    sum.consumed = older.consumed | newer.consumed;
-    return sum;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
 endpackage

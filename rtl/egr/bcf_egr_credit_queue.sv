@@ -27,28 +27,101 @@ module bcf_egr_credit_queue
   localparam int unsigned QUEUE_DEPTH = DEPTH;
   localparam int unsigned QUEUE_MARGIN = MARGIN;
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
 
-  // Same-cycle items of one row are combined first, in slot order
-  bcf_credit_item_t [SLOTS-1:0] slot_item;
-  logic             [SLOTS-1:0] slot_valid;
-  logic             [SLOTS-1:0] slot_stale;
+  // Same-cycle items of one row are combined first, in slot order, into the row's earliest slot,
+  // its leader. Each field comes from the youngest item that carries it, and the two returns a row
+  // can get in a cycle, one per lane, are combined by one merge. A fold over the slots would chain
+  // seven merges in one cycle.
+  bcf_credit_item_t [SLOTS-1:0]            slot_item;
+  logic             [SLOTS-1:0]            slot_valid;
+  logic             [SLOTS-1:0]            slot_stale;
+  logic             [SLOTS-1:0][SLOTS-1:0] member;
 
   always_comb begin
-    logic merged;
-    slot_item  = item;
-    slot_valid = item_valid;
-    slot_stale = '0;
-    for (int s = 1; s < SLOTS; s++) begin
-      merged = 1'b0;
-      for (int i = 0; i < s; i++) begin
-        if (!merged && slot_valid[i] && slot_valid[s] && !slot_item[s].restart
-            && slot_item[i].row == slot_item[s].row) begin
-          slot_stale[s] = overtaken(slot_item[i], slot_item[s]);
-          slot_item[i]  = combine_items(slot_item[i], slot_item[s]);
-          slot_valid[s] = 1'b0;
-          merged        = 1'b1;
+    for (int i = 0; i < SLOTS; i++) begin
+      logic earliest;
+      earliest = 1'b1;
+      for (int j = 0; j < i; j++) begin
+        if (item_valid[j] && item[j].row == item[i].row) begin
+          earliest = 1'b0;
         end
       end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (s == i) begin
+          member[i][s] = item_valid[i] && (earliest || item[i].restart);
+        end else begin
+          member[i][s] = earliest && item_valid[i] && item_valid[s] && s > i && !item[s].restart
+              && item[s].row == item[i].row;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    slot_stale = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      bcf_credit_item_t sum;
+      bcf_credit_item_t first_return;
+      bcf_credit_item_t last_return;
+      logic             returns;
+      logic             two_returns;
+      logic [SLOTS-1:0] last_slot;
+      logic             closed;
+
+      sum          = item[i];
+      first_return = '0;
+      last_return  = '0;
+      returns      = 1'b0;
+      two_returns  = 1'b0;
+      last_slot    = '0;
+      closed       = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (member[i][s]) begin
+          sum.consumed = sum.consumed | item[s].consumed;
+          if (item[s].msg_valid) begin
+            sum.msg_valid   = 1'b1;
+            sum.msg_status  = item[s].msg_status;
+            sum.msg_backlog = item[s].msg_backlog;
+          end
+          if (item[s].msg_valid || item[s].vec_valid) begin
+            sum.vec_valid  = item[s].vec_valid;
+            sum.vec_status = item[s].vec_status;
+          end
+          if (item[s].report) begin
+            sum.report   = 1'b1;
+            sum.received = item[s].received;
+          end
+          if (item[s].packet) begin
+            sum.packet = 1'b1;
+            sum.opened = item[s].opened;
+            closed     = closed || item[s].closed;
+          end
+          if (item[s].ret_valid) begin
+            if (!returns) begin
+              first_return = item[s];
+            end
+            two_returns = returns;
+            returns     = 1'b1;
+            last_return = item[s];
+            last_slot   = SLOTS'(1) << s;
+          end
+        end
+      end
+      if (sum.packet) begin
+        sum.closed = closed;
+      end
+      if (returns) begin
+        sum.ret_valid = 1'b1;
+        sum.ret_total = first_return.ret_total;
+        sum.ret_cells = first_return.ret_cells;
+      end
+      if (two_returns) begin
+        sum = merge_return(sum, first_return, last_return);
+        slot_stale = slot_stale | (overtaken(first_return, last_return) ? last_slot : '0);
+      end
+      slot_item[i]  = sum;
+      slot_valid[i] = member[i][i];
     end
   end
 
@@ -67,11 +140,16 @@ module bcf_egr_credit_queue
   bcf_credit_item_t                               entry_next  [QUEUE_DEPTH];
   logic             [QUEUE_DEPTH-1:0]             tail_next;
 
+  // After the combining the valid slots hold different rows, so each entry takes at most one
+  // slot, selected before the merge
   always_comb begin
     matched     = '0;
     merge_stale = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      merged_entry[i] = entry[i];
+      bcf_credit_item_t selected;
+      logic             hit;
+      selected        = '0;
+      hit             = 1'b0;
       merged_tail[i]  = tail[i];
       for (int s = 0; s < SLOTS; s++) begin
         if (slot_valid[s] && i < 32'(count) && !(pop && i == 0) && entry[i].row == slot_item[s].row)
@@ -79,24 +157,37 @@ module bcf_egr_credit_queue
           if (slot_item[s].restart) begin
             merged_tail[i] = 1'b0;
           end else if (tail[i]) begin
-            merge_stale[s]  = merge_stale[s] | overtaken(merged_entry[i], slot_item[s]);
-            merged_entry[i] = merge_items(merged_entry[i], slot_item[s]);
-            matched[s]      = 1'b1;
+            merge_stale[s] = merge_stale[s] | overtaken(entry[i], slot_item[s]);
+            selected       = selected | slot_item[s];
+            hit            = 1'b1;
+            matched[s]     = 1'b1;
           end
         end
       end
+      merged_entry[i] = hit ? merge_items(entry[i], selected) : entry[i];
     end
   end
 
+  // New entries take the free places in slot order
+  logic [SLOTS-1:0]                   fresh;
+  logic [     QCOUNT_W:0]             count_left;
+  logic [SLOTS-1:0][SLOT_COUNT_W-1:0] fresh_before;
+
   always_comb begin
-    count_after = (QCOUNT_W + 1)'(count) - (QCOUNT_W + 1)'(pop);
+    logic [SLOT_COUNT_W-1:0] earlier;
+    count_left = (QCOUNT_W + 1)'(count) - (QCOUNT_W + 1)'(pop);
+    earlier    = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      push[s]      = slot_valid[s] && !matched[s] && 32'(count_after) < QUEUE_DEPTH;
-      dropped[s]   = slot_valid[s] && !matched[s] && !push[s];
-      push_slot[s] = count_after;
-      if (push[s]) begin
-        count_after = count_after + 1'b1;
-      end
+      fresh[s]        = slot_valid[s] && !matched[s];
+      fresh_before[s] = earlier;
+      earlier         = earlier + SLOT_COUNT_W'(fresh[s]);
+    end
+    count_after = count_left;
+    for (int s = 0; s < SLOTS; s++) begin
+      push_slot[s] = count_left + (QCOUNT_W + 1)'(fresh_before[s]);
+      push[s]      = fresh[s] && 32'(push_slot[s]) < QUEUE_DEPTH;
+      dropped[s]   = fresh[s] && !push[s];
+      count_after  = count_after + (QCOUNT_W + 1)'(push[s]);
     end
   end
 

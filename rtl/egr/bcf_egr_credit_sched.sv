@@ -72,14 +72,16 @@ module bcf_egr_credit_sched
   logic [   SOURCE_W-1:0]                  clear_source;
 
   logic [      BANKS-1:0][     FLOW_W-1:0] write_flow;
-  logic [      BANKS-1:0][LOCAL_VOQ_W-1:0] write_group;
-  logic [      BANKS-1:0][   SOURCE_W-1:0] write_source;
+  logic [      BANKS-1:0][ (1<<ROW_W)-1:0] write_hit;
 
+  // A flow's bit is written only by its own bank, from a decode of that bank's row
   always_comb begin
+    write_hit = '0;
     for (int b = 0; b < BANKS; b++) begin
-      write_flow[b]   = flow_of(BANK_W'(b), mirror_row[b]);
-      write_group[b]  = write_flow[b][LOCAL_VOQ_W-1:0];
-      write_source[b] = SOURCE_W'(write_flow[b][FLOW_W-1:LOCAL_VOQ_W]);
+      write_flow[b] = flow_of(BANK_W'(b), mirror_row[b]);
+      if (mirror_valid[b]) begin
+        write_hit[b][mirror_row[b]] = 1'b1;
+      end
     end
   end
 
@@ -90,12 +92,20 @@ module bcf_egr_credit_sched
       room    <= '0;
       waiting <= '1;
     end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (mirror_valid[b]) begin
-          request[write_group[b]][write_source[b]] <= mirror[b].request;
-          open[write_group[b]][write_source[b]]    <= mirror[b].open;
-          room[write_group[b]][write_source[b]]    <= mirror[b].room;
-          waiting[write_source[b]][write_group[b]] <= mirror[b].waiting;
+      for (int f = 0; f < FLOWS; f++) begin
+        logic [     FLOW_W-1:0] flow;
+        logic [     BANK_W-1:0] bank;
+        logic [LOCAL_VOQ_W-1:0] group;
+        logic [   SOURCE_W-1:0] source;
+        flow   = FLOW_W'(f);
+        bank   = bank_of(flow);
+        group  = flow[LOCAL_VOQ_W-1:0];
+        source = SOURCE_W'(flow[FLOW_W-1:LOCAL_VOQ_W]);
+        if (write_hit[bank][flow[FLOW_W-1:BANK_W]]) begin
+          request[group][source] <= mirror[bank].request;
+          open[group][source]    <= mirror[bank].open;
+          room[group][source]    <= mirror[bank].room;
+          waiting[source][group] <= mirror[bank].waiting;
         end
       end
       // The pick's clear comes last, so it wins over a bank write of the same cycle

@@ -58,41 +58,42 @@ module bcf_egr_credit_table
     return 32'(flow) < CFG.flows;
   endfunction
 
-  // Counters
-  logic [COUNTERS-1:0][31:0] counter;
-  logic [COUNTERS-1:0][31:0] counter_add;
-  logic                      credit_lost;
+  // Counters. A cycle's events are summed at their own width and added one cycle later.
+  logic [COUNTERS-1:0][            31:0] counter;
+  logic [COUNTERS-1:0][EXCESS_SUM_W-1:0] counter_add;
+  logic [COUNTERS-1:0][EXCESS_SUM_W-1:0] counter_step;
+  logic                                  credit_lost;
 
   always_comb begin
-    logic [EXCESS_SUM_W-1:0] excess;
     counter_add = '0;
-    excess      = '0;
     credit_lost = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      counter_add[COUNT_STALE] = counter_add[COUNT_STALE] + 32'(stale[b]);
+      counter_add[COUNT_STALE] = counter_add[COUNT_STALE] + EXCESS_SUM_W'(stale[b]);
       if (result_valid[b]) begin
         counter_add[COUNT_GRANTS] = counter_add[COUNT_GRANTS]
-            + 32'(result[b].grant && result[b].issued != '0);
-        counter_add[COUNT_LOST] = counter_add[COUNT_LOST] + 32'(result[b].lost);
-        counter_add[COUNT_BACKSTOP] = counter_add[COUNT_BACKSTOP] + 32'(result[b].backstop);
-        counter_add[COUNT_EXTRA] = counter_add[COUNT_EXTRA] + 32'(result[b].extra);
-        counter_add[COUNT_RESTARTED] = counter_add[COUNT_RESTARTED] + 32'(result[b].restarted);
-        counter_add[COUNT_RESYNC] = counter_add[COUNT_RESYNC] + 32'(result[b].resync);
-        counter_add[COUNT_STALE] = counter_add[COUNT_STALE] + 32'(result[b].stale);
-        excess = excess + EXCESS_SUM_W'(result[b].excess);
+            + EXCESS_SUM_W'(result[b].grant && result[b].issued != '0);
+        counter_add[COUNT_LOST] = counter_add[COUNT_LOST] + EXCESS_SUM_W'(result[b].lost);
+        counter_add[COUNT_BACKSTOP] = counter_add[COUNT_BACKSTOP] + EXCESS_SUM_W'(result[b].backstop);
+        counter_add[COUNT_EXTRA] = counter_add[COUNT_EXTRA] + EXCESS_SUM_W'(result[b].extra);
+        counter_add[COUNT_RESTARTED] = counter_add[COUNT_RESTARTED]
+            + EXCESS_SUM_W'(result[b].restarted);
+        counter_add[COUNT_RESYNC] = counter_add[COUNT_RESYNC] + EXCESS_SUM_W'(result[b].resync);
+        counter_add[COUNT_STALE] = counter_add[COUNT_STALE] + EXCESS_SUM_W'(result[b].stale);
+        counter_add[COUNT_EXCESS] = counter_add[COUNT_EXCESS] + EXCESS_SUM_W'(result[b].excess);
         credit_lost = credit_lost || result[b].lost || result[b].backstop
             || result[b].late != '0 || result[b].excess != '0;
       end
     end
-    counter_add[COUNT_EXCESS] = 32'(excess);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counter <= '0;
+      counter_step <= '0;
+      counter      <= '0;
     end else begin
+      counter_step <= counter_add;
       for (int c = 0; c < COUNTERS; c++) begin
-        counter[c] <= counter[c] + counter_add[c];
+        counter[c] <= counter[c] + 32'(counter_step[c]);
       end
     end
   end
