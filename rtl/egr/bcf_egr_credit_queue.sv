@@ -267,6 +267,23 @@ module bcf_egr_credit_queue
   stale_once_per_return :
   assert property (@(posedge clk) disable iff (!rst_n)
     (slot_stale & merge_stale) == '0 && ((slot_stale | merge_stale) & ~returning) == '0);
+
+  // The combining takes one return per lane, and leaves each row in one slot
+  returns_per_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(returning) <= MSG_LANES);
+  logic [SLOTS-1:0] same_row;
+  always_comb begin
+    same_row = '0;
+    for (int s = 1; s < SLOTS; s++) begin
+      for (int i = 0; i < s; i++) begin
+        if (slot_valid[i] && slot_valid[s] && slot_item[i].row == slot_item[s].row) begin
+          same_row[s] = 1'b1;
+        end
+      end
+    end
+  end
+  combined_rows_differ :
+  assert property (@(posedge clk) disable iff (!rst_n) same_row == '0);
 `endif
 
 endmodule

@@ -85,6 +85,27 @@ module bcf_egr_credit_sched
     end
   end
 
+  logic [ GROUPS-1:0][SOURCES-1:0] mirror_write;
+  logic [ GROUPS-1:0][SOURCES-1:0] request_in;
+  logic [ GROUPS-1:0][SOURCES-1:0] open_in;
+  logic [ GROUPS-1:0][SOURCES-1:0] room_in;
+  logic [SOURCES-1:0][ GROUPS-1:0] waiting_write;
+  logic [SOURCES-1:0][ GROUPS-1:0] waiting_in;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    for (genvar s = 0; s < SOURCES; s++) begin : g_source
+      localparam logic [FLOW_W-1:0] FLOW = {NODE_W'(s), LOCAL_VOQ_W'(g)};
+      localparam logic [BANK_W-1:0] BANK = bank_of(FLOW);
+
+      assign mirror_write[g][s]  = write_hit[BANK][FLOW[FLOW_W-1:BANK_W]];
+      assign request_in[g][s]    = mirror[BANK].request;
+      assign open_in[g][s]       = mirror[BANK].open;
+      assign room_in[g][s]       = mirror[BANK].room;
+      assign waiting_write[s][g] = mirror_write[g][s];
+      assign waiting_in[s][g]    = mirror[BANK].waiting;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request <= '0;
@@ -92,22 +113,10 @@ module bcf_egr_credit_sched
       room    <= '0;
       waiting <= '1;
     end else begin
-      for (int f = 0; f < FLOWS; f++) begin
-        logic [     FLOW_W-1:0] flow;
-        logic [     BANK_W-1:0] bank;
-        logic [LOCAL_VOQ_W-1:0] group;
-        logic [   SOURCE_W-1:0] source;
-        flow   = FLOW_W'(f);
-        bank   = bank_of(flow);
-        group  = flow[LOCAL_VOQ_W-1:0];
-        source = SOURCE_W'(flow[FLOW_W-1:LOCAL_VOQ_W]);
-        if (write_hit[bank][flow[FLOW_W-1:BANK_W]]) begin
-          request[group][source] <= mirror[bank].request;
-          open[group][source]    <= mirror[bank].open;
-          room[group][source]    <= mirror[bank].room;
-          waiting[source][group] <= mirror[bank].waiting;
-        end
-      end
+      request <= request & ~mirror_write | request_in & mirror_write;
+      open    <= open & ~mirror_write | open_in & mirror_write;
+      room    <= room & ~mirror_write | room_in & mirror_write;
+      waiting <= waiting & ~waiting_write | waiting_in & waiting_write;
       // The pick's clear comes last, so it wins over a bank write of the same cycle
       if (pick_fire) begin
         request[clear_group][clear_source] <= 1'b0;
@@ -363,8 +372,6 @@ module bcf_egr_credit_sched
   logic        [  PORT_W-1:0]                              recent_port;
   logic        [  RECENT-1:0][PENDING_W-1:0]               recent_net;
   logic signed [  HEAD_W+1:0]                              head_now;
-  logic signed [  HEAD_W+1:0]                              head_other;
-  logic signed [  HEAD_W+1:0]                              room_other;
   logic signed [  HEAD_W+1:0]                              global_now;
   logic                                                    basic_now;
   logic                                                    draw_now;
@@ -385,30 +392,66 @@ module bcf_egr_credit_sched
   logic        [ GRANT_W-1:0]                              d_drawn;
   logic                                                    d_reserve;
 
+  // The gate of every port is worked out from registers alongside the port choice, and the
+  // chosen port's flags are selected after it
+  logic signed [PORTS-1:0][HEAD_W+1:0] port_head;
+  logic        [PORTS-1:0][GRANT_W-1:0] port_open_draw;
+  logic        [PORTS-1:0][GRANT_W-1:0] port_waiting_draw;
+  logic        [PORTS-1:0]              port_basic;
+  logic        [PORTS-1:0]              port_draw;
+  logic        [PORTS-1:0]              port_fresh;
+  logic        [PORTS-1:0]              port_waiting_room;
+  logic        [PORTS-1:0]              port_waiting_draw_ok;
+  logic                                 global_fire_ok;
+  logic        [ GRANT_W-1:0]           open_draw;
+  logic        [ GRANT_W-1:0]           waiting_draw_cells;
+
   always_comb begin
-    head_now   = (HEAD_W + 2)'($signed(headroom[c_port]));
-    global_now = (HEAD_W + 2)'($signed(global_headroom));
-    if (recent_valid[0] && recent_port == c_port) begin
-      head_now = head_now - wide(CLAIMS_W'(recent_net[0]));
+    for (int p = 0; p < PORTS; p++) begin
+      logic signed [HEAD_W+1:0] head;
+      logic signed [HEAD_W+1:0] other;
+      logic signed [HEAD_W+1:0] room_left;
+      head = (HEAD_W + 2)'($signed(headroom[p]));
+      if (recent_valid[0] && recent_port == PORT_W'(p)) begin
+        head = head - wide(CLAIMS_W'(recent_net[0]));
+      end
+      // Every grant but the waiting flow's own leaves the waiting flow's claim untouched
+      other = head - wide(CLAIMS_W'(waiting_claim[p]));
+      room_left = other > 0 ? other : '0;
+      port_head[p] = head;
+      port_basic[p] = other >= wide(CLAIMS_W'(credit_cells));
+      port_draw[p] = head >= 0
+          && room_left + wide(CLAIMS_W'(reserve[p])) >= wide(CLAIMS_W'(credit_cells));
+      port_fresh[p] = other - wide(claims[p]) >= ROOM_CELLS;
+      port_waiting_room[p] = head >= wide(CLAIMS_W'(credit_cells)) &&
+          head - wide(claims[p]) >= ROOM_CELLS;
+      port_waiting_draw_ok[p] = !holder_valid[p] && head >= 0 &&
+          head + wide(CLAIMS_W'(reserve[p])) >= wide(CLAIMS_W'(credit_cells));
+      port_open_draw[p] = GRANT_W'(wide(CLAIMS_W'(credit_cells)) - room_left);
+      port_waiting_draw[p] = head < wide(CLAIMS_W'(credit_cells)) ?
+          GRANT_W'(wide(CLAIMS_W'(credit_cells)) - head) : '0;
     end
+  end
+
+  always_comb begin
+    global_now = (HEAD_W + 2)'($signed(global_headroom));
     for (int r = 0; r < RECENT; r++) begin
       if (recent_valid[r]) begin
         global_now = global_now - wide(CLAIMS_W'(recent_net[r]));
       end
     end
-    // Every grant but the waiting flow's own leaves the waiting flow's claim untouched
-    head_other = head_now - wide(CLAIMS_W'(waiting_claim[c_port]));
-    room_other = head_other > 0 ? head_other : '0;
-    basic_now = head_other >= wide(CLAIMS_W'(credit_cells));
-    draw_now = head_now >= 0
-        && room_other + wide(CLAIMS_W'(reserve[c_port])) >= wide(CLAIMS_W'(credit_cells));
-    fresh_now = head_other - wide(claims[c_port]) >= ROOM_CELLS;
-    waiting_room = head_now >= wide(CLAIMS_W'(credit_cells)) &&
-        head_now - wide(claims[c_port]) >= ROOM_CELLS;
-    waiting_draw = !holder_valid[c_port] && head_now >= 0 &&
-        head_now + wide(CLAIMS_W'(reserve[c_port])) >= wide(CLAIMS_W'(credit_cells));
-    waiting_now = waiting_room || waiting_draw;
+    global_fire_ok = global_now >= wide(CLAIMS_W'(credit_cells)) + ROOM_CELLS;
   end
+
+  assign head_now           = port_head[c_port];
+  assign basic_now          = port_basic[c_port];
+  assign draw_now           = port_draw[c_port];
+  assign fresh_now          = port_fresh[c_port];
+  assign waiting_room       = port_waiting_room[c_port];
+  assign waiting_draw       = port_waiting_draw_ok[c_port];
+  assign waiting_now        = waiting_room || waiting_draw;
+  assign open_draw          = port_open_draw[c_port];
+  assign waiting_draw_cells = port_waiting_draw[c_port];
 
   logic [LOCAL_VOQ_W-1:0] c_group;
   logic [SOURCES-1:0] conflict;
@@ -526,15 +569,13 @@ module bcf_egr_credit_sched
     d_drawn = '0;
     d_reserve = 1'b0;
     if (open_only && !basic_now) begin
-      d_drawn = GRANT_W'(wide(CLAIMS_W'(credit_cells)) - room_other);
+      d_drawn = open_draw;
     end
     // Without room for a maximum-size packet, the waiting flow takes the free reserve for the
     // packet it will open, which keeps its place against open packets that chain one into the next
     if (waiting_pick && !waiting_room) begin
       d_reserve = 1'b1;
-      if (head_now < wide(CLAIMS_W'(credit_cells))) begin
-        d_drawn = GRANT_W'(wide(CLAIMS_W'(credit_cells)) - head_now);
-      end
+      d_drawn = waiting_draw_cells;
     end
   end
 
@@ -615,9 +656,7 @@ module bcf_egr_credit_sched
     end
   end
 
-  assign pick_fire = enable && c_valid && d_found && !defer && global_now >= wide(
-      CLAIMS_W'(credit_cells)
-  ) + ROOM_CELLS;
+  assign pick_fire = enable && c_valid && d_found && !defer && global_fire_ok;
   assign pick_port = c_port;
   assign pick_flow = d_flow;
   assign pick_held = PENDING_W'(credit_cells) + (d_fresh ? PENDING_W'(RESERVE_CELLS) : '0);
