@@ -38,13 +38,19 @@ ifeq ($(origin SYN_JOBS),undefined)
 SYN_JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable/ { jobs = int($$2 / 5242880); \
   if (jobs > cores) jobs = cores; print (jobs < 1 ? 1 : jobs) }' /proc/meminfo)
 endif
-SYN_GROUPS := ing_buf voq_ctl ing_sched spray link ctl egr_reord egr_reasm egr_credit misc
+# bcf_link is the largest unit by instances, so its 12 instances run in four groups of three
+SYN_GROUPS := ing_buf voq_ctl ing_sched spray link0 link1 link2 link3 ctl egr_reord egr_reasm egr_credit misc
 SYN_UNITS_misc := regs ing_seg top
+$(foreach group,0 1 2 3,$(eval SYN_UNITS_link$(group) := link))
+SYN_LINKS_link0 := 0 1 2
+SYN_LINKS_link1 := 3 4 5
+SYN_LINKS_link2 := 6 7 8
+SYN_LINKS_link3 := 9 10 11
 
 $(SYN_OUT)/netlist-%.v: $(SYN_RTL) syn/synth.tcl $(SYN_ABC_SCRIPT) $(SYN_STD_LIBS)
 	@mkdir -p $(@D)
 	@test -n "$(SYN_STD_GZ)" || { echo "FAIL: no ASAP7 Liberty files under $(SYN_PLATFORM)"; exit 1; }
-	SYN_OUT=$(SYN_OUT) SYN_GROUP=$* SYN_UNITS="$(or $(SYN_UNITS_$*),$*)" SYN_DEFINES="$(SYN_DEFINES)" \
+	SYN_OUT=$(SYN_OUT) SYN_GROUP=$* SYN_UNITS="$(or $(SYN_UNITS_$*),$*)" SYN_LINKS="$(SYN_LINKS_$*)" SYN_DEFINES="$(SYN_DEFINES)" \
 	  SYN_LISTS="$(SYN_LISTS)" SYN_PERIOD=$(SYN_PERIOD) SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB)" \
 	  SYN_DFF_LIB=$(SYN_DFF_LIB) SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	  SYN_ABC_SCRIPT=$(SYN_ABC_SCRIPT) TMPDIR=/tmp \

@@ -18,9 +18,22 @@ yosys read_slang -D BCF_RAM_MACROS {*}$::env(SYN_DEFINES) --best-effort-hierarch
   {*}[concat {*}[lmap list $::env(SYN_LISTS) {list -f $list}]] --top bcf_top
 yosys setattr -unset init
 
+# The 12 links are split over several runs, each run keeping the instances in SYN_LINKS. A bracket
+# in a selection is a character class, so ? stands for the brackets of g_link[N].
+set links [expr {[info exists ::env(SYN_LINKS)] ? $::env(SYN_LINKS) : ""}]
 set written {}
 foreach unit $units {
-  if {$unit in $mine} {
+  if {$unit eq "link" && $unit in $mine && $links ne ""} {
+    for {set index 0} {$index < 12} {incr index} {
+      set module "bcf_link\$bcf_top.g_link?${index}?.u_link"
+      if {$index in $links} {
+        yosys setattr -mod -set keep_hierarchy 1 $module
+        lappend written $module
+      } else {
+        yosys blackbox $module
+      }
+    }
+  } elseif {$unit in $mine} {
     yosys setattr -mod -set keep_hierarchy 1 "bcf_${unit}\$*"
     lappend written "bcf_${unit}\$*"
   } else {
