@@ -93,11 +93,14 @@ module bcf_ctl_tx
   logic [SOURCES-1:0]                           discard;
 
   // Intake buffers, so that the gathering is off the ready outputs
-  logic [SOURCES-1:0]                           port_valid;
-  logic [SOURCES-1:0]                           port_ready;
-  msg_t [SOURCES-1:0]                           port_msg;
-  logic [SOURCES-1:0]                           head_valid;
-  logic [SOURCES-1:0][        1:0]              intake_discarded;
+  localparam int unsigned WAIT_W = $clog2(FULL_WAIT + 1);
+
+  logic [SOURCES-1:0][WAIT_W-1:0] in_wait;
+  logic [SOURCES-1:0]             port_valid;
+  logic [SOURCES-1:0]             port_ready;
+  msg_t [SOURCES-1:0]             port_msg;
+  logic [SOURCES-1:0]             head_valid;
+  logic [SOURCES-1:0][       1:0] intake_discarded;
 
   assign port_valid[SOURCE_GRANT] = grant_msg_valid;
   assign port_msg[SOURCE_GRANT]   = grant_msg;
@@ -111,7 +114,8 @@ module bcf_ctl_tx
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_intake
     bcf_ctl_intake #(
-        .msg_t(msg_t)
+        .FULL_WAIT(FULL_WAIT),
+        .msg_t    (msg_t)
     ) u_intake (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -123,6 +127,7 @@ module bcf_ctl_tx
         .out_valid    (head_valid[source]),
         .out_ready    (in_write[source] || in_drop[source]),
         .out          (in_msg[source]),
+        .out_wait     (in_wait[source]),
         .discarded    (intake_discarded[source])
     );
 
@@ -138,25 +143,6 @@ module bcf_ctl_tx
       reach <= '0;
     end else begin
       reach <= reach_vec;
-    end
-  end
-
-  // Cycles each input's message has waited for a full node
-  localparam int unsigned WAIT_W = $clog2(FULL_WAIT + 1);
-
-  logic [SOURCES-1:0][WAIT_W-1:0] in_wait;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_wait <= '0;
-    end else begin
-      for (int source = 0; source < SOURCES; source++) begin
-        if (!in_valid[source] || in_write[source] || in_drop[source]) begin
-          in_wait[source] <= '0;
-        end else if (32'(in_wait[source]) < FULL_WAIT) begin
-          in_wait[source] <= in_wait[source] + 1'b1;
-        end
-      end
     end
   end
 
