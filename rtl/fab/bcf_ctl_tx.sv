@@ -2,7 +2,7 @@
 //
 // Grants and the two message lanes of bcf_voq_ctl gather in three rings per node, one for each
 // input, so that all three are taken in the same cycle and every lane RAM sees one write at most.
-// A node is due when its rings together hold a cell's worth of messages or its oldest message has
+// Each input enters through a two-entry intake whose ready comes from a flop. A node is due when its rings together hold a cell's worth of messages or its oldest message has
 // waited csr.gather_wait cycles, and only reachable nodes are served. A message waits for a full
 // node for at most FULL_WAIT cycles. The emitter reads the due
 // node's rows from the three rings in step and starts the next node as it reads the last row, so

@@ -241,7 +241,7 @@ were not made again after the control-path changes.
 | bcf_ing_sched | 229,477 | 76,060 | 160 fakeregfile_128x64 | +237 |
 | bcf_regs | 10,683 | 1,496 | none | +963 (hold +6, crossings +3,505 and +9,675; `make build/syn/full/sta-misc.done`) |
 | bcf_egr_reord | 335,265 | 1,218,166 | 2,048 fakeram7_256x32, 1,728 fakeregfile_128x64 | −349 |
-| bcf_ctl | 142,279 | 72,607 | 192 fakeregfile_128x64 | −1,187 after repair_design (hold +5; `make build/syn/full/sta-ctl.done`) |
+| bcf_ctl | 158,176 | 74,273 | 192 fakeregfile_128x64 | +287 (hold +5; `make build/syn/full/sta-ctl.done`) |
 | bcf_spray | 697,987 | 220,313 | 396 fakeregfile_128x64 | −206 |
 | bcf_voq_ctl | 263,776 | 105,072 | 256 fakeregfile_128x64 | not timed |
 | bcf_egr_reasm | 592,906 | 410,362 | 1,232 fakeregfile_128x64 | not timed |
@@ -298,7 +298,7 @@ bound with path delays of two cycles of the receiving clock.
 | A grant for a VOQ outside the build, in the reference model | The RTL counts it in ING:0206, as the register map gives, and the reference model counts it in ING:0201. Found by reading; no run compares the two. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
 | Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and apart from bcf_ctl nothing was synthesized again after the control-path changes. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
-| Timing at 450 MHz | bcf_ctl fails by 1,187 ps after repair_design: the status inputs through the node selection and the discard flags to the 32-bit counters (64 levels), rx_ctl_valid through the link choice to the counters, the hold and announcing state and irq_event (1,126 ps), the ready outputs rx_ctl_ready and status_msg_ready (276 and 344 ps), and the aged-node pick, which maps to a ripple chain of 32 cells, to the lane RAM write addresses (408 ps). In the last synthesis of the other units, bcf_egr_reord failed by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
+| Timing at 450 MHz | In the last synthesis of the other units, bcf_egr_reord failed by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,435 s of wall time and 9,822 s of CPU, inside the half-hour aim and about three core-hours, but an earlier run on the same machine took 1,809 s and 12,220 s, so the margin is thin. The largest parts were `make mutants` (808 s wall, 2,240 s CPU), `make formal` (931 s wall, 641 s CPU, set by egr_window_timeout), `make test-egr_credit` (553 s wall, 616 s CPU), the harness build (302 s wall, 473 s CPU), `make elab` (406 s CPU) and the four SV top builds (346 to 371 s CPU each). A run at a load average of about 40 once failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
 | No layout | `make pnr` does not exist yet. |
