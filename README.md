@@ -241,7 +241,7 @@ were not made again after the control-path changes.
 | bcf_ing_sched | 279,582 | 92,469 | 192 fakeregfile_128x64 | −248 (hold +5), see below |
 | bcf_regs | 10,683 | 1,496 | none | +963 (hold +6, crossings +3,505 and +9,675; `make build/syn/full/sta-misc.done`) |
 | bcf_egr_reord | 335,265 | 1,218,166 | 2,048 fakeram7_256x32, 1,728 fakeregfile_128x64 | −349 |
-| bcf_ctl | 142,279 | 72,607 | 192 fakeregfile_128x64 | −1,187 after repair_design (hold +5; `make build/syn/full/sta-ctl.done`) |
+| bcf_ctl | 158,176 | 74,273 | 192 fakeregfile_128x64 | +287 (hold +5; `make build/syn/full/sta-ctl.done`) |
 | bcf_spray | 697,987 | 220,313 | 396 fakeregfile_128x64 | −206 |
 | bcf_voq_ctl | 362,486 | 117,550 | 256 fakeregfile_128x64 | −619 (hold +7), see below |
 | bcf_egr_reasm | 592,906 | 410,362 | 1,232 fakeregfile_128x64 | not timed |
