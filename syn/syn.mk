@@ -38,8 +38,9 @@ ifeq ($(origin SYN_JOBS),undefined)
 SYN_JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable/ { jobs = int($$2 / 5242880); \
   if (jobs > cores) jobs = cores; print (jobs < 1 ? 1 : jobs) }' /proc/meminfo)
 endif
-# bcf_link is the largest unit by instances, so its 12 instances run in four groups of three
-SYN_GROUPS := ing_buf voq_ctl ing_sched spray link0 link1 link2 link3 ctl egr_reord egr_reasm egr_credit misc
+# The longest runs first. bcf_link is the largest unit by instances, so its 12 instances run in four
+# groups of three
+SYN_GROUPS := egr_credit spray egr_reasm voq_ctl link0 link1 link2 link3 ing_sched egr_reord ing_buf ctl misc
 SYN_UNITS_misc := regs ing_seg top
 $(foreach group,0 1 2 3,$(eval SYN_UNITS_link$(group) := link))
 SYN_LINKS_link0 := 0 1 2
