@@ -34,8 +34,6 @@ module bcf_egr_beat
 
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned COUNT_W = BEAT_BYTES_W;
-  // Byte offset of a piece from above a beat of zeros, up to a cell and a beat
-  localparam int unsigned OFFSET_W = $clog2(PAYLOAD_MAX + BEAT_BYTES);
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -126,18 +124,13 @@ module bcf_egr_beat
   count_t                           x_fill;
   count_t                           x_middle;
   count_t                           x_total;
-  logic          [    OFFSET_W-1:0] x_offset1;
-  logic          [    OFFSET_W-1:0] x_offset2;
-  logic          [    OFFSET_W-1:0] offset1;
-  logic          [    OFFSET_W-1:0] offset2;
+  logic          [   PAYLOAD_W-1:0] x_shift1;
+  logic          [   PAYLOAD_W-1:0] x_shift2;
   logic          [PAYLOAD_BITS-1:0] x_payload1;
   logic          [PAYLOAD_BITS-1:0] x_payload2;
   logic          [      PORT_W-1:0] x_port;
   bcf_out_user_t                    x_user;
   logic          [      DATA_W-1:0] accumulator;
-
-  assign offset1 = OFFSET_W'(first.start) + OFFSET_W'(used1) + OFFSET_W'(BEAT_BYTES) - OFFSET_W'(fill);
-  assign offset2 = OFFSET_W'(second_start) + OFFSET_W'(BEAT_BYTES) - OFFSET_W'(fill + take1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,8 +147,8 @@ module bcf_egr_beat
       x_fill     <= fill;
       x_middle   <= fill + take1;
       x_total    <= total;
-      x_offset1  <= offset1;
-      x_offset2  <= offset2;
+      x_shift1   <= first.start + PAYLOAD_W'(used1);
+      x_shift2   <= second_start;
       x_payload1 <= head_payload[0];
       x_payload2 <= head_payload[1];
       x_port     <= first.port;
@@ -182,10 +175,8 @@ module bcf_egr_beat
   logic [KEEP_W-1:0] keep_all;
   logic [DATA_W-1:0] merged;
 
-  // Each piece moves to its place in one shift, from above a beat of zeros. Bytes that land below
-  // their place are masked off by the keep bits.
-  assign part1 = DATA_W'({x_payload1, DATA_W'(0)} >> (32'(x_offset1) * 8));
-  assign part2 = DATA_W'({x_payload2, DATA_W'(0)} >> (32'(x_offset2) * 8));
+  assign part1 = DATA_W'(x_payload1 >> (32'(x_shift1) * 8)) << (32'(x_fill) * 8);
+  assign part2 = DATA_W'(x_payload2 >> (32'(x_shift2) * 8)) << (32'(x_middle) * 8);
   assign keep_old = below(x_fill);
   assign keep_first = below(x_middle);
   assign keep_all = below(x_total);

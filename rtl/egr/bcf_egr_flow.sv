@@ -505,7 +505,6 @@ module bcf_egr_flow
   row_t        [CTX_BANKS-1:0] scan_row;
   logic        [CTX_BANKS-1:0] sc_valid;
   row_t        [CTX_BANKS-1:0] sc_row;
-  logic        [CTX_BANKS-1:0] sc_counting;
   logic        [CTX_BANKS-1:0] sc_wants;
   logic        [CTX_BANKS-1:0] sc_grant;
   bcf_ctx_t    [CTX_BANKS-1:0] sc_next;
@@ -540,18 +539,9 @@ module bcf_egr_flow
       end
     end
 
-    // Whether the row counts idle time is looked up with the row read, from the flow's credit state
-    // of that cycle, so the look-up over every flow ends in a flop
-    ctx_index_t read_index;
-    logic       read_mcast;
-
-    assign read_index = ctx_index_t'({scan_row[bank], CTX_BANK_W'(bank) ^ fold(scan_row[bank])});
-    assign read_mcast = 32'(read_index) >= CFG.flows;
-
     always_ff @(posedge clk) begin
       if (scan_read[bank]) begin
-        sc_row[bank]      <= scan_row[bank];
-        sc_counting[bank] <= read_mcast || flow_waiting[FLOW_INDEX_W'(read_index)];
+        sc_row[bank] <= scan_row[bank];
       end
     end
 
@@ -563,7 +553,7 @@ module bcf_egr_flow
     assign stale = ctx.epoch != epoch[src];
 
     // Multicast contexts always count idle time, flows only while credit is out or status is off
-    assign counting = sc_counting[bank];
+    assign counting = mcast || flow_waiting[FLOW_INDEX_W'(index)];
     assign idle = counting ? (IDLE_W + 1)'(ctx.idle) + (IDLE_W + 1)'(now - ctx.seen) : (IDLE_W + 1)'(ctx.idle);
 
     always_comb begin

@@ -176,50 +176,27 @@ module bcf_egr_queues
       .grant  (port_pick)
   );
 
-  // Each port's candidate is ready before the port turn is known: its highest class and that queue's
-  // head, charge and whether the head is the last entry of its list
-  logic   [CLASS_W-1:0] port_class[PORTS];
-  logic                 port_side [PORTS];
-  index_t               port_head [PORTS];
-  logic   [BEATS_W-1:0] port_beats[PORTS];
-  logic                 port_last [PORTS];
-
   always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      queue_t queue;
-      port_class[port] = '0;
-      for (int class_index = 0; class_index < CLASSES; class_index++) begin
-        if (filled[port*CLASSES+class_index]) begin
-          port_class[port] = CLASS_W'(class_index);
-        end
-      end
-      queue            = {PORT_W'(port), port_class[port]};
-      port_side[port]  = pop_side[queue];
-      port_head[port]  = head[queue][port_side[port]];
-      port_beats[port] = head_beats[queue][port_side[port]];
-      port_last[port]  = port_head[port] == tail[queue][port_side[port]];
-    end
-  end
-
-  always_comb begin
-    pick         = |port_pick;
-    pick_port    = '0;
-    pick_class   = '0;
-    pick_side    = 1'b0;
-    pick_head    = '0;
-    pick_beats   = '0;
-    pick_empties = 1'b0;
+    logic [CLASSES-1:0] classes;
+    pick      = |port_pick;
+    pick_port = '0;
     for (int port = 0; port < PORTS; port++) begin
       if (port_pick[port]) begin
         pick_port = PORT_W'(port);
       end
-      pick_class   = pick_class | (port_pick[port] ? port_class[port] : '0);
-      pick_side    = pick_side | port_pick[port] && port_side[port];
-      pick_head    = pick_head | (port_pick[port] ? port_head[port] : '0);
-      pick_beats   = pick_beats | (port_pick[port] ? port_beats[port] : '0);
-      pick_empties = pick_empties | port_pick[port] && port_last[port];
     end
-    pick_queue = {pick_port, pick_class};
+    classes    = filled[pick_port*CLASSES+:CLASSES];
+    pick_class = '0;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      if (classes[class_index]) begin
+        pick_class = CLASS_W'(class_index);
+      end
+    end
+    pick_queue   = {pick_port, pick_class};
+    pick_side    = pop_side[pick_queue];
+    pick_head    = head[pick_queue][pick_side];
+    pick_beats   = head_beats[pick_queue][pick_side];
+    pick_empties = pick_head == tail[pick_queue][pick_side];
   end
 
   assign desc_re = pick;
@@ -227,14 +204,11 @@ module bcf_egr_queues
   assign enqueue_queue = {desc.port, desc.tc};
   assign enqueue_side = push_side[enqueue_queue];
 
-  // Enqueue: a new head for an empty list, else a link behind its tail. When the pick of the same cycle
-  // takes the tail, the new descriptor becomes the head instead, and its link write is never read.
+  // Enqueue: a new head for an empty list, else a link behind its tail
   logic enqueue_as_head;
-  logic enqueue_refills;
 
-  assign enqueue_as_head = !listed[enqueue_queue][enqueue_side];
-  assign enqueue_refills = pick && pick_empties && pick_queue == enqueue_queue &&
-      pick_side == enqueue_side;
+  assign enqueue_as_head = !listed[enqueue_queue][enqueue_side] ||
+      pick && pick_queue == enqueue_queue && pick_side == enqueue_side && pick_empties;
   assign desc_we = enqueue;
   assign desc_waddr = alloc;
   assign link_we = enqueue && !enqueue_as_head;
@@ -274,7 +248,7 @@ module bcf_egr_queues
       head[pend_queue][pend_side]       <= link_rdata.next;
       head_beats[pend_queue][pend_side] <= link_rdata.beats;
     end
-    if (enqueue && (enqueue_as_head || enqueue_refills)) begin
+    if (enqueue && enqueue_as_head) begin
       head[enqueue_queue][enqueue_side]       <= alloc;
       head_beats[enqueue_queue][enqueue_side] <= desc.beats;
     end

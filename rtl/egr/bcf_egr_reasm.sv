@@ -248,16 +248,12 @@ module bcf_egr_reasm
   assign m_axis_tdest = beat.dest;
   assign m_axis_tuser = beat.user;
 
-  // Frees: up to three a cycle in, one out. They are registered before the ring, and room counts
-  // those in the register.
+  // Frees: up to three a cycle in, one out
   logic       [     2:0] free_push;
   cell_free_t [     2:0] free_in;
-  logic       [     2:0] free_push_q;
-  cell_free_t [     2:0] free_in_q;
   logic       [FREE_W:0] free_count;
 
-  assign free_room = 32'(free_count) + 32'(free_push_q[0]) + 32'(free_push_q[1]) +
-      32'(free_push_q[2]) + 3 <= FREE_RING;
+  assign free_room = 32'(free_count) + 3 <= FREE_RING;
 
   always_comb begin
     for (int index = 0; index < 2; index++) begin
@@ -274,18 +270,6 @@ module bcf_egr_reasm
     free_in[2].mcast = in_head.mcast;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_push_q <= '0;
-    end else begin
-      free_push_q <= free_push;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    free_in_q <= free_in;
-  end
-
   bcf_egr_ring #(
       .data_t(cell_free_t),
       .DEPTH (FREE_RING),
@@ -293,8 +277,8 @@ module bcf_egr_reasm
   ) u_frees (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (free_push_q),
-      .in       (free_in_q),
+      .push     (free_push),
+      .in       (free_in),
       .out_valid(free_valid),
       .out_ready(1'b1),
       .out      (free),
@@ -319,47 +303,12 @@ module bcf_egr_reasm
   localparam int unsigned PORT_PACKETS_INDEX = 'h10;
   localparam int unsigned PORT_BYTES_INDEX = 'h20;
 
-  logic [    COUNTERS-1:0][31:0] counter;
-  logic [       PORTS-1:0][31:0] port_packets;
-  logic [       PORTS-1:0][31:0] port_bytes;
+  logic [COUNTERS-1:0][31:0] counter;
+  logic [   PORTS-1:0][31:0] port_packets;
+  logic [   PORTS-1:0][31:0] port_bytes;
+  logic                      packet_sent;
 
-  // Counters add the events of the cycle before, so the adders start from flops
-  logic                          counted_sent;
-  logic                          counted_last;
-  logic                          counted_mcast;
-  logic [      PORT_W-1:0]       counted_port;
-  logic [BEAT_BYTES_W-1:0]       counted_bytes;
-  logic                          counted_gap;
-  logic                          counted_bad;
-  logic                          counted_idle;
-  logic [             1:0]       counted_restart;
-  logic                          packet_sent;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counted_sent    <= 1'b0;
-      counted_last    <= 1'b0;
-      counted_mcast   <= 1'b0;
-      counted_port    <= '0;
-      counted_bytes   <= '0;
-      counted_gap     <= 1'b0;
-      counted_bad     <= 1'b0;
-      counted_idle    <= 1'b0;
-      counted_restart <= '0;
-    end else begin
-      counted_sent    <= sent_valid;
-      counted_last    <= sent_last;
-      counted_mcast   <= sent_mcast;
-      counted_port    <= sent_port;
-      counted_bytes   <= sent_bytes;
-      counted_gap     <= discard_gap;
-      counted_bad     <= discard_bad;
-      counted_idle    <= discard_idle;
-      counted_restart <= discard_restart;
-    end
-  end
-
-  assign packet_sent = counted_sent && counted_last;
+  assign packet_sent = sent_valid && sent_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,17 +317,17 @@ module bcf_egr_reasm
       port_bytes   <= '0;
     end else begin
       counter[COUNT_PACKETS] <= counter[COUNT_PACKETS] + 32'(packet_sent);
-      counter[COUNT_BYTES] <= counter[COUNT_BYTES] + (counted_sent ? 32'(counted_bytes) : '0);
-      counter[COUNT_MCAST_PACKETS] <= counter[COUNT_MCAST_PACKETS] + 32'(packet_sent && counted_mcast);
-      counter[COUNT_GAP] <= counter[COUNT_GAP] + 32'(counted_gap);
-      counter[COUNT_BAD] <= counter[COUNT_BAD] + 32'(counted_bad);
-      counter[COUNT_IDLE] <= counter[COUNT_IDLE] + 32'(counted_idle);
-      counter[COUNT_RESTART] <= counter[COUNT_RESTART] + 32'(counted_restart);
+      counter[COUNT_BYTES] <= counter[COUNT_BYTES] + (sent_valid ? 32'(sent_bytes) : '0);
+      counter[COUNT_MCAST_PACKETS] <= counter[COUNT_MCAST_PACKETS] + 32'(packet_sent && sent_mcast);
+      counter[COUNT_GAP] <= counter[COUNT_GAP] + 32'(discard_gap);
+      counter[COUNT_BAD] <= counter[COUNT_BAD] + 32'(discard_bad);
+      counter[COUNT_IDLE] <= counter[COUNT_IDLE] + 32'(discard_idle);
+      counter[COUNT_RESTART] <= counter[COUNT_RESTART] + 32'(discard_restart);
       if (packet_sent) begin
-        port_packets[counted_port] <= port_packets[counted_port] + 1'b1;
+        port_packets[sent_port] <= port_packets[sent_port] + 1'b1;
       end
-      if (counted_sent) begin
-        port_bytes[counted_port] <= port_bytes[counted_port] + 32'(counted_bytes);
+      if (sent_valid) begin
+        port_bytes[sent_port] <= port_bytes[sent_port] + 32'(sent_bytes);
       end
     end
   end
