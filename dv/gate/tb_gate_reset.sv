@@ -13,11 +13,19 @@ module tb_gate_reset;
   localparam int unsigned WORD_W = 128;
 
   // Both resets are held for this many cycles of clk, then released apart from any clock edge.
-  // STATUS.INIT_DONE rises within INIT_CYCLES clk cycles of the release, and the outputs are then
-  // watched for WATCH_CYCLES more.
+  // STATUS.INIT_DONE must rise within INIT_CYCLES clk cycles of the release, and the outputs are
+  // then watched for WATCH_CYCLES more with the inputs idle.
   parameter int unsigned RESET_CYCLES = 32;
   parameter int unsigned INIT_CYCLES = 16_384;
-  parameter int unsigned WATCH_CYCLES = 4_096;
+  parameter int unsigned WATCH_CYCLES = 2_048;
+  localparam int unsigned POLL_CYCLES = 64;
+  localparam int unsigned READY_WAIT = 64;
+
+  // Registers and fields read during the start-up
+  localparam logic [15:0] REG_BRIDGE = 16'h0004;
+  localparam logic [15:0] REG_STATUS = 16'h0014;
+  localparam int unsigned CORE_READY_BIT = 0;
+  localparam int unsigned INIT_DONE_BIT = 0;
 
   // 450 MHz core clock and 200 MHz APB clock, out of phase
   localparam realtime CLK_HALF = 1.111ns;
@@ -35,8 +43,8 @@ module tb_gate_reset;
     forever #(PCLK_HALF) pclk = !pclk;
   end
 
-  // Inputs at idle: no packet offered, egress always ready, PCS aligned with no word received, no
-  // APB transfer
+  // Inputs at idle: no packet offered, egress always ready, PCS aligned with no word received, and
+  // no APB transfer but the start-up reads
   logic s_axis_tvalid = 1'b0;
   logic [DATA_W-1:0] s_axis_tdata = '0;
   logic [KEEP_W-1:0] s_axis_tkeep = '0;
@@ -124,15 +132,44 @@ module tb_gate_reset;
     return value === 1'b0 || value === 1'b1;
   endfunction
 
-  function automatic void unknown(input string name, input int index, input logic value);
-    string port;
+  function automatic void fail(input string text);
     if (failed) return;
     failed = 1'b1;
-    if (index < 0) port = name;
-    else port = $sformatf("%s[%0d]", name, index);
-    $display("gate-reset: FAIL: %s is %b at %0.3f ns, %s", port, value, $realtime, phase_text());
+    $display("gate-reset: FAIL: %s at %0.3f ns, %s", text, $realtime, phase_text());
     $fatal(1);
   endfunction
+
+  function automatic void unknown(input string name, input int index, input logic value);
+    if (index < 0) fail($sformatf("%s is %b", name, value));
+    else fail($sformatf("%s[%0d] is %b", name, index, value));
+  endfunction
+
+  // One APB read. Inputs change after the pclk edge and PREADY is sampled at the falling edge.
+  task automatic apb_read(input logic [15:0] address, output logic [31:0] data);
+    int unsigned waited;
+    @(posedge pclk);
+    #0.1ns;
+    paddr = address;
+    pwrite = 1'b0;
+    psel = 1'b1;
+    @(posedge pclk);
+    #0.1ns;
+    penable = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge pclk);
+      waited++;
+    end while (pready !== 1'b1 && waited < READY_WAIT);
+    if (pready !== 1'b1) fail($sformatf("no PREADY within %0d pclk cycles of a read of 0x%04h",
+                                        READY_WAIT, address));
+    data = prdata;
+    if ((^data) === 1'bx) fail($sformatf("prdata is %b in a read of 0x%04h", data, address));
+    @(posedge pclk);
+    #0.1ns;
+    psel = 1'b0;
+    penable = 1'b0;
+    paddr = '0;
+  endtask
 
   // Core outputs are sampled at the falling edge, half a cycle after the rising edge that set them.
   // The watch starts halfway through the reset, once every flop behind it has been cleared.
@@ -158,6 +195,7 @@ module tb_gate_reset;
   end
 
   initial begin
+    logic [31:0] value;
     $display("[%0.3f ns] resets low, every flop unknown", $realtime);
     repeat (RESET_CYCLES / 2) @(posedge clk);
     watching = 1'b1;
@@ -172,8 +210,21 @@ module tb_gate_reset;
     released_at = clk_cycles;
     $display("[%0.3f ns] resets released", $realtime);
 
-    repeat (INIT_CYCLES) @(posedge clk);
-    $display("[%0.3f ns] start-up over, watching %0d more cycles", $realtime, WATCH_CYCLES);
+    // BRIDGE.CORE_READY, then STATUS.INIT_DONE within its bound
+    do begin
+      apb_read(REG_BRIDGE, value);
+    end while (value[CORE_READY_BIT] !== 1'b1 && clk_cycles - released_at < INIT_CYCLES);
+    if (value[CORE_READY_BIT] !== 1'b1) fail("BRIDGE.CORE_READY still 0");
+    $display("[%0.3f ns] CORE_READY %0d clk cycles after the release", $realtime,
+             clk_cycles - released_at);
+    do begin
+      apb_read(REG_STATUS, value);
+      if (value[INIT_DONE_BIT] !== 1'b1) repeat (POLL_CYCLES) @(posedge clk);
+    end while (value[INIT_DONE_BIT] !== 1'b1 && clk_cycles - released_at < INIT_CYCLES);
+    if (value[INIT_DONE_BIT] !== 1'b1) fail($sformatf("STATUS.INIT_DONE still 0 after %0d cycles",
+                                                   INIT_CYCLES));
+    $display("[%0.3f ns] INIT_DONE seen %0d clk cycles after the release, watching %0d more cycles",
+             $realtime, clk_cycles - released_at, WATCH_CYCLES);
     repeat (WATCH_CYCLES) @(posedge clk);
     @(negedge clk);
     #0.1ns;

@@ -1,5 +1,6 @@
 // Short top-level test for the synthesized netlist: reset values, a register written and read
-// back, first configuration and a few packets through
+// back, first configuration and a few packets through. The end skips the counter census of the
+// longer tests, which takes most of their cycles.
 module tb_top_gate;
   `include "tb_top_bench.svh"
 
@@ -31,12 +32,25 @@ module tb_top_gate;
              stream.delivered, waited);
   endtask
 
+  task automatic test_drain();
+    longint unsigned value;
+    $display("[%0t] drain", $realtime);
+    stream.run = 1'b0;
+    for (int wait_step = 0; wait_step < 20 && stream.pending() != 0; wait_step++) core_wait(200);
+    check(stream.pending() == 0, $sformatf(
+          "%0d accepted packets never left the egress", stream.pending()));
+    for (int index = ING_DROP_FIRST; index <= ING_DROP_LAST; index++) begin
+      regs.read_counter(TABLE_ING_COUNTERS, 16'(index), value);
+      check(value == 0, $sformatf("ING:%04h is %0d at the end", index, value));
+    end
+  endtask
+
   initial begin
     power_up();
     test_write_read();
     configure_node(2'd1);
     test_packets();
-    finish_run(1'b0);
+    test_drain();
     finish_checks();
   end
 

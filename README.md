@@ -90,6 +90,7 @@ the fabric model by the C++ harness.
 | `make test-top-malformed-status test-top-message-forms` | control messages from a settled remote adapter (node 1): kinds 4 to 7 and a status of 3 in a status message and in either entry of a vector message each counted once in CTL:000B with IRQ_DROP raised and the flow's state unchanged, a good slow status beside a bad one still taken and granted; non-zero kind 0 messages, returns with reserved bits, repeats at, ahead of and behind the flow's total, fillers between and after messages, and a class 5 status after a change to 4 classes, each against the counters the specification gives (both in `make test`; `make test-top-grant-reserved test-top-disabled-grant` are known-issue checks, below) |
 | `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
 | `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build |
+| `make gate-reset`, `make gate-test` | the gate-level checks of the reduced build's netlist (`build/syn/pnr/bcf_top.v`, override with `GATE_NETLIST`), which neither target builds. gate-reset starts the netlist in Icarus with every flop unknown, holds both resets low for 32 clk cycles, releases them, polls BRIDGE.CORE_READY and STATUS.INIT_DONE over APB and fails at the first unknown control output (valids, readies, lasts, tx_start, irq, pready, pslverr) from halfway through the reset to 2,048 cycles after INIT_DONE. gate-test runs `dv/top/tb_top_gate.sv` (reset values, a register written and read back, NODE_CFG, 8 packets through and the drain) with the netlist in place of the RTL in Verilator. Both replace each cell instance by the gates and UDPs of the ASAP7 models without their specify blocks (`dv/gate/strip_cells.py`, `dv/gate/inline_cells.py`), print one verdict line with the run time and peak memory, and fail when a file is missing or the build fails |
 
 The reduced configuration `BCF_CFG_PNR` (512 VOQs, 2,048 buffers, same field widths) is selected by
 defining `BCF_PNR`. The SV top-level tests run on it, and it is meant for `make pnr`, which does not exist
@@ -302,6 +303,7 @@ bound with path delays of two cycles of the receiving clock.
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,435 s of wall time and 9,822 s of CPU, inside the half-hour aim and about three core-hours, but an earlier run on the same machine took 1,809 s and 12,220 s, so the margin is thin. The largest parts were `make mutants` (808 s wall, 2,240 s CPU), `make formal` (931 s wall, 641 s CPU, set by egr_window_timeout), `make test-egr_credit` (553 s wall, 616 s CPU), the harness build (302 s wall, 473 s CPU), `make elab` (406 s CPU) and the four SV top builds (346 to 371 s CPU each). A run at a load average of about 40 once failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
 | No layout | `make pnr` does not exist yet. |
+| Gate-level checks not run on the whole netlist | `make gate-reset` and `make gate-test` have run only on stand-ins, because the reduced netlist was not complete while they were written (the bcf_link and bcf_egr_credit groups were still in synthesis, and the other groups already hold 2,303,566 cells). By hand, bcf_ing_buf's netlist alone (134,641 cells) took 0.85 GB to compile in Icarus with its cells inlined (1.36 GB as cell instances) and ran 2,000 cycles in 38 s and 0.26 GB (108 s and 0.51 GB as cell instances). Scaled to the whole netlist this is about 20 GB to compile and 6 GB and 40 minutes to run, so gate-reset is not expected to fit on the 24 GB machine beside other jobs. Verilator took 3.1 GB and 579 s to build that unit alone from a Yosys translation of the cells' Liberty functions, and ran out of memory on the cell models, so gate-test is not expected to build the whole netlist on this machine. Only the failure paths were run: a missing netlist and a netlist with only the misc group each fail with their verdict. `dv/top/tb_top_gate.sv` passed on the RTL (`make build/top/gate/Vtb_top`, 80 packets delivered) before its end was shortened to the drain and the drop counters, and was not run again after that. |
 
 These error counters are counted by no run in the coverage data. The runs named here were not tried for
 this, so each entry says what the run would have to produce.
