@@ -1,7 +1,4 @@
-# Gate-level checks of the reduced build's synthesized netlist, for make pnr
-#   make gate-reset   Icarus from unknown state: every control output known after reset and start-up
-#   make gate-test    Verilator: the short SV top-level test (dv/top/tb_top_gate.sv) on the netlist
-# Neither builds the netlist. Each prints one verdict line and fails when it cannot run.
+# Gate-level checks of the reduced build's synthesized netlist
 
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -63,7 +60,7 @@ gate-reset:
 # the cell and RAM models and the package, so no RTL module enters the build.
 GATE_TEST_BENCH = rtl/bcf_pkg.sv $(TOP_BENCH) dv/top/tb_top_gate.sv $(TOP_CPP)
 GATE_VFLAGS := --binary --timing --x-assign unique --x-initial unique -Wno-fatal -Wno-SPECIFYIGN \
-	-Wno-lint -Wno-style -j $(GATE_THREADS) --build-jobs $(GATE_THREADS) --timescale 1ns/1ps \
+	-Wno-style -j $(GATE_THREADS) --build-jobs $(GATE_THREADS) --timescale 1ns/1ps \
 	--no-sched-zero-delay -DBCF_PNR +incdir+dv/top -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 gate-test:
@@ -75,10 +72,13 @@ gate-test:
 	  $(GATE_RAM_MODELS) --top-module tb_top_gate -CFLAGS -I$(CURDIR)/include --Mdir $(GATE_BUILD)/test \
 	  -o Vtb_top_gate > $(GATE_BUILD)/test-build.log 2>&1 \
 	  || { grep '^%Error' $(GATE_BUILD)/test-build.log | head -n 20; echo "gate-test: FAIL: Verilator could not build the netlist, see $(GATE_BUILD)/test-build.log (build $(call gate_time_text,test-build))"; exit 1; }
+	@! grep -E '^%Warning-(WIDTH[A-Z]*|PINMISSING).*([Pp]ort connection|[Pp]in)' $(GATE_BUILD)/test-build.log \
+	  || { echo "gate-test: FAIL: a port of the netlist's bcf_top does not match the testbench"; exit 1; }
 	@echo "gate-test: built in $(call gate_time_text,test-build)"
 	@set -o pipefail; $(call GATE_TIME,test-run) $(GATE_BUILD)/test/Vtb_top_gate $(RUN_FLAGS) +verilator+seed+11 \
 	  +verilator+error+limit+2000 > $(GATE_BUILD)/test.log 2>&1 || true
 	@tail -n 5 $(GATE_BUILD)/test.log
 	@grep -qx PASS $(GATE_BUILD)/test.log \
 	  && echo "gate-test: PASS, the short top-level test on the netlist (run $(call gate_time_text,test-run))" \
-	  || { echo "gate-test: FAIL: $$(grep -m1 '^FAIL' $(GATE_BUILD)/test.log || echo 'the run ended without PASS') (run $(call gate_time_text,test-run))"; exit 1; }
+	  || { reason=$$(grep -m1 '^FAIL: ' $(GATE_BUILD)/test.log | sed 's/^FAIL: //'); \
+	       echo "gate-test: FAIL: $${reason:-the run ended without PASS} (run $(call gate_time_text,test-run))"; exit 1; }
