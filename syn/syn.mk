@@ -4,9 +4,9 @@
 OPENROAD ?= openroad
 FLOW_HOME ?= /opt/orfs/flow
 SYN_CONFIG ?= full
-SYN_PERIOD := 2222
-# The fastest pclk of the specification (200 MHz)
-SYN_APB_PERIOD := 5000
+# Constraints of every unit, shared with make pnr. Mapping aims at their clk period.
+SYN_SDC := syn/unit.sdc
+SYN_PERIOD := $(shell sed -n 's/^set core_period \([0-9]*\)$$/\1/p' $(SYN_SDC))
 # One round of delay-driven mapping and sizing. The stock flow's speed script repeats its mapping five
 # times and takes longer than the rest of synthesis on the largest units.
 SYN_ABC_SCRIPT ?= syn/abc_map.script
@@ -40,6 +40,7 @@ SYN_UNITS_misc := regs ing_seg top
 $(SYN_OUT)/netlist-%.v: $(SYN_RTL) syn/synth.tcl $(SYN_ABC_SCRIPT) $(SYN_STD_LIBS)
 	@mkdir -p $(@D)
 	@test -n "$(SYN_STD_GZ)" || { echo "FAIL: no ASAP7 Liberty files under $(SYN_PLATFORM)"; exit 1; }
+	@test -n "$(SYN_PERIOD)" || { echo "FAIL: no core_period in $(SYN_SDC)"; exit 1; }
 	SYN_OUT=$(SYN_OUT) SYN_GROUP=$* SYN_UNITS="$(or $(SYN_UNITS_$*),$*)" SYN_DEFINES="$(SYN_DEFINES)" \
 	  SYN_LISTS="$(SYN_LISTS)" SYN_PERIOD=$(SYN_PERIOD) SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB)" \
 	  SYN_DFF_LIB=$(SYN_DFF_LIB) SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
@@ -54,11 +55,10 @@ synth-netlist:
 
 # Each unit is timed alone after repair_design, with its ports budgeted. The full top does not fit in
 # the machine's memory as one OpenROAD design, and the glue of bcf_top is not timed.
-SYN_STA_ENV = SYN_PLATFORM=$(SYN_PLATFORM) SYN_MACROS="$(SYN_MACROS)" SYN_PERIOD=$(SYN_PERIOD) \
-  SYN_APB_PERIOD=$(SYN_APB_PERIOD) \
+SYN_STA_ENV = SYN_PLATFORM=$(SYN_PLATFORM) SYN_MACROS="$(SYN_MACROS)" SYN_SDC=$(SYN_SDC) \
   SYN_LIBS="$(SYN_STD_LIBS) $(SYN_DFF_LIB) $(SYN_MACRO_LIBS)"
 
-$(SYN_OUT)/sta-%.done: $(SYN_OUT)/netlist-%.v syn/unit_sta.tcl
+$(SYN_OUT)/sta-%.done: $(SYN_OUT)/netlist-%.v syn/unit_sta.tcl $(SYN_SDC)
 	@rm -f $(SYN_OUT)/sta-$*-*.log
 	index=0; for module in $$(sed -n 's/^module \\\?\([^ (]*\).*/\1/p' $< | grep -v '^bcf_top$$'); do \
 	  index=$$((index + 1)); \

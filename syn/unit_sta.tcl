@@ -1,6 +1,5 @@
 # Static timing of one synthesized unit at the slow corner (OpenROAD), its ports budgeted
 set platform $::env(SYN_PLATFORM)
-set period $::env(SYN_PERIOD)
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach macro $::env(SYN_MACROS) {
@@ -13,55 +12,8 @@ read_verilog $::env(SYN_NETLIST)
 # Yosys names a unit after its first instance, and STA reads the brackets of that name as a bus index
 link_design [string map {\[ \\[ \] \\]} $::env(SYN_MODULE)]
 
-# Every unit runs on clk. Its inputs arrive and its outputs are needed at a third of the period, which
-# leaves the rest for the wires and glue between units. The APB ports of bcf_regs run on pclk, at the
-# fastest pclk of the specification. Each port also has a 20 ps minimum delay for hold.
-set apb_period $::env(SYN_APB_PERIOD)
-create_clock -name clk -period $period [get_ports clk]
-set clocks {}
-set core_ports {}
-set apb_ports {}
-foreach port [get_ports *] {
-  set name [get_full_name $port]
-  if {$name in {clk pclk}} {
-    lappend clocks $port
-  } elseif {[llength [get_ports -quiet pclk]] > 0 && ([string match p* $name] || $name eq "bridge_rst_n")} {
-    lappend apb_ports $port
-  } else {
-    lappend core_ports $port
-  }
-}
-proc budget {clock period ports} {
-  set inputs {}
-  set outputs {}
-  foreach port $ports {
-    if {[get_property $port direction] eq "input"} {
-      lappend inputs $port
-    } else {
-      lappend outputs $port
-    }
-  }
-  if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max [expr {$period / 3.0}] $inputs
-    set_input_delay -clock $clock -min 20 $inputs
-    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
-  }
-  if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max [expr {$period / 3.0}] $outputs
-    set_output_delay -clock $clock -min 20 $outputs
-    set_load 3.9 $outputs
-  }
-}
-budget clk $period $core_ports
-if {[llength $apb_ports] > 0} {
-  create_clock -name pclk -period $apb_period [get_ports pclk]
-  budget pclk $apb_period $apb_ports
-  # The crossing paths, bounded as in the SDC
-  set_max_delay -ignore_clock_latency [expr {2 * $period}] -from [get_clocks pclk] -to [get_clocks clk]
-  set_max_delay -ignore_clock_latency [expr {2 * $apb_period}] -from [get_clocks clk] -to [get_clocks pclk]
-  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
-  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
-}
+# The same constraints as the layout of the unit
+read_sdc $::env(SYN_SDC)
 
 # Before placement only data pins are timed, because the reset nets are not yet buffered
 set sta_recovery_removal_checks_enabled 0
