@@ -37,6 +37,7 @@ MUTANT_UNITS :=
 -include dv/tb/tb.mk
 -include model/model.mk
 include syn/syn.mk
+include syn/pnr.mk
 
 .PHONY: all lint elab test coverage checks mutants clean prebuild lint-bcf_pkg lint-top-full lint-top-pnr lint-ram-macros elab-top-full elab-top-pnr
 
