@@ -53,10 +53,10 @@ def unit_checks(path):
 
 
 def drc_count(path):
-    """Violations the detailed router left, from its DRC report; an absent report means none."""
+    """Violations the detailed router left, from its DRC report, which it writes empty when clean."""
     if not path.is_file():
-        return 0
-    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+        raise Missing(f"{path} missing")
+    return sum(1 for line in path.read_text().splitlines() if line.strip().startswith("violation type:"))
 
 
 def unit_row(out, unit):

@@ -90,10 +90,10 @@ the fabric model by the C++ harness.
 | `make test-top-malformed-status test-top-message-forms` | control messages from a settled remote adapter (node 1): kinds 4 to 7 and a status of 3 in a status message and in either entry of a vector message each counted once in CTL:000B with IRQ_DROP raised and the flow's state unchanged, a good slow status beside a bad one still taken and granted; non-zero kind 0 messages, returns with reserved bits, repeats at, ahead of and behind the flow's total, fillers between and after messages, and a class 5 status after a change to 4 classes, each against the counters the specification gives (both in `make test`; `make test-top-grant-reserved test-top-disabled-grant` are known-issue checks, below) |
 | `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
 | `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build |
+| `make pnr` | the reduced netlists, then the OpenROAD flow on every unit of the reduced build at the slow and fast corners, and one table of the results, failing on any miss (see Place and route) |
 
 The reduced configuration `BCF_CFG_PNR` (512 VOQs, 2,048 buffers, same field widths) is selected by
-defining `BCF_PNR`. The SV top-level tests run on it, and it is meant for `make pnr`, which does not exist
-yet.
+defining `BCF_PNR`. The SV top-level tests run on it, and `make pnr` lays out its units.
 
 ## Features that work today
 
@@ -233,6 +233,7 @@ fakeram or fakeregfile macros, and times it in OpenROAD at the slow corner at 45
 fastest pclk (200 MHz, 5,000 ps), inputs arriving and outputs due a third of the period from the clock edges. The
 bcf_regs and bcf_ctl rows were made on the current RTL. The other figures come from the unit RTL of an earlier release and
 were not made again after the control-path changes.
+The constraints of every unit are in `syn/unit.sdc`, which `make pnr` reads too.
 
 | Unit | Cells | Area (µm²) | RAM macros | Worst setup slack (ps) |
 | --- | --- | --- | --- | --- |
@@ -251,6 +252,44 @@ The two loops the plan keeps in one cycle close: the link RAM output feeding its
 +652 ps over 33 levels, and the spray choice with +658 ps over 38 levels. In bcf_regs the only clock
 crossings are the synchronizers and the request and acknowledge buses they qualify, which the constraints
 bound with path delays of two cycles of the receiving clock.
+
+## Place and route
+
+`make pnr` lays out the reduced build (`BCF_PNR`, 512 VOQs and 2,048 buffers) with the stock OpenROAD flow
+for ASAP7. Most units are past 40,000 cells even at the reduced size, so the design is laid out unit by
+unit, each unit alone with its ports budgeted, rather than as one block. make pnr first makes the
+reduced netlists (the synthesis of `make synth SYN_CONFIG=pnr`, without its timing step). It then takes
+each unit's module out of its group's netlist under the plain unit name and runs the flow on it, from
+floorplan to the final report, in `build/pnr/<unit>`. The 12 instances of bcf_link differ only in their
+LINK_ID parameter, so the flow lays out the one of `g_link[0]`. The glue of bcf_top, which holds the
+wiring and 4,526 cells between the units, is not laid out.
+
+Every unit reads the same design config, `syn/pnr/config.mk`, and the same constraints, `syn/unit.sdc`.
+clk has a period of 2,222 ps and pclk of 5,000 ps. Inputs arrive and outputs are due a third of the
+period after the clock edge, with 20 ps minimum delays for hold, a BUFx2 driver on every input and 3.9 fF
+on every output. The clock crossings of bcf_regs are bounded as in the constraints of bcf_top. Timing is
+checked at the slow corner (SS, 0.63 V, 100 °C) and at the fast corner (FF, 0.77 V, 25 °C). The fakeram
+and fakeregfile macros come with one Liberty file each, so the same file times them at both corners. The
+floorplans of the units with RAM macros are set in `syn/pnr/units.mk`, and a unit of standard cells
+alone is placed at 40% core utilization and 0.55 placement density. Repair aims at 20 ps of setup slack
+and 15 ps of hold slack, because the extracted parasitics of the final report differ from the estimates
+that repair works with.
+
+After the runs, `syn/pnr/check.py` prints one row per unit from the final reports. A unit passes with
+every signal net routed, no DRC violation left by the detailed router, and no negative setup or hold
+slack at either corner. make pnr fails on any miss, and also when a flow run stops or a report is
+missing or has a line it cannot parse. `make pnr PNR_UNITS="regs link"` lays out some units,
+`PNR_JOBS` runs several at once and `PNR_CORES` (4) sets the threads of each run.
+
+Only bcf_regs has been laid out so far, and its row below is what `make pnr PNR_UNITS=regs` printed.
+Cells counts the standard cells of the final layout, tap and tie cells included and fill cells not, and
+Nets counts the signal nets with two or more pins.
+
+| Unit | Cells | Macros | Die (µm²) | Nets | Unrouted | DRC | WNS setup WC (ps) | WNS hold WC (ps) | WNS setup BC (ps) | WNS hold BC (ps) | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bcf_regs | 15,782 | 0 | 4,174 | 15,264 | 0 | 0 | +700.6 | +41.5 | +1,092.2 | +20.4 | pass |
+
+The other ten units have not been laid out (see Known issues), so plain `make pnr` fails today.
 
 ## Known issues
 
@@ -301,7 +340,7 @@ bound with path delays of two cycles of the receiving clock.
 | Timing at 450 MHz | bcf_ctl fails by 1,187 ps after repair_design: the status inputs through the node selection and the discard flags to the 32-bit counters (64 levels), rx_ctl_valid through the link choice to the counters, the hold and announcing state and irq_event (1,126 ps), the ready outputs rx_ctl_ready and status_msg_ready (276 and 344 ps), and the aged-node pick, which maps to a ripple chain of 32 cells, to the lane RAM write addresses (408 ps). In the last synthesis of the other units, bcf_egr_reord failed by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,435 s of wall time and 9,822 s of CPU, inside the half-hour aim and about three core-hours, but an earlier run on the same machine took 1,809 s and 12,220 s, so the margin is thin. The largest parts were `make mutants` (808 s wall, 2,240 s CPU), `make formal` (931 s wall, 641 s CPU, set by egr_window_timeout), `make test-egr_credit` (553 s wall, 616 s CPU), the harness build (302 s wall, 473 s CPU), `make elab` (406 s CPU) and the four SV top builds (346 to 371 s CPU each). A run at a load average of about 40 once failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
-| No layout | `make pnr` does not exist yet. |
+| Layout of most units | `make pnr` has laid out bcf_regs alone, which passes. The other ten units were not run. bcf_link and bcf_egr_credit had no reduced netlist in time. The units with RAM macros, from 134,641 cells (bcf_ing_buf) to 700,484 (bcf_spray) at the reduced size, wait for their floorplans in `syn/pnr/units.mk`, and bcf_ing_seg, with 7,987 cells and no macro, was not finished. On a machine loaded far past its 8 cores, bcf_regs took about 16 minutes up to global routing and over two hours in detailed routing, where it peaked at 5.2 GB. A first detailed routing of it was stopped by the kernel when the machine ran out of memory, and the flow was resumed from global routing with the same settings. |
 
 These error counters are counted by no run in the coverage data. The runs named here were not tried for
 this, so each entry says what the run would have to produce.
