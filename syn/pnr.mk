@@ -2,13 +2,13 @@
 #   make pnr                            every unit, then the check of their reports
 #   make pnr PNR_UNITS="regs link"      some units
 PNR_UNITS ?= regs ing_seg link egr_credit ctl ing_sched voq_ctl spray egr_reasm egr_reord ing_buf
-# Each run uses PNR_CORES threads and up to about 9 GB, so one runs at a time unless the machine is free
+# Each run uses PNR_CORES threads and several GB, so one runs at a time unless the machine is free
 PNR_JOBS ?= 1
 PNR_CORES ?= 4
 PNR_SYN := build/syn/pnr
 PNR_OUT := build/pnr
 PNR_CONFIG := syn/pnr/config.mk
-PNR_INPUTS := $(PNR_CONFIG) syn/pnr/units.mk $(SYN_SDC)
+PNR_INPUTS := $(PNR_CONFIG) syn/pnr/units.mk syn/pnr/final_checks.tcl $(SYN_SDC)
 PNR_UNIT_GROUP = $(or $(firstword $(foreach group,$(SYN_GROUPS),$(if $(filter $(1),$(or $(SYN_UNITS_$(group)),$(group))),$(group)))),$(error no synthesis group holds unit $(1)))
 
 .PHONY: pnr pnr-netlists
