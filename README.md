@@ -281,15 +281,17 @@ slack at either corner. make pnr fails on any miss, and also when a flow run sto
 missing or has a line it cannot parse. `make pnr PNR_UNITS="regs link"` lays out some units,
 `PNR_JOBS` runs several at once and `PNR_CORES` (4) sets the threads of each run.
 
-Only bcf_regs has been laid out so far, and its row below is what `make pnr PNR_UNITS=regs` printed.
+bcf_regs is the only unit laid out so far, and its row below is what `make pnr PNR_UNITS=regs` printed.
+The flow on bcf_ing_seg stops in clock tree synthesis on hold (see Known issues).
 Cells counts the standard cells of the final layout, tap and tie cells included and fill cells not, and
 Nets counts the signal nets with two or more pins.
 
 | Unit | Cells | Macros | Die (µm²) | Nets | Unrouted | DRC | WNS setup WC (ps) | WNS hold WC (ps) | WNS setup BC (ps) | WNS hold BC (ps) | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | bcf_regs | 15,782 | 0 | 4,174 | 15,264 | 0 | 0 | +700.6 | +41.5 | +1,092.2 | +20.4 | pass |
+| bcf_ing_seg | | | | | | | | | | | FAIL: the flow did not finish |
 
-The other ten units have not been laid out (see Known issues), so plain `make pnr` fails today.
+The other nine units have not been run (see Known issues), so plain `make pnr` fails today.
 
 ## Known issues
 
@@ -340,7 +342,8 @@ The other ten units have not been laid out (see Known issues), so plain `make pn
 | Timing at 450 MHz | bcf_ctl fails by 1,187 ps after repair_design: the status inputs through the node selection and the discard flags to the 32-bit counters (64 levels), rx_ctl_valid through the link choice to the counters, the hold and announcing state and irq_event (1,126 ps), the ready outputs rx_ctl_ready and status_msg_ready (276 and 344 ps), and the aged-node pick, which maps to a ripple chain of 32 cells, to the lane RAM write addresses (408 ps). In the last synthesis of the other units, bcf_egr_reord failed by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,435 s of wall time and 9,822 s of CPU, inside the half-hour aim and about three core-hours, but an earlier run on the same machine took 1,809 s and 12,220 s, so the margin is thin. The largest parts were `make mutants` (808 s wall, 2,240 s CPU), `make formal` (931 s wall, 641 s CPU, set by egr_window_timeout), `make test-egr_credit` (553 s wall, 616 s CPU), the harness build (302 s wall, 473 s CPU), `make elab` (406 s CPU) and the four SV top builds (346 to 371 s CPU each). A run at a load average of about 40 once failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
-| Layout of most units | `make pnr` has laid out bcf_regs alone, which passes. The other ten units were not run. bcf_link and bcf_egr_credit had no reduced netlist in time. The units with RAM macros, from 134,641 cells (bcf_ing_buf) to 700,484 (bcf_spray) at the reduced size, wait for their floorplans in `syn/pnr/units.mk`, and bcf_ing_seg, with 7,987 cells and no macro, was not finished. On a machine loaded far past its 8 cores, bcf_regs took about 16 minutes up to global routing and over two hours in detailed routing, where it peaked at 5.2 GB. A first detailed routing of it was stopped by the kernel when the machine ran out of memory, and the flow was resumed from global routing with the same settings. |
+| Layout of most units | `make pnr` has laid out bcf_regs alone, which passes. bcf_ing_seg was run and fails hold (next row). The other nine units were not run. bcf_link and bcf_egr_credit had no reduced netlist in time. The units with RAM macros, from 134,641 cells (bcf_ing_buf) to 700,484 (bcf_spray) at the reduced size, wait for their floorplans in `syn/pnr/units.mk`. On a machine loaded far past its 8 cores, bcf_regs took about 16 minutes up to global routing and over two hours in detailed routing, where it peaked at 5.2 GB. A first detailed routing of it was stopped by the kernel when the machine ran out of memory, and the flow was resumed from global routing with the same settings. bcf_regs was laid out before bcf_ing_seg got its own utilization in `syn/pnr/units.mk`, which leaves the settings of bcf_regs as they were, and it was not laid out again after that change. |
+| Hold at the inputs of bcf_ing_seg | After clock tree synthesis the clock reaches the registers of bcf_ing_seg 168 to 319 ps after the clk port at the slow corner, over five levels of BUFx24, while an input may change 20 ps after the clock edge at the port, the minimum delay of the unit constraints. The worst path, s_axis_tuser[7] through its input buffer to in_user[7], misses hold by 289.4 ps before repair, and 1,678 endpoints miss. Timed again on the same clock tree before its detailed placement, it misses by 290.3 ps at the slow corner and 197.2 ps at the fast one. Repair stops with RSZ-0060 at its buffer limit after 2,586 hold buffers, at −237.1 ps, so the flow ends in clock tree synthesis (`make pnr PNR_UNITS=ing_seg`). bcf_regs meets hold because its die is 65 µm wide and its clock tree shallow. Units on larger dies that register their inputs are likely to miss in the same way. No flow setting beyond those in `syn/pnr/config.mk` was tried. |
 
 These error counters are counted by no run in the coverage data. The runs named here were not tried for
 this, so each entry says what the run would have to produce.
