@@ -90,11 +90,11 @@ the fabric model by the C++ harness.
 | `make test-top-malformed-status test-top-message-forms` | control messages from a settled remote adapter (node 1): kinds 4 to 7 and a status of 3 in a status message and in either entry of a vector message each counted once in CTL:000B with IRQ_DROP raised and the flow's state unchanged, a good slow status beside a bad one still taken and granted; non-zero kind 0 messages, returns with reserved bits, repeats at, ahead of and behind the flow's total, fillers between and after messages, and a class 5 status after a change to 4 classes, each against the counters the specification gives (both in `make test`; `make test-top-grant-reserved test-top-disabled-grant` are known-issue checks, below) |
 | `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
 | `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build |
+| `make pnr` | the reduced netlists, then the OpenROAD flow on every unit of the reduced build at the slow and fast corners, and one table of the results, failing on any miss (see Place and route) |
 | `make gate-reset`, `make gate-test` | the gate-level checks of the reduced build's netlist (`build/syn/pnr/bcf_top.v`, override with `GATE_NETLIST`), which neither target builds. gate-reset starts the netlist in Icarus with every flop unknown, holds both resets low for 32 clk cycles, releases them, polls BRIDGE.CORE_READY and STATUS.INIT_DONE over APB and fails at the first unknown control output (s_axis_tready, m_axis_tvalid, m_axis_tlast, tx_valid, tx_start, irq, pready, pslverr) from halfway through the reset to 2,048 cycles after INIT_DONE, or when INIT_DONE is not set 16,384 cycles after the release. gate-test runs `dv/top/tb_top_gate.sv` (reset values, a register written and read back, NODE_CFG, 8 packets through and the drain) with the netlist in place of the RTL in Verilator. Both replace each cell instance by the gates and UDPs of the ASAP7 models without their specify blocks (`dv/gate/strip_cells.py`, `dv/gate/inline_cells.py`), print one verdict line with the run time and peak memory, and fail when a file is missing or the build fails |
 
 The reduced configuration `BCF_CFG_PNR` (512 VOQs, 2,048 buffers, same field widths) is selected by
-defining `BCF_PNR`. The SV top-level tests run on it, and it is meant for `make pnr`, which does not exist
-yet.
+defining `BCF_PNR`. The SV top-level tests run on it, and `make pnr` lays out its units.
 
 ## Features that work today
 
@@ -234,6 +234,7 @@ fakeram or fakeregfile macros, and times it in OpenROAD at the slow corner at 45
 fastest pclk (200 MHz, 5,000 ps), inputs arriving and outputs due a third of the period from the clock edges. The
 bcf_regs and bcf_ctl rows were made on the current RTL, and the bcf_ing_sched and bcf_voq_ctl rows on the RTL before the changes below. The other figures come from the unit RTL of an earlier release and
 were not made again after the control-path changes.
+The constraints of every unit are in `syn/unit.sdc`, which `make pnr` reads too.
 
 | Unit | Cells | Area (µm²) | RAM macros | Worst setup slack (ps) |
 | --- | --- | --- | --- | --- |
@@ -264,6 +265,46 @@ The two loops the plan keeps in one cycle close: the link RAM output feeding its
 +652 ps over 33 levels, and the spray choice with +644 ps on the bcf_spray RTL before its latest change. In bcf_regs the only clock
 crossings are the synchronizers and the request and acknowledge buses they qualify, which the constraints
 bound with path delays of two cycles of the receiving clock.
+
+## Place and route
+
+`make pnr` lays out the reduced build (`BCF_PNR`, 512 VOQs and 2,048 buffers) with the stock OpenROAD flow
+for ASAP7. Most units are past 40,000 cells even at the reduced size, so the design is laid out unit by
+unit, each unit alone with its ports budgeted, rather than as one block. make pnr first makes the
+reduced netlists (the synthesis of `make synth SYN_CONFIG=pnr`, without its timing step). It then takes
+each unit's module out of its group's netlist under the plain unit name and runs the flow on it, from
+floorplan to the final report, in `build/pnr/<unit>`. The 12 instances of bcf_link differ only in their
+LINK_ID parameter, so the flow lays out the one of `g_link[0]`. The glue of bcf_top, which holds the
+wiring and 4,526 cells between the units, is not laid out.
+
+Every unit reads the same design config, `syn/pnr/config.mk`, and the same constraints, `syn/unit.sdc`.
+clk has a period of 2,222 ps and pclk of 5,000 ps. Inputs arrive and outputs are due a third of the
+period after the clock edge, with 20 ps minimum delays for hold, a BUFx2 driver on every input and 3.9 fF
+on every output. The clock crossings of bcf_regs are bounded as in the constraints of bcf_top. Timing is
+checked at the slow corner (SS, 0.63 V, 100 °C) and at the fast corner (FF, 0.77 V, 25 °C). The fakeram
+and fakeregfile macros come with one Liberty file each, so the same file times them at both corners. The
+floorplans of the units with RAM macros are set in `syn/pnr/units.mk`, and a unit of standard cells
+alone is placed at 40% core utilization and 0.55 placement density. Repair aims at 20 ps of setup slack
+and 15 ps of hold slack, because the extracted parasitics of the final report differ from the estimates
+that repair works with.
+
+After the runs, `syn/pnr/check.py` prints one row per unit from the final reports. A unit passes with
+every signal net routed, no DRC violation left by the detailed router, and no negative setup or hold
+slack at either corner. make pnr fails on any miss, and also when a flow run stops or a report is
+missing or has a line it cannot parse. `make pnr PNR_UNITS="regs link"` lays out some units,
+`PNR_JOBS` runs several at once and `PNR_CORES` (4) sets the threads of each run.
+
+bcf_regs is the only unit laid out so far, and its row below is what `make pnr PNR_UNITS=regs` printed.
+The flow on bcf_ing_seg stops in clock tree synthesis on hold (see Known issues).
+Cells counts the standard cells of the final layout, tap and tie cells included and fill cells not, and
+Nets counts the signal nets with two or more pins.
+
+| Unit | Cells | Macros | Die (µm²) | Nets | Unrouted | DRC | WNS setup WC (ps) | WNS hold WC (ps) | WNS setup BC (ps) | WNS hold BC (ps) | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bcf_regs | 15,782 | 0 | 4,174 | 15,264 | 0 | 0 | +700.6 | +41.5 | +1,092.2 | +20.4 | pass |
+| bcf_ing_seg | | | | | | | | | | | FAIL: the flow did not finish |
+
+The other nine units have not been run (see Known issues), so plain `make pnr` fails today.
 
 ## Known issues
 
@@ -314,8 +355,9 @@ bound with path delays of two cycles of the receiving clock.
 | Timing at 450 MHz | bcf_ctl fails by 1,187 ps after repair_design: the status inputs through the node selection and the discard flags to the 32-bit counters (64 levels), rx_ctl_valid through the link choice to the counters, the hold and announcing state and irq_event (1,126 ps), the ready outputs rx_ctl_ready and status_msg_ready (276 and 344 ps), and the aged-node pick, which maps to a ripple chain of 32 cells, to the lane RAM write addresses (408 ps). In the last synthesis of the other units, bcf_egr_reord failed by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). bcf_voq_ctl failed by 619 ps and bcf_ing_sched by 248 ps on the RTL before their timing changes (Synthesis, above), and neither was synthesized or timed again after them. |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,435 s of wall time and 9,822 s of CPU, inside the half-hour aim and about three core-hours, but an earlier run on the same machine took 1,809 s and 12,220 s, so the margin is thin. The largest parts were `make mutants` (808 s wall, 2,240 s CPU), `make formal` (931 s wall, 641 s CPU, set by egr_window_timeout), `make test-egr_credit` (553 s wall, 616 s CPU), the harness build (302 s wall, 473 s CPU), `make elab` (406 s CPU) and the four SV top builds (346 to 371 s CPU each). A run at a load average of about 40 once failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
-| No layout | `make pnr` does not exist yet. |
 | Gate-level checks not run on the whole netlist | `make gate-reset` and `make gate-test` have not run on the reduced netlist, because it was not complete while they were written (the bcf_link and bcf_egr_credit groups were still in synthesis, and the other groups already hold 2,303,566 cells). Trials by hand on bcf_ing_buf's netlist alone (134,641 cells) in Icarus, 2,000 cycles after reset: with its cells inlined it took 0.85 GB to compile and ran in 38 s and 0.26 GB, against 1.36 GB, 108 s and 0.51 GB with the stripped models as cell instances and 1.45 GB to compile with the stock models. Scaled linearly to the groups done, gate-reset would take about 15 GB to compile and 5 GB and half an hour to run, so it does not fit on the 24 GB machine beside other jobs. Verilator built the same unit from a Yosys translation of the cells' Liberty functions in 579 s and 3.1 GB, and on the cell models it was still running after 12 minutes at 3.7 GB when the machine ran out of memory, so gate-test is not expected to build the whole netlist here either. The inlined form was checked against the cell models in both simulators on a small counter only. What was run is the failure paths and a stand-in: a missing netlist and a netlist with only the misc group fail both targets, and a behavioral stand-in for bcf_top passes gate-reset, fails it when it drives tx_valid[3] unknown or never sets INIT_DONE, and fails gate-test at its first check, as expected of a stand-in without the design. `dv/top/tb_top_gate.sv` passes on the RTL (`make build/top/gate/Vtb_top`, then the binary with the runs' options: 80 packets delivered, about 8,500 core cycles, 4 s). Icarus had not finished compiling bcf_spray's netlist alone (700,088 cells, inlined) after 35 minutes at 3.3 GB, so the compile grows faster than the cell count and the figures above are a lower bound |
+| Layout of most units | `make pnr` has laid out bcf_regs alone, which passes. bcf_ing_seg was run and fails hold (next row). The other nine units were not run. bcf_link and bcf_egr_credit had no reduced netlist in time. The units with RAM macros, from 134,641 cells (bcf_ing_buf) to 700,484 (bcf_spray) at the reduced size, wait for their floorplans in `syn/pnr/units.mk`. On a machine loaded far past its 8 cores, bcf_regs took about 16 minutes up to global routing and over two hours in detailed routing, where it peaked at 5.2 GB. A first detailed routing of it was stopped by the kernel when the machine ran out of memory, and the flow was resumed from global routing with the same settings. bcf_regs was laid out before bcf_ing_seg got its own utilization in `syn/pnr/units.mk`, which leaves the settings of bcf_regs as they were, and it was not laid out again after that change. |
+| Hold at the inputs of bcf_ing_seg | After clock tree synthesis the clock reaches the registers of bcf_ing_seg 168 to 319 ps after the clk port at the slow corner, over five levels of BUFx24, while an input may change 20 ps after the clock edge at the port, the minimum delay of the unit constraints. The worst path, s_axis_tuser[7] through its input buffer to in_user[7], misses hold by 289.4 ps before repair, and 1,678 endpoints miss. Timed again on the same clock tree before its detailed placement, it misses by 290.3 ps at the slow corner and 197.2 ps at the fast one. Repair stops with RSZ-0060 at its buffer limit after 2,586 hold buffers, at −237.1 ps, so the flow ends in clock tree synthesis (`make pnr PNR_UNITS=ing_seg`). bcf_regs meets hold because its die is 65 µm wide and its clock tree shallow. Units on larger dies that register their inputs are likely to miss in the same way. No flow setting beyond those in `syn/pnr/config.mk` was tried. |
 
 These error counters are counted by no run in the coverage data. The runs named here were not tried for
 this, so each entry says what the run would have to produce.
