@@ -38,8 +38,12 @@ $(PNR_OUT)/$(1)/flow.done: $(PNR_OUT)/$(1)/netlist.v $(PNR_INPUTS)
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call PNR_UNIT_RULES,$(unit))))
 
-# A unit whose flow stops is still listed, and fails the check
+# A unit whose flow stops is still listed, and fails the check. The gate-level checks then run on the
+# whole reduced netlist, and each miss fails the target.
 pnr: pnr-netlists
 	status=0; $(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_UNITS:%=$(PNR_OUT)/%/flow.done) || status=1; \
 	  $(PYTHON) syn/pnr/check.py $(PNR_OUT) $(PNR_UNITS) || status=1; \
+	  $(MAKE) --no-print-directory SYN_CONFIG=pnr -j $(SYN_JOBS) $(PNR_SYN)/bcf_top.v || status=1; \
+	  $(MAKE) --no-print-directory gate-reset || status=1; \
+	  $(MAKE) --no-print-directory gate-test || status=1; \
 	  exit $$status
