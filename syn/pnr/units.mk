@@ -1,0 +1,23 @@
+# Floorplan figures of the units that hold RAM macros, by DESIGN_NAME
+#
+# The macros stand in columns placed by macro_grid.tcl, and the standard cells fill the channels
+# between them. Each die is the macro columns plus channels wide enough for the unit's cells at
+# about 40% of the channel area, and a 2 um margin. A channel under 18 um is refused, because rows
+# narrower than about 14 um beside a macro get no tap cells and the rows lose 2 um to each halo.
+MACRO_UNITS := bcf_ing_buf
+
+ifneq ($(filter $(DESIGN_NAME),$(MACRO_UNITS)),)
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_grid.tcl
+export BCF_MACRO_STACK_GAP = 2.16
+export BCF_MACRO_PAIR_GAP = 0.5
+export BCF_MACRO_MIN_CHANNEL = 18
+# A die and core are given, so the utilization default of config.mk must stay unset
+export CORE_UTILIZATION =
+endif
+
+# 32 fakeram7_256x256 (buffer banks) and 56 fakeregfile_128x64 in 15 columns, 4 and 9 high
+ifeq ($(DESIGN_NAME),bcf_ing_buf)
+export DIE_AREA = 0 0 512 354
+export CORE_AREA = 2 2 510 352
+export PLACE_DENSITY = 0.50
+endif
