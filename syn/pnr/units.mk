@@ -4,7 +4,7 @@
 # between them. Each die is the macro columns plus channels wide enough for the unit's cells at
 # about 40% of the channel area, and a 2 um margin. A channel under 18 um is refused, because rows
 # narrower than about 14 um beside a macro get no tap cells and the rows lose 2 um to each halo.
-MACRO_UNITS := bcf_ing_buf
+MACRO_UNITS := bcf_ing_buf bcf_ing_sched bcf_voq_ctl bcf_ctl bcf_spray
 
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_grid.tcl
@@ -19,5 +19,33 @@ endif
 ifeq ($(DESIGN_NAME),bcf_ing_buf)
 export DIE_AREA = 0 0 512 354
 export CORE_AREA = 2 2 510 352
+export PLACE_DENSITY = 0.50
+endif
+
+# 64 fakeregfile_128x64 in 8 columns, 8 high
+ifeq ($(DESIGN_NAME),bcf_ing_sched)
+export DIE_AREA = 0 0 343 304
+export CORE_AREA = 2 2 341 302
+export PLACE_DENSITY = 0.50
+endif
+
+# 48 fakeregfile_32x46 in 3 columns, 18 high
+ifeq ($(DESIGN_NAME),bcf_voq_ctl)
+export DIE_AREA = 0 0 342 354
+export CORE_AREA = 2 2 340 352
+export PLACE_DENSITY = 0.50
+endif
+
+# 192 fakeregfile_128x64 (the lanes of the transmit rings) in 18 columns, 11 high
+ifeq ($(DESIGN_NAME),bcf_ctl)
+export DIE_AREA = 0 0 339 404
+export CORE_AREA = 2 2 337 402
+export PLACE_DENSITY = 0.50
+endif
+
+# 396 fakeregfile_128x64 (the data queues of the 12 links) in 25 columns, 16 high
+ifeq ($(DESIGN_NAME),bcf_spray)
+export DIE_AREA = 0 0 742 604
+export CORE_AREA = 2 2 740 602
 export PLACE_DENSITY = 0.50
 endif
