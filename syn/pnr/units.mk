@@ -4,7 +4,7 @@
 # between them. Each die is the macro columns plus channels wide enough for the unit's cells at
 # about 40% of the channel area, and a 2 um margin. A channel under 18 um is refused, because rows
 # narrower than about 14 um beside a macro get no tap cells and the rows lose 2 um to each halo.
-MACRO_UNITS := bcf_ing_buf bcf_ing_sched bcf_voq_ctl bcf_ctl bcf_spray
+MACRO_UNITS := bcf_ing_buf bcf_ing_sched bcf_voq_ctl bcf_ctl bcf_spray bcf_egr_reord
 
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_grid.tcl
@@ -47,5 +47,13 @@ endif
 ifeq ($(DESIGN_NAME),bcf_spray)
 export DIE_AREA = 0 0 742 604
 export CORE_AREA = 2 2 740 602
+export PLACE_DENSITY = 0.50
+endif
+
+# 256 fakeram7_256x256 (the four cell store banks, each 8 deep and 8 wide) and 256
+# fakeregfile_128x64 in 31 columns, 12 and 29 high
+ifeq ($(DESIGN_NAME),bcf_egr_reord)
+export DIE_AREA = 0 0 1125 1044
+export CORE_AREA = 2 2 1123 1042
 export PLACE_DENSITY = 0.50
 endif
