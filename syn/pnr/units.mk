@@ -4,7 +4,7 @@
 # between them. Each die is the macro columns plus channels wide enough for the unit's cells at
 # about 40% of the channel area, and a 2 um margin. A channel under 18 um is refused, because rows
 # narrower than about 14 um beside a macro get no tap cells and the rows lose 2 um to each halo.
-MACRO_UNITS := bcf_ing_buf bcf_ing_sched bcf_voq_ctl bcf_ctl bcf_spray bcf_egr_reord
+MACRO_UNITS := bcf_ing_buf bcf_ing_sched bcf_voq_ctl bcf_ctl bcf_spray bcf_egr_reord bcf_egr_reasm
 
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_grid.tcl
@@ -55,5 +55,13 @@ endif
 ifeq ($(DESIGN_NAME),bcf_egr_reord)
 export DIE_AREA = 0 0 1125 1044
 export CORE_AREA = 2 2 1123 1042
+export PLACE_DENSITY = 0.50
+endif
+
+# 1,104 fakeregfile_128x64 in 45 columns, 25 high. The descriptor, link and spare arrays of the
+# 32,768 descriptors hold 1,024 of them.
+ifeq ($(DESIGN_NAME),bcf_egr_reasm)
+export DIE_AREA = 0 0 824 904
+export CORE_AREA = 2 2 822 902
 export PLACE_DENSITY = 0.50
 endif
