@@ -38,8 +38,8 @@ endif
 
 # 192 fakeregfile_128x64 (the lanes of the transmit rings) in 18 columns, 11 high
 ifeq ($(DESIGN_NAME),bcf_ctl)
-export DIE_AREA = 0 0 339 404
-export CORE_AREA = 2 2 337 402
+export DIE_AREA = 0 0 341 404
+export CORE_AREA = 2 2 339 402
 export PLACE_DENSITY = 0.50
 endif
 
