@@ -11,6 +11,7 @@ export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_grid.tcl
 export BCF_MACRO_STACK_GAP = 2.16
 export BCF_MACRO_PAIR_GAP = 0.5
 export BCF_MACRO_MIN_CHANNEL = 18
+export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/clock_pin.tcl
 # A die and core are given, so the utilization default of config.mk must stay unset
 export CORE_UTILIZATION =
 endif
