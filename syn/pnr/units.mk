@@ -4,6 +4,15 @@
 # between them. Each die is the macro columns plus channels wide enough for the unit's cells at
 # about 40% of the channel area, and a 2 um margin. A channel under 18 um is refused, because rows
 # narrower than about 14 um beside a macro get no tap cells and the rows lose 2 um to each halo.
+# Where a unit has many ports the die is made larger instead, because the pin placer keeps two
+# tracks between pins and needs about 0.096 um of perimeter for each port bit.
+#
+# Only bcf_ing_buf has been taken as far as its clock tree, on these figures before the clock pin
+# was placed. Its setup repair after the clock tree stopped at -996 ps and its hold repair faced
+# 20,017 endpoints down to -1,309 ps, because the register clock tree reached 1.4 ns of latency at the
+# slow corner while the port budgets refer to an ideal clock. bcf_ctl's first die passed macro
+# placement and failed pin placement on its port count, and its die was then enlarged. None of the
+# other floorplans, nor the enlarged bcf_ctl and bcf_spray dies, has been run.
 MACRO_UNITS := bcf_ing_buf bcf_ing_sched bcf_voq_ctl bcf_ctl bcf_spray bcf_egr_reord bcf_egr_reasm
 
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_UNITS)),)
@@ -37,17 +46,19 @@ export CORE_AREA = 2 2 340 352
 export PLACE_DENSITY = 0.50
 endif
 
-# 192 fakeregfile_128x64 (the lanes of the transmit rings) in 18 columns, 11 high
+# 192 fakeregfile_128x64 (the lanes of the transmit rings) in 10 columns, 21 high. The die is set
+# by the 28,972 port bits, which need a perimeter of 2,781 um.
 ifeq ($(DESIGN_NAME),bcf_ctl)
-export DIE_AREA = 0 0 341 404
-export CORE_AREA = 2 2 339 402
+export DIE_AREA = 0 0 780 780
+export CORE_AREA = 2 2 778 778
 export PLACE_DENSITY = 0.50
 endif
 
-# 396 fakeregfile_128x64 (the data queues of the 12 links) in 25 columns, 16 high
+# 396 fakeregfile_128x64 (the data queues of the 12 links) in 10 columns, 41 high. The die is set
+# by the 56,034 port bits, which need a perimeter of 5,379 um.
 ifeq ($(DESIGN_NAME),bcf_spray)
-export DIE_AREA = 0 0 742 604
-export CORE_AREA = 2 2 740 602
+export DIE_AREA = 0 0 1476 1476
+export CORE_AREA = 2 2 1474 1474
 export PLACE_DENSITY = 0.50
 endif
 
