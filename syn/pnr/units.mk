@@ -11,8 +11,9 @@
 # was placed. Its setup repair after the clock tree stopped at -996 ps and its hold repair faced
 # 20,017 endpoints down to -1,309 ps, because the register clock tree reached 1.4 ns of latency at the
 # slow corner while the port budgets refer to an ideal clock. bcf_ctl's first die passed macro
-# placement and failed pin placement on its port count, and its die was then enlarged. None of the
-# other floorplans, nor the enlarged bcf_ctl and bcf_spray dies, has been run.
+# placement and failed pin placement on its port count. On the enlarged die the pin placer alone,
+# run on the placed cells of the first, found 32,436 slots for the 28,972 pins. None of the other
+# floorplans, nor the enlarged bcf_spray die, has been run.
 MACRO_UNITS := bcf_ing_buf bcf_ing_sched bcf_voq_ctl bcf_ctl bcf_spray bcf_egr_reord bcf_egr_reasm
 
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_UNITS)),)
