@@ -8,7 +8,7 @@ PNR_CORES ?= 4
 PNR_SYN := build/syn/pnr
 PNR_OUT := build/pnr
 PNR_CONFIG := syn/pnr/config.mk
-PNR_INPUTS := $(PNR_CONFIG) syn/pnr/units.mk syn/pnr/final_checks.tcl $(SYN_SDC)
+PNR_INPUTS := $(PNR_CONFIG) syn/pnr/units.mk syn/pnr/macro_grid.tcl syn/pnr/clock_pin.tcl syn/pnr/final_checks.tcl $(SYN_SDC)
 PNR_UNIT_GROUP = $(or $(firstword $(foreach group,$(SYN_GROUPS),$(if $(filter $(1),$(or $(SYN_UNITS_$(group)),$(group))),$(group)))),$(error no synthesis group holds unit $(1)))
 
 .PHONY: pnr pnr-netlists
