@@ -304,7 +304,23 @@ Nets counts the signal nets with two or more pins.
 | bcf_regs | 15,782 | 0 | 4,174 | 15,264 | 0 | 0 | +700.6 | +41.5 | +1,092.2 | +20.4 | pass |
 | bcf_ing_seg | | | | | | | | | | | FAIL: the flow did not finish |
 
-The other nine units have not been run (see Known issues), so plain `make pnr` fails today.
+The units with RAM macros have their macros placed by `syn/pnr/macro_grid.tcl` in pairs of columns,
+one of each pair mirrored so that the pin edges face a channel of standard cells between them, and
+`syn/pnr/clock_pin.tcl` puts the clk pin at the middle of the bottom edge. Their dies are set in
+`syn/pnr/units.mk` from the macro and cell area, or from the port count where the ports need more edge
+than the area gives (bcf_ctl and bcf_spray). Of these units only bcf_ing_buf has been taken as far as its
+clock tree, on a die of 512 by 354 µm and before the clock pin script existed. It met setup after
+detailed placement with an ideal clock (+2.9 ps), and after the clock tree setup repair stopped at −996 ps
+with 1,114 output ports failing, while hold repair faced 20,017 endpoints down to −1,309 ps and was
+stopped after 29,600 buffers. Global placement alone took 2 hours 4 minutes on a machine loaded far past
+its cores. bcf_ctl failed pin placement on its first die (28,972 pins for 15,458 slots) and has not been
+run on the larger die now set. The floorplans of bcf_ing_sched, bcf_voq_ctl, bcf_spray, bcf_egr_reord and
+bcf_egr_reasm have not been run, and bcf_link and bcf_egr_credit have not been laid out. So plain
+`make pnr` fails today (see Known issues).
+
+After the layouts, make pnr builds the whole reduced netlist (`build/syn/pnr/bcf_top.v`) and runs the
+gate-level checks `make gate-reset` and `make gate-test` on it, and a miss of either fails make pnr too.
+Neither has run on the whole netlist yet.
 
 ## Known issues
 
@@ -356,8 +372,8 @@ The other nine units have not been run (see Known issues), so plain `make pnr` f
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,435 s of wall time and 9,822 s of CPU, inside the half-hour aim and about three core-hours, but an earlier run on the same machine took 1,809 s and 12,220 s, so the margin is thin. The largest parts were `make mutants` (808 s wall, 2,240 s CPU), `make formal` (931 s wall, 641 s CPU, set by egr_window_timeout), `make test-egr_credit` (553 s wall, 616 s CPU), the harness build (302 s wall, 473 s CPU), `make elab` (406 s CPU) and the four SV top builds (346 to 371 s CPU each). A run at a load average of about 40 once failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
 | Gate-level checks not run on the whole netlist | `make gate-reset` and `make gate-test` have not run on the reduced netlist, because it was not complete while they were written (the bcf_link and bcf_egr_credit groups were still in synthesis, and the other groups already hold 2,303,566 cells). Trials by hand on bcf_ing_buf's netlist alone (134,641 cells) in Icarus, 2,000 cycles after reset: with its cells inlined it took 0.85 GB to compile and ran in 38 s and 0.26 GB, against 1.36 GB, 108 s and 0.51 GB with the stripped models as cell instances and 1.45 GB to compile with the stock models. Scaled linearly to the groups done, gate-reset would take about 15 GB to compile and 5 GB and half an hour to run, so it does not fit on the 24 GB machine beside other jobs. Verilator built the same unit from a Yosys translation of the cells' Liberty functions in 579 s and 3.1 GB, and on the cell models it was still running after 12 minutes at 3.7 GB when the machine ran out of memory, so gate-test is not expected to build the whole netlist here either. The inlined form was checked against the cell models in both simulators on a small counter only. What was run is the failure paths and a stand-in: a missing netlist and a netlist with only the misc group fail both targets, and a behavioral stand-in for bcf_top passes gate-reset, fails it when it drives tx_valid[3] unknown or never sets INIT_DONE, and fails gate-test at its first check, as expected of a stand-in without the design. `dv/top/tb_top_gate.sv` passes on the RTL (`make build/top/gate/Vtb_top`, then the binary with the runs' options: 80 packets delivered, about 8,500 core cycles, 4 s). Icarus had not finished compiling bcf_spray's netlist alone (700,088 cells, inlined) after 35 minutes at 3.3 GB, so the compile grows faster than the cell count and the figures above are a lower bound |
-| Layout of most units | `make pnr` has laid out bcf_regs alone, which passes. bcf_ing_seg was run and fails hold (next row). The other nine units were not run. bcf_link and bcf_egr_credit had no reduced netlist in time. The units with RAM macros, from 134,641 cells (bcf_ing_buf) to 700,484 (bcf_spray) at the reduced size, wait for their floorplans in `syn/pnr/units.mk`. On a machine loaded far past its 8 cores, bcf_regs took about 16 minutes up to global routing and over two hours in detailed routing, where it peaked at 5.2 GB. A first detailed routing of it was stopped by the kernel when the machine ran out of memory, and the flow was resumed from global routing with the same settings. bcf_regs was laid out before bcf_ing_seg got its own utilization in `syn/pnr/units.mk`, which leaves the settings of bcf_regs as they were, and it was not laid out again after that change. |
-| Hold at the inputs of bcf_ing_seg | After clock tree synthesis the clock reaches the registers of bcf_ing_seg 168 to 319 ps after the clk port at the slow corner, over five levels of BUFx24, while an input may change 20 ps after the clock edge at the port, the minimum delay of the unit constraints. The worst path, s_axis_tuser[7] through its input buffer to in_user[7], misses hold by 289.4 ps before repair, and 1,678 endpoints miss. Timed again on the same clock tree before its detailed placement, it misses by 290.3 ps at the slow corner and 197.2 ps at the fast one. Repair stops with RSZ-0060 at its buffer limit after 2,586 hold buffers, at −237.1 ps, so the flow ends in clock tree synthesis (`make pnr PNR_UNITS=ing_seg`). bcf_regs meets hold because its die is 65 µm wide and its clock tree shallow. Units on larger dies that register their inputs are likely to miss in the same way. No flow setting beyond those in `syn/pnr/config.mk` was tried. |
+| Layout of most units (`make pnr`, failing) | bcf_regs alone passes. The other ten units do not: bcf_ing_seg stops in clock tree synthesis on hold (next row), bcf_ing_buf got as far as its clock tree and misses setup by 996 ps and hold by 1,309 ps for the same reason, bcf_ctl failed pin placement on its first die and was not run on the larger one, and bcf_ing_sched, bcf_voq_ctl, bcf_spray, bcf_egr_reord, bcf_egr_reasm, bcf_link and bcf_egr_credit were not run (the last two had no reduced netlist in time). All layouts ran on the reduced netlists of the RTL before this release's timing changes and were not run again after them. Run time is the other obstacle: at the reduced size the units hold 134,641 (bcf_ing_buf) to 700,484 (bcf_spray) cells, and bcf_ing_buf's global placement alone took 2 hours 4 minutes, with the flow's metrics reports another 64 minutes after it, on a machine loaded far past its cores. bcf_egr_reord keeps 256 fakeram7_256x256 for its store, because the reduced build keeps 8,192 store cells, and 1,024 of bcf_egr_reasm's 1,104 fakeregfile_128x64 hold arrays of 32,768 entries, for which the platform has no deeper macro with separate read and write ports. bcf_spray's 56,034 port bits and bcf_ctl's 28,972 set their dies, about 1,476 µm square for bcf_spray. One bcf_link instance is about 236,000 cells. bcf_regs was laid out before bcf_ing_seg got its own utilization in `syn/pnr/units.mk` and before the macro floorplans were added, and was not laid out again after those changes. |
+| Port budgets against the clock tree (bcf_ing_seg hold, bcf_ing_buf setup and hold) | After clock tree synthesis the clock reaches the registers of bcf_ing_seg 168 to 319 ps after the clk port at the slow corner, over five levels of BUFx24, while an input may change 20 ps after the clock edge at the port, the minimum delay of the unit constraints. The worst path, s_axis_tuser[7] through its input buffer to in_user[7], misses hold by 289.4 ps before repair, and 1,678 endpoints miss. Timed again on the same clock tree before its detailed placement, it misses by 290.3 ps at the slow corner and 197.2 ps at the fast one. Repair stops with RSZ-0060 at its buffer limit after 2,586 hold buffers, at −237.1 ps, so the flow ends in clock tree synthesis (`make pnr PNR_UNITS=ing_seg`). bcf_regs meets hold because its die is 65 µm wide and its clock tree shallow. bcf_ing_buf shows the same on a larger die: its register clock latency reached 1.40 to 1.50 ns and its macro latency 0.61 to 0.65 ns at the slow corner, so paths to the output ports lose the latency on setup and paths from the input ports gain it as a hold miss. The unit budgets in `syn/unit.sdc` refer to an ideal clock at the port, so every unit laid out alone meets this. How the budgets should account for the clock tree that the top would share with its neighbours is not settled, and the budgets were left as they are. No flow setting beyond those in `syn/pnr/config.mk` was tried. |
 
 These error counters are counted by no run in the coverage data. The runs named here were not tried for
 this, so each entry says what the run would have to produce.
