@@ -229,42 +229,44 @@ rather than runs.
 
 ## Synthesis
 
-`make synth` synthesizes each unit alone with Yosys for ASAP7, every RAM mapped through its wrapper to
-fakeram or fakeregfile macros, and times it in OpenROAD at the slow corner at 450 MHz (2,222 ps), the APB ports of bcf_regs at the
-fastest pclk (200 MHz, 5,000 ps), inputs arriving and outputs due a third of the period from the clock edges. The
-bcf_regs and bcf_ctl rows were made on the current RTL, and the bcf_ing_sched and bcf_voq_ctl rows on the RTL before the changes below. The other figures come from the unit RTL of an earlier release and
-were not made again after the control-path changes.
-The constraints of every unit are in `syn/unit.sdc`, which `make pnr` reads too.
+`make synth` synthesizes the full-size design with Yosys for ASAP7, every RAM mapped through its wrapper
+to fakeram or fakeregfile macros, and times each unit alone in OpenROAD at the slow corner at 450 MHz
+(2,222 ps), the APB ports of bcf_regs at the fastest pclk (200 MHz, 5,000 ps), with the constraints of
+`syn/unit.sdc`: inputs arriving and outputs due a third of the period from the clock edge, and 20 ps
+minimum delays for hold. The units are synthesized in 13 groups, each holding the other units as black
+boxes, the 12 links in four groups of three. The groups run side by side, one per core and per 5 GB of
+free memory (`SYN_JOBS`). make synth prints one table and fails when any unit has negative setup or hold
+slack after repair_design, when a loop that the plan keeps in one cycle does not close, or when a
+report is missing. Where two macro shapes cost about the same area (within 1%), the RAM wrappers take
+the one with fewer tiles, so the 1,024-bit banks of bcf_ing_buf and of the reorder store are built from
+fakeram7_256x256 rather than eight times as many fakeram7_256x32.
 
-| Unit | Cells | Area (µm²) | RAM macros | Worst setup slack (ps) |
-| --- | --- | --- | --- | --- |
-| bcf_ing_buf | 408,651 | 1,633,618 | 4,096 fakeram7_256x32, 656 fakeregfile_128x64 | +190 |
-| bcf_ing_seg | 7,483 | 2,282 | none | +211 |
-| bcf_ing_sched | 279,582 | 92,469 | 192 fakeregfile_128x64 | −248 (hold +5), see below |
-| bcf_regs | 10,683 | 1,496 | none | +963 (hold +6, crossings +3,505 and +9,675; `make build/syn/full/sta-misc.done`) |
-| bcf_egr_reord | 335,265 | 1,218,166 | 2,048 fakeram7_256x32, 1,728 fakeregfile_128x64 | −349 |
-| bcf_ctl | 158,176 | 74,273 | 192 fakeregfile_128x64 | +287 (hold +5; `make build/syn/full/sta-ctl.done`) |
-| bcf_spray | 697,987 | 220,313 | 396 fakeregfile_128x64 | −206 |
-| bcf_voq_ctl | 362,486 | 117,550 | 256 fakeregfile_128x64 | −619 (hold +7), see below |
-| bcf_egr_reasm | 592,906 | 410,362 | 1,232 fakeregfile_128x64 | not timed |
-| bcf_egr_credit, bcf_link | not synthesized | | | |
+The figures below come from one run of the make targets of `make synth` on the RTL of this release, with
+the groups started by hand side by side on a loaded machine (`make build/syn/full/sta-<group>.done`).
+bcf_egr_reasm was synthesized again after one of its timing steps was taken back, and its row is from
+that run. The whole `make synth` has not run from start to end in one command.
 
-The bcf_ing_sched and bcf_voq_ctl rows were timed on the netlists of the RTL before the timing changes
-below (`make build/syn/full/sta-ing_sched.done` and `make build/syn/full/sta-voq_ctl.done`), and neither
-unit was synthesized or timed again after them. In bcf_ing_sched all 17 failing endpoints were 32-bit
-diagnostic counters whose increment came late from ready_vec and entered the carry chain. Each count
-event now selects the incremented value instead. In bcf_voq_ctl 4,805 endpoints failed: reach_vec went
-from the port into every bank's message and return decisions (−567 ps), port signals reached the
-32-bit counters in the same cycle (−619 ps), and a bank's event queue added up to four items into an
-entry in a chain of adders (−133 ps). The counter increments are now registered before their adders, so the counters lag their events by
-one cycle. Registering reach_vec at the unit's input made `make test-voq_ctl` fail (the egress view of
-one VOQ differed from the model), so it was taken out again, and the reach_vec paths still fail by
-567 ps. A single adder per event queue entry was not tested in time and is not in the tree.
+| Unit | Cells | Area (µm²) | RAM macros | Worst setup slack (ps) | Worst hold slack (ps) |
+| --- | --- | --- | --- | --- | --- |
+| bcf_ing_seg | 7,807 | 2,346 | none | +172 | +6 |
+| bcf_ing_buf | 542,946 | 1,689,637 | 512 fakeram7_256x256, 792 fakeregfile_128x64 | ING_BUF_SETUP | ING_BUF_HOLD |
+| bcf_voq_ctl | 362,771 | 117,267 | 256 fakeregfile_128x64 | −429 | +7 |
+| bcf_ing_sched | 279,248 | 92,391 | 192 fakeregfile_128x64 | −399 | +5 |
+| bcf_spray | 707,361 | 221,443 | 396 fakeregfile_128x64 | +152 | +5 |
+| bcf_link (12) | 235,484 to 236,795 each | 32,630 to 32,711 each | none | +5 (g_link[10]) to +199 | +5 |
+| bcf_ctl | 158,176 | 74,273 | 192 fakeregfile_128x64 | +287 | +5 |
+| bcf_egr_reord | 336,036 | 1,218,548 | 256 fakeram7_256x256, 1,728 fakeregfile_128x64 | −46 | +5 |
+| bcf_egr_reasm | 618,712 | 414,271 | 1,232 fakeregfile_128x64 | −597 | +37 |
+| bcf_egr_credit | EGR_CREDIT_ROW |
+| bcf_regs | 10,531 | 1,474 | none | +1,010 | +6 |
+| bcf_top glue | 4,526 | 426 | none | not timed | |
 
-The two loops the plan keeps in one cycle close: the link RAM output feeding its own read address with
-+652 ps over 33 levels, and the spray choice with +644 ps on the bcf_spray RTL before its latest change. In bcf_regs the only clock
-crossings are the synchronizers and the request and acknowledge buses they qualify, which the constraints
-bound with path delays of two cycles of the receiving clock.
+So make synth fails today. The failing paths are listed under Known issues (Timing at 450 MHz).
+bcf_ctl, bcf_spray and bcf_link met timing after this release's changes, which register counter
+increments and interrupt events, pick nodes and links with trees instead of chains, register the ready
+outputs of bcf_ctl's inputs and take bcf_spray's late link state off its adders. In bcf_regs the only
+clock crossings are the synchronizers and the request and acknowledge buses they qualify, which the
+constraints bound with path delays of two cycles of the receiving clock.
 
 ## Place and route
 
