@@ -5,7 +5,6 @@ rtl/fab/bcf_link.sv
 rtl/fab/bcf_spray_turn.sv
 rtl/fab/bcf_spray_pick.sv
 rtl/fab/bcf_spray.sv
-rtl/fab/bcf_ctl_intake.sv
 rtl/fab/bcf_ctl_tx.sv
 rtl/fab/bcf_ctl_rx.sv
 rtl/fab/bcf_ctl.sv

@@ -1,6 +1,6 @@
 # bcf_ctl focused test and outgoing message rate
 CTL_BUILD := build/ctl
-CTL_RTL := rtl/fab/bcf_ctl_intake.sv rtl/fab/bcf_ctl_tx.sv rtl/fab/bcf_ctl_rx.sv rtl/fab/bcf_ctl.sv
+CTL_RTL := rtl/fab/bcf_ctl_tx.sv rtl/fab/bcf_ctl_rx.sv rtl/fab/bcf_ctl.sv
 
 .PHONY: test-ctl
 TESTS += test-ctl

@@ -17,12 +17,12 @@ module bcf_ctl
     input logic     rst_n,
     input bcf_csr_t csr,
 
-    input logic [MSG_LANES-1:0] status_msg_valid,
+    input  logic [MSG_LANES-1:0] status_msg_valid,
     output logic [MSG_LANES-1:0] status_msg_ready,
-    input msg_t [MSG_LANES-1:0] status_msg,
-    input logic grant_msg_valid,
+    input  msg_t [MSG_LANES-1:0] status_msg,
+    input  logic grant_msg_valid,
     output logic grant_msg_ready,
-    input msg_t grant_msg,
+    input  msg_t grant_msg,
 
     input logic [NODES-1:0] reach_vec,
 
@@ -87,24 +87,24 @@ module bcf_ctl
   logic                cell_sent;
   logic [GATHER_W-1:0] msg_sent;
   logic [         1:0] msg_dropped;
-  logic [GATHER_W+1:0] msg_discarded;
+  logic [  GATHER_W:0] msg_discarded;
   logic [GATHER_W-1:0] msg_aged;
-  logic                cell_received;
-  logic                cell_disabled;
-  logic                cell_stale;
-  logic                cell_wrong_inc;
-  logic                cell_misrouted;
-  logic                cell_malformed;
-  logic [         1:0] msg_grant;
-  logic [         1:0] msg_return;
-  logic [         1:0] msg_status;
-  logic [         1:0] msg_vector;
-  logic [         2:0] msg_malformed;
-  logic [         2:0] msg_full;
-  logic [         2:0] msg_rx_aged;
-  logic [         3:0] msg_restarted;
-  logic [   NODES-1:0] announcing;
-  logic [   NODES-1:0] answering;
+  logic              cell_received;
+  logic              cell_disabled;
+  logic              cell_stale;
+  logic              cell_wrong_inc;
+  logic              cell_misrouted;
+  logic              cell_malformed;
+  logic [       1:0] msg_grant;
+  logic [       1:0] msg_return;
+  logic [       1:0] msg_status;
+  logic [       1:0] msg_vector;
+  logic [       2:0] msg_malformed;
+  logic [       2:0] msg_full;
+  logic [       2:0] msg_rx_aged;
+  logic [       3:0] msg_restarted;
+  logic [ NODES-1:0] announcing;
+  logic [ NODES-1:0] answering;
 
   bcf_ctl_tx #(
       .COUNT_W(GATHER_W),
@@ -177,10 +177,8 @@ module bcf_ctl
   );
 
   // Counters
-  // The events are registered before the add, because they come late from both halves.
   logic [COUNTERS-1:0][      31:0] counter;
   logic [COUNTERS-1:0][STEP_W-1:0] increment;
-  logic [COUNTERS-1:0][STEP_W-1:0] step;
 
   always_comb begin
     increment = '0;
@@ -207,12 +205,10 @@ module bcf_ctl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step <= '0;
       counter <= '0;
     end else begin
-      step <= increment;
       for (int index = 0; index < COUNTERS; index++) begin
-        counter[index] <= counter[index] + 32'(step[index]);
+        counter[index] <= counter[index] + 32'(increment[index]);
       end
     end
   end
@@ -246,25 +242,11 @@ module bcf_ctl
     end
   end
 
-  // Interrupt events, registered like the counter steps
-  logic dropped;
-  logic drop_event;
-
-  assign dropped = msg_dropped != '0 || msg_aged != '0 || cell_stale || cell_wrong_inc
-      || cell_misrouted || cell_malformed || |msg_malformed || |msg_full || |msg_rx_aged;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_event <= 1'b0;
-    end else begin
-      drop_event <= dropped;
-    end
-  end
-
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_PEER_RESTART] = restart_valid;
-    irq_event[IRQ_DROP] = drop_event;
+    irq_event[IRQ_DROP] = msg_dropped != '0 || msg_aged != '0 || cell_stale || cell_wrong_inc
+        || cell_misrouted || cell_malformed || |msg_malformed || |msg_full || |msg_rx_aged;
   end
 
   // Assertions
@@ -302,16 +284,13 @@ module bcf_ctl
     && out_header.len[1:0] == 2'b00 && 32'(out_header.len) <= PAYLOAD_MAX
     && ctl_cell.words == WORDS_W'((out_header.len + 8'd15) >> 4) + 1'b1);
   rx_take_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      rx_ctl_ready
-  ) && (rx_ctl_ready & ~rx_ctl_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(rx_ctl_ready) && (rx_ctl_ready & ~rx_ctl_valid) == '0);
   // Counters only count up, and a table answer follows each request of the table
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter_check
     counter_monotonic :
     assert property (@(posedge clk) disable iff (!rst_n)
-      counter[index] != '1 |=> counter[index] >= $past(
-        counter[index]
-    ));
+      counter[index] != '1 |=> counter[index] >= $past(counter[index]));
   end
   table_answered :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -70,30 +70,19 @@ module bcf_ctl_rx
   localparam int unsigned EPOCH_W = 2;
 
   // Link choice
-  // The chosen link's header is registered, and its cell is taken in the next cycle while the
-  // header is checked. The link holds an offered cell until it is taken or aged out, and an aged
-  // cell shows a cycle without valid, so a link still valid in that cycle still offers the peeked
-  // cell. This keeps the arbiter off the checks and the ready outputs.
-  logic  [  LINKS-1:0] link_grant;
-  logic                peek;
-  logic                peek_valid;
-  logic  [  LINKS-1:0] peek_link;
-  logic  [  LINKS-1:0] peek_offered;
-  logic                peek_lost;
-  logic  [ WORD_W-1:0] peek_header;
-  logic  [WORDS_W-1:0] peek_words;
-  logic                take;
-  cell_t               taken;
-  logic                busy;
-  logic                finishing;
+  logic  [LINKS-1:0] link_grant;
+  logic              take;
+  cell_t             taken;
+  logic              busy;
+  logic              finishing;
 
   bcf_rr_arb #(
       .N(LINKS)
   ) u_link_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (rx_ctl_valid & ~(peek_valid ? peek_link : '0)),
-      .advance(peek),
+      .req    (rx_ctl_valid),
+      .advance(take),
       .grant  (link_grant)
   );
 
@@ -108,46 +97,16 @@ module bcf_ctl_rx
     end
   end
 
-  assign peek_offered = peek_valid ? peek_link & rx_ctl_valid : '0;
-  assign peek_lost = peek_valid && peek_offered == '0;
-  assign take = peek_offered != '0 && (!busy || finishing);
-  assign peek = running && |link_grant && (!peek_valid || take || peek_lost);
-  assign rx_ctl_ready = !busy || finishing ? peek_offered : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peek_valid <= 1'b0;
-      peek_link  <= '0;
-    end else if (peek) begin
-      peek_valid <= 1'b1;
-      peek_link  <= link_grant;
-    end else if (take || peek_lost) begin
-      peek_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (peek) begin
-      peek_header <= '0;
-      peek_words  <= '0;
-      for (int link = 0; link < LINKS; link++) begin
-        if (link_grant[link]) begin
-          peek_header <= rx_ctl[link].data[WORD_W-1:0];
-          peek_words  <= rx_ctl[link].words;
-        end
-      end
-    end
-  end
+  assign take = running && |link_grant && (!busy || finishing);
+  assign rx_ctl_ready = take ? link_grant : '0;
 
   always_comb begin
     taken = '0;
     for (int link = 0; link < LINKS; link++) begin
-      if (peek_link[link]) begin
-        taken.data = rx_ctl[link].data;
+      if (link_grant[link]) begin
+        taken = rx_ctl[link];
       end
     end
-    taken.data[WORD_W-1:0] = peek_header;
-    taken.words = peek_words;
   end
 
   // Header checks

@@ -2,7 +2,7 @@
 //
 // Grants and the two message lanes of bcf_voq_ctl gather in three rings per node, one for each
 // input, so that all three are taken in the same cycle and every lane RAM sees one write at most.
-// Each input enters through a two-entry intake whose ready comes from a flop. A node is due when its rings together hold a cell's worth of messages or its oldest message has
+// A node is due when its rings together hold a cell's worth of messages or its oldest message has
 // waited csr.gather_wait cycles, and only reachable nodes are served. A message waits for a full
 // node for at most FULL_WAIT cycles. The emitter reads the due
 // node's rows from the three rings in step and starts the next node as it reads the last row, so
@@ -51,7 +51,7 @@ module bcf_ctl_tx
     output logic               cell_sent,
     output logic [COUNT_W-1:0] msg_sent,
     output logic [        1:0] msg_dropped,
-    output logic [COUNT_W+1:0] msg_discarded,
+    output logic [  COUNT_W:0] msg_discarded,
     output logic [COUNT_W-1:0] msg_aged
 );
 
@@ -92,46 +92,12 @@ module bcf_ctl_tx
   logic [SOURCES-1:0]                           in_write;
   logic [SOURCES-1:0]                           discard;
 
-  // Intake buffers, so that the gathering is off the ready outputs
-  localparam int unsigned WAIT_W = $clog2(FULL_WAIT + 1);
-
-  logic [SOURCES-1:0][WAIT_W-1:0] in_wait;
-  logic [SOURCES-1:0]             port_valid;
-  logic [SOURCES-1:0]             port_ready;
-  msg_t [SOURCES-1:0]             port_msg;
-  logic [SOURCES-1:0]             head_valid;
-  logic [SOURCES-1:0][       1:0] intake_discarded;
-
-  assign port_valid[SOURCE_GRANT] = grant_msg_valid;
-  assign port_msg[SOURCE_GRANT]   = grant_msg;
-  assign grant_msg_ready          = port_ready[SOURCE_GRANT];
+  assign in_msg[SOURCE_GRANT]   = grant_msg;
+  assign in_valid[SOURCE_GRANT] = running && grant_msg_valid;
 
   for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_in
-    assign port_valid[SOURCE_GRANT+1+lane] = status_msg_valid[lane];
-    assign port_msg[SOURCE_GRANT+1+lane]   = status_msg[lane];
-    assign status_msg_ready[lane]          = port_ready[SOURCE_GRANT+1+lane];
-  end
-
-  for (genvar source = 0; source < SOURCES; source++) begin : g_intake
-    bcf_ctl_intake #(
-        .FULL_WAIT(FULL_WAIT),
-        .msg_t    (msg_t)
-    ) u_intake (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .in_valid     (port_valid[source]),
-        .in_ready     (port_ready[source]),
-        .in           (port_msg[source]),
-        .restart_valid(restart_valid),
-        .restart_node (restart_node),
-        .out_valid    (head_valid[source]),
-        .out_ready    (in_write[source] || in_drop[source]),
-        .out          (in_msg[source]),
-        .out_wait     (in_wait[source]),
-        .discarded    (intake_discarded[source])
-    );
-
-    assign in_valid[source] = running && head_valid[source];
+    assign in_msg[SOURCE_GRANT+1+lane]   = status_msg[lane];
+    assign in_valid[SOURCE_GRANT+1+lane] = running && status_msg_valid[lane];
   end
 
   // The reach vector is registered at the port, because it feeds the pick and the intake of all
@@ -146,7 +112,26 @@ module bcf_ctl_tx
     end
   end
 
-  for (genvar source = 0; source < SOURCES; source++) begin : g_place
+  // Cycles each input's message has waited for a full node
+  localparam int unsigned WAIT_W = $clog2(FULL_WAIT + 1);
+
+  logic [SOURCES-1:0][WAIT_W-1:0] in_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_wait <= '0;
+    end else begin
+      for (int source = 0; source < SOURCES; source++) begin
+        if (!in_valid[source] || in_write[source] || in_drop[source]) begin
+          in_wait[source] <= '0;
+        end else if (32'(in_wait[source]) < FULL_WAIT) begin
+          in_wait[source] <= in_wait[source] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_intake
     // Places taken in the same cycle by the sources ahead, so the grant is placed first
     logic [COUNT_W-1:0] ahead;
 
@@ -166,6 +151,12 @@ module bcf_ctl_tx
     // and so is one that a reachable full node has kept waiting for FULL_WAIT cycles
     assign in_drop[source] = in_valid[source] && (discard[source] || in_full[source]
         && (!reach[in_node[source]] || 32'(in_wait[source]) >= FULL_WAIT));
+  end
+
+  assign grant_msg_ready = in_write[SOURCE_GRANT] || in_drop[SOURCE_GRANT];
+
+  for (genvar lane = 0; lane < MSG_LANES; lane++) begin : g_lane_ready
+    assign status_msg_ready[lane] = in_write[SOURCE_GRANT+1+lane] || in_drop[SOURCE_GRANT+1+lane];
   end
 
   // Nothing is taken in reset or in the first cycle after it
@@ -233,36 +224,32 @@ module bcf_ctl_tx
   end
 
   // Aged node, one a cycle
-  // A node's aged flag is set in the ring state update a cycle before its oldest message reaches
-  // AGE_LIMIT, and the lowest aged node is registered as the pick. The prefix OR keeps the pick a
-  // tree rather than a chain over the 64 nodes.
   logic [ NODES-1:0] aged;
-  logic [ NODES-1:0] aged_below;
-  logic [ NODES-1:0] aged_first;
-  logic [NODE_W-1:0] aged_node;
+  logic [ NODES-1:0] aged_q;
   logic              drop_valid;
   logic [NODE_W-1:0] drop_node;
   logic              drop;
 
-  always_comb begin
-    aged_below = aged;
-    for (int span = 1; span < NODES; span *= 2) begin
-      aged_below |= aged_below << span;
-    end
-    aged_first = aged & ~(aged_below << 1);
-    aged_node  = '0;
-    for (int node = 0; node < NODES; node++) begin
-      aged_node |= aged_first[node] ? NODE_W'(node) : '0;
-    end
+  for (genvar node = 0; node < NODES; node++) begin : g_aged
+    assign aged[node] = count[node] != 0 && now - stamp[node] >= AGE_W'(AGE_LIMIT);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_valid <= 1'b0;
-      drop_node  <= '0;
+      aged_q <= '0;
     end else begin
-      drop_valid <= |aged;
-      drop_node  <= aged_node;
+      aged_q <= aged;
+    end
+  end
+
+  always_comb begin
+    drop_valid = 1'b0;
+    drop_node  = '0;
+    for (int node = NODES - 1; node >= 0; node--) begin
+      if (aged_q[node]) begin
+        drop_valid = 1'b1;
+        drop_node  = NODE_W'(node);
+      end
     end
   end
 
@@ -271,22 +258,19 @@ module bcf_ctl_tx
   assign drop = drop_valid && aged[drop_node] && !(restart_valid && restart_node == drop_node);
 
   // A start or a drop clears a node's waiting messages
-  // The rings' next heads are worked out from both registered nodes, and start or drop only
-  // chooses between them, to keep the node tables out of the path from the start to the writes.
   logic                          clear;
   logic [ NODE_W-1:0]            clear_node;
-  logic [SOURCES-1:0][ROW_W-1:0] start_next;
-  logic [SOURCES-1:0][ROW_W-1:0] drop_next;
-  logic [SOURCES-1:0][ROW_W-1:0] clear_next;
+  logic [COUNT_W-1:0]            clear_count;
+  logic [SOURCES-1:0][ROW_W-1:0] clear_head;
+  logic [SOURCES-1:0][ROW_W-1:0] clear_rows;
 
-  assign clear      = start || drop;
-  assign clear_node = start ? start_node : drop_node;
+  assign clear       = start || drop;
+  assign clear_node  = start ? start_node : drop_node;
+  assign clear_count = count[clear_node];
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_clear
-    assign start_next[source] = start_head[source] + start_rows[source];
-    assign drop_next[source] = ring_head[source][drop_node]
-        + ROW_W'((ring_count[source][drop_node] + COUNT_W'(LANES - 1)) >> 2);
-    assign clear_next[source] = start ? start_next[source] : drop_next[source];
+    assign clear_head[source] = ring_head[source][clear_node];
+    assign clear_rows[source] = ROW_W'((ring_count[source][clear_node] + COUNT_W'(LANES - 1)) >> 2);
   end
 
   // Write slots, moved past the rows leaving when the node is cleared in the same cycle
@@ -296,10 +280,9 @@ module bcf_ctl_tx
   logic [SOURCES-1:0][       1:0] write_lane;
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_slot
-    assign write_restart[source] = start && start_node == in_node[source]
-        || drop && drop_node == in_node[source];
+    assign write_restart[source] = clear && clear_node == in_node[source];
     assign write_slot[source] = write_restart[source]
-        ? {clear_next[source], 2'b00}
+        ? {clear_head[source] + clear_rows[source], 2'b00}
         : {ring_head[source][in_node[source]], 2'b00} + SLOT_W'(ring_count[source][in_node[source]]);
     assign write_row[source] = write_slot[source][SLOT_W-1:2];
     assign write_lane[source] = write_slot[source][1:0];
@@ -325,7 +308,6 @@ module bcf_ctl_tx
       count <= '0;
       stamp <= '0;
       expired <= '0;
-      aged <= '0;
       padded <= '0;
       now <= '0;
     end else begin
@@ -334,18 +316,14 @@ module bcf_ctl_tx
         if (count[node] != 0 && now - stamp[node] >= csr.gather_wait) begin
           expired[node] <= 1'b1;
         end
-        if (count[node] != 0 && now - stamp[node] >= AGE_W'(AGE_LIMIT - 1)) begin
-          aged[node] <= 1'b1;
-        end
       end
       if (clear) begin
         for (int source = 0; source < SOURCES; source++) begin
-          ring_head[source][clear_node]  <= clear_next[source];
+          ring_head[source][clear_node]  <= clear_head[source] + clear_rows[source];
           ring_count[source][clear_node] <= '0;
         end
         count[clear_node]   <= '0;
         expired[clear_node] <= 1'b0;
-        aged[clear_node]    <= 1'b0;
         padded[clear_node]  <= 1'b0;
       end
       if (restart_valid) begin
@@ -354,7 +332,6 @@ module bcf_ctl_tx
         end
         count[restart_node]   <= '0;
         expired[restart_node] <= 1'b0;
-        aged[restart_node]    <= 1'b0;
         padded[restart_node]  <= 1'b0;
       end
       for (int node = 0; node < NODES; node++) begin
@@ -362,7 +339,6 @@ module bcf_ctl_tx
           count[node]   <= COUNT_W'(1);
           stamp[node]   <= now;
           expired[node] <= 1'b0;
-          aged[node]    <= 1'b0;
           padded[node]  <= 1'b1;
         end
       end
@@ -374,7 +350,6 @@ module bcf_ctl_tx
           if (write_restart[source] || count[in_node[source]] == 0) begin
             stamp[in_node[source]]   <= now;
             expired[in_node[source]] <= 1'b0;
-            aged[in_node[source]]    <= 1'b0;
           end
         end
       end
@@ -658,19 +633,18 @@ module bcf_ctl_tx
     msg_dropped   = '0;
     msg_discarded = '0;
     if (restart_valid) begin
-      msg_discarded = (COUNT_W + 2)'(count[restart_node]) + (COUNT_W + 2)'(|filler_discard);
+      msg_discarded = (COUNT_W + 1)'(count[restart_node]) + (COUNT_W + 1)'(|filler_discard);
     end
     if (cell_cut) begin
-      msg_discarded += (COUNT_W + 2)'(data_total);
+      msg_discarded += (COUNT_W + 1)'(data_total);
     end
     for (int source = 0; source < SOURCES; source++) begin
       msg_dropped += 2'(in_drop[source] && !discard[source]);
-      msg_discarded += (COUNT_W + 2)'(in_drop[source] && discard[source]);
-      msg_discarded += (COUNT_W + 2)'(intake_discarded[source]);
+      msg_discarded += (COUNT_W + 1)'(in_drop[source] && discard[source]);
     end
   end
 
-  assign msg_aged = drop ? count[drop_node] : '0;
+  assign msg_aged = drop ? clear_count : '0;
 
   // Assertions
 `ifndef SYNTHESIS
