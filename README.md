@@ -254,7 +254,7 @@ that run. The whole `make synth` has not run from start to end in one command.
 | bcf_ing_sched | 279,248 | 92,391 | 192 fakeregfile_128x64 | −399 | +5 |
 | bcf_spray | 707,361 | 221,443 | 396 fakeregfile_128x64 | +152 | +5 |
 | bcf_link (12) | 235,484 to 236,795 each | 32,630 to 32,711 each | none | +5 (g_link[10]) to +199 | +5 |
-| bcf_ctl | 158,176 | 74,273 | 192 fakeregfile_128x64 | +287 | +5 |
+| bcf_ctl | not synthesized again | | 192 fakeregfile_128x64 | −1,234 at the start of this release | +5 |
 | bcf_egr_reord | 336,036 | 1,218,548 | 256 fakeram7_256x256, 1,728 fakeregfile_128x64 | −46 | +5 |
 | bcf_egr_reasm | 618,712 | 414,271 | 1,232 fakeregfile_128x64 | −597 | +37 |
 | bcf_egr_credit | EGR_CREDIT_ROW |
@@ -262,9 +262,9 @@ that run. The whole `make synth` has not run from start to end in one command.
 | bcf_top glue | 4,526 | 426 | none | not timed | |
 
 So make synth fails today. The failing paths are listed under Known issues (Timing at 450 MHz).
-bcf_ctl, bcf_spray and bcf_link met timing after this release's changes, which register counter
-increments and interrupt events, pick nodes and links with trees instead of chains, register the ready
-outputs of bcf_ctl's inputs and take bcf_spray's late link state off its adders. In bcf_regs the only
+bcf_spray and bcf_link met timing after this release's changes, which register counter increments and
+interrupt events, pick links with trees instead of chains and take bcf_spray's late link state off its
+adders. bcf_ctl's changes, which met timing, were taken back because they lost packets (Known issues). In bcf_regs the only
 clock crossings are the synchronizers and the request and acknowledge buses they qualify, which the
 constraints bound with path delays of two cycles of the receiving clock.
 
@@ -369,8 +369,8 @@ Neither has run on the whole netlist yet.
 | Messages from a node outside the reduced build | Status, return and vector messages from nodes 4 and up reach bcf_egr_credit, whose table has no flow for them, and are dropped with no count and no interrupt (the reference model drops them alike). The specification gives no row for them. Found by reading the RTL; no test sends them. |
 | A grant for a VOQ outside the build, in the reference model | The RTL counts it in ING:0206, as the register map gives, and the reference model counts it in ING:0201. Found by reading; no run compares the two. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
-| Synthesis is incomplete | bcf_spray was not synthesized again after its control-cell turn moved into bcf_spray_turn. `make synth` has not run end to end, and apart from bcf_ctl nothing was synthesized again after the control-path changes. bcf_egr_credit and bcf_link were never synthesized, bcf_voq_ctl and bcf_egr_reasm have netlists but no timing, and the reduced build was not run. |
-| Timing at 450 MHz | bcf_ctl fails by 1,187 ps after repair_design: the status inputs through the node selection and the discard flags to the 32-bit counters (64 levels), rx_ctl_valid through the link choice to the counters, the hold and announcing state and irq_event (1,126 ps), the ready outputs rx_ctl_ready and status_msg_ready (276 and 344 ps), and the aged-node pick, which maps to a ripple chain of 32 cells, to the lane RAM write addresses (408 ps). In the last synthesis of the other units, bcf_egr_reord failed by 349 ps (the oldest-entry count to the read enables of the log RAM) and bcf_spray by 206 ps (from the link state port). bcf_voq_ctl failed by 619 ps and bcf_ing_sched by 248 ps on the RTL before their timing changes (Synthesis, above), and neither was synthesized or timed again after them. |
+| `make synth` has not run in one command (failing) | Every group of the full-size design was synthesized and timed through the make targets of `make synth` in this release, but the groups were started by hand side by side, and one command from start to end has not run. A synthesis of bcf_egr_credit at full size was stopped by the kernel at 5.6 GB when the machine ran out of memory, which is why a group now needs 5 GB of free memory. The reduced build (`make synth SYN_CONFIG=pnr`) has netlists of this release's RTL for no group, and the layouts ran on netlists of the RTL before its timing changes, with no reduced netlist of bcf_link or bcf_egr_credit. |
+| Timing at 450 MHz (`make synth`, failing) | bcf_egr_reasm misses by 597 ps: `flow_waiting` to the counters, the action ring and irq_event, the queue pick through the link RAM into the head and bucket state, the beat shifter and the walk's read pointer to the free ring. A second step on these paths failed the queue turn assertion in `make test-egr_reasm` and was taken back. bcf_voq_ctl misses by 429 ps, mostly reach_vec from the port into every bank's status and return decisions (registering it made `make test-voq_ctl` fail, so it was taken back) and a bank's event queue adding up to four items into an entry in a chain. bcf_ing_sched misses by 399 ps and bcf_egr_reord by 46 ps (down from 501), and bcf_egr_credit is listed in Synthesis. bcf_ctl was brought to +287 ps in this release by registered counter steps, a header peeked a cycle ahead, buffered message intakes and a tree for the aged-node pick, but with those changes `make tb-system-restarts-rtl` never sent two packets from the DUT to the restarted node, so they were taken back together, and bcf_ctl misses by 1,234 ps again (its figure at the start of this release: the status inputs through the node selection and the discard flags to the 32-bit counters, rx_ctl_valid through the link choice, the ready outputs rx_ctl_ready and status_msg_ready, and the aged-node pick as a chain). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,435 s of wall time and 9,822 s of CPU, inside the half-hour aim and about three core-hours, but an earlier run on the same machine took 1,809 s and 12,220 s, so the margin is thin. The largest parts were `make mutants` (808 s wall, 2,240 s CPU), `make formal` (931 s wall, 641 s CPU, set by egr_window_timeout), `make test-egr_credit` (553 s wall, 616 s CPU), the harness build (302 s wall, 473 s CPU), `make elab` (406 s CPU) and the four SV top builds (346 to 371 s CPU each). A run at a load average of about 40 once failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
 | Gate-level checks not run on the whole netlist | `make gate-reset` and `make gate-test` have not run on the reduced netlist, because it was not complete while they were written (the bcf_link and bcf_egr_credit groups were still in synthesis, and the other groups already hold 2,303,566 cells). Trials by hand on bcf_ing_buf's netlist alone (134,641 cells) in Icarus, 2,000 cycles after reset: with its cells inlined it took 0.85 GB to compile and ran in 38 s and 0.26 GB, against 1.36 GB, 108 s and 0.51 GB with the stripped models as cell instances and 1.45 GB to compile with the stock models. Scaled linearly to the groups done, gate-reset would take about 15 GB to compile and 5 GB and half an hour to run, so it does not fit on the 24 GB machine beside other jobs. Verilator built the same unit from a Yosys translation of the cells' Liberty functions in 579 s and 3.1 GB, and on the cell models it was still running after 12 minutes at 3.7 GB when the machine ran out of memory, so gate-test is not expected to build the whole netlist here either. The inlined form was checked against the cell models in both simulators on a small counter only. What was run is the failure paths and a stand-in: a missing netlist and a netlist with only the misc group fail both targets, and a behavioral stand-in for bcf_top passes gate-reset, fails it when it drives tx_valid[3] unknown or never sets INIT_DONE, and fails gate-test at its first check, as expected of a stand-in without the design. `dv/top/tb_top_gate.sv` passes on the RTL (`make build/top/gate/Vtb_top`, then the binary with the runs' options: 80 packets delivered, about 8,500 core cycles, 4 s). Icarus had not finished compiling bcf_spray's netlist alone (700,088 cells, inlined) after 35 minutes at 3.3 GB, so the compile grows faster than the cell count and the figures above are a lower bound |
