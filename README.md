@@ -89,7 +89,7 @@ the fabric model by the C++ harness.
 | `make test-top-restart-counts test-top-flush-job-credit test-top-mcast-class-rate` | restarts of a remote adapter (node 1, played by the testbench) while our vector pass reads our VOQs toward it, ENABLE cleared while jobs run and their classes flushed, and one multicast class alone at MCAST_RATE 8,192 with 64-byte packets to our own node, against its rate and the burst bound (all three in `make test`) |
 | `make test-top-malformed-status test-top-message-forms` | control messages from a settled remote adapter (node 1): kinds 4 to 7 and a status of 3 in a status message and in either entry of a vector message each counted once in CTL:000B with IRQ_DROP raised and the flow's state unchanged, a good slow status beside a bad one still taken and granted; non-zero kind 0 messages, returns with reserved bits, repeats at, ahead of and behind the flow's total, fillers between and after messages, and a class 5 status after a change to 4 classes, each against the counters the specification gives (both in `make test`; `make test-top-grant-reserved test-top-disabled-grant` are known-issue checks, below) |
 | `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
-| `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build |
+| `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build, failing on any negative slack (see Synthesis) |
 | `make pnr` | the reduced netlists, then the OpenROAD flow on every unit of the reduced build at the slow and fast corners, and one table of the results, failing on any miss (see Place and route) |
 | `make gate-reset`, `make gate-test` | the gate-level checks of the reduced build's netlist (`build/syn/pnr/bcf_top.v`, override with `GATE_NETLIST`), which neither target builds. gate-reset starts the netlist in Icarus with every flop unknown, holds both resets low for 32 clk cycles, releases them, polls BRIDGE.CORE_READY and STATUS.INIT_DONE over APB and fails at the first unknown control output (s_axis_tready, m_axis_tvalid, m_axis_tlast, tx_valid, tx_start, irq, pready, pslverr) from halfway through the reset to 2,048 cycles after INIT_DONE, or when INIT_DONE is not set 16,384 cycles after the release. gate-test runs `dv/top/tb_top_gate.sv` (reset values, a register written and read back, NODE_CFG, 8 packets through and the drain) with the netlist in place of the RTL in Verilator. Both replace each cell instance by the gates and UDPs of the ASAP7 models without their specify blocks (`dv/gate/strip_cells.py`, `dv/gate/inline_cells.py`), print one verdict line with the run time and peak memory, and fail when a file is missing or the build fails |
 
@@ -249,7 +249,7 @@ that run. The whole `make synth` has not run from start to end in one command.
 | Unit | Cells | Area (µm²) | RAM macros | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- |
 | bcf_ing_seg | 7,807 | 2,346 | none | +172 | +6 |
-| bcf_ing_buf | 542,946 | 1,689,637 | 512 fakeram7_256x256, 792 fakeregfile_128x64 | ING_BUF_SETUP | ING_BUF_HOLD |
+| bcf_ing_buf | 542,946 | 1,689,637 | 512 fakeram7_256x256, 792 fakeregfile_128x64 | −137 | +5 |
 | bcf_voq_ctl | 362,771 | 117,267 | 256 fakeregfile_128x64 | −429 | +7 |
 | bcf_ing_sched | 279,248 | 92,391 | 192 fakeregfile_128x64 | −399 | +5 |
 | bcf_spray | 707,361 | 221,443 | 396 fakeregfile_128x64 | +152 | +5 |
@@ -264,7 +264,8 @@ that run. The whole `make synth` has not run from start to end in one command.
 So make synth fails today. The failing paths are listed under Known issues (Timing at 450 MHz).
 bcf_spray and bcf_link met timing after this release's changes, which register counter increments and
 interrupt events, pick links with trees instead of chains and take bcf_spray's late link state off its
-adders. bcf_ctl's changes, which met timing, were taken back because they lost packets (Known issues). In bcf_regs the only
+adders. bcf_ctl's changes, which met timing, were taken back because they lost packets (Known issues). The two loops that the plan keeps in one cycle close: the link RAM output
+feeding its own read address in bcf_ing_buf with +752 ps, and the spray choice with +881 ps. In bcf_regs the only
 clock crossings are the synchronizers and the request and acknowledge buses they qualify, which the
 constraints bound with path delays of two cycles of the receiving clock.
 
@@ -370,7 +371,7 @@ Neither has run on the whole netlist yet.
 | A grant for a VOQ outside the build, in the reference model | The RTL counts it in ING:0206, as the register map gives, and the reference model counts it in ING:0201. Found by reading; no run compares the two. |
 | Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
 | `make synth` has not run in one command (failing) | Every group of the full-size design was synthesized and timed through the make targets of `make synth` in this release, but the groups were started by hand side by side, and one command from start to end has not run. A synthesis of bcf_egr_credit at full size was stopped by the kernel at 5.6 GB when the machine ran out of memory, which is why a group now needs 5 GB of free memory. The reduced build (`make synth SYN_CONFIG=pnr`) has netlists of this release's RTL for no group, and the layouts ran on netlists of the RTL before its timing changes, with no reduced netlist of bcf_link or bcf_egr_credit. |
-| Timing at 450 MHz (`make synth`, failing) | bcf_egr_reasm misses by 597 ps: `flow_waiting` to the counters, the action ring and irq_event, the queue pick through the link RAM into the head and bucket state, the beat shifter and the walk's read pointer to the free ring. A second step on these paths failed the queue turn assertion in `make test-egr_reasm` and was taken back. bcf_voq_ctl misses by 429 ps, mostly reach_vec from the port into every bank's status and return decisions (registering it made `make test-voq_ctl` fail, so it was taken back) and a bank's event queue adding up to four items into an entry in a chain. bcf_ing_sched misses by 399 ps and bcf_egr_reord by 46 ps (down from 501), and bcf_egr_credit is listed in Synthesis. bcf_ctl was brought to +287 ps in this release by registered counter steps, a header peeked a cycle ahead, buffered message intakes and a tree for the aged-node pick, but with those changes `make tb-system-restarts-rtl` never sent two packets from the DUT to the restarted node, so they were taken back together, and bcf_ctl misses by 1,234 ps again (its figure at the start of this release: the status inputs through the node selection and the discard flags to the 32-bit counters, rx_ctl_valid through the link choice, the ready outputs rx_ctl_ready and status_msg_ready, and the aged-node pick as a chain). |
+| Timing at 450 MHz (`make synth`, failing) | bcf_egr_reasm misses by 597 ps: `flow_waiting` to the counters, the action ring and irq_event, the queue pick through the link RAM into the head and bucket state, the beat shifter and the walk's read pointer to the free ring. A second step on these paths failed the queue turn assertion in `make test-egr_reasm` and was taken back. bcf_voq_ctl misses by 429 ps, mostly reach_vec from the port into every bank's status and return decisions (registering it made `make test-voq_ctl` fail, so it was taken back) and a bank's event queue adding up to four items into an entry in a chain. bcf_ing_sched misses by 399 ps on 26 endpoints, its 32-bit counters behind the late ready_vec port. bcf_egr_reord misses by 46 ps (down from 501) on two paths from the rx_data_valid inputs to the rx_data_ready outputs, and bcf_ing_buf by 137 ps on one, from the mcast_job input to the mcast_job_ready output, both through the unit with a third of the period each side. bcf_egr_credit is listed in Synthesis. bcf_ctl was brought to +287 ps in this release by registered counter steps, a header peeked a cycle ahead, buffered message intakes and a tree for the aged-node pick, but with those changes `make tb-system-restarts-rtl` never sent two packets from the DUT to the restarted node, so they were taken back together, and bcf_ctl misses by 1,234 ps again (its figure at the start of this release: the status inputs through the node selection and the discard flags to the 32-bit counters, rx_ctl_valid through the link choice, the ready outputs rx_ctl_ready and status_msg_ready, and the aged-node pick as a chain). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
 | CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,435 s of wall time and 9,822 s of CPU, inside the half-hour aim and about three core-hours, but an earlier run on the same machine took 1,809 s and 12,220 s, so the margin is thin. The largest parts were `make mutants` (808 s wall, 2,240 s CPU), `make formal` (931 s wall, 641 s CPU, set by egr_window_timeout), `make test-egr_credit` (553 s wall, 616 s CPU), the harness build (302 s wall, 473 s CPU), `make elab` (406 s CPU) and the four SV top builds (346 to 371 s CPU each). A run at a load average of about 40 once failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
 | Gate-level checks not run on the whole netlist | `make gate-reset` and `make gate-test` have not run on the reduced netlist, because it was not complete while they were written (the bcf_link and bcf_egr_credit groups were still in synthesis, and the other groups already hold 2,303,566 cells). Trials by hand on bcf_ing_buf's netlist alone (134,641 cells) in Icarus, 2,000 cycles after reset: with its cells inlined it took 0.85 GB to compile and ran in 38 s and 0.26 GB, against 1.36 GB, 108 s and 0.51 GB with the stripped models as cell instances and 1.45 GB to compile with the stock models. Scaled linearly to the groups done, gate-reset would take about 15 GB to compile and 5 GB and half an hour to run, so it does not fit on the 24 GB machine beside other jobs. Verilator built the same unit from a Yosys translation of the cells' Liberty functions in 579 s and 3.1 GB, and on the cell models it was still running after 12 minutes at 3.7 GB when the machine ran out of memory, so gate-test is not expected to build the whole netlist here either. The inlined form was checked against the cell models in both simulators on a small counter only. What was run is the failure paths and a stand-in: a missing netlist and a netlist with only the misc group fail both targets, and a behavioral stand-in for bcf_top passes gate-reset, fails it when it drives tx_valid[3] unknown or never sets INIT_DONE, and fails gate-test at its first check, as expected of a stand-in without the design. `dv/top/tb_top_gate.sv` passes on the RTL (`make build/top/gate/Vtb_top`, then the binary with the runs' options: 80 packets delivered, about 8,500 core cycles, 4 s). Icarus had not finished compiling bcf_spray's netlist alone (700,088 cells, inlined) after 35 minutes at 3.3 GB, so the compile grows faster than the cell count and the figures above are a lower bound |
