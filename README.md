@@ -53,7 +53,7 @@ protocol models are described in `doc/models.rst`.
 | `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run). A test's rows start as soon as its own unmutated run has passed, the tests with the most rows first, on `MUTANT_WORKERS` workers (half the cores). Under `.ci/run` a test that is also a check of its own is not run a second time unmutated, and the runner takes that check's verdict instead (`MUTANT_CI_RESULTS`) |
 | `make model` | the rumur models of the credit protocol, one checker per run (outside CI) |
 | `make obj/bcf_tb` | the C++ harness, with the Verilated top when `rtl/top/bcf_top.sv` is present |
-| `.ci/run` | what CI runs; it ends with `N passed, N failed`. The checks share a pool of three slots for every four cores (6 on 8 cores), at most two of them Verilated top builds or the mutant runner, in the order of `make -s checks`, which lists the proofs and the builds that other checks wait for first. The latest full run, in a clean clone with an empty HOME on 8 cores with these settings, took 2,628 s and 15,097 s of CPU, with 79 checks passed, 0 failed and the known-issue checks failing as listed |
+| `.ci/run` | what CI runs; it ends with `N passed, N failed`. The checks share a pool of three slots for every four cores (6 on 8 cores), at most two of them Verilated top builds or the mutant runner, in the order of `make -s checks`, which lists the proofs and the builds that other checks wait for first. The latest full run, in a clean clone with an empty HOME on 8 cores beside other jobs, took 2,420 s and 15,841 s of CPU, with 84 checks passed, 0 failed and the known-issue checks failing as listed (see Known issues, CI time) |
 
 `obj/bcf_tb` takes the options of the requirements' command lines, including multicast traffic
 (`--traffic=mcast,...` and `mcast=` beside uniform traffic), mesh mode (`--mode=mesh --peers=1|2`, links wired
@@ -257,7 +257,7 @@ that run. The whole `make synth` has not run from start to end in one command.
 | bcf_ctl | not synthesized again | | 192 fakeregfile_128x64 | −1,234 at the start of this release | +5 |
 | bcf_egr_reord | 336,036 | 1,218,548 | 256 fakeram7_256x256, 1,728 fakeregfile_128x64 | −46 | +5 |
 | bcf_egr_reasm | 618,712 | 414,271 | 1,232 fakeregfile_128x64 | −597 | +37 |
-| bcf_egr_credit | EGR_CREDIT_ROW |
+| bcf_egr_credit | not finished: ABC's mapping of the unit was still running after 2 hours 50 minutes at 4.3 GB, beside the other groups and a CI run | | | | |
 | bcf_regs | 10,531 | 1,474 | none | +1,010 | +6 |
 | bcf_top glue | 4,526 | 426 | none | not timed | |
 
@@ -350,7 +350,7 @@ Neither has run on the whole netlist yet.
 | A port share equal to the reserve (`make test-egr_credit-share`, a known-issue check) | With PORT_SHARE at 73 cells the headroom is 0, so bcf_egr_credit offers no class of the port to its scheduler. No flow is refused, none becomes the waiting flow, and the reserve that the specification lets the waiting flow take is never used, so the port never grants. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
 | Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
-| Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,254 of 1,267 (99.0%) and its branch points (both arms of every `if` and `?:`) 1,923 of 1,952 (98.5%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
+| Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,277 of 1,290 (99.0%) and its branch points (both arms of every `if` and `?:`) 1,981 of 2,008 (98.7%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
 | Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) runs on bitwuzla and passed in 332 s in the latest full run. Its wall time swings with the load, and it ran past a 1,500 s timeout in a run at a load average of about 40, so the timeout is now 3,000 s. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
 | Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). On the RTL top, a peer that goes quiet right after its first-contact announcing and is then reset four times is taken as restarted by every peer, with nothing written off (`make tb-system-restart-quiet-rtl`, in `make test`). |
 | Late announcing cells after a restart on the RTL (`make tb-system-late-announce-rtl`, outside CI) | No mismatch, nothing written off at any node, IRQ_CREDIT_LOST clear, and every peer takes node 1's restart once, with 56 announcing cells overtaken by a later cell without announce (39 of them with grants or returns). The other nodes keep 0.9787 of their offered load against 0.99, so the run reports a missed target. Not investigated. |
@@ -373,7 +373,7 @@ Neither has run on the whole netlist yet.
 | `make synth` has not run in one command (failing) | Every group of the full-size design was synthesized and timed through the make targets of `make synth` in this release, but the groups were started by hand side by side, and one command from start to end has not run. A synthesis of bcf_egr_credit at full size was stopped by the kernel at 5.6 GB when the machine ran out of memory, which is why a group now needs 5 GB of free memory. The reduced build (`make synth SYN_CONFIG=pnr`) has netlists of this release's RTL for no group, and the layouts ran on netlists of the RTL before its timing changes, with no reduced netlist of bcf_link or bcf_egr_credit. |
 | Timing at 450 MHz (`make synth`, failing) | bcf_egr_reasm misses by 597 ps: `flow_waiting` to the counters, the action ring and irq_event, the queue pick through the link RAM into the head and bucket state, the beat shifter and the walk's read pointer to the free ring. A second step on these paths failed the queue turn assertion in `make test-egr_reasm` and was taken back. bcf_voq_ctl misses by 429 ps, mostly reach_vec from the port into every bank's status and return decisions (registering it made `make test-voq_ctl` fail, so it was taken back) and a bank's event queue adding up to four items into an entry in a chain. bcf_ing_sched misses by 399 ps on 26 endpoints, its 32-bit counters behind the late ready_vec port. bcf_egr_reord misses by 46 ps (down from 501) on two paths from the rx_data_valid inputs to the rx_data_ready outputs, and bcf_ing_buf by 137 ps on one, from the mcast_job input to the mcast_job_ready output, both through the unit with a third of the period each side. bcf_egr_credit is listed in Synthesis. bcf_ctl was brought to +287 ps in this release by registered counter steps, a header peeked a cycle ahead, buffered message intakes and a tree for the aged-node pick, but with those changes `make tb-system-restarts-rtl` never sent two packets from the DUT to the restarted node, so they were taken back together, and bcf_ctl misses by 1,234 ps again (its figure at the start of this release: the status inputs through the node selection and the discard flags to the 32-bit counters, rx_ctl_valid through the link choice, the ready outputs rx_ctl_ready and status_msg_ready, and the aged-node pick as a chain). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
-| CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores, the settings now in the tree) took 1,435 s of wall time and 9,822 s of CPU, inside the half-hour aim and about three core-hours, but an earlier run on the same machine took 1,809 s and 12,220 s, so the margin is thin. The largest parts were `make mutants` (808 s wall, 2,240 s CPU), `make formal` (931 s wall, 641 s CPU, set by egr_window_timeout), `make test-egr_credit` (553 s wall, 616 s CPU), the harness build (302 s wall, 473 s CPU), `make elab` (406 s CPU) and the four SV top builds (346 to 371 s CPU each). A run at a load average of about 40 once failed `make formal` and `make mutants` on wall-clock limits alone (the scheduler proof at 1,500 s and m03 at 900 s); those limits are now 3,000 s and 1,800 s. Most of the rest is simulation that the checks need. |
+| CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores) took 2,420 s of wall time and 15,841 s of CPU, past both the half-hour aim and about three core-hours. It ran beside the synthesis of bcf_egr_credit and of other groups, at a load average of 8 to 16, and CPU time grows with the load on this machine: the run before this release's changes, on an idle machine, took 1,435 s and 9,822 s, and one during this release at a load average of about 40 took 3,713 s and 14,162 s. The CI was not run again on an idle machine. The largest parts in the latest run were `make mutants` (1,964 s wall, 4,449 s CPU) and `make formal` (1,070 s wall, 716 s CPU). |
 | Gate-level checks not run on the whole netlist | `make gate-reset` and `make gate-test` have not run on the reduced netlist, because it was not complete while they were written (the bcf_link and bcf_egr_credit groups were still in synthesis, and the other groups already hold 2,303,566 cells). Trials by hand on bcf_ing_buf's netlist alone (134,641 cells) in Icarus, 2,000 cycles after reset: with its cells inlined it took 0.85 GB to compile and ran in 38 s and 0.26 GB, against 1.36 GB, 108 s and 0.51 GB with the stripped models as cell instances and 1.45 GB to compile with the stock models. Scaled linearly to the groups done, gate-reset would take about 15 GB to compile and 5 GB and half an hour to run, so it does not fit on the 24 GB machine beside other jobs. Verilator built the same unit from a Yosys translation of the cells' Liberty functions in 579 s and 3.1 GB, and on the cell models it was still running after 12 minutes at 3.7 GB when the machine ran out of memory, so gate-test is not expected to build the whole netlist here either. The inlined form was checked against the cell models in both simulators on a small counter only. What was run is the failure paths and a stand-in: a missing netlist and a netlist with only the misc group fail both targets, and a behavioral stand-in for bcf_top passes gate-reset, fails it when it drives tx_valid[3] unknown or never sets INIT_DONE, and fails gate-test at its first check, as expected of a stand-in without the design. `dv/top/tb_top_gate.sv` passes on the RTL (`make build/top/gate/Vtb_top`, then the binary with the runs' options: 80 packets delivered, about 8,500 core cycles, 4 s). Icarus had not finished compiling bcf_spray's netlist alone (700,088 cells, inlined) after 35 minutes at 3.3 GB, so the compile grows faster than the cell count and the figures above are a lower bound |
 | Layout of most units (`make pnr`, failing) | bcf_regs alone passes. The other ten units do not: bcf_ing_seg stops in clock tree synthesis on hold (next row), bcf_ing_buf got as far as its clock tree and misses setup by 996 ps and hold by 1,309 ps for the same reason, bcf_ctl failed pin placement on its first die and was not run on the larger one, and bcf_ing_sched, bcf_voq_ctl, bcf_spray, bcf_egr_reord, bcf_egr_reasm, bcf_link and bcf_egr_credit were not run (the last two had no reduced netlist in time). All layouts ran on the reduced netlists of the RTL before this release's timing changes and were not run again after them. Run time is the other obstacle: at the reduced size the units hold 134,641 (bcf_ing_buf) to 700,484 (bcf_spray) cells, and bcf_ing_buf's global placement alone took 2 hours 4 minutes, with the flow's metrics reports another 64 minutes after it, on a machine loaded far past its cores. bcf_egr_reord keeps 256 fakeram7_256x256 for its store, because the reduced build keeps 8,192 store cells, and 1,024 of bcf_egr_reasm's 1,104 fakeregfile_128x64 hold arrays of 32,768 entries, for which the platform has no deeper macro with separate read and write ports. bcf_spray's 56,034 port bits and bcf_ctl's 28,972 set their dies, about 1,476 µm square for bcf_spray. One bcf_link instance is about 236,000 cells. bcf_regs was laid out before bcf_ing_seg got its own utilization in `syn/pnr/units.mk` and before the macro floorplans were added, and was not laid out again after those changes. |
 | Port budgets against the clock tree (bcf_ing_seg hold, bcf_ing_buf setup and hold) | After clock tree synthesis the clock reaches the registers of bcf_ing_seg 168 to 319 ps after the clk port at the slow corner, over five levels of BUFx24, while an input may change 20 ps after the clock edge at the port, the minimum delay of the unit constraints. The worst path, s_axis_tuser[7] through its input buffer to in_user[7], misses hold by 289.4 ps before repair, and 1,678 endpoints miss. Timed again on the same clock tree before its detailed placement, it misses by 290.3 ps at the slow corner and 197.2 ps at the fast one. Repair stops with RSZ-0060 at its buffer limit after 2,586 hold buffers, at −237.1 ps, so the flow ends in clock tree synthesis (`make pnr PNR_UNITS=ing_seg`). bcf_regs meets hold because its die is 65 µm wide and its clock tree shallow. bcf_ing_buf shows the same on a larger die: its register clock latency reached 1.40 to 1.50 ns and its macro latency 0.61 to 0.65 ns at the slow corner, so paths to the output ports lose the latency on setup and paths from the input ports gain it as a hold miss. The unit budgets in `syn/unit.sdc` refer to an ideal clock at the port, so every unit laid out alone meets this. How the budgets should account for the clock tree that the top would share with its neighbours is not settled, and the budgets were left as they are. No flow setting beyond those in `syn/pnr/config.mk` was tried. |
