@@ -15,6 +15,7 @@ module tb_voq_ctl;
   localparam longint STATUS_BOUND = 8_320;
   localparam int GRANT_LANE_CYCLES = 20_000;
   localparam int MESSAGE_LANE_CYCLES = 20_000;
+  localparam longint DROP_IRQ_WAIT = 4;
   localparam int COUNTER_GRANT_CELLS = 0;
   localparam int COUNTER_GRANT_DROPPED = 1;
   localparam int COUNTER_RETURN_CELLS = 2;
@@ -340,6 +341,7 @@ module tb_voq_ctl;
   longint  grants_taken;
   longint  grant_waits;
   bit      check_restart_grants;
+  longint  drop_irq_since;
   direct_t direct_queue      [      $];
 
   // Small-packet mode: one-packet jobs on idle VOQs, each granted one cell a fixed time later
@@ -401,6 +403,7 @@ module tb_voq_ctl;
 
   // Model reset, also used after a DUT reset
   function automatic void model_reset();
+    drop_irq_since = -1;
     for (int v = 0; v < VOQS; v++) begin
       backlog[v]  = 0;
       granted[v]  = 0;
@@ -693,6 +696,9 @@ module tb_voq_ctl;
             model_grant(v, int'(g.cells_m1) + 1);
           end
           cover_grant_for_flushed_voq : cover (g.kind == MSG_GRANT && !g.vector && flushed[v]);
+          if (g.kind == MSG_GRANT && !g.vector && flushed[v] && drop_irq_since < 0) begin
+            drop_irq_since = cycle;
+          end
           grants_taken++;
           activity_cycle = cycle;
         end
@@ -729,6 +735,14 @@ module tb_voq_ctl;
           activity_cycle = cycle;
         end
       end
+      // A grant dropped for a flushed VOQ raises IRQ_DROP
+      if (irq_event[IRQ_DROP]) begin
+        drop_irq_since = -1;
+      end else if (drop_irq_since >= 0 && cycle - drop_irq_since > DROP_IRQ_WAIT) begin
+        fail($sformatf("no IRQ_DROP within %0d cycles of a grant for a flushed VOQ",
+                       DROP_IRQ_WAIT));
+      end
+
       // An enqueue reopens a flushed VOQ after any grant taken in the same cycle
       if (enq_valid) flushed[int'(enq.queue)] = 1'b0;
 

@@ -618,10 +618,12 @@ module bcf_voq_ctl
     end
   end
 
+  // A grant dropped for a flushed VOQ raises IRQ_DROP from its registered count, one cycle after
+  // the event, to keep the flushed-flag lookup off the path to the interrupt cause
   always_comb begin
     irq_event           = '0;
     irq_event[IRQ_DROP] = |grant_unknown || enq_dropped || report_dropped || release_dropped
-        || |bank_overflow;
+        || |bank_overflow || counter_add_q[COUNT_GRANT_DROPPED] != '0;
   end
 
   // Table port: our counters in the ING table, and the VOQ_STATE rows read through a bank with
