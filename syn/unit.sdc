@@ -12,7 +12,7 @@ set core_ports {}
 set apb_ports {}
 foreach port [get_ports *] {
   set name [get_full_name $port]
-  if {$name in {clk pclk}} {
+  if {$name in {clk pclk} || [get_property $port direction] in {power ground}} {
     continue
   } elseif {$has_apb && ([string match p* $name] || $name eq "bridge_rst_n")} {
     lappend apb_ports $port
@@ -21,9 +21,29 @@ foreach port [get_ports *] {
   }
 }
 
+# The clock pin of the first flip-flop of a clock by name. Any flip-flop would do, because the tree
+# brings the clock to all of them within its skew.
+proc reference_pin {clock} {
+  set pins {}
+  foreach pin [all_registers -edge_triggered -clock $clock -clock_pins] {
+    if {[string match *DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      dict set pins [get_full_name $pin] $pin
+    }
+  }
+  if {[dict size $pins] == 0} {
+    error "no flip-flop on $clock to measure the port budgets from"
+  }
+  return [dict get $pins [lindex [lsort [dict keys $pins]] 0]]
+}
+
 # Inputs arrive and outputs are needed a third of the period from the clock edge, which leaves the
 # rest for the wires and glue between units. The 20 ps minimum delays are the hold budget.
+#
+# The delays count from the clock at a flip-flop of the unit (-reference_pin), because at the top the
+# balanced tree brings the same insertion delay to the neighbouring units. The pin follows the tree's
+# delay at each corner, where a clock latency set here would be one value for both.
 proc budget_ports {clock period ports} {
+  set reference [reference_pin $clock]
   set inputs {}
   set outputs {}
   foreach port $ports {
@@ -34,13 +54,13 @@ proc budget_ports {clock period ports} {
     }
   }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max [expr {$period / 3.0}] $inputs
-    set_input_delay -clock $clock -min 20 $inputs
+    set_input_delay -clock $clock -reference_pin $reference -max [expr {$period / 3.0}] $inputs
+    set_input_delay -clock $clock -reference_pin $reference -min 20 $inputs
     set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max [expr {$period / 3.0}] $outputs
-    set_output_delay -clock $clock -min 20 $outputs
+    set_output_delay -clock $clock -reference_pin $reference -max [expr {$period / 3.0}] $outputs
+    set_output_delay -clock $clock -reference_pin $reference -min 20 $outputs
     set_load 3.9 $outputs
   }
 }
