@@ -43,3 +43,8 @@ export HOLD_SLACK_MARGIN ?= 15
 
 # Worst slacks by corner and unrouted nets, read by the check of make pnr
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_checks.tcl
+
+# The flow's timing and power reports after each stage add about an hour to the run of bcf_ing_buf,
+# so only the final stage (do-6_report) writes them. Its metrics hold the cell counts and die area
+# that the check reads.
+export SKIP_REPORT_METRICS = $(if $(filter do-6_report,$(MAKECMDGOALS)),0,1)
