@@ -7,13 +7,9 @@
 # Where a unit has many ports the die is made larger instead, because the pin placer keeps two
 # tracks between pins and needs about 0.096 um of perimeter for each port bit.
 #
-# Only bcf_ing_buf has been taken as far as its clock tree, on these figures before the clock pin
-# was placed. Its setup repair after the clock tree stopped at -996 ps and its hold repair faced
-# 20,017 endpoints down to -1,309 ps, because the register clock tree reached 1.4 ns of latency at the
-# slow corner while the port budgets refer to an ideal clock. bcf_ctl's first die passed macro
-# placement and failed pin placement on its port count. On the enlarged die the pin placer alone,
-# run on the placed cells of the first, found 32,436 slots for the 28,972 pins. None of the other
-# floorplans, nor the enlarged bcf_spray die, has been run.
+# bcf_ctl's first die passed macro placement and failed pin placement on its port count. On the
+# enlarged die the pin placer alone, run on the placed cells of the first, found 32,436 slots for the
+# 28,972 pins. None of the other floorplans, nor the enlarged bcf_spray die, has been run.
 MACRO_UNITS := bcf_ing_buf bcf_ing_sched bcf_voq_ctl bcf_ctl bcf_spray bcf_egr_reord bcf_egr_reasm
 
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_UNITS)),)
