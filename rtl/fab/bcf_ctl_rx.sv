@@ -294,7 +294,7 @@ module bcf_ctl_rx
     bcf_msg_grant_t as_grant;
 
     assign as_grant = lanes[lane];
-    assign is_grant[lane] = !as_grant.vector && as_grant.kind == MSG_GRANT && as_grant.rsvd == '0;
+    assign is_grant[lane] = !as_grant.vector && as_grant.kind == MSG_GRANT;
     assign is_credit[lane] = msg_status_legal(
         lanes[lane]
     ) && (as_grant.vector || as_grant.kind == MSG_RETURN || as_grant.kind == MSG_STATUS);
