@@ -525,12 +525,23 @@ module tb_spray;
   // were lost
   int unsigned last_lost_data;
   int unsigned mode_flushed;
+
+  // Cycles with IRQ_DROP, against the drops that raise it (no candidate, aged), which the
+  // counters give as totals since reset
+  int unsigned drop_irq_cycles;
+  int unsigned drop_irq_counted;
+
+  always @(posedge clk) begin
+    if (rst_n && irq_event[IRQ_DROP]) drop_irq_cycles++;
+  end
   longint burst_start;
 
   task automatic settle(input string phase);
     logic [31:0] value;
     int unsigned dropped[2];
     int unsigned lost[2];
+    int unsigned irq_cycles;
+    int unsigned irq_drops;
     data_pct = 0;
     ctl_pct  = 0;
     run(200);
@@ -539,14 +550,27 @@ module tb_spray;
       run(1);
     end
     dropped = '{0, 0};
+    irq_cycles = drop_irq_cycles;
+    irq_drops = 0;
     for (int cls = 0; cls < 2; cls++) begin
       read_counter(LINKS * 256 + cls, value);
       dropped[cls] += value;
+      irq_drops += value;
       read_counter(LINKS * 256 + 'h0C + cls, value);
       dropped[cls] += value;
     end
     read_counter(LINKS * 256 + 'h0F, value);
     dropped[1] += value;
+    irq_drops += value;
+
+    // Drops at link down raise IRQ_LINK_DOWN at the link instead
+    irq_drops -= drop_irq_counted;
+    if (irq_drops == 0 ? irq_cycles != 0 : irq_cycles == 0 || irq_cycles > irq_drops) begin
+      fail($sformatf("%s: IRQ_DROP raised in %0d cycles for %0d drops without candidate or aged",
+                     phase, irq_cycles, irq_drops));
+    end
+    drop_irq_cycles -= irq_cycles;
+    drop_irq_counted += irq_drops;
     read_counter(LINKS * 256 + 'h0E, value);
     mode_flushed = value;
     lost = '{0, 0};
@@ -1229,6 +1253,8 @@ module tb_spray;
     run(500);
     @(negedge clk);
     rst_n = 1'b0;
+    drop_irq_cycles = 0;
+    drop_irq_counted = 0;
     csr.node = 6'd17;
     first_ctl_link = -1;
     board.delete();

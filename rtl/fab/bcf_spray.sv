@@ -692,9 +692,10 @@ module bcf_spray
     end
   end
 
+  // Cells dropped from the queues of a link that went down are left to the link's IRQ_LINK_DOWN
   always_comb begin
     irq_event = '0;
-    irq_event[IRQ_DROP] = data_unreached || ctl_unreached || |data_down || |ctl_down || |ctl_aged;
+    irq_event[IRQ_DROP] = data_unreached || ctl_unreached || |ctl_aged;
   end
 
   // Assertions
