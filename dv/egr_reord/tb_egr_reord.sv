@@ -173,6 +173,7 @@ module tb_egr_reord;
   int     n_copies;
   int     n_old;
   int     n_late_skipped;
+  int     n_drop_irq;
   longint added_wait_max;
   longint added_wait_sum;
   int     added_wait_count;
@@ -223,6 +224,7 @@ module tb_egr_reord;
     n_copies         = 0;
     n_old            = 0;
     n_late_skipped   = 0;
+    n_drop_irq       = 0;
     added_wait_max   = 0;
     added_wait_sum   = 0;
     added_wait_count = 0;
@@ -735,7 +737,16 @@ module tb_egr_reord;
       n_consume++;
       if (consume.stored) n_consume_stored++;
     end
+    if (rst_n && irq_event[IRQ_DROP]) n_drop_irq++;
   end
+
+  // Cycles with IRQ_DROP since the last call, against the drops counted in them
+  task automatic check_drop_irq(int drops, string name);
+    if (drops == 0 ? n_drop_irq != 0 : n_drop_irq == 0 || n_drop_irq > drops) begin
+      fail($sformatf("IRQ_DROP raised in %0d cycles for %0d %s drops", n_drop_irq, drops, name));
+    end
+    n_drop_irq = 0;
+  endtask
 
   // Store reads, two per cycle in different banks
   always @(posedge clk) begin
@@ -1231,6 +1242,7 @@ module tb_egr_reord;
       add_copy(by_seq[key(src, abs_seq)], FATE_OLD, abs_seq);
     settle(100);
     check_counter(C_STALE, 5, "stale");
+    check_drop_irq(5, "stale");
 
     // Copies of waiting cells are duplicates
     head_id = add_cell(src, sent_seq[src]++, FATE_KEEP, 500);
@@ -1244,6 +1256,7 @@ module tb_egr_reord;
     settle(600);
     check_all_released("drops");
     if (!cells[head_id].released) fail("held-back head never released");
+    check_drop_irq(4, "duplicate");
 
     // Wrong source incarnation, unknown peer, wrong destination incarnation, other node
     id = add_cell(src, sent_seq[src], FATE_REFUSED, 0);
@@ -1258,6 +1271,7 @@ module tb_egr_reord;
     check_counter(C_INCARNATION, 3, "wrong incarnation");
     check_counter(C_OTHER_NODE, 1, "other node");
     if (n_consume != 20 + 5 + 11 + 4) fail($sformatf("consume count %0d after drops", n_consume));
+    check_drop_irq(4, "refused");
     set_peer(40, 0, 1);
 
     // Cells taken while disabled are dropped
@@ -1266,6 +1280,7 @@ module tb_egr_reord;
       void'(add_cell(src, sent_seq[src] + step, FATE_REFUSED, step));
     settle(50);
     check_counter(C_DISABLED, 3, "disabled");
+    check_drop_irq(0, "disabled");
     csr.enable = 1'b1;
     check_store_accounting(0);
     report_phase("stale, duplicate, refused");

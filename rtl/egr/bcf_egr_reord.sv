@@ -453,8 +453,9 @@ module bcf_egr_reord
   // Interrupt causes
   always_comb begin
     irq_event = '0;
-    irq_event[IRQ_DROP] = a_taken && !a_pass || drop_incarnation || drop_stale || drop_duplicate ||
-        empty_mcast || empty_full;
+    // Cells dropped while ENABLE is 0 are counted without a cause
+    irq_event[IRQ_DROP] = a_taken && !a_pass && !a_drop_enable || drop_incarnation || drop_stale
+        || drop_duplicate || empty_mcast || empty_full;
     irq_event[IRQ_REORDER_SKIP] = skip_timeout || skip_beyond;
   end
 
