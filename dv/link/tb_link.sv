@@ -218,7 +218,7 @@ module tb_link;
   int unsigned lcw_sent = 0;
   int unsigned misses = 0;
   int unsigned downs = 0, ups = 0;
-  int unsigned irq_down = 0, irq_up = 0, irq_crc = 0, want_irq_crc = 0;
+  int unsigned irq_down = 0, irq_up = 0, irq_crc = 0, want_irq_crc = 0, irq_drop = 0;
   int unsigned b2b_idle = 0, b2b_cycles = 0;
   int unsigned xoff_seen_data = 0, xoff_seen_ctl = 0;
   int unsigned wire_cells = 0;
@@ -867,6 +867,7 @@ module tb_link;
       if (irq_event[IRQ_LINK_DOWN]) irq_down++;
       if (irq_event[IRQ_LINK_UP]) irq_up++;
       if (irq_event[IRQ_CRC_ERROR]) irq_crc++;
+      if (irq_event[IRQ_DROP]) irq_drop++;
       // The DUT decides on words that reached its port two or three cycles before
       if (state.up && !was_up) begin
         ups++;
@@ -1010,6 +1011,7 @@ module tb_link;
   endtask
 
   task automatic check_counters();
+    int unsigned drop_events;
     $display("Counters of link %0d:", LINK_ID);
     check_counter(0, sent_data, "tx data cells");
     check_counter(1, sent_ctl, "tx control cells");
@@ -1036,6 +1038,12 @@ module tb_link;
            want_irq_crc
            ));
     end
+    // Overflows and aged control cells can meet in one cycle
+    drop_events = missing + aged_ctl;
+    if (drop_events == 0 ? irq_drop != 0 : irq_drop == 0 || irq_drop > drop_events) begin
+      fail($sformatf("IRQ_DROP raised in %0d cycles for %0d overflows and %0d aged control cells",
+                     irq_drop, missing, aged_ctl));
+    end
   endtask
 
   task automatic restart_books();
@@ -1058,6 +1066,7 @@ module tb_link;
     irq_up = 0;
     irq_crc = 0;
     want_irq_crc = 0;
+    irq_drop = 0;
     expect_q[0].delete();
     expect_q[1].delete();
     fifo_words = '{0, 0};
