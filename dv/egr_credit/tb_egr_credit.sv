@@ -1380,6 +1380,7 @@ module tb_egr_credit;
     bit            port_restarted [PORTS];
     longint        egr            [EGR_COUNTERS];
     longint        expect_excess;
+    longint        late_total;
     longint        expect_stale;
     longint        stale_doubt;
     longint        unseen_cells;
@@ -1511,7 +1512,11 @@ module tb_egr_credit;
     if (egr[6] != expect_resyncs) fail($sformatf("EGR resynchronizations %0d, expected %0d", egr[6],
                                                  expect_resyncs));
     if (lost_cells > 0 && losses_written && egr[1] + egr[2] == 0) fail("lost grants not counted");
-    if (egr[1] + egr[2] > 0 && lost_events_irq == 0) fail("no IRQ_CREDIT_LOST");
+    late_total = 0;
+    for (int p = 0; p < PORTS; p++) late_total += expect_late[p];
+    if (egr[1] + egr[2] + expect_excess + late_total > 0 && lost_events_irq == 0) begin
+      fail("no IRQ_CREDIT_LOST");
+    end
     $display("  %-8s messages offered %0d cycles, stalled %0d, %0d taken, %0d cycles with two, deepest queue %0d",
              test_name, msg_offered, msg_stalls, msg_taken, two_taken, max_up);
     $display(
