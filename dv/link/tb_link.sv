@@ -1197,6 +1197,7 @@ module tb_link;
     if (xoff_seen_ctl != 0) fail("DUT raised XOFF for control");
     if (aged_ctl == 0) fail("no control cell aged while the consumer stopped");
     if (missing != 0) fail("cells lost under XOFF");
+    if (irq_drop == 0) fail("control cells aged without IRQ_DROP");
     consume_pct = 100;
     run(1500);
     if (mon_xoff_data || mon_xoff_ctl) fail("DUT XOFF stuck");
