@@ -6,9 +6,6 @@ credit, and leave as cells of up to 256 bytes sprayed over 12 fabric links of 12
 64 sources are put back in order per source, reassembled and sent on a 1,024-bit egress stream to 16
 ports. The core runs at 450 MHz on the ASAP7 reference flow, and the registers sit on APB4.
 
-The specification is `doc/interface.rst`, the design review is `doc/design_review.rst` and the credit
-protocol models are described in `doc/models.rst`.
-
 ## Block diagram
 
 ```
@@ -38,7 +35,7 @@ protocol models are described in `doc/models.rst`.
 | `rtl/` | `bcf_pkg.sv`, units in `ing/`, `fab/`, `egr/`, `top/`, wrappers in `common/`, file lists `*.f`, lint waivers `lint.vlt` |
 | `dv/` | unit testbenches, the top-level SV testbench (`dv/top`), the C++ reference model (`dv/model`), the C++ harness (`dv/tb`), proof wrappers (`dv/formal`), the coverage plan and exclusions (`dv/coverage`), the mutant scripts and table (`dv/mutants`), test inputs (`dv/tests/cases`) |
 | `model/` | rumur models of the credit protocol (`make model`) |
-| `doc/` | specification, design review, model notes |
+| `doc/` | the Interface Specification, the Design review and the Protocol models |
 | `include/bcf_regs.h` | C register header |
 
 ## Use
@@ -53,7 +50,7 @@ protocol models are described in `doc/models.rst`.
 | `make mutants` | the rows of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied to a copy of the tree and run against its test, after that test has passed once on an unmutated copy (a test that fails there leaves its rows unscored and fails the run). A test's rows start as soon as its own unmutated run has passed, the tests with the most rows first, on `MUTANT_WORKERS` workers (half the cores). Under `.ci/run` a test that is also a check of its own is not run a second time unmutated, and the runner takes that check's verdict instead (`MUTANT_CI_RESULTS`) |
 | `make model` | the rumur models of the credit protocol, one checker per run (outside CI) |
 | `make obj/bcf_tb` | the C++ harness, with the Verilated top when `rtl/top/bcf_top.sv` is present |
-| `.ci/run` | what CI runs; it ends with `N passed, N failed`. The checks share a pool of three slots for every four cores (6 on 8 cores), at most two of them Verilated top builds or the mutant runner, in the order of `make -s checks`, which lists the proofs and the builds that other checks wait for first. The latest full run, in a clean clone with an empty HOME on 8 cores beside other jobs, took 2,420 s and 15,841 s of CPU, with 84 checks passed, 0 failed and the known-issue checks failing as listed (see Known issues, CI time) |
+| `.ci/run` | what CI runs, ending with `N passed, N failed`. The checks share a pool of three slots for every four cores (6 on 8 cores), at most two of them Verilated top builds or the mutant runner, in the order of `make -s checks`, which lists the proofs and the builds that other checks wait for first. Its latest figures are under CI time |
 
 `obj/bcf_tb` takes the options of the requirements' command lines, including multicast traffic
 (`--traffic=mcast,...` and `mcast=` beside uniform traffic), mesh mode (`--mode=mesh --peers=1|2`, links wired
@@ -73,13 +70,13 @@ the fabric model by the C++ harness.
 | Command | What it runs |
 | --- | --- |
 | `make tb-smoke`, `make tb-smoke-rtl` | a short uniform run on the model and on the RTL top (in `make test`) |
-| `make tb-link-break tb-control-loss tb-all-voqs tb-cell-boundary tb-seq-wrap tb-strict-idle` | the directed top-level cases on the model (in `make test`); `TB_DUT=rtl` runs them on the RTL top, and all but tb-all-voqs are in `make test` on the RTL top too |
-| `make tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down` | multicast groups of one node, of all 64 nodes, of nodes including the DUT, and toward a node whose links go down, on the model (in `make test`); one and self also run on the RTL top in `make test`, and `make tb-mcast-all-rtl` (about 20 minutes, outside CI) passed on the RTL before the control-path changes and was not run again |
+| `make tb-link-break tb-control-loss tb-all-voqs tb-cell-boundary tb-seq-wrap tb-strict-idle` | the directed top-level cases on the model (in `make test`). `TB_DUT=rtl` runs them on the RTL top, and all but tb-all-voqs are in `make test` on the RTL top too |
+| `make tb-mcast-one tb-mcast-all tb-mcast-self tb-mcast-down` | multicast groups of one node, of all 64 nodes, of nodes including the DUT, and toward a node whose links go down, on the model (in `make test`). One and self also run on the RTL top in `make test`, and `make tb-mcast-all-rtl` takes about 20 minutes and runs outside CI |
 | `make tb-mesh-short` | a short mesh run with two peers, on the model and on the RTL top (in `make test`) |
-| `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`); on the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
-| `make tb-late-announce tb-system-late-announce tb-system-restart-quiet` | the restart handshake on the model (in `make test`): late announcing cells at first contact between the DUT, one peer and the DUT itself, and after node 1's restart in the four-adapter system, where nothing may be written off (EGR:0201 and EGR:0202 stay 0 at every node, IRQ_CREDIT_LOST stays clear on the RTL) and every packet must arrive; and node 1 going quiet during its first-contact announcing and then reset four times, where node 1 must send every peer a cell without announce (its filler or a waiting message) before the first reset, every peer must take the restart once and every packet to or from node 1 offered after it is back must arrive. In all three runs each DUT's last control cell toward every node must lack announce, and every harness run fails when a DUT sends one node two fillers after a core reset or a filler in a cell with announce set. On the RTL top `make tb-late-announce-rtl` and `make tb-system-restart-quiet-rtl` are in `make test` and `make tb-system-late-announce-rtl` runs outside CI |
+| `make tb-return-loss tb-small` | returns lost on two links, repaired by later totals and repeats, and 128-byte packets over every VOQ, on the model (in `make test`). On the RTL top `make tb-return-loss-rtl` is in `make test` and `make tb-small-rtl` is a known-issue check |
+| `make tb-late-announce tb-system-late-announce tb-system-restart-quiet` | the restart handshake on the model (in `make test`): late announcing cells at first contact between the DUT, one peer and the DUT itself, and after node 1's restart in the four-adapter system, where nothing may be written off (EGR:0201 and EGR:0202 stay 0 at every node, IRQ_CREDIT_LOST stays clear on the RTL) and every packet must arrive, and node 1 going quiet during its first-contact announcing and then reset four times, where node 1 must send every peer a cell without announce (its filler or a waiting message) before the first reset, every peer must take the restart once and every packet to or from node 1 offered after it is back must arrive. In all three runs each DUT's last control cell toward every node must lack announce, and every harness run fails when a DUT sends one node two fillers after a core reset or a filler in a cell with announce set. On the RTL top `make tb-late-announce-rtl` and `make tb-system-restart-quiet-rtl` are in `make test` and `make tb-system-late-announce-rtl` runs outside CI |
 | `make tb-system-restarts`, `make tb-system-restart-same`, `make tb-system-restarts-rtl` | node 1 of four adapters reset three times 300 cycles apart, so that it comes back three incarnations on, or four times, back at the incarnation its peers hold, on the model (three in `make test`, four a known-issue check), and three times on the RTL top (in `make test`: 3,482 packets offered, 79 lost to the reset and each tied to it, 0 mismatches, the restart taken by 3 of 3 peers) |
-| `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL); and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT must count no malformed message (CTL:000B 0), count the grant once (ING:0201 1) and grant the class 5 flow |
+| `make tb-ctl-age`, `make tb-ctl-age-rtl tb-late-class-rtl` | node 1's status vectors every 400 cycles beside data into the DUT, the DUT's traffic to itself and its traffic to node 1, with no received message dropped, on the model and on the RTL top (both in `make test`, CTL:0011 and CTL:0012 stay 0 in all five phases on the RTL), and a class 5 status and a class 6 grant from node 1 after a change to 4 classes, on the RTL top (in `make test`), where the DUT must count no malformed message (CTL:000B 0), count the grant once (ING:0201 1) and grant the class 5 flow |
 | `make tb-mode-links-rtl tb-mode-tcs-rtl tb-mode-credit-rtl tb-mode-reorder-rtl tb-mode-xoff-rtl tb-mode-mesh-rtl` | mode changes in mid-traffic on the RTL top: a link leaving the mask, 8 classes to 4 and back, the credit size up and down, the reorder timeout, fabric and mesh, and a link leaving the mask while held under XOFF with cells queued (in `make test`) |
 | `make tb-errors-rtl` | the error program on the RTL top (`--inject=errors`, beside light traffic from the DUT to one node): packets the ingress must drop, malformed, misdirected and wrong-incarnation control and data cells, CRC, framing and RX FIFO errors on the links, duplicate, stale and beyond-window cells, the store and the multicast share filled, a reassembly gap, a bad first_seg and an idle packet, an excess return, a lost grant, two backstop write-offs, and cells received while ENABLE is 0, with each counter checked against the count the specification gives from a base read once first contact with every node is over (in `make test`) |
 | `make tb-flush-rtl` | a link leaving the mask and a change to 4 classes, both flushed after a DRAIN_TIMEOUT of 16 cycles (`--drain-timeout`), on the RTL top with both of the DUT's links (8 and 9) held under XOFF from 1,000 cycles before link 8 leaves the mask, so that cells wait in link 8's queue at the change (in `make test`) |
@@ -87,8 +84,8 @@ the fabric model by the C++ harness.
 | `make test-top-map test-top-reset test-top-irq` | the SV top-level tests: the register map and header, each reset alone in mid-traffic with an access in the first cycle after it, interrupts (in `make test`) |
 | `make test-top-mode-flush` and the other `test-top-*` cases of `dv/top/unit.mk` | each mode change in mid-traffic at the SV level, credit for VOQs flushed by a mode change or a restart, the reorder timeout changed under traffic, fabric to mesh and back, multicast groups (in `make test`) |
 | `make test-top-restart-counts test-top-flush-job-credit test-top-mcast-class-rate` | restarts of a remote adapter (node 1, played by the testbench) while our vector pass reads our VOQs toward it, ENABLE cleared while jobs run and their classes flushed, and one multicast class alone at MCAST_RATE 8,192 with 64-byte packets to our own node, against its rate and the burst bound (all three in `make test`) |
-| `make test-top-malformed-status test-top-message-forms` | control messages from a settled remote adapter (node 1): kinds 4 to 7 and a status of 3 in a status message and in either entry of a vector message each counted once in CTL:000B with IRQ_DROP raised and the flow's state unchanged, a good slow status beside a bad one still taken and granted; non-zero kind 0 messages, returns with reserved bits, repeats at, ahead of and behind the flow's total, fillers between and after messages, and a class 5 status after a change to 4 classes, each against the counters the specification gives (both in `make test`; `make test-top-grant-reserved test-top-disabled-grant` are known-issue checks, below) |
-| `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI; `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
+| `make test-top-malformed-status test-top-message-forms` | control messages from a settled remote adapter (node 1). The first sends kinds 4 to 7 and a status of 3 in a status message and in either entry of a vector message each counted once in CTL:000B with IRQ_DROP raised and the flow's state unchanged, a good slow status beside a bad one still taken and granted. The second sends non-zero kind 0 messages, returns with reserved bits, repeats at, ahead of and behind the flow's total, fillers between and after messages, and a class 5 status after a change to 4 classes, each against the counters the specification gives (both in `make test`, while `make test-top-grant-reserved test-top-disabled-grant` are known-issue checks) |
+| `make tb-uniform tb-uniform-2down tb-hotspot tb-isolation tb-single-voq tb-mcast-uniform tb-mesh tb-system-reset` | the requirements' runs, outside CI. `TB_DUT=rtl` runs them on the RTL top, and `make tb-system-reset-rtl` runs the four-adapter reset with four RTL instances |
 | `make synth`, `make synth SYN_CONFIG=pnr` | Yosys synthesis and OpenROAD timing at the slow ASAP7 corner, unit by unit, full size or the reduced build, failing on any negative slack (see Synthesis) |
 | `make pnr` | the reduced netlists, then the OpenROAD flow on every unit of the reduced build at the slow and fast corners, and one table of the results, failing on any miss (see Place and route) |
 | `make gate-reset`, `make gate-test` | the gate-level checks of the reduced build's netlist (`build/syn/pnr/bcf_top.v`, override with `GATE_NETLIST`), which neither target builds. gate-reset starts the netlist in Icarus with every flop unknown, holds both resets low for 32 clk cycles, releases them, polls BRIDGE.CORE_READY and STATUS.INIT_DONE over APB and fails at the first unknown control output (s_axis_tready, m_axis_tvalid, m_axis_tlast, tx_valid, tx_start, irq, pready, pslverr) from halfway through the reset to 2,048 cycles after INIT_DONE, or when INIT_DONE is not set 16,384 cycles after the release. gate-test runs `dv/top/tb_top_gate.sv` (reset values, a register written and read back, NODE_CFG, 8 packets through and the drain) with the netlist in place of the RTL in Verilator. Both replace each cell instance by the gates and UDPs of the ASAP7 models without their specify blocks (`dv/gate/strip_cells.py`, `dv/gate/inline_cells.py`), print one verdict line with the run time and peak memory, and fail when a file is missing or the build fails |
@@ -96,27 +93,29 @@ the fabric model by the C++ harness.
 The reduced configuration `BCF_CFG_PNR` (512 VOQs, 2,048 buffers, same field widths) is selected by
 defining `BCF_PNR`. The SV top-level tests run on it, and `make pnr` lays out its units.
 
-## Features that work today
+## Features
 
-Unicast packets cross the RTL top in fabric mode and in mesh mode, and multicast copies to groups of one
-node, of all 64 nodes and of nodes that include the adapter itself, with every packet and every copy checked against the
-reference model (`make tb-smoke-rtl`, `make tb-mesh-short-rtl`, `make tb-mcast-one-rtl`,
-`make tb-mcast-self-rtl`, and `make tb-mcast-all-rtl` before the control-path changes). The mode sequencer closes admission per class, ends a drain on class occupancy and on
-spray's link queue counts, flushes bcf_voq_ctl, the multicast engine, bcf_ing_buf and the link queues after
-DRAIN_TIMEOUT, applies the new values together and raises IRQ_MODE_DONE once. Every mode change runs in
-mid-traffic on the RTL top with every packet checked by the reference model (`make tb-mode-links-rtl` and
-its siblings) and at the SV level (`make test-top-mode-flush` and its siblings). In
-`make test-top-mode-link-mask` link 9 leaves the mask with cells in its TX queue under XOFF, and the change
-must flush them after DRAIN_TIMEOUT, set FLUSHED and count them in LINK:0C0E.
+Unicast packets cross the RTL top in fabric mode and in mesh mode, and so do multicast copies to groups of one
+node and to groups that include the adapter itself. The reference model checks every packet and every copy
+(`make tb-smoke-rtl`, `make tb-mesh-short-rtl`, `make tb-mcast-one-rtl`, `make tb-mcast-self-rtl`).
+Copies to all 64 nodes (`make tb-mcast-all-rtl`) have not run on the current RTL.
 
-Control messages move between bcf_voq_ctl, bcf_ctl and bcf_egr_credit in two lanes each way, every queue
+The mode sequencer closes admission per class, ends a drain on class occupancy and on spray's link queue
+counts, flushes bcf_voq_ctl, the multicast engine, bcf_ing_buf and the link queues after DRAIN_TIMEOUT,
+applies the new values together and raises IRQ_MODE_DONE once. Every mode change runs in mid-traffic on
+the RTL top with every packet checked by the reference model (`make tb-mode-links-rtl` and its siblings)
+and at the SV level (`make test-top-mode-flush` and its siblings). In `make test-top-mode-link-mask` link 9
+leaves the mask with cells in its TX queue under XOFF, and the change must flush them after DRAIN_TIMEOUT,
+set FLUSHED and count them in LINK:0C0E.
+
+Control messages move between bcf_voq_ctl, bcf_ctl and bcf_egr_credit in two lanes each way. Every queue
 on the control path has an age limit past which a message or control cell is dropped and counted, and the
 receiver never holds the control class under XOFF. Returns carry the VOQ's returned total and are repeated
 with the next status vector, so a lost return is repaired without the backstop, and a report that runs
-ahead of the egress's grant count resynchronizes it. With 128-byte packets over every VOQ the RTL top now
-delivers every accepted packet, but below the throughput target (see the known issues), and
-status incasts from every remote adapter or from the DUT's own 8,192 VOQs lose nothing. Each unit below also runs in
-its own testbench against a model written from the specification.
+ahead of the egress's grant count resynchronizes it. We call these the control-path rules below. With
+128-byte packets over every VOQ the RTL top delivers every accepted packet, but below the throughput target
+(see Known issues), and status incasts from every remote adapter or from the DUT's own 8,192 VOQs lose
+nothing. Each unit below also runs in its own testbench against a model written from the specification.
 
 | Unit | Test | Shown there |
 | --- | --- | --- |
@@ -167,10 +166,10 @@ its own testbench against a model written from the specification.
 | Reorder release in order and at most once, skips only beyond the window or after the timeout (bounded proofs) | proved | passes at depth 9, and at depth 19 with arrivals limited as above | `make formal` |
 | A requesting flow of bcf_egr_credit's scheduler granted within 12 cycles (bounded proof) | proved | passes at depth 18 on bitwuzla (332 s of wall time in the latest full run) | `make formal-egr_credit_sched`, in `make formal` |
 
-The requirements' runs on the RTL top (64 nodes, fabric delay 200 to 1,200 cycles, 200,000 cycles after
-warm-up). Every packet's verdict comes from the reference model, and none of the runs below had a mismatch.
-The first block was run on the RTL as it is now, with the harness that CI builds. The second block was not
-run again after the control-path changes, and its figures come from the RTL of the previous release.
+The requirements' runs on the RTL top use 64 nodes, a fabric delay of 200 to 1,200 cycles and 200,000
+cycles after warm-up. Every packet's verdict comes from the reference model, and none of the runs below
+had a mismatch. The first table was run on the current RTL with the harness that CI builds. The second
+was run on RTL without the control-path rules and has not run on the current RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -189,43 +188,33 @@ run again after the control-path changes, and its figures come from the RTL of t
 | Unicast beside multicast of class 6 at MCAST_RATE 1,024 | at least 0.99 | 1.0264 in, 1.0039 out | `make tb-mcast-uniform TB_DUT=rtl` |
 | Multicast class rate in the same run | within 2% of MCAST_RATE | 2.00 of 2.00 bytes per cycle | `make tb-mcast-uniform TB_DUT=rtl` |
 
-Overload and small packets on the RTL as it is now, each with no mismatch:
+Overload and small packets on the current RTL, each with no mismatch:
 
 | Run | Expected | Measured | Make target |
 | --- | --- | --- | --- |
 | Every remote adapter turns its 128 VOQs toward the DUT at once, beside 128-byte load | nothing lost, every VOQ empty after the drain | 0 mismatches, every VOQ empty, 1,186 messages dropped by age at the DUT | `make tb-incast-remote-rtl` |
 | The DUT turns on all 8,192 VOQs at once, beside 128-byte load | the same | 0 mismatches, every VOQ empty, 727 messages dropped by age at the DUT | `make tb-incast-dut-rtl` |
 | Lost returns on two links | nothing outstanding after the drain | 0 mismatches, conservation held | `make tb-return-loss-rtl` |
-| 128-byte packets over every VOQ at 95% load, 12 links | at least 0.99 delivered, no loss | 0 mismatches, 0.7117 in, 0.9953 out, control bytes 9.88% in and 8.64% out (after the bank queues of bcf_egr_credit and bcf_voq_ctl were deepened) | `make tb-small-rtl` |
+| 128-byte packets over every VOQ at 95% load, 12 links | at least 0.99 delivered, no loss | 0 mismatches, 0.7117 in, 0.9953 out, control bytes 9.88% in and 8.64% out | `make tb-small-rtl` |
 | 64-byte packets over every VOQ at 95% load, 12 links (same length as above) | the same | 0 mismatches, 0.8316 in, 0.9963 out | `obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=64-64 --seed=11 --warmup=10000 --cycles=60000 --drain=60000` |
 
 ### CI time
 
-CI time was cut piece by piece on the shared 8-core machine, while other work kept its load between 12
-and 31, so the wall times below run high and the CPU times are the better guide. Builds ran with `-j 2`
-and, unless a row says otherwise, the file grouping of an 8-core run. The pool and mutant schedule
-figures replay the check and job times of the latest full run through the new rules, and are estimates
-rather than runs.
+The latest full run of `.ci/run`, in a clean clone with an empty HOME and ccache on 8 cores, took 2,420 s
+of wall time and 15,841 s of CPU, with 84 checks passed, 0 failed and the known-issue checks failing as
+listed. That is past the half-hour aim (see Known issues). It ran beside synthesis jobs at a load average
+of 8 to 16, and CPU time on this machine grows with the load. The current tree has not run CI on an idle
+machine.
 
-| Piece | Measured | Make target or method |
-| --- | --- | --- |
-| Scheduler proof on bitwuzla | passes in 831 s (315 s of CPU) | `make formal-egr_credit_sched` |
-| The same proof on yices, at the same time | still at step 17 of 18 when its 1,500 s timeout ended it | sby on the proof with `smtbmc yices` |
-| All proofs of `make formal`, two at a time | pass in 1,314 s (1,254 s of CPU), set by egr_window_timeout (1,312 s), against 2,041 s one at a time in the latest full run, where the scheduler proof timed out | `make formal` |
-| Harness build with its cold code at -O0 instead of -O1, cold ccache (not kept) | 732 s of CPU, against 1,025 s in the latest full run, but a short run took 107.6 s of CPU against 93.8 s for the harness of that run, side by side | `make obj/bcf_tb`, then `obj/bcf_tb --dut=rtl --nodes=16 --traffic=uniform,load=0.5 --warmup=100 --cycles=1000 --seed=1` |
-| The harness's coverage setup file (6.3 MB), which holds the harness build about 6 minutes past its other files | 27 s at -O0, 522 s at -O1 (wall time, one g++ each) | g++ on the file alone |
-| bcf_egr_credit testbench, cold ccache | 739 s of CPU with each split file compiled alone, 635 s with 8 groups | `make build/egr_credit/Vtb_egr_credit` |
-| The same with mutant m21 applied, warm ccache | 38 s of CPU with each file alone (65 of 66 objects from the cache), 93 s with 8 groups (38 of 39) | the runner's copy and build |
-| Line coverage in that testbench | no gain without it (677 s build and 165 s quick run, against 635 s and 156 s with it) | `make build/egr_credit/Vtb_egr_credit`, `make test-egr_credit-mutant` |
-| Mutant runner, rows started as their own test passes | 854 s against the 1,175 s of the latest full run | replay of that run's job times on 4 workers |
-| Mutants of bcf_link and bcf_spray through the new runner | every verdict as in the latest full run (m16, m22, m24, m30 and m31 killed, m32 survives and is waived), 166 s with 2 workers | `dv/mutants/run_mutants.py link spray` (what `make mutants-<unit>` runs), `MUTANT_WORKERS=2` and `-j 1` |
-| Mutants of bcf_egr_credit through the new runner, unmutated copy from a warm ccache | every verdict as in the latest full run (9 killed, m23 by the cycle watchdog, m17 survives and is waived), 1,092 s and 1,849 s of CPU with 2 workers, of which m03 (a package line, so a full rebuild on one core) took 863 s | `dv/mutants/run_mutants.py egr_credit`, `MUTANT_WORKERS=2` and `-j 1` |
-| Harness build with the group of files that holds the coverage setup at -O0 and the other cold code at -O1 (`dv/tb/cover_setup.mk`), private cold ccache | 525 s of CPU and 308 s of wall time with `-j 2` for the Verilated top, plus 54 s for the harness's own files, against 858 s of CPU for `tb-build-rtl` in the latest full run | `make obj/bcf_tb TB_BUILD_JOBS=2` |
-| Short runs on that harness and on the harness of the latest full run, side by side | 61.4 s against 60.6 s of CPU for the short run of the row above, and 90.0 s against 81.1 s for the `tb-smoke-rtl` run, where only the new harness wrote coverage data | `obj/bcf_tb --dut=rtl --nodes=16 --traffic=uniform,load=0.5 --warmup=100 --cycles=1000 --seed=1`, `make tb-smoke-rtl` |
-| The same harness with every split file compiled alone (not kept) | 612 s of CPU for the Verilated top, but the short run took 102.3 s of CPU against 46.3 s, side by side, because code that was grouped is no longer inlined | `--output-groups 0` in `TB_VFLAGS` |
-| Reorder proof egr_window_timeout on other engines (not kept) | abc bmc3 took 626 s of CPU to reach step 15 of 19, boolector and yices were still at step 9 after 5 and 2 minutes where bitwuzla needs 39 s, and abc pdr in prove mode had not converged after 20 minutes | sby with the engine changed |
-| Unmutated runs that the mutant runner no longer repeats under CI | 927 s of the runner's worker time in the run before the latest (test-link, test-ing_sched, test-spray, test-ing_buf, test-ctl, test-egr_reord, test-voq_ctl), and 1,913 s in the latest. Their CPU time was not recorded | the runner's log in that run |
-| Pool of 6 slots with at most two heavy checks, in the order of `make -s checks` | about 1,900 s, against 2,951 s for 4 slots (the run itself took 2,977 s) | replay of that run's check times, with the proofs at 1,314 s and the mutants at 700 to 854 s |
+| Piece | How it runs | Latest figure | Make target |
+| --- | --- | --- | --- |
+| Mutants | rows of a test start once that test's own check has passed, and the runner takes the check's verdict instead of a second unmutated run | 1,964 s of wall time, 4,449 s of CPU in the latest full run | `make mutants` |
+| Mutants of bcf_egr_credit alone | 2 workers, `-j 1`, unmutated copy from a warm ccache | 1,092 s and 1,849 s of CPU, of which m03 took 863 s because a package line rebuilds the whole testbench on one core | `dv/mutants/run_mutants.py egr_credit` with `MUTANT_WORKERS=2` |
+| Mutants of bcf_link and bcf_spray alone | 2 workers, `-j 1` | 166 s | `dv/mutants/run_mutants.py link spray` (what `make mutants-<unit>` runs) with `MUTANT_WORKERS=2` |
+| Proofs | two at a time (`FORMAL_JOBS`), the two long ones first | 1,070 s of wall time, 716 s of CPU in the latest full run | `make formal` |
+| Scheduler proof | bitwuzla, with a 3,000 s timeout because its wall time swings with the load | 831 s (315 s of CPU) alone on a loaded machine, and the latest full run's figure is under Measured results | `make formal-egr_credit_sched` |
+| Unit testbench builds | each split file compiled alone (`--output-groups 0`), so that a mutant's copy recompiles only the files its line changes | bcf_egr_credit: 739 s of CPU cold, and 38 s with mutant m21 from a warm ccache (65 of 66 objects from the cache) | `make build/egr_credit/Vtb_egr_credit` |
+| Harness build | the group of files that holds the coverage setup at -O0 and the other cold code at -O1 (`dv/tb/cover_setup.mk`), because the 6.3 MB setup file takes 522 s at -O1 and 27 s at -O0 | 525 s of CPU and 308 s of wall time for the Verilated top with `-j 2`, plus 54 s for the harness's own files, private cold ccache. A short run takes 61.4 s of CPU, against 60.6 s with every cold file at -O1 | `make obj/bcf_tb TB_BUILD_JOBS=2`, then `obj/bcf_tb --dut=rtl --nodes=16 --traffic=uniform,load=0.5 --warmup=100 --cycles=1000 --seed=1` |
 
 ## Synthesis
 
@@ -236,15 +225,15 @@ to fakeram or fakeregfile macros, and times each unit alone in OpenROAD at the s
 minimum delays for hold. The units are synthesized in 13 groups, each holding the other units as black
 boxes, the 12 links in four groups of three. The groups run side by side, one per core and per 5 GB of
 free memory (`SYN_JOBS`). make synth prints one table and fails when any unit has negative setup or hold
-slack after repair_design, when a loop that the plan keeps in one cycle does not close, or when a
+slack after repair_design, when a loop that the design keeps in one cycle does not close, or when a
 report is missing. Where two macro shapes cost about the same area (within 1%), the RAM wrappers take
 the one with fewer tiles, so the 1,024-bit banks of bcf_ing_buf and of the reorder store are built from
 fakeram7_256x256 rather than eight times as many fakeram7_256x32.
 
-The figures below come from one run of the make targets of `make synth` on the RTL of this release, with
-the groups started by hand side by side on a loaded machine (`make build/syn/full/sta-<group>.done`).
-bcf_egr_reasm was synthesized again after one of its timing steps was taken back, and its row is from
-that run. The whole `make synth` has not run from start to end in one command.
+The figures below come from the make targets of `make synth`, with the groups started by hand side by
+side on a loaded machine (`make build/syn/full/sta-<group>.done`). The whole `make synth` has not run from
+start to end in one command. bcf_ctl has not been synthesized from the current RTL, and its slack is that
+of older RTL.
 
 | Unit | Cells | Area (µm²) | RAM macros | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- |
@@ -254,18 +243,18 @@ that run. The whole `make synth` has not run from start to end in one command.
 | bcf_ing_sched | 279,248 | 92,391 | 192 fakeregfile_128x64 | −399 | +5 |
 | bcf_spray | 707,361 | 221,443 | 396 fakeregfile_128x64 | +152 | +5 |
 | bcf_link (12) | 235,484 to 236,795 each | 32,630 to 32,711 each | none | +5 (g_link[10]) to +199 | +5 |
-| bcf_ctl | not synthesized again | | 192 fakeregfile_128x64 | −1,234 at the start of this release | +5 |
+| bcf_ctl | not synthesized from the current RTL | | 192 fakeregfile_128x64 | −1,234 on older RTL | +5 |
 | bcf_egr_reord | 336,036 | 1,218,548 | 256 fakeram7_256x256, 1,728 fakeregfile_128x64 | −46 | +5 |
 | bcf_egr_reasm | 618,712 | 414,271 | 1,232 fakeregfile_128x64 | −597 | +37 |
 | bcf_egr_credit | not finished: ABC's mapping of the unit was still running after 2 hours 50 minutes at 4.3 GB, beside the other groups and a CI run | | | | |
 | bcf_regs | 10,531 | 1,474 | none | +1,010 | +6 |
 | bcf_top glue | 4,526 | 426 | none | not timed | |
 
-So make synth fails today. The failing paths are listed under Known issues (Timing at 450 MHz).
-bcf_spray and bcf_link met timing after this release's changes, which register counter increments and
-interrupt events, pick links with trees instead of chains and take bcf_spray's late link state off its
-adders. bcf_ctl's changes, which met timing, were taken back because they lost packets (Known issues). The two loops that the plan keeps in one cycle close: the link RAM output
-feeding its own read address in bcf_ing_buf with +752 ps, and the spray choice with +881 ps. In bcf_regs the only
+make synth therefore fails, and the failing paths are listed under Known issues (Timing at 450 MHz).
+bcf_spray and bcf_link meet timing because they register their counter increments and interrupt events,
+pick links with trees rather than chains, and keep bcf_spray's late link state off its adders. The two
+loops that the design keeps in one cycle close: the link RAM output feeding its own read address in
+bcf_ing_buf with +752 ps, and the spray choice with +881 ps. In bcf_regs the only
 clock crossings are the synchronizers and the request and acknowledge buses they qualify, which the
 constraints bound with path delays of two cycles of the receiving clock.
 
@@ -297,9 +286,10 @@ slack at either corner. make pnr fails on any miss, and also when a flow run sto
 missing or has a line it cannot parse. `make pnr PNR_UNITS="regs link"` lays out some units,
 `PNR_JOBS` runs several at once and `PNR_CORES` (4) sets the threads of each run.
 
-bcf_regs is the only unit laid out so far, and its row below is what `make pnr PNR_UNITS=regs` printed.
-The flow on bcf_ing_seg stops in clock tree synthesis on hold (see Known issues).
-Cells counts the standard cells of the final layout, tap and tie cells included and fill cells not, and
+bcf_regs is the only unit that passes, and its row below is what `make pnr PNR_UNITS=regs` printed. The
+flow on bcf_ing_seg stops in clock tree synthesis on hold (see Known issues, Port budgets against the
+clock tree). Every layout used reduced netlists of older RTL, and there is no reduced netlist of bcf_link or bcf_egr_credit. The bcf_regs layout has not run again
+since the floorplan settings in `syn/pnr/units.mk` last changed. Cells counts the standard cells of the final layout, tap and tie cells included and fill cells not, and
 Nets counts the signal nets with two or more pins.
 
 | Unit | Cells | Macros | Die (µm²) | Nets | Unrouted | DRC | WNS setup WC (ps) | WNS hold WC (ps) | WNS setup BC (ps) | WNS hold BC (ps) | Result |
@@ -311,72 +301,78 @@ The units with RAM macros have their macros placed by `syn/pnr/macro_grid.tcl` i
 one of each pair mirrored so that the pin edges face a channel of standard cells between them, and
 `syn/pnr/clock_pin.tcl` puts the clk pin at the middle of the bottom edge. Their dies are set in
 `syn/pnr/units.mk` from the macro and cell area, or from the port count where the ports need more edge
-than the area gives (bcf_ctl and bcf_spray). Of these units only bcf_ing_buf has been taken as far as its
-clock tree, on a die of 512 by 354 µm and before the clock pin script existed. It met setup after
-detailed placement with an ideal clock (+2.9 ps), and after the clock tree setup repair stopped at −996 ps
-with 1,114 output ports failing, while hold repair faced 20,017 endpoints down to −1,309 ps and was
-stopped after 29,600 buffers. Global placement alone took 2 hours 4 minutes on a machine loaded far past
-its cores. bcf_ctl failed pin placement on its first die (28,972 pins for 15,458 slots) and has not been
-run on the larger die now set. The floorplans of bcf_ing_sched, bcf_voq_ctl, bcf_spray, bcf_egr_reord and
-bcf_egr_reasm have not been run, and bcf_link and bcf_egr_credit have not been laid out. So plain
-`make pnr` fails today (see Known issues).
+than the area gives (bcf_ctl and bcf_spray, whose die is about 1,476 µm square for 56,034 port bits).
+Of these units only bcf_ing_buf has been laid out as far as its clock tree, on a die of 512 by 354 µm
+and without the clock pin script. It met setup after detailed placement with an ideal clock (+2.9 ps).
+After the clock tree, setup repair stopped at −996 ps with 1,114 output ports failing, and hold repair
+faced 20,017 endpoints down to −1,309 ps and was stopped after 29,600 buffers. Its global placement alone
+took 2 hours 4 minutes, and the flow's metrics reports another 64 minutes, on a machine loaded far past
+its cores. bcf_ctl failed pin placement on a smaller die (28,972 pins for 15,458 slots) and has not run
+on the die now set. The floorplans of bcf_ing_sched, bcf_voq_ctl, bcf_spray, bcf_egr_reord and
+bcf_egr_reasm have not run, and bcf_link and bcf_egr_credit have not been laid out. Plain `make pnr`
+therefore fails.
+
+At the reduced size the units hold 134,641 (bcf_ing_buf) to 700,484 (bcf_spray) cells, and one bcf_link
+instance about 236,000. bcf_egr_reord keeps 256 fakeram7_256x256 for its store, because the reduced build
+keeps 8,192 store cells. 1,024 of bcf_egr_reasm's 1,104 fakeregfile_128x64 hold arrays of 32,768 entries,
+for which the platform has no deeper macro with separate read and write ports.
 
 After the layouts, make pnr builds the whole reduced netlist (`build/syn/pnr/bcf_top.v`) and runs the
 gate-level checks `make gate-reset` and `make gate-test` on it, and a miss of either fails make pnr too.
-Neither has run on the whole netlist yet.
+Neither has run on the whole netlist (see Known issues).
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| Small packets over all VOQs miss the throughput target | 128-byte uniform traffic at 95% load now delivers every accepted packet with no mismatch on the RTL top (`make tb-small-rtl`, a known-issue check, 60,000 cycles after warm-up), but only 0.7117 of offered enters the DUT (0.9953 leaves it) against 0.99, and the control cells take 9.9% of the links' bytes into the DUT and 8.7% out of it. Remote flows into the DUT wait a mean of about 22,000 cycles for their grants, and the cause has not been found. 64-byte packets in the same run length deliver every packet too, with 0.8316 in and 0.9963 out. The runs with links 0x3ff (`make tb-small-128-2down tb-small-64-2down TB_DUT=rtl`) and the 200,000-cycle runs were not made on the RTL. |
-| Control bytes on the links | At 2.2 messages per cycle bcf_ctl's cells take 12.1% of the 12 links' bytes (`make test-ctl-rate`, unit), and the 128-byte run gives about 9.9% into the DUT and 8.7% out of it (13% with the model as DUT, `make tb-small`). Cells now leave as soon as they can, so they carry fewer messages. With 63 destinations and the 512-cycle age limit, one header word per cell keeps the share above about 5.6% whatever the gather rule, so meeting 5% needs a denser cell format. At the throughput target's load the share is 2.15% into and 2.28% out of the DUT (`make tb-uniform TB_DUT=rtl`), within the target. |
-| A return overtaken by 512 or more returned cells | The 10-bit returned total cannot tell such a return from a new one, so it takes live credit off the outstanding, and a lost return followed by 512 cells of returns before the next vector is left to the backstop. It needs a flow granted and returning over 512 unused cells within one return's delivery time. Found by the credit model (design review, Control-path rules). |
-| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | The peers take node 1's restart by its announce. Node 1 drops a peer's data cells only until it takes the peer's first answer, so a data cell that the peer sent to the earlier incarnation and that arrives after the answer carries the same dst_inc and is taken. This is the second open case of Incarnations and restart in the specification. Such a cell moves node 1's window for node 2 far ahead, and node 2's new cells then arrive behind the window and are dropped as stale (EGR:0004 1,430 at node 1, with 1,008 timeout and 406 beyond-window skips). The run on the model ends with 80 mismatches, all packets from node 2 to node 1. `make test-model-restart-same` and `make tb-system-restarts` pass. |
-| Four-adapter reset on the RTL (`make tb-system-reset-rtl`) | The run has no mismatch. The other three adapters keep 1.0013 of their offered load with no loss between them, and all three see the restart once. The 137 lost packets are all tied to the reset: 77 were offered at node 1 before it, 36 were in cells that the fabric held toward node 1 when it went down, and 24 had a cell sent to node 1's old incarnation, some of them 8,677 cycles after the reset, when node 1's links came back and its peers spent the credit of its old incarnation before they took the restart. The replayed reorder wait is 1,067 cycles against 1,064. It was measured before the RTL took the announce and answer rule for restarts. A later run of the same command at 0.95 load on the RTL of the start of this release, with the harness failing any write-off in a run without faults, had no mismatch and kept 1.0005 of the others' load with no loss between them, but nodes 0 and 3 each wrote off one grant (EGR:0201 1) and raised IRQ_CREDIT_LOST. That RTL still held every peer's grants during a restart in bcf_voq_ctl and bcf_egr_credit, which no longer happens, and the run was not made again. |
-| Status vectors of several adapters in step | When the adapters refresh in step, three or four vector cells of 60 messages can reach one node together. The receive side takes about 30 cycles for each, so the last can pass the control receive FIFO's 64-cycle limit, and its grants are written off in a run without faults (one grant at nodes 1 and 2 at seed 7, five at node 3 at seed 2, four adapters on the model, with a harness option that refreshes them in step, which is not in the tree). The rate table of the credit protocol counts averages and not such bursts. Not mended. |
-| Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness now takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which settled an earlier copy, but the last one still has no counted drop. |
-| Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window. On the model (`make tb-isolation`) the worst window is 6.7% off. |
-| Recovery on the RTL (`make tb-hotspot TB_DUT=rtl`) | Every VOQ resumes only after 5,286 cycles against REORDER_TIMEOUT plus 1,000 (3,048), the slowest pair from node 21 to node 0 with a reorder stall of 2,140 cycles. Most of it is the time the remote adapters keep sending on the cut link before the cut is seen, plus the fabric delay, before the timeout starts. |
-| Reorder wait (`make tb-uniform TB_DUT=rtl`) | The 99.9th percentile is 1,189 cycles against 1,064, queueing at 95% load on top of the fabric's spread. With multicast beside unicast it was 1,883 on the RTL of the previous release, because copies that reach a destination before it knows the source's incarnation are dropped there and their sequence numbers are waited for. |
+| Small packets over every VOQ miss the throughput target (`make tb-small-rtl`, a known-issue check) | 128-byte packets at 95% load are all delivered, but only 0.7117 of the offered load enters the DUT (0.9953 leaves it) against 0.99. Remote flows into the DUT wait a mean of about 22,000 cycles for their grants, and the cause is not known. The runs with links 0x3ff (`make tb-small-128-2down tb-small-64-2down TB_DUT=rtl`) and the 200,000-cycle runs have not run on the RTL. |
+| Control bytes on the links (`make test-ctl-rate`) | At 2.2 messages per cycle bcf_ctl's cells take 12.1% of the 12 links' bytes against 5%, and the 128-byte run gives about 9.9% into the DUT and 8.7% out of it (13% with the model as DUT, `make tb-small`). Cells leave as soon as they can, so they carry fewer messages than a full cell. With 63 destinations and the 512-cycle age limit, one header word per cell keeps the share above about 5.6% whatever the gather rule, so meeting 5% needs a denser cell format. At the throughput target's load the share is within the target (Measured results). |
+| A return overtaken by 512 or more returned cells | The 10-bit returned total cannot tell such a return from a new one, so it takes live credit off the outstanding, and a lost return followed by 512 cells of returns before the next vector is left to the backstop. It needs a flow granted and returning over 512 unused cells within one return's delivery time. Found by the credit model (Design review, Control-path rules). |
+| Four restarts of a peer in the four-adapter run (`make tb-system-restart-same`, a known-issue check) | Node 1 drops a peer's data cells only until it takes the peer's first answer, so a data cell that the peer sent to node 1's earlier incarnation and that arrives after the answer carries the same dst_inc and is taken. This is the second open case of Incarnations and restart in the Interface Specification. The cell moves node 1's window for node 2 far ahead, and node 2's new cells are then dropped as stale (EGR:0004 1,430 at node 1, with 1,008 timeout and 406 beyond-window skips). The run on the model ends with 80 mismatches, all packets from node 2 to node 1. |
+| Four-adapter reset on the RTL (`make tb-system-reset-rtl`, outside CI) | The run has not been made on the current RTL. On RTL without the announce and answer rule for restarts it had no mismatch, the other three adapters kept 1.0013 of their offered load with no loss between them and saw the restart once, and the 137 lost packets were all tied to the reset. Its replayed reorder wait was 1,067 cycles against 1,064. At 0.95 load, on RTL that still held every peer's grants during a restart, nodes 0 and 3 each wrote off one grant (EGR:0201 1) and raised IRQ_CREDIT_LOST. |
+| Status vectors of several adapters in step | When the adapters refresh in step, three or four vector cells of 60 messages can reach one node together. The receive side takes about 30 cycles for each, so the last can pass the control receive FIFO's 64-cycle limit, and its grants are written off in a run without faults. This was seen on the model with four adapters and a harness option that refreshes them in step, which is not in the tree (one grant at nodes 1 and 2 at seed 7, five at node 3 at seed 2). The rate table of the credit protocol counts averages and not such bursts. |
+| Multicast toward a node that goes down (`make tb-mcast-down-rtl`, a known-issue check) | The last copy of the run toward the isolated node is neither delivered nor counted as dropped (1 of 2,548). The harness takes the cells that spray drops for an unreachable node as the explanation of a copy that was sent, which accounts for every other copy. |
+| Isolation on the RTL (`make tb-hotspot TB_DUT=rtl`) | The worst source is 34.6% off one eighth in a 50,000-cycle window. The reserve for an open packet changes hands once per packet, and the RTL counts every open packet as needing 72 cells. `make test-egr_credit-held` (a known-issue check) gives 0.775 to 1.257 of an eighth per window, and the model as DUT (`make tb-isolation`) 6.7% off. |
+| Recovery on the RTL (`make tb-hotspot TB_DUT=rtl`) | Every VOQ resumes only 5,286 cycles after the cut, against REORDER_TIMEOUT plus 1,000 (3,048). The slowest pair is node 21 to node 0, with a reorder stall of 2,140 cycles. Most of the time passes before the timeout starts, while the remote adapters keep sending on the cut link until they see the cut, plus the fabric delay. |
+| Reorder wait (`make tb-uniform TB_DUT=rtl`) | The 99.9th percentile is 1,189 cycles against 1,064, from queueing at 95% load on top of the fabric's spread. With multicast beside unicast it was 1,883 on RTL without the control-path rules, because copies that reach a destination before it knows the source's incarnation are dropped there and their sequence numbers are waited for. |
 | Reorder wait and recovery are replayed | The harness computes both by replaying the skip rule on the cells it delivers to the DUT, so the RTL's own reorder unit does not enter these two figures. At unit level the reorder path adds at most 44 cycles at the 99.9th percentile (`make test-egr_reord`). |
-| Mesh mode at full load | On the model, `make tb-mesh` delivers 0.9957 of offered into the DUT and 0.9813 out of it, because a destination's ready bit falls during bursts and about 1% of packets are refused as unready. It was not run on the RTL to its end. |
+| Mesh mode at full load | On the model, `make tb-mesh` delivers 0.9957 of offered into the DUT and 0.9813 out of it, because a destination's ready bit falls during bursts and about 1% of packets are refused as unready. It has not run to its end on the RTL. |
 | Multicast budget beside unicast | Every copy is read from the buffer again, so beside 95% unicast only a few percent of the buffer reads are left for copies. `make tb-mcast-uniform` uses MCAST_RATE 1,024 (2 bytes per cycle) for that reason. |
 | Copies before first contact | Copies to a node whose incarnation the source does not know yet are dropped and counted (ING:0302), and copies that reach a destination before it knows the source's incarnation are dropped there. |
-| One-copy multicast packets of one class | bcf_ing_buf starts the next packet of a class in the second cycle after the last row of the packet ahead, and each one-copy packet costs the class's pointer bank an enqueue and a close. One class whose packets each have one copy of one row therefore gets at most half a copy per cycle (34 bytes a cycle with 64-byte packets, MCAST_RATE 17,408), not one copy per cycle as the engine alone can (`make test-ing_buf` measures 0.500). Packets with several copies are not limited this way. |
+| One-copy multicast packets of one class (`make test-ing_buf`) | bcf_ing_buf starts the next packet of a class in the second cycle after the last row of the packet ahead, and each one-copy packet costs the class's pointer bank an enqueue and a close. One class whose packets each have one copy of one row therefore gets 0.500 copies per cycle (34 bytes a cycle with 64-byte packets, MCAST_RATE 17,408), not the one copy per cycle that the engine alone can give. Packets with several copies are not limited this way. |
 | Multicast inside bcf_ing_sched's unit test | `make test-ing_sched` sends copies through the packer but does not drive the engine inside bcf_ing_sched. |
 | Refresh incast (`make tb-refresh-incast`, a known-issue check) | When the 63 remote adapters refresh in step, their vectors meet on one plane and hold data cells long enough to force a reorder skip. |
 | A running flow's lost grant (`make test-egr_credit-fullrate`, a known-issue check) | A loss cannot be told from a grant still in flight while the flow keeps being granted, from the grant and received counts alone. It is found once the flow pauses. |
 | A port share equal to the reserve (`make test-egr_credit-share`, a known-issue check) | With PORT_SHARE at 73 cells the headroom is 0, so bcf_egr_credit offers no class of the port to its scheduler. No flow is refused, none becomes the waiting flow, and the reserve that the specification lets the waiting flow take is never used, so the port never grants. |
 | Slow flow after a lost data cell | It gets one extra grant per REORDER_TIMEOUT until it goes quiet, as the specification states. |
-| Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test still has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can still pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
-| Coverage (`make coverage`, a known-issue check) | In the latest run, after every run of `make test` that writes coverage data, the RTL's line points (Verilator's statement blocks, each case item and else-if arm its own) were 1,277 of 1,290 (99.0%) and its branch points (both arms of every `if` and `?:`) 1,981 of 2,008 (98.7%), against 90%. The data includes the error program and the flush run. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters. They are listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
-| Formal | `make formal-egr_credit_sched` (a flow that asks is granted within a bound) runs on bitwuzla and passed in 332 s in the latest full run. Its wall time swings with the load, and it ran past a 1,500 s timeout in a run at a load average of about 40, so the timeout is now 3,000 s. `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) still fails after bcf_egr_credit ends a class's turn when all its flows are busy; the trace was not read again. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes and did not finish, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written; its properties run as SVA in every simulation. |
-| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (design review IR-1, protocol models RM-2). On the RTL top, a peer that goes quiet right after its first-contact announcing and is then reset four times is taken as restarted by every peer, with nothing written off (`make tb-system-restart-quiet-rtl`, in `make test`). |
-| Late announcing cells after a restart on the RTL (`make tb-system-late-announce-rtl`, outside CI) | No mismatch, nothing written off at any node, IRQ_CREDIT_LOST clear, and every peer takes node 1's restart once, with 56 announcing cells overtaken by a later cell without announce (39 of them with grants or returns). The other nodes keep 0.9787 of their offered load against 0.99, so the run reports a missed target. Not investigated. |
-| Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. Not mended. |
-| A vector entry overtaking a status message | The walk can read a row for a vector just before an event changes the row's status, and the vector entry can then leave after that event's status message. The egress keeps the older status until the VOQ's next vector, at most REFRESH_PERIOD plus one walk lap later as the specification allows, and with REFRESH_PERIOD 0 only at the next link-down, reach or restart vector. `make test-voq_ctl` met it at seed 11 in its restart in a vector pass, which runs its pass beside traffic, and that case now sends one more pass with traffic stopped before it checks the egress view. |
-| bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells" (and did at seed 5 before the latest changes). Not investigated. |
+| Reorder skip at a link cut (`make test-egr_reord-cut`, a known-issue check) | Run alone at seed 1, the link cut case of the unit test has one skip 65 cycles after the oldest waiting cell has waited REORDER_TIMEOUT, against 64. Up to 19 release entries can wait ahead of a skip, on top of the coarse arrival time and the intake, so a skip that also waits behind the skips of other sources can pass the bound. The full `make test-egr_reord` passes with a worst skip 55 cycles late. |
+| Coverage (`make coverage`, a known-issue check) | In the latest run the RTL's line points were 1,277 of 1,290 (99.0%) and its branch points 1,981 of 2,008 (98.7%), against 90%, with the error program and the flush run in the data. Of the 69 plan points, 2 are excluded (ING:0002 and EGR:0003, which only the reduced build can count) and 9 are not hit, all of them error counters, listed below with the run that could make each. The RTL points not hit are in build/coverage/uncovered.txt after `make coverage`. |
+| Formal | `make formal-egr_credit_sched_busy` (a requesting flow granted within a bound while rows are busy) fails, and its trace has not been read against the current bcf_egr_credit, which ends a class's turn when all its flows are busy. Skips only after the timeout are proved only for cells that arrive in the first 8 cycles and within the first two rows of the window (`make formal-egr_window_timeout`, depth 19, where the first timeout skip comes at step 18). With cells one window ahead the proof reached depth 17 in 18 minutes without finishing, and with cells arriving in any cycle it did not get past step 18 in 13 minutes, both on a loaded machine. The proof of bcf_ing_buf's lists and free list is not written, and its properties run as SVA in every simulation. |
+| Restart back to an incarnation still being answered | A peer that restarts four times while we still answer its earlier incarnation of the same value, with none of the incarnations in between reaching us, is taken as no restart, as the specification states. Answering ends with the peer's filler, at most 13,366 cycles after its first cell at the reset values when nothing is lost, and at its next status vector after a loss. The restart model takes no restart into this case (Design review, IR-1, and Protocol models, RM-2). A peer that goes quiet right after its first-contact announcing and is then reset four times is taken as restarted by every peer, with nothing written off (`make tb-system-restart-quiet-rtl`). |
+| Late announcing cells after a restart on the RTL (`make tb-system-late-announce-rtl`, outside CI) | No mismatch, nothing written off at any node, IRQ_CREDIT_LOST clear, and every peer takes node 1's restart once, with 56 announcing cells overtaken by a later cell without announce (39 of them with grants or returns). The other nodes keep 0.9787 of their offered load against 0.99, so the run reports a missed target. The cause is not known. |
+| Two grants for one VOQ in one cycle (`make test-voq_ctl` with `+seed=3`) | bcf_voq_ctl merges same-cycle grants for one VOQ into one event. When the first alone equals a slow VOQ's reported backlog, the egress takes it as an off report, but the source sees the sum and does not report again after a later enqueue. Seen at seed 3, not at the CI seed. |
+| A vector entry overtaking a status message | The walk can read a row for a vector just before an event changes the row's status, and the vector entry can then leave after that event's status message. The egress keeps the older status until the VOQ's next vector, at most REFRESH_PERIOD plus one walk lap later as the specification allows, and with REFRESH_PERIOD 0 only at the next link-down, reach or restart vector. The restart-in-a-vector-pass case of `make test-voq_ctl` meets it at seed 11 when its pass runs beside traffic, so the case sends one more pass with traffic stopped before it checks the egress view. |
+| bcf_voq_ctl's aging case at other seeds | `make test-voq_ctl` with `+seed=3` stops with "aged VOQ still holds N cells". The cause is not known. |
 | Mutant m17 survives, waived (`make mutants-egr_credit`) | Its fault in bcf_egr_credit's reserve draw differs only when a port's headroom is exactly 0 while an open packet draws on the reserve, and no passing test reaches that state. It is not equivalent, and the case written for it (`make test-egr_credit-share`) fails on the unmutated RTL. |
 | bcf_egr_credit's testbench source | A vector entry that reports a VOQ normal does not reset the testbench source's accepted count to a report of SLOW_THRESHOLD, as the specification says the source does. The lane-age case runs refresh vectors while it drains to get round this. |
-| `make tb-mode-reorder-rtl` can report a packet as never delivered | With REORDER_TIMEOUT at 1,024 and fabric delay of 200 to 1,200 cycles plus queueing, a cell can reach the DUT more than 1,024 cycles after the oldest waiting cell of its source. The specified timeout skip then loses its packet (counted in EGR:0007, EGR:0004 and EGR:0103), but the harness does not expect that loss, and its replay of the skip rule keeps the reset timeout of 2,048 after the change. The run passes on the current model and RTL, and failed once on an intermediate reference model whose timing put one cell 1,260 cycles through the fabric. |
-| `make tb-mode-xoff-rtl` once lost a packet at the end of its window | On an intermediate reference model, a packet from the DUT offered in the last cycles of the window (one link left, 95% load) never left the DUT within the drain. The run passes on the current model and RTL. The cause was not investigated. |
-| The rumur models | The credit model's liveness pass did not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no run of it finishes within five minutes (8.8 million states in 22 minutes for the restart run). The pipeline model predates bcf_voq_ctl's deferred settle and its two lanes. The restart model (`bcf_restart`) finishes with its liveness pass in 179 s at a load average of about 30 (3.4 million states, 3 minutes 5 seconds for the whole target), which is within the five-minute limit but not by much. The C++ reference model keeps late announcing cells and sends the filler as the specification states. |
-| Restart count in bcf_voq_ctl | Messages and rows of a peer carry its restart count modulo 4, so a message read before the peer's restart step would pass again after four more restarts of that peer while it waits in bcf_voq_ctl. The restart hold keeps restarts of a peer CONTROL_BOUND apart, and nothing bounds it with CONTROL_BOUND 0. Found by reasoning, no test covers it. |
-| A restarted peer's statuses during its clearing (`make test-egr_credit-restart-order`, a known-issue check) | Node 5 restarts and its 16 new statuses (one per port, 20 cells each) reach bcf_egr_credit in pairs right behind the notice, so each pair waits one cycle while the first row's clearing step is brought forward (longest hold 1 cycle). Some of node 5's flows then end with 4 packets queued, nothing outstanding and a normal status, and are not granted again, so the case stops with "traffic did not finish" at cycle 405,498. Whether the DUT or the testbench source is at fault was not found. |
-| Two peers restarting within 16 cycles | bcf_egr_credit clears one restarted peer at a time. A message of a peer whose restart notice arrives while another peer's flows are being cleared waits at the head of its lane until that clearing ends, up to 16 cycles, and both lanes stop meanwhile. With three or more such restarts the messages behind it in bcf_ctl's receive lanes can pass the 32-cycle age and be dropped (CTL:0012). Found by reasoning, no test covers it. |
+| `make tb-mode-reorder-rtl` can report a packet as never delivered | With REORDER_TIMEOUT at 1,024 and fabric delay of 200 to 1,200 cycles plus queueing, a cell can reach the DUT more than 1,024 cycles after the oldest waiting cell of its source. The specified timeout skip then loses its packet (counted in EGR:0007, EGR:0004 and EGR:0103), but the harness does not expect that loss, and its replay of the skip rule keeps the reset timeout of 2,048 after the change. The run passes with the current model and RTL. |
+| A packet lost at the end of `make tb-mode-xoff-rtl` is not explained | With another version of the reference model, a packet from the DUT offered in the last cycles of the window (one link left, 95% load) did not leave the DUT within the drain. The run passes with the current model and RTL, and the cause is not known. |
+| The rumur models (`make model`) | The liveness pass of the credit model does not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no credit checker finishes within five minutes. The pipeline model does not include bcf_voq_ctl's deferred settle or its two lanes. The restart model passes with its liveness pass, but the whole target took 8 minutes 47 seconds on a loaded machine, past the five-minute limit (`make model RUMUR_MODELS=bcf_restart`). The figures of each checker are in Protocol models, Running the models. |
+| Restart count in bcf_voq_ctl | Messages and rows of a peer carry its restart count modulo 4, so a message read before the peer's restart step would pass again after four more restarts of that peer while it waits in bcf_voq_ctl. The restart hold keeps restarts of a peer CONTROL_BOUND apart, and nothing bounds it with CONTROL_BOUND 0. Found by reasoning, and no test covers it. |
+| A restarted peer's statuses during its clearing (`make test-egr_credit-restart-order`, a known-issue check) | Node 5 restarts and its 16 new statuses (one per port, 20 cells each) reach bcf_egr_credit in pairs right behind the notice, so each pair waits one cycle while the first row's clearing step is brought forward (longest hold 1 cycle). Some of node 5's flows then end with 4 packets queued, nothing outstanding and a normal status, and are not granted again, so the case stops with "traffic did not finish" at cycle 405,498. Whether the DUT or the testbench source is at fault is not known. |
+| Two peers restarting within 16 cycles | bcf_egr_credit clears one restarted peer at a time. A message of a peer whose restart notice arrives while another peer's flows are being cleared waits at the head of its lane until that clearing ends, up to 16 cycles, and both lanes stop meanwhile. With three or more such restarts the messages behind it in bcf_ctl's receive lanes can pass the 32-cycle age and be dropped (CTL:0012). Found by reasoning, and no test covers it. |
 | A grant with a reserved bit set (`make test-top-grant-reserved`, a known-issue check) | The specification ignores reserved fields on receive, and the reference model takes such a grant. bcf_ctl counts it as malformed in CTL:000B instead, raises IRQ_DROP and drops it, so the VOQ's received count stays 0 (seen with bit 0 and with bit 16 set). Returns with reserved bits set are taken, as specified. |
 | A grant for a disabled VOQ (`make test-top-disabled-grant`, a known-issue check) | A class 6 grant after a change to 4 classes is counted once in ING:0201, as the errors table gives, but IRQ_DROP stays clear 400 cycles later, where the table gives IRQ_DROP. |
-| Messages from a node outside the reduced build | Status, return and vector messages from nodes 4 and up reach bcf_egr_credit, whose table has no flow for them, and are dropped with no count and no interrupt (the reference model drops them alike). The specification gives no row for them. Found by reading the RTL; no test sends them. |
-| A grant for a VOQ outside the build, in the reference model | The RTL counts it in ING:0206, as the register map gives, and the reference model counts it in ING:0201. Found by reading; no run compares the two. |
-| Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, no test covers it. |
-| `make synth` has not run in one command (failing) | Every group of the full-size design was synthesized and timed through the make targets of `make synth` in this release, but the groups were started by hand side by side, and one command from start to end has not run. A synthesis of bcf_egr_credit at full size was stopped by the kernel at 5.6 GB when the machine ran out of memory, which is why a group now needs 5 GB of free memory. The reduced build (`make synth SYN_CONFIG=pnr`) has netlists of this release's RTL for no group, and the layouts ran on netlists of the RTL before its timing changes, with no reduced netlist of bcf_link or bcf_egr_credit. |
-| Timing at 450 MHz (`make synth`, failing) | bcf_egr_reasm misses by 597 ps: `flow_waiting` to the counters, the action ring and irq_event, the queue pick through the link RAM into the head and bucket state, the beat shifter and the walk's read pointer to the free ring. A second step on these paths failed the queue turn assertion in `make test-egr_reasm` and was taken back. bcf_voq_ctl misses by 429 ps, mostly reach_vec from the port into every bank's status and return decisions (registering it made `make test-voq_ctl` fail, so it was taken back) and a bank's event queue adding up to four items into an entry in a chain. bcf_ing_sched misses by 399 ps on 26 endpoints, its 32-bit counters behind the late ready_vec port. bcf_egr_reord misses by 46 ps (down from 501) on two paths from the rx_data_valid inputs to the rx_data_ready outputs, and bcf_ing_buf by 137 ps on one, from the mcast_job input to the mcast_job_ready output, both through the unit with a third of the period each side. bcf_egr_credit is listed in Synthesis. bcf_ctl was brought to +287 ps in this release by registered counter steps, a header peeked a cycle ahead, buffered message intakes and a tree for the aged-node pick, but with those changes `make tb-system-restarts-rtl` never sent two packets from the DUT to the restarted node, so they were taken back together, and bcf_ctl misses by 1,234 ps again (its figure at the start of this release: the status inputs through the node selection and the discard flags to the 32-bit counters, rx_ctl_valid through the link choice, the ready outputs rx_ctl_ready and status_msg_ready, and the aged-node pick as a chain). |
+| Messages from a node outside the reduced build | Status, return and vector messages from nodes 4 and up reach bcf_egr_credit, whose table has no flow for them, and are dropped with no count and no interrupt (the reference model drops them alike). The specification gives no row for them. Found by reading the RTL, and no test sends them. |
+| A grant for a VOQ outside the build, in the reference model | The RTL counts it in ING:0206, as the register map gives, and the reference model counts it in ING:0201. Found by reading, and no run compares the two. |
+| Register bridge inputs | The APB inputs are taken as synchronous to pclk. A master that changes paddr or pwdata between edges as its own presetn falls can still be captured mid-change. Found by reading the RTL, and no test covers it. |
+| `make synth` has not run in one command (failing) | The groups of `make synth` have been run through its make targets by hand, side by side, and one command from start to end has not run. A full-size synthesis of bcf_egr_credit was stopped by the kernel at 5.6 GB when the machine ran out of memory, so each group waits for 5 GB of free memory. No reduced netlist (`make synth SYN_CONFIG=pnr`) has been made from the current RTL. |
+| Timing at 450 MHz (`make synth`, failing) | bcf_egr_reasm misses by 597 ps on `flow_waiting` to the counters, the action ring and irq_event, the queue pick through the link RAM into the head and bucket state, the beat shifter and the walk's read pointer to the free ring. bcf_voq_ctl misses by 429 ps, mostly on reach_vec from the port into every bank's status and return decisions and on a bank's event queue adding up to four items into an entry in a chain. bcf_ing_sched misses by 399 ps on 26 endpoints, its 32-bit counters behind the late ready_vec port. bcf_egr_reord misses by 46 ps on two paths from the rx_data_valid inputs to the rx_data_ready outputs, and bcf_ing_buf by 137 ps on one, from the mcast_job input to the mcast_job_ready output, both through the unit with a third of the period each side. On older RTL bcf_ctl missed by 1,234 ps on the status inputs through the node selection and the discard flags to the 32-bit counters, on rx_ctl_valid through the link choice, on the ready outputs rx_ctl_ready and status_msg_ready, and on the aged-node pick as a chain. bcf_egr_credit has no figure (Synthesis). |
 | Code structure | bcf_voq_bank (about 850 lines), bcf_top and bcf_egr_window are past the 600-line guide. bcf_voq_ctl uses the shared `bcf_event_queue` while bcf_egr_credit keeps its own `bcf_egr_credit_queue`, the macro-area helper is repeated in bcf_ram_pkg, and bcf_voq_ctl keeps its flushed flags in 8,192 flops. |
-| CI time | The latest full run (fresh clone, empty HOME and ccache, 8 cores) took 2,420 s of wall time and 15,841 s of CPU, past both the half-hour aim and about three core-hours. It ran beside the synthesis of bcf_egr_credit and of other groups, at a load average of 8 to 16, and CPU time grows with the load on this machine: the run before this release's changes, on an idle machine, took 1,435 s and 9,822 s, and one during this release at a load average of about 40 took 3,713 s and 14,162 s. The CI was not run again on an idle machine. The largest parts in the latest run were `make mutants` (1,964 s wall, 4,449 s CPU) and `make formal` (1,070 s wall, 716 s CPU). |
-| Gate-level checks not run on the whole netlist | `make gate-reset` and `make gate-test` have not run on the reduced netlist, because it was not complete while they were written (the bcf_link and bcf_egr_credit groups were still in synthesis, and the other groups already hold 2,303,566 cells). Trials by hand on bcf_ing_buf's netlist alone (134,641 cells) in Icarus, 2,000 cycles after reset: with its cells inlined it took 0.85 GB to compile and ran in 38 s and 0.26 GB, against 1.36 GB, 108 s and 0.51 GB with the stripped models as cell instances and 1.45 GB to compile with the stock models. Scaled linearly to the groups done, gate-reset would take about 15 GB to compile and 5 GB and half an hour to run, so it does not fit on the 24 GB machine beside other jobs. Verilator built the same unit from a Yosys translation of the cells' Liberty functions in 579 s and 3.1 GB, and on the cell models it was still running after 12 minutes at 3.7 GB when the machine ran out of memory, so gate-test is not expected to build the whole netlist here either. The inlined form was checked against the cell models in both simulators on a small counter only. What was run is the failure paths and a stand-in: a missing netlist and a netlist with only the misc group fail both targets, and a behavioral stand-in for bcf_top passes gate-reset, fails it when it drives tx_valid[3] unknown or never sets INIT_DONE, and fails gate-test at its first check, as expected of a stand-in without the design. `dv/top/tb_top_gate.sv` passes on the RTL (`make build/top/gate/Vtb_top`, then the binary with the runs' options: 80 packets delivered, about 8,500 core cycles, 4 s). Icarus had not finished compiling bcf_spray's netlist alone (700,088 cells, inlined) after 35 minutes at 3.3 GB, so the compile grows faster than the cell count and the figures above are a lower bound |
-| Layout of most units (`make pnr`, failing) | bcf_regs alone passes. The other ten units do not: bcf_ing_seg stops in clock tree synthesis on hold (next row), bcf_ing_buf got as far as its clock tree and misses setup by 996 ps and hold by 1,309 ps for the same reason, bcf_ctl failed pin placement on its first die and was not run on the larger one, and bcf_ing_sched, bcf_voq_ctl, bcf_spray, bcf_egr_reord, bcf_egr_reasm, bcf_link and bcf_egr_credit were not run (the last two had no reduced netlist in time). All layouts ran on the reduced netlists of the RTL before this release's timing changes and were not run again after them. Run time is the other obstacle: at the reduced size the units hold 134,641 (bcf_ing_buf) to 700,484 (bcf_spray) cells, and bcf_ing_buf's global placement alone took 2 hours 4 minutes, with the flow's metrics reports another 64 minutes after it, on a machine loaded far past its cores. bcf_egr_reord keeps 256 fakeram7_256x256 for its store, because the reduced build keeps 8,192 store cells, and 1,024 of bcf_egr_reasm's 1,104 fakeregfile_128x64 hold arrays of 32,768 entries, for which the platform has no deeper macro with separate read and write ports. bcf_spray's 56,034 port bits and bcf_ctl's 28,972 set their dies, about 1,476 µm square for bcf_spray. One bcf_link instance is about 236,000 cells. bcf_regs was laid out before bcf_ing_seg got its own utilization in `syn/pnr/units.mk` and before the macro floorplans were added, and was not laid out again after those changes. |
-| Port budgets against the clock tree (bcf_ing_seg hold, bcf_ing_buf setup and hold) | After clock tree synthesis the clock reaches the registers of bcf_ing_seg 168 to 319 ps after the clk port at the slow corner, over five levels of BUFx24, while an input may change 20 ps after the clock edge at the port, the minimum delay of the unit constraints. The worst path, s_axis_tuser[7] through its input buffer to in_user[7], misses hold by 289.4 ps before repair, and 1,678 endpoints miss. Timed again on the same clock tree before its detailed placement, it misses by 290.3 ps at the slow corner and 197.2 ps at the fast one. Repair stops with RSZ-0060 at its buffer limit after 2,586 hold buffers, at −237.1 ps, so the flow ends in clock tree synthesis (`make pnr PNR_UNITS=ing_seg`). bcf_regs meets hold because its die is 65 µm wide and its clock tree shallow. bcf_ing_buf shows the same on a larger die: its register clock latency reached 1.40 to 1.50 ns and its macro latency 0.61 to 0.65 ns at the slow corner, so paths to the output ports lose the latency on setup and paths from the input ports gain it as a hold miss. The unit budgets in `syn/unit.sdc` refer to an ideal clock at the port, so every unit laid out alone meets this. How the budgets should account for the clock tree that the top would share with its neighbours is not settled, and the budgets were left as they are. No flow setting beyond those in `syn/pnr/config.mk` was tried. |
+| CI time | The latest full run took 2,420 s of wall time and 15,841 s of CPU, past both the half-hour aim and about three core-hours. It ran beside synthesis jobs at a load average of 8 to 16, and the current tree has not run CI on an idle machine. The largest parts are `make mutants` and `make formal` (CI time). |
+| Gate-level checks not run on the whole netlist | `make gate-reset` and `make gate-test` have not run on the reduced netlist, of which no complete version exists. The groups that were synthesized already hold 2,303,566 cells without bcf_link and bcf_egr_credit. On bcf_ing_buf's netlist alone (134,641 cells, 2,000 cycles after reset) Icarus took 0.85 GB to compile with the cells inlined and ran in 38 s and 0.26 GB, against 1.36 GB, 108 s and 0.51 GB with the stripped models as cell instances and 1.45 GB to compile with the stock models. Scaled linearly to the groups done, gate-reset would take about 15 GB to compile and 5 GB and half an hour to run, which does not fit on the 24 GB machine beside other jobs. Icarus had not finished compiling bcf_spray's netlist alone (700,088 cells, inlined) after 35 minutes at 3.3 GB, so the compile grows faster than the cell count and these figures are a lower bound. Verilator built bcf_ing_buf's netlist from a Yosys translation of the cells' Liberty functions in 579 s and 3.1 GB, and on the cell models it was still running after 12 minutes at 3.7 GB when the machine ran out of memory, so gate-test is not expected to build the whole netlist here either. The inlined form was checked against the cell models in both simulators on a small counter only. What was run is the failure paths and a stand-in. A missing netlist and a netlist with only the misc group fail both targets, and a behavioral stand-in for bcf_top passes gate-reset, fails it when it drives tx_valid[3] unknown or never sets INIT_DONE, and fails gate-test at its first check, as expected of a stand-in without the design. `dv/top/tb_top_gate.sv` passes on the RTL (`make build/top/gate/Vtb_top`, then the binary with the runs' options: 80 packets delivered, about 8,500 core cycles, 4 s). |
+| Layout of most units (`make pnr`, failing) | Only bcf_regs passes. bcf_ing_seg stops in clock tree synthesis on hold and bcf_ing_buf misses setup by 996 ps and hold by 1,309 ps after its clock tree (next row), bcf_ctl failed pin placement on a smaller die, and bcf_ing_sched, bcf_voq_ctl, bcf_spray, bcf_egr_reord, bcf_egr_reasm, bcf_link and bcf_egr_credit have not run. Every layout used reduced netlists of older RTL. Run time is the other obstacle, with global placement of bcf_ing_buf alone taking over 2 hours (Place and route). |
+| Port budgets against the clock tree (bcf_ing_seg hold, bcf_ing_buf setup and hold) | After clock tree synthesis the clock reaches the registers of bcf_ing_seg 168 to 319 ps after the clk port at the slow corner, over five levels of BUFx24, while an input may change 20 ps after the clock edge at the port (the minimum delay of the unit constraints). The worst path, s_axis_tuser[7] through its input buffer to in_user[7], misses hold by 289.4 ps before repair, and 1,678 endpoints miss. Timed on the same clock tree before detailed placement, it misses by 290.3 ps at the slow corner and 197.2 ps at the fast one. Repair stops with RSZ-0060 at its buffer limit after 2,586 hold buffers, at −237.1 ps, so the flow ends in clock tree synthesis (`make pnr PNR_UNITS=ing_seg`). bcf_ing_buf shows the same on a larger die, with register clock latency of 1.40 to 1.50 ns and macro latency of 0.61 to 0.65 ns at the slow corner, so paths to the output ports lose the latency on setup and paths from the input ports gain it as a hold miss. bcf_regs meets hold because its die is 65 µm wide and its clock tree shallow. The unit budgets in `syn/unit.sdc` refer to an ideal clock at the port, so every unit laid out alone meets this. How the budgets should account for the clock tree that the top would share with its neighbours is not settled, and no flow setting beyond those in `syn/pnr/config.mk` has been tried. |
 
 These error counters are counted by no run in the coverage data. The runs named here were not tried for
 this, so each entry says what the run would have to produce.
@@ -385,10 +381,10 @@ this, so each entry says what the run would have to produce.
 | --- | --- | --- |
 | ING:0009 (buffer cut) | a packet admitted at its first beat that finds no free buffer for a later beat | the error program, with GUARANTEED and SHARED_THRESHOLD raised past the free buffers while ENABLE at 0 holds the queues, and a 9,216-byte packet offered last |
 | ING:0203 (balance cleared at a peer restart) | our VOQs toward the restarted peer holding unspent credit when we take the restart | `make tb-system-reset-rtl` (outside CI, full load), where `make tb-system-restarts-rtl` at half load counted none |
-| CTL:0007 (stale control cell in the hold) | a control cell of an incarnation other than the recorded one arriving in the hold after a restart (announcing cells of the held incarnation are now kept as late cells, which is what counted here before) | `make tb-system-restarts-rtl` with a control cell of node 1 held in the fabric past its reset |
+| CTL:0007 (stale control cell in the hold) | a control cell of an incarnation other than the recorded one arriving in the hold after a restart (announcing cells of the held incarnation are kept as late cells and not counted here) | `make tb-system-restarts-rtl` with a control cell of node 1 held in the fabric past its reset |
 | LINK:0C01 (no spray candidate) | data or control cells on their way to spray when the last link toward their destination falls | `make tb-mcast-down-rtl` (a known-issue check), or the error program cutting off node 1 while the DUT sends to it |
 | LINK:0C0C, LINK:0C0D (TX queues dropped at link down) | cells waiting in a link's queues when it goes down | `make tb-hotspot TB_DUT=rtl` (outside CI), which cuts link 3 at full load, where `make tb-link-break-rtl` at half load counted none |
-| CTL:000C (gather buffer full) | more than 60 messages for one node waiting in bcf_ctl, for example toward an unreachable node | the error program with node 15's normal report raised so that more than 60 grants follow it once the node is cut off (it now gets 13, which age out as CTL:0010) |
+| CTL:000C (gather buffer full) | more than 60 messages for one node waiting in bcf_ctl, for example toward an unreachable node | the error program with node 15's normal report raised so that more than 60 grants follow it once the node is cut off (the program gives it 13, which age out as CTL:0010) |
 | CTL:000E (messages discarded at a peer restart) | messages for the peer waiting in bcf_ctl, or received from it and not yet handed on, at the restart | `make tb-system-reset-rtl` (outside CI, full load) |
 | EGR:000B (cells freed at a peer restart) | cells of the peer waiting in our reorder window behind a missing cell at the restart | `make tb-system-restarts-rtl` with a cell of node 1 toward the DUT dropped just before the first reset (a `seqdrop` fault) |
 
