@@ -2820,17 +2820,15 @@ Targets
        source and destination pair that was sending, so link-down detection (up to three keepalive
        intervals) is part of the budget. The reset value of the keepalive interval (64 cycles) keeps detection
        short. A 1,280-cycle reorder timeout would fit the budget better, but the fabric's own queueing
-       pushes some cells past 1,280 cycles at 95% load and they were lost, so the reset value stays at
+       pushes some cells past 1,280 cycles at 95% load, which would lose them, so the reset value is
        2,048.
 
 Coverage and mutants
 ~~~~~~~~~~~~~~~~~~~~
 
 Every simulation build carries Verilator's line and user coverage (``--coverage-line --coverage-user``),
-and every run of ``make test`` writes its own data file under ``build/coverage``. The one exception is the
-bcf_egr_reord unit test, whose link cut case fails with these options and passes without them, so it is
-built without coverage until that is understood. ``make coverage``
-merges them with ``verilator_coverage``, folds the points of a module from every build and instance into
+and every run of ``make test`` writes its own data file under ``build/coverage``. ``make coverage`` merges
+them with ``verilator_coverage``, folds the points of a module from every build and instance into
 one, and fails when a run's file is missing, when a test plan cover point was never hit, or when the RTL's
 line or branch figure is under 90%. The report gives both figures per module.
 

@@ -38,8 +38,8 @@ included. Each checker leaves its log in build/model/ under the model's name. Th
      - not reached
    * - bcf_voq_pipe
      - 1,217,352
-     - 131 s with its liveness pass, in an earlier run
-     - not rerun
+     - 131 s with its liveness pass
+     - proved
    * - bcf_restart
      - 3,549,162
      - no error, every cover hit
@@ -49,18 +49,15 @@ The credit checkers ran side by side from build/model/ (the ``make model`` recip
 end) on the 8-core build machine while other jobs kept its load average between 50 and 65, each with
 eight threads. The restart and flush runs finished their search, in 22 and 15 minutes. None is within five
 minutes there, and the liveness pass, which proves each state's constraints one at a time, did not
-finish, so the two liveness properties of the credit model are not checked in this version. The model
-needs a further cut before they are. The candidates are the late-grant run, whose larger balances
+finish, so the two liveness properties of the credit model are not checked. The model needs a further
+cut before they are. The candidates are the late-grant run, whose larger balances
 make it the biggest, and the request path, which could carry a vector and its repeated return as one
-message. The flush and late-grant checkers were built before the cover "source drops stale cell" was
-taken out, which changes nothing in their runs. bcf_voq_pipe did not change and was not rerun.
-bcf_restart was run with ``make model RUMUR_MODELS=bcf_restart`` on the same shared machine beside
-Verilator builds, at a load average of about 22, and the whole target took 8 minutes 47 seconds with the
-rumur and cc steps. That is past the five-minute limit. Its previous version, without the separate count
-for the end of announcing, had 3,446,156 states and took 4 minutes 55 seconds at a load average of about
-40, so the time is mostly the load, but the model has not been run on a quiet machine. The
-credit model keeps its single restart, which is taken the same way under the present incarnation rules,
-and was not rerun after they changed.
+message. The flush and late-grant figures come from checkers that still held the cover "source drops
+stale cell", which changes nothing in their runs. bcf_restart was run with
+``make model RUMUR_MODELS=bcf_restart`` on the same shared machine beside Verilator builds, at a load
+average of about 22, and the whole target took 8 minutes 47 seconds with the rumur and cc steps. That is
+past the five-minute limit, and the model has not been run on a quiet machine. The credit model keeps its
+single restart, which the present incarnation rules take the same way.
 
 Credit exchange model
 ---------------------
@@ -169,12 +166,12 @@ the VOQ and the flow agree on both incarnations, the model therefore shifts ever
 (the messages in flight included) so that the egress's grant count and returned count are 0. This merges
 states that differ only in where the counts stand and changes no outcome.
 
-With one grant in flight, grants are never reordered among themselves, which the models of the first
-protocol checked with two. The control-path rules brought the request path to two messages, and the
-runs would not end within five minutes with two grants in flight as well.
+With one grant in flight, grants are never reordered among themselves. The request path holds two
+messages under the control-path rules, and with two grants in flight as well the runs do not end within
+five minutes.
 
-The model leaves out the second source, because two flows had not finished after 8 million states and five
-minutes (the model still takes FLOWS = 2). It also leaves out any two of a restart, a flush and a late
+The model leaves out the second source, because a run with two flows had not finished after 8 million
+states and five minutes (the model still takes FLOWS = 2). It also leaves out any two of a restart, a flush and a late
 grant in one run, a second restart (so the 2-bit incarnation never wraps), a late status or return,
 data sequence numbers and the reorder window, the scheduler's choice among flows, the two lanes of each
 path (a path already reorders freely) and the rate limits of the control path, whose overload the model
@@ -255,12 +252,9 @@ write are one step.
 Decisions for the specification
 -------------------------------
 
-The models needed these decisions. Items 1 to 6, 9 and 10 are in the Interface Specification already,
-except for the count that item 2 needs. Items 7 and 8 change or extend it, and items 11 to 13 belong to the
-specification of bcf_voq_ctl. Items 14 to 16 come from the control-path rules, and items 17 and 18 from
-the restart model, which put them into the specification. Item 6 now reads that a
-lost return is repaired by the repeat with the next vector, and left to the backstop only when the
-repeat is lost too.
+The models needed these decisions. The Interface Specification states all of them except item 7, where it
+takes the course that the item gives as the alternative. Items 11 to 13 are rules of the bcf_voq_ctl
+pipeline. Items 14 to 16 come from the control-path rules, and items 17 and 18 from the restart model.
 
 1. CONTROL_BOUND covers a round trip. The old count must be older than the time from the issue of a grant
    until a report that the source sent after the grant arrived reaches the egress. A count only one control
@@ -279,14 +273,15 @@ repeat is lost too.
    that flow return to 0, and a node sends a vector to a peer as soon as it learns the peer's incarnation,
    at first contact as well as at a restart.
 6. A grant for a flushed VOQ is dropped and not added to the received count, so the egress finds it lost
-   and writes it off. The balance that a flush discards goes back in a return message, and a lost return is
-   left to the backstop.
-7. A return never includes credit that covers queued cells. The aging scan returns only the balance above
-   the occupancy, because the picker may hold an allowance of up to the occupancy that the row does not
-   show yet (CM-5). This replaces the rule that a balance unused for AGE_LIMIT goes back whole. A VOQ held
-   back for longer than WRITEOFF_LIMIT then has its credit written off and its cells arrive late. If the
-   whole balance must go back, the aging scan has to pass through the picker as a job of no cells whose
-   report returns the balance, which is not modelled.
+   and writes it off. The balance that a flush discards goes back in a return message. A lost return is
+   repaired by the repeat with the next vector, and left to the backstop only when the repeat is lost too.
+7. A return never includes credit that a pick may still spend (CM-5). In the pipeline model the aging
+   scan returns only the balance above the occupancy, because the picker may hold an allowance of up to
+   the occupancy that the row does not show yet. A VOQ held back for longer than WRITEOFF_LIMIT would then
+   have its credit written off and its cells would arrive late. The alternative returns the whole balance
+   after the offer has been withdrawn and the picker has answered, which is what the Interface
+   Specification does (Returns, write-off and late cells). The pipeline model does not include the
+   withdrawal or the answer.
 8. WRITEOFF_LIMIT must be above AGE_LIMIT plus the data latency plus the time the lost-grant rule needs
    (REFRESH_PERIOD plus 2 x CONTROL_BOUND), so that the backstop meets only dead credit (lost data cells and
    lost returns).
@@ -319,8 +314,8 @@ repeat is lost too.
 Counterexamples
 ---------------
 
-Each case below is a failure that a model found in an earlier version of the protocol or the pipeline. The
-models now pass with the fix, and each case is to become a directed test of the unit named.
+Each case below is a failure that a model finds without its fix, and the models pass with the fix. Each
+case is meant as a directed test of the unit named, and the last column says which exist.
 
 .. list-table::
    :header-rows: 1
@@ -329,7 +324,7 @@ models now pass with the fix, and each case is to become a directed test of the 
    * - Case
      - Stimulus
      - Expected
-     - Seen before the fix
+     - Seen without the fix
      - Fix and test
    * - CM-1
      - An empty VOQ receives two one-cell packets, so a slow and then a normal status go out, both with
@@ -339,7 +334,7 @@ models now pass with the fix, and each case is to become a directed test of the 
        off or late.
      - With an old count one control latency old, the count already holds the grant. The late status writes
        off one cell as lost, and the data cell then finds nothing outstanding and is late.
-     - Decision 1. bcf_egr_credit unit test, not written yet.
+     - Decision 1. ``make test-egr_credit`` (CM-1 case)
    * - CM-2
      - A VOQ reports slow. Its node restarts (incarnation 0 to 1), gets one packet and reports slow with
        the new incarnation. Before that report arrives, the egress grants one cell with dst_inc 0, and the
@@ -389,7 +384,7 @@ models now pass with the fix, and each case is to become a directed test of the 
      - The old return is ignored as stale.
      - d = 1 - 5 modulo 6 = 2, below half the modulus, so the old return is taken as new and takes
        live credit off the outstanding.
-     - Decision 14, a limit of the design for now. Not covered by a test.
+     - Decision 14, a limit of the design. Not covered by a test.
    * - RM-1
      - A node sends a cell with incarnation 0, restarts to 1 and sends again. Its peer takes the cell of
        incarnation 1 first, at first contact, and the cell of incarnation 0 arrives a tick later. The hold

@@ -357,7 +357,7 @@ Neither has run on the whole netlist (see Known issues).
 | bcf_egr_credit's testbench source | A vector entry that reports a VOQ normal does not reset the testbench source's accepted count to a report of SLOW_THRESHOLD, as the specification says the source does. The lane-age case runs refresh vectors while it drains to get round this. |
 | `make tb-mode-reorder-rtl` can report a packet as never delivered | With REORDER_TIMEOUT at 1,024 and fabric delay of 200 to 1,200 cycles plus queueing, a cell can reach the DUT more than 1,024 cycles after the oldest waiting cell of its source. The specified timeout skip then loses its packet (counted in EGR:0007, EGR:0004 and EGR:0103), but the harness does not expect that loss, and its replay of the skip rule keeps the reset timeout of 2,048 after the change. The run passes with the current model and RTL. |
 | A packet lost at the end of `make tb-mode-xoff-rtl` is not explained | With another version of the reference model, a packet from the DUT offered in the last cycles of the window (one link left, 95% load) did not leave the DUT within the drain. The run passes with the current model and RTL, and the cause is not known. |
-| The rumur models (`make model`) | The liveness pass of the credit model does not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no credit checker finishes within five minutes. The pipeline model does not include bcf_voq_ctl's deferred settle or its two lanes. The restart model passes with its liveness pass, but the whole target took 8 minutes 47 seconds on a loaded machine, past the five-minute limit (`make model RUMUR_MODELS=bcf_restart`). The figures of each checker are in Protocol models, Running the models. |
+| The rumur models (`make model`) | The liveness pass of the credit model does not finish, so the absence of a permanent leak, of a VOQ left holding data and of a stop after a resynchronization is not checked, and no credit checker finishes within five minutes. The pipeline model does not include bcf_voq_ctl's deferred settle, its two lanes, or the withdrawal and the picker's answer that come before an aging return. The restart model passes with its liveness pass, but the whole target took 8 minutes 47 seconds on a loaded machine, past the five-minute limit (`make model RUMUR_MODELS=bcf_restart`). The figures of each checker are in Protocol models, Running the models. |
 | Restart count in bcf_voq_ctl | Messages and rows of a peer carry its restart count modulo 4, so a message read before the peer's restart step would pass again after four more restarts of that peer while it waits in bcf_voq_ctl. The restart hold keeps restarts of a peer CONTROL_BOUND apart, and nothing bounds it with CONTROL_BOUND 0. Found by reasoning, and no test covers it. |
 | A restarted peer's statuses during its clearing (`make test-egr_credit-restart-order`, a known-issue check) | Node 5 restarts and its 16 new statuses (one per port, 20 cells each) reach bcf_egr_credit in pairs right behind the notice, so each pair waits one cycle while the first row's clearing step is brought forward (longest hold 1 cycle). Some of node 5's flows then end with 4 packets queued, nothing outstanding and a normal status, and are not granted again, so the case stops with "traffic did not finish" at cycle 405,498. Whether the DUT or the testbench source is at fault is not known. |
 | Two peers restarting within 16 cycles | bcf_egr_credit clears one restarted peer at a time. A message of a peer whose restart notice arrives while another peer's flows are being cleared waits at the head of its lane until that clearing ends, up to 16 cycles, and both lanes stop meanwhile. With three or more such restarts the messages behind it in bcf_ctl's receive lanes can pass the 32-cycle age and be dropped (CTL:0012). Found by reasoning, and no test covers it. |
