@@ -56,14 +56,15 @@ First review
      - Serious
      - A per-destination ready vector masks picks and control gathering, and spray drops and counts a cell
        with no candidate.
-     - ``make test-spray``, ``make test-ing_sched``, ``make tb-system-reset`` (model adapters only)
+     - ``make test-spray``, ``make test-ing_sched``, ``make tb-system-reset`` (``make tb-system-reset-rtl``
+       has not run on the current RTL)
    * - DR-7
      - Credit granted before a node's reset is spent after it and breaks conservation at the new egress.
      - Serious
      - Incarnation fields in grants and data cells, stale cells dropped without consuming credit, sequence
        and balance restart toward a node whose incarnation changed.
-     - ``make model`` (restart in the credit model), ``make tb-system-reset`` (model adapters only, the RTL
-       system wrapper is not built)
+     - ``make model`` (restart in the credit model), ``make tb-system-reset``,
+       ``make tb-system-restarts-rtl``
    * - DR-8
      - With two cells of one source lost, the second waits a full timeout after the first is skipped.
      - Serious
@@ -75,18 +76,18 @@ First review
      - Serious
      - Unused credit is returned in messages. The silent write-off is a backstop far above data latency, and
        a late cell is counted and stored.
-     - ``make model``; XOFF hold run not run yet
+     - ``make model``, XOFF hold run not run yet
    * - DR-10
      - Fixed 8-cell grants to one-packet VOQs reserve 15,000 to 30,000 cells of an 8,192-cell store.
      - Serious
      - A slow flow gets one grant at a time of its uncovered backlog, capped at the credit size.
      - ``make model``, ``make test-egr_credit`` (one-cell grants to 128 one-packet VOQs, peak live credit
-       127 cells); 128-byte uniform run on the RTL not run yet
+       127 cells), 128-byte uniform run on the RTL not run yet
    * - DR-11
      - Packed cells are read about 2.7 times each, so store reads need 1.3 per cycle against 1.
      - Serious
      - Four store banks with two reads and one write per cycle.
-     - ``make test-egr_reord`` and ``make test-egr_reasm`` (two reads per cycle); isolation run not run yet
+     - ``make test-egr_reord`` and ``make test-egr_reasm`` (two reads per cycle), isolation run not run yet
    * - DR-12
      - A job ending inside a row made the next job read the row again.
      - Serious
@@ -97,7 +98,7 @@ First review
      - Serious
      - Vectors to every node on a local link-down, lost-grant detection from the received count, and a
        reorder timeout default that leaves room for it.
-     - ``make model``, ``make tb-hotspot`` (model DUT only)
+     - ``make model``, ``make tb-hotspot`` (with ``TB_DUT=rtl`` a known issue, recovery)
    * - DR-14
      - Status messages can overtake each other and leave a wrong status until the next vector.
      - Minor
@@ -107,7 +108,7 @@ First review
      - One VOQ could not reach 400 Gb/s with 16-cell jobs and a 10-cycle report loop.
      - Minor
      - A pick takes the whole allowance and jobs run back to back.
-     - ``make test-ing_sched`` (single VOQ throughput), ``make tb-single-voq`` (model DUT only)
+     - ``make test-ing_sched`` (single VOQ throughput), ``make tb-single-voq TB_DUT=rtl``
    * - DR-16
      - Parked buffers held up to 19% of the pool.
      - Minor
@@ -133,7 +134,7 @@ First review
      - The spray choice is a one-cycle recurrence.
      - Minor
      - All-pair comparisons of the 12 deficits, kept as a one-cycle loop.
-     - ``make synth`` not run yet
+     - ``make synth`` (loop check)
 
 Second review
 -------------
@@ -180,8 +181,8 @@ Second review
        the destination.
      - Serious
      - Only control cells declare a restart. A restart is not taken within CONTROL_BOUND cycles of the
-       last one, and a cell that falls there is dropped and counted. This replaced the first fix, which
-       took only the successor incarnation as a restart (see IR-1).
+       last one, and a cell that falls there is dropped and counted. IR-1 gives the rule that takes a
+       restart.
      - ``make model``, ``make test-ctl`` (incarnation rules, restart cases), ``make test-egr_reord`` (wrong
        incarnation)
    * - SR-6
@@ -189,7 +190,7 @@ Second review
        idle limit and is discarded with no fault.
      - Serious
      - Idle time counts only while the flow has credit outstanding or its VOQ reports off.
-     - ``make test-egr_credit`` (strict idle, flow_waiting stays low over 150,000 starved cycles); the
+     - ``make test-egr_credit`` (strict idle, flow_waiting stays low over 150,000 starved cycles), the
        discard itself in bcf_egr_reasm not run yet
 
 Credit scheduler
@@ -239,15 +240,15 @@ cases. Each is settled in the specification and covered as shown.
      - A flow claims what its open packet still needs beyond its outstanding credit, or a maximum-size
        packet less its outstanding credit while room is set aside for it. The port's waiting flow claims a
        maximum-size packet against the other grants until it is granted.
-     - ``make test-egr_credit-held`` (port held at its share by a slower egress), a known issue: the
-       sources still get between 0 and 8 eighths in one window
+     - ``make test-egr_credit-held`` (port held at its share by a slower egress), a known issue (see
+       CS-11)
    * - CS-5
      - A normal flow was granted up to FLOW_LIMIT whatever backlog it reported, which ties up store space
        for credit that comes back unused. A normal status from a vector has no backlog at all.
      - Minor
      - Grants stop once the cells in flight since the latest report cover its backlog, and SLOW_THRESHOLD
        stands in for an unknown backlog.
-     - ``make test-egr_credit`` (basic, 130 cells granted where 720 were before)
+     - ``make test-egr_credit`` (basic, 130 cells granted)
    * - CS-6
      - The packet events from bcf_egr_reasm carry no length, so the egress cannot count an open packet's
        need from its remaining bytes.
@@ -260,7 +261,7 @@ cases. Each is settled in the specification and covered as shown.
      - The grant is cut to the free room plus what the packet still needs, and can be smaller than the
        credit size.
      - ``make test-egr_credit`` accepts a smaller grant only while the port is in its reserve. No case
-       makes one since claims count beyond outstanding credit (DR-1 showed 38 before, 0 now).
+       makes one, because claims count beyond outstanding credit (0 in the DR-1 case).
    * - CS-8
      - A flow at full rate loses a grant. With 512 cells or more granted since the copy the 10-bit count is
        ambiguous, and below that the report already counts grants issued after the copy, so the loss is
@@ -286,7 +287,7 @@ cases. Each is settled in the specification and covered as shown.
        REORDER_TIMEOUT while it keeps asking. Its own grants keep it active, so the backstop does not clear
        the cell until the flow has been quiet for WRITEOFF_LIMIT.
      - Minor
-     - None yet. The specification states the behaviour.
+     - None. The specification states the behaviour.
      - ``make test-egr_credit`` (SR-3 shows the first extra grant, not the throttling)
    * - CS-11
      - Eight sources on a 100 Gb/s port held at its 2,048-cell share by a slower egress (one cell every 12
@@ -298,7 +299,7 @@ cases. Each is settled in the specification and covered as shown.
      - The reserve passes on when its packet completes, even if the flow's next packet opens in the same
        cell. While no packet holds the reserve, the port's waiting flow takes it for the packet it will open,
        ahead of open packets.
-     - ``make test-egr_credit-held``, a known issue: every source now gets 0.969 to 1.030 of an eighth
+     - ``make test-egr_credit-held``, a known issue. Every source gets 0.969 to 1.030 of an eighth
        over 250,000 cycles, but 0.775 to 1.257 in single 50,000-cycle windows, because the reserve changes
        hands once per packet
    * - CS-12
@@ -368,7 +369,7 @@ The top-level runs of the reference model in the harness found these faults in t
      - Minor
      - A grant made while served alone is taken off the flow's deficit, which may go below zero.
      - ``make tb-isolation`` (between 0.982 and 1.007 over the 200,000-cycle window with HR-3, worst
-       50,000-cycle window 6.7% off, so the 3% target is still missed)
+       50,000-cycle window 6.7% off, which misses the 3% target)
    * - HR-3
      - At first contact a source's first status message carries dst_inc 0 and is dropped. The vector that
        follows makes the flow normal with its backlog unknown, the egress grants SLOW_THRESHOLD cells, and
@@ -428,7 +429,7 @@ and in the model that found it.
 Fabric units
 ------------
 
-Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
+Faults found in bcf_spray, bcf_link and bcf_ctl.
 
 .. list-table::
    :header-rows: 1
@@ -444,7 +445,7 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        in Cell length and CRC give 0 for every field a control cell does not use.
      - Minor
      - Control cells carry zero in seq, port, tc, vcount and first_seg, as the specification says. The
-       first_seg row of the header table now says that 0xFF applies to data cells.
+       first_seg row of the header table says that 0xFF applies to data cells.
      - ``make test-ctl`` (every unused header field of every sent control cell is zero, and random values
        in received cells are ignored)
    * - FU-2
@@ -467,7 +468,7 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - The specification said control cells do not touch the deficits, while bcf_spray adds their bytes, so
        the byte balance of the specification and of the unit test disagreed.
      - Minor
-     - The specification now counts control bytes in the deficits, so the links are level in bytes of both
+     - The specification counts control bytes in the deficits, so the links are level in bytes of both
        kinds.
      - ``make test-spray`` (balance of data and control bytes within two cells)
    * - FU-5
@@ -492,9 +493,9 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - Serious
      - In mesh mode the floor, the ceiling and the rejoin level apply within the group of the last choice
        only, and a link that moves to another group starts at that group's smallest deficit. Deficits
-       that drifted apart can no longer leave a cell without a link, because the lowest candidate takes
+       that drift apart cannot leave a cell without a link, because the lowest candidate takes
        it when no candidate beats all others.
-     - ``make test-spray`` (two peers of six links and three of four, each group within two cells; links
+     - ``make test-spray`` (two peers of six links and three of four, each group within two cells, links
        coming and going and peers moving in mesh mode without loss)
    * - FU-8
      - A mode change kept each link's reachability until its next link-control word, although the
@@ -518,8 +519,8 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        reorder skip.
      - Minor
      - Spray starts its control rotation at link (node number modulo 12) after reset.
-     - ``make test-spray`` (node 17 places its first control cell on link 5); ``make tb-refresh-incast``
-       not run here
+     - ``make test-spray`` (node 17 places its first control cell on link 5), and
+       ``make tb-refresh-incast``, a known issue
    * - FU-11
      - A node that sends only control cells after reset (the egress side of a single heavy flow, or a
        source still waiting for grants) stops the top-level run on spray's spread_bounded assertion. The
@@ -547,7 +548,7 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - The queues are sized from the late cells of all destinations that fall together, at most 71 by the
        issue stage's limits, so a link holds at most 85 cells. A data cell that has a link in the mask and
        up is never dropped, which an assertion checks with no exemption after link changes.
-     - ``make test-spray`` (four nodes on one link under XOFF, 70 cells queued, none lost; link 5 under XOFF
+     - ``make test-spray`` (four nodes on one link under XOFF, 70 cells queued, none lost, link 5 under XOFF
        through ten falls of a node that it shares with link 6)
    * - FU-14
      - A mode change removes link 3 from the mask while its peer holds it under XOFF. The drain times out,
@@ -566,7 +567,7 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        overflow each other's RX FIFO with no wire delay at all, and a harness could not size its peer
        model's delay.
      - Minor
-     - The specification now gives what bcf_link does: a reaction within 4 cycles and 96 words of room,
+     - The specification gives what bcf_link does: a reaction within 4 cycles and 96 words of room,
        enough for cells started up to 60 cycles after the XOFF word left, or 28 cycles of latency each way
        between two adapters. Mesh mode lists what a peer model must do.
      - ``make test-link`` (a peer reacting within 4 cycles behind 28 cycles each way, and the DUT starting
@@ -580,16 +581,15 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
      - In mesh mode a link counts toward ready up to 16 queued cells, with the fill line at 25. The
        sizing checks in bcf_spray cover both modes.
      - ``make test-spray`` (a peer of six links stays ready through 300 cycles of full cells at 0.53 cells
-       per cycle; it fell unready on 46 of them before)
+       per cycle)
    * - FU-17
      - 128-byte packets at 95% load over all VOQs. Every packet is its own job, so the node must send about
        2.2 control messages per cycle (grants, turn-on statuses and vectors), while bcf_ctl takes one per
        cycle. Messages back up, grants arrive after the egress has written them off and flows stall.
      - Serious
-     - None yet. The specification states the rate bcf_ctl supports. Taking a grant and a status in one
-       cycle needs two writes per cycle into the gathering rings, and the receive side must hand on more
-       than one status or vector per cycle.
-     - None, a known issue (seen in ``obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=128-128``)
+     - Settled in part by FU-18 and VR-13, which take and hand on two messages of each kind per cycle. The
+       throughput at 128-byte packets stays below the target.
+     - ``make tb-small-rtl``, a known issue
    * - FU-18
      - The first part of FU-17. bcf_ctl took one outgoing message per cycle, grants and statuses in turn,
        so a grant waited behind statuses even where the two together came to less than two per cycle.
@@ -601,14 +601,14 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
        cycle, so it stays a known issue.
      - ``make test-ctl`` (0.95 grants and 0.95 other messages per cycle to 63 nodes for 100,000 cycles,
        every message delivered in order per input, and received cells with pairs of other messages
-       queued in one cycle); ``make test-ctl-rate`` (2.2 per cycle, a known issue)
+       queued in one cycle), ``make test-ctl-rate`` (2.2 per cycle, a known issue)
    * - FU-19
      - Control bytes at the small-packet message rate. With GATHER_WAIT 64 and 1.9 messages per cycle
        spread over 63 nodes, bcf_ctl's control cells take 12.2 bytes per cycle, 6.3% of the 192 bytes
        per cycle of 12 links, against the 5% of the requirements. The messages alone are 4% of that at
        1.9 per cycle and 4.6% at 2.2, so headers and padding must shrink as well.
      - Moderate
-     - None yet. A longer GATHER_WAIT fills cells further but adds to the control delivery time. A known
+     - None. A longer GATHER_WAIT fills cells further but adds to the control delivery time. A known
        issue.
      - ``make test-ctl`` prints the share (unit level, bcf_ctl's own cells, not measured on the links)
    * - FU-20
@@ -639,8 +639,7 @@ Faults found in bcf_spray, bcf_link and bcf_ctl after their first landing.
 Review of bcf_voq_ctl
 ---------------------
 
-A later review of bcf_voq_ctl worked small-packet load and absent nodes through the unit. The failing cases
-are reproduced by ``make test-voq_ctl`` on the design as it was.
+A review of bcf_voq_ctl worked small-packet load and absent nodes through the unit.
 
 .. list-table::
    :header-rows: 1
@@ -674,8 +673,7 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - The unit had no ready vector. Refresh vectors and statuses went to absent nodes, whose gather
        buffers in bcf_ctl filled and dropped messages.
      - Serious
-     - bcf_voq_ctl takes a per-node vector from spray, first the ready vector and since HR-4 the reach
-       vector. Vectors, statuses and returns are built only for reachable nodes, messages that were waiting
+     - bcf_voq_ctl takes the per-node reach vector from spray (HR-4). Vectors, statuses and returns are built only for reachable nodes, messages that were waiting
        when a node fell unreachable are discarded and counted, and a known peer whose reach bit rises gets
        a status vector.
      - ``make test-voq_ctl`` (unreachable nodes: 24 absent nodes get nothing, a node back from an
@@ -698,7 +696,7 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - A slow flow whose grant equals its reported backlog is covered at the egress and turns off when its
        outstanding falls to 0, so the source may leave out the off message (Status at the source and
        Status at the egress). bcf_egr_credit applies the rule, and bcf_voq_ctl leaves the off message
-       out since VR-10.
+       out (VR-10).
      - ``make test-voq_ctl`` (normal reports: a covering grant leaves the off message out, a later
        grant brings it back)
    * - VR-6
@@ -718,9 +716,8 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
      - The control delivery bound asked for a CONTROL_BOUND of at least 2 x (1,360 + 1,200) = 5,120 cycles
        with the fabric delay of the targets, but the register reset to 4,096. The bound also counted a
        report's time from its handover to bcf_ctl, while its received count is taken when bcf_voq_ctl
-       builds it, up to 260 cycles earlier under full message load. The harness runs at reset values, and
-       on an earlier RTL whose grants reached bcf_voq_ctl 3,500 to 5,300 cycles after issue the egress
-       wrote off 248 grants that had arrived, and flows whose reports then ran ahead of their grant counts
+       builds it, up to 260 cycles earlier under full message load. With the harness at reset values and
+       grants reaching bcf_voq_ctl 3,500 to 5,300 cycles after issue, the egress wrote off 248 grants that had arrived, and flows whose reports then ran ahead of their grant counts
        were never granted again.
      - Serious
      - A report's delivery time counts from the cycle its received count is taken. The bound is the
@@ -738,12 +735,11 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
        arrived (2,018 in the DUT, 125,061 in the remote adapters), and a flow whose report then runs ahead
        of its grant count is never granted again.
      - Serious
-     - Partly settled. The covering rule of VR-5 removes the off message once the egresses apply it (about
-       2.15 messages per cycle), and VR-7 sizes the bound. bcf_ctl must still take more than one message
-       per cycle on both sides, and the egress must repair its grant count after a wrongful write-off, so
-       the figures stand as a known issue.
-     - ``obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=128-128 --seed=11``, the same with
-       ``len=64-64``, each with and without ``--links=0x3ff``
+     - Settled in part. The covering rule of VR-5 removes the off message (about 2.15 messages per
+       cycle), VR-7 sizes the bound, VR-10 and VR-13 carry two messages per cycle each way, and a report
+       ahead of the grant count resynchronizes it (EG-4). The throughput stays below the target.
+     - ``make tb-small-rtl`` and ``obj/bcf_tb --dut=rtl --traffic=uniform,load=0.95,len=64-64 --seed=11``,
+       a known issue. The runs with ``--links=0x3ff`` have not run on the RTL.
    * - VR-9
      - Traffic starts once the links are up, before every peer has learned our incarnation. The first status
        of a VOQ then carries dst_inc 0 and is dropped at the egress, and bcf_voq_ctl, which had no input
@@ -766,7 +762,7 @@ are reproduced by ``make test-voq_ctl`` on the design as it was.
        other message of a single lane. Both grants enter the event slots, where grants for one VOQ are
        added together and grants for one bank both enter its queue. A grant of exactly the reported slow
        backlog is taken as an off report, so the off message is left out. Four vector steps may be in
-       flight, which keeps a vector pass at one message per cycle. The status delay bound becomes 8,320
+       flight, which keeps a vector pass at one message per cycle. The status delay bound is 8,320
        cycles of both lanes taking and the report handover 130 cycles.
      - ``make test-voq_ctl`` (2.000 messages per cycle offered two, 1.981 grants applied per cycle offered
        two with 40% of second grants on the first grant's VOQ or bank, status delay at most 27 cycles),
@@ -877,16 +873,15 @@ gave no outcome, was ambiguous or gave a bound that could not hold.
        after the engine's flush is not handed to the engine, and the flush of bcf_ing_buf frees it.
        Admission stays closed through the apply cycle, so a disabled class never reopens for a cycle.
      - ``make test-top`` (a class-count change that cannot drain is flushed, ING:0100 counts the packets
-       and the node runs on afterwards); the multicast side not run yet
+       and the node runs on afterwards), the multicast side not run yet
    * - RR-8
      - A link leaves the mask while its peer holds XOFF for longer than DRAIN_TIMEOUT. The sequencer
        applied the new mask with the link's cells still queued, and they left late on a link outside the
        mask, past the reorder timeout of their destination.
      - Minor
      - At the timeout the sequencer pulses a flush for the affected links (``link_flush``), which spray
-       must answer by emptying their queues into LINK:0C0E. Spray has no such input yet, so the pulse is
-       unused in bcf_top and the cells are still sent late.
-     - Not run (no flush in spray)
+       answers by emptying their queues into LINK:0C0E (FU-14).
+     - ``make test-top-mode-link-mask``, ``make tb-flush-rtl``
    * - RR-9
      - Both resets assert asynchronously, and each cleared flops whose outputs the other reset domain
        of the crossing sampled. A ``presetn`` fall in the setup and hold window of the edge that ends
@@ -996,11 +991,10 @@ and the packer without an outcome.
      - A first job that comes while a free job of its class is outstanding is chained to it and opens
        nothing. That free job's close reopens the queue at the next packet, and the chained job starts
        from the link entry of the last buffer (or from the pointer bank's answer when the packet ahead
-       ended at the tail seen at the open). One-copy packets of one row now leave one every two cycles
+       ended at the tail seen at the open). One-copy packets of one row leave one every two cycles
        for one class, and copies of one packet one per cycle, as Multicast jobs states.
-     - ``make test-ing_buf`` (200 one-copy 64-byte packets of one class at 0.500 per cycle, 0.167 before),
-       ``make test-top-mcast-class-rate`` (16.114 copy bytes per cycle at a configured 16.000, 11.000
-       before)
+     - ``make test-ing_buf`` (200 one-copy 64-byte packets of one class at 0.500 per cycle),
+       ``make test-top-mcast-class-rate`` (16.114 copy bytes per cycle at a configured 16.000)
 
 Ingress buffer
 --------------
@@ -1033,7 +1027,7 @@ Finishing the mode-change flush and the multicast hand-over in bcf_ing_buf turne
        queue of the flushed classes, counts its packets in ING:0100 and parks its chain, and a later pass
        hands the chains to the dequeue engine to be freed.
      - ``make test-ing_buf`` (flush phases, every buffer freed once, counts against the model),
-       ``make test-top`` once bcf_top wires the request
+       ``make test-top-mode-flush``
    * - IB-3
      - A flush that waited for the dequeue engine to free each chain, or for every open pick to close,
        hangs with ENABLE at 0: the packer cannot send, the pick in progress cannot end, and the chains
@@ -1133,7 +1127,7 @@ these cases.
        the timeout, against the 64 allowed.
      - Moderate
      - The window engine also stops while entries wait in the release queue (the limit is given in EG-6),
-       so few entries wait ahead of a skip. The specification now says that the bound holds while the
+       so few entries wait ahead of a skip. The specification says that the bound holds while the
        release is busy.
      - ``make test-egr_reord`` (link cut, also checks that the last source resumes within 80 cycles of
        the rule replayed on the same arrivals)
@@ -1154,11 +1148,11 @@ these cases.
      - Serious
      - A copy goes only to a node that is ready and whose incarnation the source knows. Any other copy is
        dropped at the source and counted in ING:0302, and takes no sequence number.
-     - ``make tb-mcast-one`` (reference model, before the change); the engine's known input is not wired
-       or run yet
+     - ``make tb-mcast-one`` (reference model), ``make test-ing_mcast`` (copies only to ready nodes whose
+       incarnation is known)
    * - EG-4
-     - The resynchronization as first written takes any report with (r - grant count) modulo 1,024 from
-       1 to 511 as running ahead. A flow with FLOW_LIMIT 1,023 can hold more than 512 cells in flight, so a
+     - A resynchronization that takes any report with (r - grant count) modulo 1,024 from 1 to 511 as
+       running ahead. A flow with FLOW_LIMIT 1,023 can hold more than 512 cells in flight, so a
        report 600 cells behind its grant count reads as 424 ahead, and the grant count would lose 600 cells
        of grants still on their way.
      - Moderate
@@ -1166,7 +1160,7 @@ these cases.
        since a report is never further behind than the outstanding grants. The specification states it
        with an example.
      - ``make test-egr_credit`` (resync: a grant held past the control bound, written off, then arriving,
-       with conservation checked every 500 cycles); the guard itself is not reached by a test
+       with conservation checked every 500 cycles), the guard itself is not reached by a test
    * - EG-5
      - A class whose requesting flows all have their rows busy in the bank pipelines keeps its port's
        DRR turn without being charged, because no pick fires. A flow that takes a data cell every cycle
@@ -1175,11 +1169,11 @@ these cases.
      - Moderate
      - A try that finds every eligible flow of the class busy ends the class's turn, and the class
        keeps its deficit for its next turn.
-     - The proof with busy rows (not run on this design yet); ``make test-egr_credit`` (classes and
-       isolation shares)
+     - ``make formal-egr_credit_sched_busy``, a known issue (fails), and ``make test-egr_credit`` (classes
+       and isolation shares)
    * - EG-6
-     - The EG-1 fix held only for the random stream of the unit test. With the coverage options, or with
-       other seeds, the same link cut left skips 66 to 86 cycles after the oldest waiting cell had waited
+     - With the EG-1 fix alone, the same link cut built with the coverage options, or run at other seeds,
+       left skips 66 to 86 cycles after the oldest waiting cell had waited
        the timeout. The 12-entry limit was checked before the two rows in flight arrived, so up to 27
        entries could wait ahead of a skip. A due source was also picked at skip priority for every row
        of its backlog, and each of those runs put up to 8 cells ahead of the skips of other sources.
@@ -1198,7 +1192,7 @@ these cases.
        of lane age at two messages a cycle, so bcf_ctl dropped the tail of the cell (CTL:0012).
      - Serious
      - The bank event queues hold 32 events, so both lanes stop only above 18. More returns of a flow
-       now meet in a queue and are combined, and the specification states that a stale return combined
+       meet in a queue and are combined, and the specification states that a stale return combined
        with a newer one is not counted.
      - ``make test-egr_credit`` (lane age: control cells beside about one consumed cell a cycle, no
        message taken 32 cycles after its cell)
@@ -1228,13 +1222,13 @@ model of the Protocol models turned up these cases.
      - Serious
      - After a backstop write-off the flow's returned count is unknown. The next return that the egress
        accepts takes only its own cells off the outstanding and sets the count to its total.
-     - ``make model``; bcf_egr_credit unit test not written yet
+     - ``make model``, bcf_egr_credit unit test not written yet
    * - CP-2
      - A return stays in flight while later returns of its flow that add up to 512 to 1,023 cells arrive
        first. Its distance from the returned count is then 1 to 511, so it is taken as a new return and
        takes live credit off the outstanding (model case CM-7).
      - Moderate
-     - None yet. The specification states the limit. Closing it needs the source to hold a VOQ's next
+     - None. The specification states the limit. Closing it needs the source to hold a VOQ's next
        return while its returned count is 512 or more cells ahead of a return it sent within CONTROL_BOUND,
        or a sequence number in returns. The model assumes the limit holds.
      - ``make model`` (under that assumption)
@@ -1252,8 +1246,8 @@ model of the Protocol models turned up these cases.
 Incarnation rule
 ----------------
 
-The successor rule of SR-5 turned out to lose restarts, and its replacement was checked with the restart
-model of the Protocol models.
+These cases concern the rule that takes a peer's restart. The rule is checked with the restart model of
+the Protocol models.
 
 .. list-table::
    :header-rows: 1
