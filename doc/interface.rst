@@ -2017,7 +2017,7 @@ the tables are listed under Tables and counters.
    * - Peer restart
      - see Incarnations and restart
      - CTL:000D, CTL:000E, ING:0203, ING:020F, EGR:000B, EGR:0106, EGR:0205
-     - IRQ_PEER_RESTART
+     - IRQ_PEER_RESTART, and IRQ_REASM_DISCARD for a packet discarded (EGR:0106)
    * - Data cell with a wrong incarnation, for another node, or from a source out of range (when several
        apply, only the first of other node, out of range, incarnation is counted)
      - the cell, no credit consumed
