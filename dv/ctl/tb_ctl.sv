@@ -447,11 +447,36 @@ module tb_ctl;
   int unsigned rx_handed_stale = 0;
   int unsigned rx_unexpected = 0;
 
+  // Reserved message bits are ignored on receive, so they take no part in the match
+  function automatic logic [MSG_W-1:0] defined_fields(input logic [MSG_W-1:0] message);
+    bcf_msg_grant_t  as_grant;
+    bcf_msg_return_t as_return;
+    bcf_msg_vector_t as_vector;
+    as_grant  = message;
+    as_return = message;
+    as_vector = message;
+    if (as_vector.vector) begin
+      as_vector.rsvd = '0;
+      return as_vector;
+    end
+    if (as_grant.kind == MSG_GRANT) begin
+      as_grant.rsvd = '0;
+      return as_grant;
+    end
+    if (as_return.kind == MSG_RETURN) begin
+      as_return.rsvd = '0;
+      return as_return;
+    end
+    return message;
+  endfunction
+
   task automatic take_expected(ref expected_t queue[$], input bcf_msg_t seen, input string kind);
-    int stale_match;
+    int               stale_match;
+    logic [MSG_W-1:0] wanted;
     stale_match = -1;
+    wanted = defined_fields(seen.msg);
     foreach (queue[index]) begin
-      if (queue[index].msg == seen.msg && queue[index].node == seen.node) begin
+      if (defined_fields(queue[index].msg) == wanted && queue[index].node == seen.node) begin
         if (!queue[index].stale) begin
           queue.delete(index);
           rx_handed++;
@@ -1036,6 +1061,26 @@ module tb_ctl;
     if (rst_n && irq_event[IRQ_DROP]) drop_events++;
   end
 
+  // First contact answering our announce, then its first cell without announce, each past its hold
+  task automatic settle_peer(input logic [NODE_W-1:0] peer, input logic [INC_W-1:0] inc,
+                             input string label);
+    csr.control_bound = 16'(RESTART_BOUND);
+    repeat (10) @(negedge clk);
+    send_rx_cell(6, peer, inc, 2, 0, 1'b1, 1'b1);
+    repeat (RESTART_BOUND + 50) @(negedge clk);
+    send_rx_cell(7, peer, inc, 2, 0, 1'b0, 1'b1);
+    repeat (RESTART_BOUND + 50) @(negedge clk);
+    check_handshake_gauge(peer);
+    if (model_announcing[peer] || model_answering[peer]) begin
+      fail($sformatf("%s: the handshake with the peer did not settle", label));
+    end
+    if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
+      fail($sformatf("%s: the handshake cells' messages were not handed on", label));
+    end
+    expect_grants.delete();
+    expect_credit.delete();
+  endtask
+
   task automatic bad_status_case();
     bcf_msg_status_t             bad_status;
     bcf_msg_status_t             good_status;
@@ -1053,23 +1098,7 @@ module tb_ctl;
     int unsigned                 handed_before;
     int unsigned                 unexpected_before;
     int unsigned                 drops_before;
-    csr.control_bound = 16'(RESTART_BOUND);
-
-    // First contact answering our announce, then its first cell without announce, each past its hold
-    repeat (10) @(negedge clk);
-    send_rx_cell(6, STATUS_PEER, STATUS_PEER_INC, 2, 0, 1'b1, 1'b1);
-    repeat (RESTART_BOUND + 50) @(negedge clk);
-    send_rx_cell(7, STATUS_PEER, STATUS_PEER_INC, 2, 0, 1'b0, 1'b1);
-    repeat (RESTART_BOUND + 50) @(negedge clk);
-    check_handshake_gauge(STATUS_PEER);
-    if (model_announcing[STATUS_PEER] || model_answering[STATUS_PEER]) begin
-      fail("bad status: the handshake with the peer did not settle");
-    end
-    if (expect_grants.size() != 0 || expect_credit.size() != 0) begin
-      fail("bad status: the handshake cells' messages were not handed on");
-    end
-    expect_grants.delete();
-    expect_credit.delete();
+    settle_peer(STATUS_PEER, STATUS_PEER_INC, "bad status");
 
     bad_status = '0;
     bad_status.kind = MSG_STATUS;
@@ -1136,6 +1165,137 @@ module tb_ctl;
       fail("bad status: the good vector and the good status were not both handed on");
     end
     if (drop_events == drops_before) fail("bad status: IRQ_DROP did not rise");
+    expect_grants.delete();
+    expect_credit.delete();
+  endtask
+
+  // Reserved fields are ignored on receive. A settled peer sends a cell with every reserved header
+  // bit set, holding two grants, a return and a vector message with reserved bits set and a status,
+  // with malformed words in the bytes past len. Each message must be handed on and counted as its
+  // form with zeros there would be, none counted malformed and IRQ_DROP left alone.
+  localparam logic [NODE_W-1:0] RESERVED_PEER = 6'd15;
+  localparam logic [INC_W-1:0] RESERVED_PEER_INC = 2'd3;
+  localparam int unsigned RESERVED_MSGS = 5;
+
+  task automatic reserved_bits_case();
+    bcf_msg_grant_t              grant_zero;
+    bcf_msg_grant_t              grant_set;
+    bcf_msg_grant_t              second_zero;
+    bcf_msg_grant_t              second_set;
+    bcf_msg_return_t             return_zero;
+    bcf_msg_return_t             return_set;
+    bcf_msg_status_t             status_message;
+    bcf_msg_vector_t             vector_zero;
+    bcf_msg_vector_t             vector_set;
+    bcf_cell_hdr_t               header;
+    bcf_cell_t                   built;
+    logic            [MSG_W-1:0] messages          [$];
+    logic            [MSG_W-1:0] past_len          [3];
+    int unsigned                 counters          [5];
+    logic            [     63:0] start_count       [5];
+    logic            [     63:0] end_count         [5];
+    int unsigned                 expected          [5];
+    int unsigned                 handed_before;
+    int unsigned                 unexpected_before;
+    int unsigned                 drops_before;
+    settle_peer(RESERVED_PEER, RESERVED_PEER_INC, "reserved bits");
+
+    // Messages as sent, and the forms with zeros that set the expectation
+    grant_zero = '0;
+    grant_zero.kind = MSG_GRANT;
+    grant_zero.port = PORT_W'(3);
+    grant_zero.tc = CLASS_W'(4);
+    grant_zero.cells_m1 = 4'd7;
+    grant_set = grant_zero;
+    grant_set.rsvd = '1;
+    second_zero = grant_zero;
+    second_zero.port = PORT_W'(12);
+    second_zero.tc = CLASS_W'(1);
+    second_zero.cells_m1 = 4'd15;
+    second_set = second_zero;
+    second_set.rsvd = 17'h10000;
+    return_zero = '0;
+    return_zero.kind = MSG_RETURN;
+    return_zero.port = PORT_W'(8);
+    return_zero.tc = CLASS_W'(6);
+    return_zero.cells = RETURN_W'(37);
+    return_zero.total = RETURN_TOTAL_W'(901);
+    return_set = return_zero;
+    return_set.rsvd = 2'b11;
+    status_message = '0;
+    status_message.kind = MSG_STATUS;
+    status_message.port = PORT_W'(10);
+    status_message.tc = CLASS_W'(5);
+    status_message.status = STATUS_NORMAL;
+    status_message.received = GCOUNT_W'(640);
+    status_message.backlog = BACKLOG_W'(33);
+    vector_zero = '0;
+    vector_zero.vector = 1'b1;
+    vector_zero.index = 6'd41;
+    vector_zero.odd.status = STATUS_SLOW;
+    vector_zero.odd.received = GCOUNT_W'(77);
+    vector_zero.even.status = STATUS_NORMAL;
+    vector_zero.even.received = GCOUNT_W'(1000);
+    vector_set = vector_zero;
+    vector_set.rsvd = 1'b1;
+    messages.push_back(grant_set);
+    messages.push_back(return_set);
+    messages.push_back(status_message);
+    messages.push_back(vector_set);
+    messages.push_back(second_set);
+
+    // A vector with a status of 3, kind 5 and a non-zero kind 0 word, each malformed if it were read
+    past_len = '{32'hffff_ffff, 32'h5000_0000, 32'h0000_0001};
+    built = peer_cell(RESERVED_PEER, RESERVED_PEER_INC, messages);
+    foreach (past_len[index]) begin
+      built.data[WORD_W+MSG_W*(RESERVED_MSGS+index)+:MSG_W] = past_len[index];
+    end
+    header = built.data[WORD_W-1:0];
+    header.rsvd0 = 1'b1;
+    header.rsvd1 = 1'b1;
+    header.rsvd2 = '1;
+    built.data[WORD_W-1:0] = header;
+
+    // Grants, returns, statuses, vectors and malformed messages
+    counters = '{'h3, 'h4, 'h5, 'h6, 'hB};
+    expected = '{2, 1, 1, 1, 0};
+    foreach (counters[index]) read_counter(counters[index], start_count[index]);
+    handed_before = rx_handed;
+    unexpected_before = rx_unexpected;
+    drops_before = drop_events;
+    expect_grants.push_back('{grant_zero, RESERVED_PEER, RESERVED_PEER_INC, rx_cells, 1'b0});
+    expect_grants.push_back('{second_zero, RESERVED_PEER, RESERVED_PEER_INC, rx_cells, 1'b0});
+    expect_credit.push_back('{return_zero, RESERVED_PEER, RESERVED_PEER_INC, rx_cells, 1'b0});
+    expect_credit.push_back('{status_message, RESERVED_PEER, RESERVED_PEER_INC, rx_cells, 1'b0});
+    expect_credit.push_back('{vector_zero, RESERVED_PEER, RESERVED_PEER_INC, rx_cells, 1'b0});
+    @(negedge clk);
+    present_cell(10, built);
+    repeat (40) @(negedge clk);
+    foreach (counters[index]) read_counter(counters[index], end_count[index]);
+    $display(
+        "reserved bits: %0d of %0d handed on, %0d grants, %0d returns, %0d statuses, %0d vectors and %0d malformed counted, %0d drop events",
+        rx_handed - handed_before, RESERVED_MSGS, end_count[0] - start_count[0],
+        end_count[1] - start_count[1], end_count[2] - start_count[2],
+        end_count[3] - start_count[3], end_count[4] - start_count[4], drop_events - drops_before);
+    foreach (counters[index]) begin
+      if (end_count[index] - start_count[index] != 64'(expected[index])) begin
+        fail($sformatf(
+             "reserved bits: CTL:%04h moved by %0d, expected %0d",
+             counters[index],
+             end_count[index] - start_count[index],
+             expected[index]
+             ));
+      end
+    end
+    if (rx_unexpected != unexpected_before) begin
+      fail($sformatf(
+           "reserved bits: %0d messages handed on unexpected", rx_unexpected - unexpected_before));
+    end
+    if (rx_handed - handed_before != RESERVED_MSGS || expect_credit.size() != 0
+        || expect_grants.size() != 0) begin
+      fail("reserved bits: not every message was handed on");
+    end
+    if (drop_events != drops_before) fail("reserved bits: IRQ_DROP rose");
     expect_grants.delete();
     expect_credit.delete();
   endtask
@@ -1231,6 +1391,7 @@ module tb_ctl;
         "announce_end": announce_end_case();
         "restart_cell": restart_during_cell();
         "bad_status": bad_status_case();
+        "reserved_bits": reserved_bits_case();
         default: fail($sformatf("no case %s", only_case));
       endcase
       finish_run();
@@ -1281,6 +1442,7 @@ module tb_ctl;
     quiet_end_case();
     restart_during_cell();
     bad_status_case();
+    reserved_bits_case();
 
     // Messages dropped after the last delivery to their node are still queued in the model
     foreach (first_wait[node]) begin

@@ -20,7 +20,8 @@ $(CTL_BUILD)/rate/Vtb_ctl_rate: rtl/bcf_pkg.sv $(wildcard rtl/common/*.sv) $(wil
 
 # One grant and one other message offered nearly every cycle (0.95 each) to 63 nodes. The directed
 # receive cases also run alone, away from the random traffic.
-CTL_CASES := four_classes restart_lanes unanswered late_announce quiet_end announce_end restart_cell bad_status
+CTL_CASES := four_classes restart_lanes unanswered late_announce quiet_end announce_end restart_cell bad_status \
+  reserved_bits
 
 test-ctl: $(CTL_BUILD)/Vtb_ctl $(CTL_BUILD)/rate/Vtb_ctl_rate
 	$(CTL_BUILD)/Vtb_ctl $(RUN_FLAGS) +verilator+seed+7 $(call cover_file,ctl)
