@@ -16,8 +16,7 @@ cover_file = +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat
 $(shell mkdir -p $(COVERAGE_DIR))
 
 # Each split file is compiled alone (--output-groups 0) rather than concatenated into one group per
-# core, so that a mutant's copy recompiles only the files its line changes. A mutant of bcf_egr_credit
-# then took 38 s of CPU to build instead of 93 s, against 739 s instead of 635 s for the cold build.
+# core, so that a mutant's copy recompiles only the files its line changes.
 VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0 -O2 --output-split 20000 \
   --output-groups 0 $(COVERAGE_FLAGS)
 RUN_FLAGS ?= +verilator+rand+reset+2

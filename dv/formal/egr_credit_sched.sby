@@ -1,9 +1,8 @@
 # Credit latency of bcf_egr_credit_sched: a flow that asks is granted within BOUND cycles
 # Bounded: 18 cycles after reset, four flows of one port asking, 4 KB credit, every gate open,
 # no row busy in the banks.
-# On bitwuzla, because on a loaded machine yices ran past the timeout at step 17, while bitwuzla passed
-# in 474 s and 831 s of wall time (289 s and 315 s of CPU). The timeout is twice that of a full CI run
-# that passed (1,199 s of wall time for 295 s of CPU), since the next one, more loaded, ran past 1,500 s.
+# On bitwuzla, which finishes where yices runs past the timeout on a loaded machine. The timeout leaves
+# room for the load of a full CI run.
 [options]
 mode bmc
 timeout 3000

@@ -1,8 +1,7 @@
 # Skips only after the timeout in bcf_egr_window, with every other property of egr_window.sby, at a
 # depth that reaches the first timeout skip (step 18, shown by egr_window_cover.sby). Cells arrive in
 # the first 8 cycles and in the first two rows of the window only, with no stale numbers and none one
-# window ahead. Without these limits this depth ran for more than 15 minutes on a loaded machine
-# without finishing.
+# window ahead. Without these limits this depth does not finish within 15 minutes.
 [options]
 mode bmc
 depth 19

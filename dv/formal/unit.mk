@@ -2,8 +2,8 @@
 SBY ?= sby
 FORMAL_BUILD := build/formal
 
-# Proofs that pass, run by make formal, and a proof kept as a known issue: egr_credit_sched_busy fails
-# (a class whose flows are busy keeps the port's turn). The two long proofs are listed first.
+# Proofs that pass, run by make formal, and a proof kept as a known issue: egr_credit_sched_busy fails,
+# and its trace has not been read against the current scheduler. The two long proofs are listed first.
 FORMAL_PROOFS := egr_window_timeout egr_credit_sched egr_window egr_window_cover
 FORMAL_KNOWN_ISSUES := egr_credit_sched_busy
 

@@ -18,7 +18,7 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 KILLED = re.compile(r"^FAIL|Assertion failed|\$fatal|watchdog", re.MULTILINE | re.IGNORECASE)
 BUILD_ERROR = re.compile(r"^%Error(-[A-Z]+)?: [^\[]*:\d+:\d+:", re.MULTILINE)
 # Wall-clock limit of one mutant's build and run (MUTANT_TIMEOUT). A package line rebuilds the whole
-# testbench, which took more than 900 s under the load of a full CI run.
+# testbench, which can take over 900 s under the load of a full CI run.
 TIMEOUT_SECONDS = int(os.environ.get("MUTANT_TIMEOUT", 1800))
 # Folder of the CI checks' results (.ci/run sets it), and how long a baseline waits there for one
 CI_RESULTS = os.environ.get("MUTANT_CI_RESULTS")
